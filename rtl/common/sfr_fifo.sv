@@ -1,0 +1,76 @@
+// Flop-based synchronous FIFO
+
+module sfr_fifo #(
+  parameter type T       = logic [7:0],
+  parameter int  DEPTH   = 4,
+  localparam int PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               flush,
+
+  input  logic               in_valid,
+  output logic               in_ready,
+  input  T                   in_data,
+
+  output logic               out_valid,
+  input  logic               out_ready,
+  output T                   out_data,
+
+  output logic [COUNT_W-1:0] count
+);
+
+  T                   mem_q [DEPTH];
+  logic [PTR_W-1:0]   wr_ptr_q;
+  logic [PTR_W-1:0]   rd_ptr_q;
+  logic [COUNT_W-1:0] count_q;
+  logic               push;
+  logic               pop;
+
+  assign in_ready  = (count_q != COUNT_W'(DEPTH));
+  assign out_valid = (count_q != '0);
+  assign out_data  = mem_q[rd_ptr_q];
+  assign count     = count_q;
+  assign push      = in_valid && in_ready;
+  assign pop       = out_valid && out_ready;
+
+  // Advance a pointer with wrap at DEPTH
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    if (ptr == PTR_W'(DEPTH - 1)) return '0;
+    return ptr + 1'b1;
+  endfunction
+
+  // Pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else if (flush) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr_q <= next_ptr(wr_ptr_q);
+      end
+      if (pop) begin
+        rd_ptr_q <= next_ptr(rd_ptr_q);
+      end
+      if (push && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // Storage, data only
+  always_ff @(posedge clk) begin
+    if (push) begin
+      mem_q[wr_ptr_q] <= in_data;
+    end
+  end
+
+endmodule

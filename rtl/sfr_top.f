@@ -1,0 +1,16 @@
+rtl/sfr_pkg.sv
+rtl/common/sfr_ram_1r1w.sv
+rtl/common/sfr_sync.sv
+rtl/common/sfr_reset_sync.sv
+rtl/common/sfr_fifo.sv
+rtl/ctrl/sfr_ctrl.sv
+rtl/sched/sfr_sched.sv
+rtl/ingest/sfr_ingest.sv
+rtl/range/sfr_range.sv
+rtl/cube/sfr_cube_writer.sv
+rtl/doppler/sfr_doppler.sv
+rtl/detect/sfr_detect.sv
+rtl/angle/sfr_angle.sv
+rtl/output/sfr_output.sv
+rtl/fabric/sfr_fabric.sv
+rtl/sfr_top.sv
