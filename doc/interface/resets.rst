@@ -1,0 +1,1 @@
+(This section is written with the unit that implements it.)
