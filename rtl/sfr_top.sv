@@ -210,7 +210,12 @@ module sfr_top
   end
 
   sfr_ctrl #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS        (NUM_HEADS),
+    .RANGE_FFT_SIZE   (RANGE_FFT_SIZE),
+    .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
+    .RX_NUM           (RX_NUM),
+    .TX_NUM           (TX_NUM),
+    .POINTS_NUM       (POINTS_NUM)
   ) u_ctrl (
     .clk                (clk),
     .rst_n              (core_rst_n),

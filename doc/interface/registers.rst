@@ -1,1 +1,425 @@
-(This section is written with the unit that implements it.)
+The register space is 32 KB of 32-bit registers on APB4, in 4 KB pages so
+that a system MPU can give each page to its own partition. Page 0 is the
+supervisor page and page ``h + 1`` belongs to head ``h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Page
+   * - ``0x0000``
+     - Supervisor
+   * - ``0x1000 + h x 0x1000``
+     - Head ``h`` (``h`` = 0 to 3)
+
+Accesses are word accesses. ``PSTRB`` selects the bytes of a write, and
+``PPROT`` is ignored. An access to an address that holds no register, or
+to the page of a head the build does not have, completes with PSLVERR. Writes
+to read-only registers are ignored without error. Every register resets to
+zero unless its table says otherwise. Register type RW is read-write, RO
+read-only, W1C write-one-to-clear, W1S write-one-to-set (reads as the current
+state) and WO write-only (reads as zero).
+
+Each access crosses into the core clock domain and takes a few cycles of both
+clocks, so ``PREADY`` is low for several cycles. While the core domain is in
+reset every access completes at once with PSLVERR and has no effect.
+
+Supervisor page
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x53465201``
+   * - ``0x004``
+     - ``BUILD``
+     - RO
+     - [3:0] heads, [7:4] log2 of the largest range FFT, [11:8] log2 of the
+       largest Doppler FFT, [16:12] receive channels, [20:17] transmit channels
+   * - ``0x008``
+     - ``HEAD_ENABLE``
+     - RW
+     - Bit ``h`` starts or stops head ``h``, see `Head states`_. Reads give
+       the heads in RUN
+   * - ``0x00C``
+     - ``WINDOW_LOCK``
+     - W1S
+     - [0] locks every window register until the next core reset
+   * - ``0x010``
+     - ``HEAD_STATE``
+     - RO
+     - [2h+1:2h] state of head ``h``: 0 IDLE, 1 RUN, 2 DRAINING, 3 HALTED
+   * - ``0x014``
+     - ``SAFETY_STATUS``
+     - W1C
+     - [h] fatal error of head ``h`` (bus error, firewall), [4+h] drain
+       timeout of head ``h``, [8+h] enable of head ``h`` refused
+   * - ``0x018``
+     - ``SAFETY_IRQ_ENABLE``
+     - RW
+     - Same bits as ``SAFETY_STATUS``
+   * - ``0x01C``
+     - ``ECC_STATUS``
+     - W1C
+     - Reserved for SECDED reports, reads zero in this version
+   * - ``0x020 + 4h``
+     - ``WEIGHT[h]``
+     - RW
+     - [7:0] range, [15:8] Doppler, [23:16] angle weight of head ``h``.
+       Reset value ``0x00010101``
+   * - ``0x040 + 16h``
+     - ``WIN_BASE_LO[h]``
+     - RW
+     - Window base [31:0] of head ``h``
+   * - ``0x044 + 16h``
+     - ``WIN_BASE_HI[h]``
+     - RW
+     - [7:0] window base [39:32]
+   * - ``0x048 + 16h``
+     - ``WIN_SIZE_LO[h]``
+     - RW
+     - Window size in bytes [31:0]
+   * - ``0x04C + 16h``
+     - ``WIN_SIZE_HI[h]``
+     - RW
+     - [7:0] window size [39:32]
+   * - ``0x080 + 16h``
+     - ``STREAM_BUCKET[h]``
+     - RW
+     - [15:0] refill rate in bytes per 16 cycles, [31:16] reserved
+   * - ``0x084 + 16h``
+     - ``STREAM_DEPTH[h]``
+     - RW
+     - [23:0] depth in bytes
+   * - ``0x088 + 16h``
+     - ``JOB_BUCKET[h]``
+     - RW
+     - [15:0] refill rate in bytes per 16 cycles
+   * - ``0x08C + 16h``
+     - ``JOB_DEPTH[h]``
+     - RW
+     - [23:0] depth in bytes
+
+The window registers of a head can be written only while the head is IDLE or
+HALTED and the windows are not locked; otherwise the write completes with
+PSLVERR and has no effect. The token-bucket registers are stored for the
+regulators of a later version and have no effect in this one.
+
+Head page
+~~~~~~~~~
+
+Offsets are relative to the head's page. The pending registers (``0x000`` to
+``0x03C``) form the head's pending set. Writes to them and to ``TBL_DATA``
+complete with PSLVERR while ``COMMIT`` is pending.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields
+   * - ``0x000``
+     - ``GEOMETRY``
+     - RW
+     - [3:0] ``range_log2``, [7:4] ``chirp_log2``, [12:8] ``num_rx``,
+       [19:16] ``num_tx``, [22:20] ``band_log2``
+   * - ``0x004``
+     - ``TX_BAND_LO``
+     - RW
+     - [4t+3:4t] band of transmitter ``t``, ``t`` = 0 to 7
+   * - ``0x008``
+     - ``TX_BAND_HI``
+     - RW
+     - [4t+3:4t] band of transmitter ``8 + t``, ``t`` = 0 to 3
+   * - ``0x00C``
+     - ``FRONT``
+     - RW
+     - [0] ``dc_enable``, [1] ``intf_enable``, [7:4] ``intf_taper_log2``,
+       [31:16] ``stall_timeout`` in units of 16 cycles
+   * - ``0x010``
+     - ``INTF_THRESHOLD``
+     - RW
+     - [15:0] ``intf_threshold``
+   * - ``0x014``
+     - ``SCALE_RD``
+     - RW
+     - [9:0] ``range_scale``, [24:16] ``doppler_scale``
+   * - ``0x018``
+     - ``SCALE_ANGLE``
+     - RW
+     - [5:0] ``az_scale``, [11:8] ``el_scale``, [19:16] ``nci_shift``
+   * - ``0x01C``
+     - ``CFAR``
+     - RW
+     - [1:0] ``cfar_dims`` (0 both, 1 range, 2 Doppler), [2] ``range_os``,
+       [3] ``doppler_os``, [6:4] ``range_guard``, [10:8]
+       ``range_train_log2``, [14:12] ``doppler_guard``, [18:16]
+       ``doppler_train_log2``, [25:20] ``range_rank``, [31:26]
+       ``doppler_rank``
+   * - ``0x020``
+     - ``CFAR_ALPHA``
+     - RW
+     - [15:0] ``range_alpha``, [31:16] ``doppler_alpha`` (UQ8.8)
+   * - ``0x024``
+     - ``ANGLE``
+     - RW
+     - [2:0] ``az_log2``, [6:4] ``el_log2``
+   * - ``0x028``
+     - ``POINT_LIMIT``
+     - RW
+     - [12:0] ``point_limit``
+   * - ``0x02C``
+     - ``DEADLINE``
+     - RW
+     - Frame deadline in cycles from the frame end marker to the summary
+   * - ``0x030``
+     - ``CUBE0_LO``
+     - RW
+     - Cube buffer 0 base [31:0]
+   * - ``0x034``
+     - ``CUBE0_HI``
+     - RW
+     - [7:0] cube buffer 0 base [39:32]
+   * - ``0x038``
+     - ``CUBE1_LO``
+     - RW
+     - Cube buffer 1 base [31:0]
+   * - ``0x03C``
+     - ``CUBE1_HI``
+     - RW
+     - [7:0] cube buffer 1 base [39:32]
+   * - ``0x040``
+     - ``COMMIT``
+     - W1S
+     - [0] commit the pending set at the next frame start, [4] swap the range
+       window bank, [5] swap the Doppler window bank, [6] swap the
+       calibration bank, [7] swap the geometry bank. Reads [0] as pending
+       and [7:4] as the requested swaps
+   * - ``0x044``
+     - ``CONTROL``
+     - WO
+     - [0] soft reset of the head
+   * - ``0x048``
+     - ``STATUS``
+     - W1C
+     - Sticky events, see below
+   * - ``0x04C``
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``STATUS``. ``irq_head[h]`` is the OR of the enabled
+       status bits
+   * - ``0x050``
+     - ``STATE``
+     - RO
+     - [1:0] head state, [4:2] slot 0 state, [7:5] slot 1 state (0 FREE,
+       1 FILLING, 2 WRITTEN, 3 TRANSFORMING, 4 GATHERING, 5 ABORTING),
+       [8] commit pending
+   * - ``0x054``
+     - ``RANGE_SAT``
+     - W1C
+     - [10:0] sticky saturation per range FFT stage, bit 10 the output
+       rounding
+   * - ``0x058``
+     - ``DOPPLER_SAT``
+     - W1C
+     - [10:0] the same for the Doppler FFT
+   * - ``0x05C``
+     - ``ANGLE_SAT``
+     - W1C
+     - [10:0] the same for the angle FFTs
+   * - ``0x060 + 4c``
+     - ``DROP_COUNT[c]``
+     - RO
+     - Frames dropped for cause ``c``: 0 marker, 1 chirp length, 2 chirp
+       count, 3 link error, 4 stall timeout, 5 buffer overflow, 6 no free
+       slot
+   * - ``0x080``
+     - ``FRAMES_STARTED``
+     - RO
+     - Accepted frame starts
+   * - ``0x084``
+     - ``FRAMES_DONE``
+     - RO
+     - Summaries written
+   * - ``0x088``
+     - ``RING_DROPS``
+     - RO
+     - Point records dropped on a full ring
+   * - ``0x08C``
+     - ``SUMMARY_DROPS``
+     - RO
+     - Summaries dropped on a full ring
+   * - ``0x090``
+     - ``POINT_EXCESS``
+     - RO
+     - Detections beyond the point limit
+   * - ``0x094``
+     - ``DEADLINE_MISSES``
+     - RO
+     - Frames that missed their deadline
+   * - ``0x098``
+     - ``CONFIG_ERRORS``
+     - RO
+     - Refused commits
+   * - ``0x0A0``
+     - ``RANGE_TIME``
+     - RO
+     - Range pipeline input cycles of the head
+   * - ``0x0A4``
+     - ``DOPPLER_TIME``
+     - RO
+     - Doppler engine time of the head
+   * - ``0x0A8``
+     - ``DOPPLER_BACKLOG_TIME``
+     - RO
+     - Doppler engine time while every enabled head was backlogged
+   * - ``0x0AC``
+     - ``ANGLE_TIME``
+     - RO
+     - Angle engine time of the head
+   * - ``0x0B0``
+     - ``ANGLE_BACKLOG_TIME``
+     - RO
+     - Angle engine time while every enabled head was backlogged
+   * - ``0x0C0``
+     - ``RING_BASE_LO``
+     - RW
+     - Ring base [31:0], 32-byte aligned
+   * - ``0x0C4``
+     - ``RING_BASE_HI``
+     - RW
+     - [7:0] ring base [39:32]
+   * - ``0x0C8``
+     - ``RING_SIZE``
+     - RW
+     - [4:0] ``size_log2``, 6 to 16 entries of 16 bytes
+   * - ``0x0CC``
+     - ``RING_WR_PTR``
+     - RO
+     - Entries written and acknowledged, free-running
+   * - ``0x0D0``
+     - ``RING_RD_PTR``
+     - RW
+     - Entries consumed by software, free-running
+   * - ``0x0E0``
+     - ``TBL_SEL``
+     - RW
+     - [1:0] table (0 range window, 1 Doppler window, 2 calibration,
+       3 geometry), [2] bank, [13:4] entry address
+   * - ``0x0E4``
+     - ``TBL_DATA``
+     - WO
+     - Writes the selected entry and increments the entry address
+   * - ``0x0E8``
+     - ``TBL_STATE``
+     - RO
+     - [3:0] active bank of each table, [11:8] bank 0 busy, [15:12] bank 1
+       busy, one bit per table
+
+Counters are 32 bits, wrap, and clear only on core reset. The ring
+registers ``RING_BASE_*`` and ``RING_SIZE`` can be written only while the head
+is IDLE or HALTED. ``RING_RD_PTR`` can be written at any time.
+
+.. list-table:: ``STATUS`` and ``IRQ_ENABLE`` bits
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - Frame done (summary written)
+   * - 1
+     - Frame dropped (any cause)
+   * - 2
+     - Configuration error (commit refused)
+   * - 3
+     - Deadline miss
+   * - 4
+     - Range FFT saturation
+   * - 5
+     - Doppler FFT saturation
+   * - 6
+     - Angle FFT saturation
+   * - 7
+     - Point record dropped on a full ring
+   * - 8
+     - Detections beyond the point limit
+   * - 9
+     - Drain done
+   * - 10
+     - Fatal error (bus error or firewall)
+   * - 11
+     - Drain timeout
+   * - 12
+     - Summary dropped on a full ring
+
+Tables
+~~~~~~
+
+Tables are written through ``TBL_SEL`` and ``TBL_DATA`` and cannot be read
+back. Each has two banks per head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Entry format
+   * - Range window
+     - 1024, by sample index
+     - [15:0] Q1.15
+   * - Doppler window
+     - 512, by chirp index
+     - [15:0] Q1.15
+   * - Calibration
+     - 192, by virtual channel ``v = tx N_rx + rx``
+     - [15:0] real, [31:16] imaginary, Q2.14
+   * - Geometry
+     - 192, by virtual channel
+     - [15] enable, [11:8] elevation row, [5:0] azimuth column
+
+A bank is busy while it is the active bank or while a frame in flight uses
+it. A write to ``TBL_DATA`` that selects a busy bank, or that arrives while
+``COMMIT`` is pending, completes with PSLVERR and has no effect. Software
+therefore writes the inactive bank and commits with the table's swap bit. A
+commit without a table's swap bit keeps that table's bank, so a change of
+registers alone never brings in an old or unwritten table.
+
+Head states
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+     - Left by
+   * - IDLE
+     - Stream discarded, registers writable
+     - Writing 1 to the head's ``HEAD_ENABLE`` bit (RUN)
+   * - RUN
+     - Frames accepted and processed
+     - Writing 0 to ``HEAD_ENABLE`` or the soft reset (DRAINING, then
+       IDLE); a fatal error (DRAINING, then HALTED)
+   * - DRAINING
+     - Abort in progress: no admission, queued work purged, jobs in engines
+       finish and are discarded
+     - Drain done
+   * - HALTED
+     - After a fatal error, stream discarded
+     - The soft reset (IDLE)
+
+Enabling a head is refused when its window is empty, when its window overlaps
+the window of another head that is not IDLE, or when the head has neither an
+active set nor a pending commit that passes the check. A refused enable leaves
+the head IDLE and sets its bit in ``SAFETY_STATUS``. Starting a head resets
+its frame number to zero. The pending set, the active set and the tables are
+kept through every state. After core reset no head has an active set, so the
+first frame of a head always takes a committed, checked set.
