@@ -107,10 +107,11 @@ class _Stage:
 def fft_fixed_parts(re, im, log2n, scale):
     """Spec algorithm on int64 parts. Returns (re, im, sat_mask)."""
     n = 1 << log2n
-    if re.shape[0] != n or im.shape[0] != n:
+    if re.shape[-1] != n or im.shape[-1] != n:
         raise ValueError("input length must be 2^log2n")
     re = np.array(re, dtype=np.int64)
     im = np.array(im, dtype=np.int64)
+    lead = re.shape[:-1]
     flags = _Stage()
     if log2n == 0:
         return re, im, 0
@@ -130,13 +131,13 @@ def fft_fixed_parts(re, im, log2n, scale):
     # first radix-2 stage for odd sizes
     if log2n % 2 == 1:
         h = n // 2
-        ar, ai = re[:h].copy(), im[:h].copy()
-        cr, ci = re[h:].copy(), im[h:].copy()
-        re[:h] = bf(ar + cr, s)
-        im[:h] = bf(ai + ci, s)
+        ar, ai = re[..., :h].copy(), im[..., :h].copy()
+        cr, ci = re[..., h:].copy(), im[..., h:].copy()
+        re[..., :h] = bf(ar + cr, s)
+        im[..., :h] = bf(ai + ci, s)
         dr = bf(ar - cr, s)
         di = bf(ai - ci, s)
-        re[h:], im[h:] = tw(dr, di, n, np.arange(h), s)
+        re[..., h:], im[..., h:] = tw(dr, di, n, np.arange(h), s)
         s = 1
         L = n // 2
     else:
@@ -145,32 +146,32 @@ def fft_fixed_parts(re, im, log2n, scale):
     # radix-2^2 stage pairs
     while L >= 4:
         q = L // 4
-        xr = re.reshape(n // L, L)
-        xi = im.reshape(n // L, L)
+        xr = re.reshape(lead + (n // L, L))
+        xi = im.reshape(lead + (n // L, L))
 
         # first butterfly, span L/2
-        ar, ai = xr[:, :L // 2].copy(), xi[:, :L // 2].copy()
-        cr, ci = xr[:, L // 2:].copy(), xi[:, L // 2:].copy()
-        xr[:, :L // 2] = bf(ar + cr, s)
-        xi[:, :L // 2] = bf(ai + ci, s)
-        xr[:, L // 2:] = bf(ar - cr, s)
-        xi[:, L // 2:] = bf(ai - ci, s)
+        ar, ai = xr[..., :L // 2].copy(), xi[..., :L // 2].copy()
+        cr, ci = xr[..., L // 2:].copy(), xi[..., L // 2:].copy()
+        xr[..., :L // 2] = bf(ar + cr, s)
+        xi[..., :L // 2] = bf(ai + ci, s)
+        xr[..., L // 2:] = bf(ar - cr, s)
+        xi[..., L // 2:] = bf(ai - ci, s)
 
         # multiply the last quarter by -j
-        vr = xr[:, 3 * q:].copy()
-        vi = xi[:, 3 * q:].copy()
-        xr[:, 3 * q:] = vi
-        xi[:, 3 * q:] = flags.sat(-vr, s)
+        vr = xr[..., 3 * q:].copy()
+        vi = xi[..., 3 * q:].copy()
+        xr[..., 3 * q:] = vi
+        xi[..., 3 * q:] = flags.sat(-vr, s)
 
         # second butterfly, span L/4
-        yr = xr.reshape(n // L, 2, 2, q)
-        yi = xi.reshape(n // L, 2, 2, q)
-        ar, ai = yr[:, :, 0, :].copy(), yi[:, :, 0, :].copy()
-        cr, ci = yr[:, :, 1, :].copy(), yi[:, :, 1, :].copy()
-        yr[:, :, 0, :] = bf(ar + cr, s + 1)
-        yi[:, :, 0, :] = bf(ai + ci, s + 1)
-        yr[:, :, 1, :] = bf(ar - cr, s + 1)
-        yi[:, :, 1, :] = bf(ai - ci, s + 1)
+        yr = xr.reshape(lead + (n // L, 2, 2, q))
+        yi = xi.reshape(lead + (n // L, 2, 2, q))
+        ar, ai = yr[..., 0, :].copy(), yi[..., 0, :].copy()
+        cr, ci = yr[..., 1, :].copy(), yi[..., 1, :].copy()
+        yr[..., 0, :] = bf(ar + cr, s + 1)
+        yi[..., 0, :] = bf(ai + ci, s + 1)
+        yr[..., 1, :] = bf(ar - cr, s + 1)
+        yi[..., 1, :] = bf(ai - ci, s + 1)
 
         # pair twiddle
         if L > 4:
@@ -182,8 +183,8 @@ def fft_fixed_parts(re, im, log2n, scale):
             tr, ti = _twiddle_arrays(L, e)
             pr = xr * tr - xi * ti
             pi = xr * ti + xi * tr
-            xr[:, :] = flags.sat(rnd(pr, TWIDDLE_FRAC), s + 1)
-            xi[:, :] = flags.sat(rnd(pi, TWIDDLE_FRAC), s + 1)
+            xr[...] = flags.sat(rnd(pr, TWIDDLE_FRAC), s + 1)
+            xi[...] = flags.sat(rnd(pi, TWIDDLE_FRAC), s + 1)
 
         s += 2
         L //= 4
@@ -195,7 +196,8 @@ def fft_fixed(x, log2n, scale):
     """Spec fixed-point FFT.
 
     x is a complex array of integers (or a (re, im) pair of integer arrays)
-    of length 2^log2n in natural order. Returns (y, sat) with y a complex
+    whose last axis has length 2^log2n in natural order; leading axes are
+    independent transforms. Returns (y, sat) with y a complex
     array of integers where position p holds bin bitrev(p), exactly as the
     in-place algorithm leaves it, and sat the stage saturation mask. The
     multiply by -j is counted with the first stage of its pair.
@@ -206,8 +208,8 @@ def fft_fixed(x, log2n, scale):
 
 
 def to_natural(y, log2n):
-    """Reorder a bit-reversed position array into bin order."""
-    return np.asarray(y)[bitrev_perm(log2n)]
+    """Reorder a bit-reversed position array into bin order (last axis)."""
+    return np.asarray(y)[..., bitrev_perm(log2n)]
 
 
 def fft_float(x, scale=0):
@@ -217,7 +219,8 @@ def fft_float(x, scale=0):
     the same bit-reversed position order as fft_fixed.
     """
     x = np.array(x, dtype=np.complex128)
-    n = x.shape[0]
+    n = x.shape[-1]
+    lead = x.shape[:-1]
     log2n = n.bit_length() - 1
     if n != 1 << log2n:
         raise ValueError("length must be a power of two")
@@ -235,9 +238,9 @@ def fft_float(x, scale=0):
     # first radix-2 stage for odd sizes
     if log2n % 2 == 1:
         h = n // 2
-        a, c = x[:h].copy(), x[h:].copy()
-        x[:h] = bf(a + c, s)
-        x[h:] = bf(a - c, s) * w(n, np.arange(h))
+        a, c = x[..., :h].copy(), x[..., h:].copy()
+        x[..., :h] = bf(a + c, s)
+        x[..., h:] = bf(a - c, s) * w(n, np.arange(h))
         s = 1
         L = n // 2
     else:
@@ -246,15 +249,15 @@ def fft_float(x, scale=0):
     # radix-2^2 stage pairs
     while L >= 4:
         q = L // 4
-        xv = x.reshape(n // L, L)
-        a, c = xv[:, :L // 2].copy(), xv[:, L // 2:].copy()
-        xv[:, :L // 2] = bf(a + c, s)
-        xv[:, L // 2:] = bf(a - c, s)
-        xv[:, 3 * q:] *= -1j
-        yv = xv.reshape(n // L, 2, 2, q)
-        a, c = yv[:, :, 0, :].copy(), yv[:, :, 1, :].copy()
-        yv[:, :, 0, :] = bf(a + c, s + 1)
-        yv[:, :, 1, :] = bf(a - c, s + 1)
+        xv = x.reshape(lead + (n // L, L))
+        a, c = xv[..., :L // 2].copy(), xv[..., L // 2:].copy()
+        xv[..., :L // 2] = bf(a + c, s)
+        xv[..., L // 2:] = bf(a - c, s)
+        xv[..., 3 * q:] *= -1j
+        yv = xv.reshape(lead + (n // L, 2, 2, q))
+        a, c = yv[..., 0, :].copy(), yv[..., 1, :].copy()
+        yv[..., 0, :] = bf(a + c, s + 1)
+        yv[..., 1, :] = bf(a - c, s + 1)
         if L > 4:
             p = np.arange(L)
             e = (p % q) * (p // (L // 2) + 2 * ((p // q) % 2))
