@@ -1,0 +1,44 @@
+# Silverfish-RSP build and test
+
+BUILD      ?= build
+TOP        := sfr_top
+FILELIST   := rtl/sfr_top.f
+PYTHON     ?= python3
+JOBS       ?= 2
+
+# Shipped builds: full size, and the reduced build used for place and route
+BUILD_FULL    :=
+BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
+
+.PHONY: all ci lint test elab model synth clean
+
+all: ci
+
+ci: lint test elab
+
+lint:
+	@echo "lint: verilator full build"
+	@$(VERILATOR_LINT) $(BUILD_FULL)
+	@echo "lint: verilator reduced build"
+	@$(VERILATOR_LINT) $(BUILD_REDUCED)
+	@echo "lint: slang full build"
+	@slang --quiet -f $(FILELIST) --top $(TOP)
+	@echo "lint: slang reduced build"
+	@slang --quiet -f $(FILELIST) --top $(TOP) -G NUM_HEADS=2 -G RANGE_FFT_SIZE=256
+	@echo "lint: passed"
+
+test:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab: passed"
+
+model:
+	@$(MAKE) --no-print-directory -C formal/murphi
+
+clean:
+	rm -rf $(BUILD)
