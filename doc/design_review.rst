@@ -1,0 +1,153 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it and were given only the requirements and the architecture. They worked
+concrete cases through it and reported the faults they could show. A second
+review of the plan added the cases C1 to C5. This table keeps each finding,
+the fix carried in the design and the test or run that covers it. A cell that
+reads "planned" names a test that is not yet in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A head's token bucket runs dry inside an admitted Doppler tile, so the
+       shared engine holds the tile for about 115,000 cycles and every other
+       head misses its deadline. Angle gathers stall the same way.
+     - serious
+     - Two buckets per head. The job bucket is debited with a job's whole
+       byte cost at admission and an admitted job's requests are never held
+       back. The stream bucket throttles only the head's own cube-writer
+       segments. The commit check requires job buckets deeper than the
+       largest job.
+     - planned: isolation test with a starved bucket and a fabric unit test.
+       The buckets are not built yet.
+   * - R2
+     - A soft reset lands after a Doppler tile's reads have returned and
+       before its write-back. The drain sees nothing outstanding, the slot is
+       reused, and the old NCI rows and write-back land in the new frame.
+     - serious
+     - Jobs carry slot and epoch, an abort advances the epoch and stale
+       results are discarded. A slot leaves ABORTING only when every unit's
+       busy bit of the slot and the fabric's outstanding count are clear.
+     - Murphi model (``make model``), scheduler testbench, planned top-level
+       head reset with a tile in flight
+   * - R3
+     - At ``N = 64``, ``N_c = 32`` and one or four RX the tile height exceeds
+       ``N``, so chirp segments land outside the cube buffer.
+     - serious
+     - ``R_t`` is capped at ``N``.
+     - Top-level test at the smallest sizes
+   * - R4
+     - A host that stops reading its ring makes the summary drop, both slots
+       wait for the summary's response, and the head loses every later frame.
+     - serious
+     - The slot frees when its last gather has returned, independent of the
+       ring. One ring entry is kept for each frame's summary, and a dropped
+       summary is counted.
+     - Top-level ring full and drain test
+   * - R5
+     - A reset of one clock domain alone leaves the APB toggle handshake out
+       of step, and at reset exit the core replays the last write or runs an
+       access built from reset values.
+     - serious
+     - Each side takes its toggle reference from the other side's
+       synchronized toggle at reset exit and ignores the other side while it
+       is in reset.
+     - Top-level reset tests of each domain alone with an access in the
+       first cycle after reset
+   * - R6
+     - The DDMA shift ``s*`` stays inside the Doppler engine, so a target at
+       unfolded bin 150 is reported at bin 22.
+     - serious
+     - ``s*`` travels with every NCI value through detection, the cell queue
+       and the angle engine into the record.
+     - Use case 1 with targets in every band
+   * - R7
+     - The in-place VC write-back writes every cube address twice per frame,
+       so an address-level write-once check fails on every frame.
+     - serious
+     - The invariant holds in two phases per tile, told apart by the client
+       in the AXI ID.
+     - The memory model's invariant checker in every top-level test
+   * - R8
+     - Four heads at peak input need 24.1 bytes per cycle of the write
+       channel while Doppler write-back adds up to 14. With burst-counting
+       arbitration the cube writer gets too little and ingest overflows.
+     - serious
+     - The write arbiter counts beats and guarantees the cube writer 80% of
+       write beats while it has segments ready. The other clients hold at
+       most 8 of the 32 write slots.
+     - Fabric testbench share measurement; planned four-head stress test
+   * - R9
+     - One range job per head held until its last output cannot keep up at
+       ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
+     - serious
+     - A head's range lock covers only its job's input. The next job follows
+       into the same pipeline directly.
+     - Top-level test at ``N = 64``, 16 RX and full rate
+   * - R10
+     - A work-conserving DWRR cannot hold every head within 5% of its weight
+       when the heads are not all backlogged.
+     - serious
+     - Shares are measured as engine time while the heads are backlogged,
+       with backlog-gated counters.
+     - Scheduler testbench share measurement; planned use case 2 test
+   * - R11
+     - With tiles interleaved all heads end Doppler together, and at 256
+       cycles per cell the angle work brings use case 2 close to its 600,000
+       cycle limit.
+     - minor
+     - Angle engine target of at most 200 cycles per cell at ``N_az = 64``
+       with 8 occupied rows.
+     - Angle engine throughput bench; planned use case 2 latency test
+   * - C1
+     - A head abort reports the drain while a Doppler tile of the head is
+       still in the engine with nothing outstanding on AXI. The slot is
+       reused and the old tile's rows and write-back pass as current.
+     - serious
+     - Same mechanism as R2. The head's drain completes only when every slot
+       of the head is FREE, which needs every busy bit clear. Epochs advance
+       on abort and are never reset by it.
+     - Murphi model, scheduler testbench; planned top-level soft reset with a
+       tile in flight
+   * - C2
+     - With staggered frames and lending of idle engine time, a flooding head
+       takes every second tile from a quiet head that would otherwise have
+       the engine alone, and the quiet head's latency grows by over 50%.
+     - serious
+     - Each enabled head's Doppler and angle share is reserved. At a turn
+       with no eligible job the engine waits for that head instead of lending
+       its time. The use case 2 budget already assumes quarter shares.
+     - Scheduler testbench flood test
+   * - C3
+     - Settings written between a commit and the frame start that takes it
+       mix into the frame, so a frame runs with half of the next set.
+     - serious
+     - While a commit is pending, writes to the pending registers and the
+       table data register are refused with PSLVERR.
+     - planned: top-level test writing during a pending commit
+   * - C4
+     - A commit that changes only registers also swaps every table bank, so
+       the frame picks up an old or unwritten table.
+     - serious
+     - One swap bit per table in the commit. Only the named tables change
+       bank, and each slot's snapshot records the banks it uses.
+     - planned: top-level test committing registers alone after a table
+       swap
+   * - C5
+     - An APB reset clears the request toggle. The core can see the toggle
+       change before it sees the reset and executes the last access again.
+     - serious
+     - The reset level crosses with immediate assertion, and the request
+       toggle takes two more synchronizer stages than the reset level. After
+       a core reset the core side reports itself ready only after it has
+       taken its reference.
+     - planned: top-level APB reset test after an odd number of accesses
