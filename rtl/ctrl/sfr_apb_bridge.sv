@@ -56,6 +56,7 @@ module sfr_apb_bridge
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  core_ready_p;
+  logic                  core_out_of_reset_p;
   logic                  ack_tgl_p;
 
   // Core-side state
@@ -84,6 +85,16 @@ module sfr_apb_bridge
     .rst_n (rst_n),
     .d     (core_ready_c_q),
     .q     (core_ready_p)
+  );
+
+  sfr_sync #(
+    .WIDTH  (1),
+    .STAGES (2)
+  ) u_core_reset_to_apb (
+    .clk   (pclk),
+    .rst_n (rst_n),
+    .d     (1'b1),
+    .q     (core_out_of_reset_p)
   );
 
   sfr_sync #(
@@ -140,12 +151,12 @@ module sfr_apb_bridge
             payload_addr_q  <= paddr;
             payload_wdata_q <= pwdata;
             payload_strb_q  <= pstrb;
-            if (!core_ready_p) begin
+            if (!core_out_of_reset_p) begin
               pready_q    <= 1'b1;
               pslverr_q   <= 1'b1;
               prdata_q    <= '0;
               apb_state_q <= APB_DONE;
-            end else if (ack_tgl_p != req_tgl_p_q) begin
+            end else if (!core_ready_p || (ack_tgl_p != req_tgl_p_q)) begin
               apb_state_q <= APB_SETTLE;
             end else begin
               req_tgl_p_q <= !req_tgl_p_q;
@@ -156,19 +167,19 @@ module sfr_apb_bridge
 
         // Wait for the two sides to agree after a reset of either
         APB_SETTLE: begin
-          if (!core_ready_p) begin
+          if (!core_out_of_reset_p) begin
             pready_q    <= 1'b1;
             pslverr_q   <= 1'b1;
             prdata_q    <= '0;
             apb_state_q <= APB_DONE;
-          end else if (ack_tgl_p == req_tgl_p_q) begin
+          end else if (core_ready_p && (ack_tgl_p == req_tgl_p_q)) begin
             req_tgl_p_q <= !req_tgl_p_q;
             apb_state_q <= APB_WAIT;
           end
         end
 
         APB_WAIT: begin
-          if (!core_ready_p) begin
+          if (!core_out_of_reset_p || !core_ready_p) begin
             pready_q    <= 1'b1;
             pslverr_q   <= 1'b1;
             prdata_q    <= '0;
