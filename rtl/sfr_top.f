@@ -6,6 +6,14 @@ rtl/common/sfr_fifo.sv
 rtl/ctrl/sfr_ctrl.sv
 rtl/sched/sfr_sched.sv
 rtl/ingest/sfr_ingest.sv
+rtl/fft/sfr_fft_pkg.sv
+rtl/fft/sfr_fft_delay.sv
+rtl/fft/sfr_fft_twiddle_rom.sv
+rtl/fft/sfr_fft_twiddle.sv
+rtl/fft/sfr_fft_sdf.sv
+rtl/fft/sfr_fft_cross.sv
+rtl/fft/sfr_fft.sv
+rtl/range/sfr_range_pipe.sv
 rtl/range/sfr_range.sv
 rtl/cube/sfr_cube_writer.sv
 rtl/doppler/sfr_doppler.sv

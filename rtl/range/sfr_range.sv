@@ -18,6 +18,31 @@ module sfr_range
   output sfr_sat_evt_t   [1:0]                          range_sat,
   output logic           [NUM_HEADS-1:0][NUM_SLOTS-1:0] range_sched_busy
 );
-  assign range_cube_valid = '0; assign range_cube_beat = '0; assign range_sched_done_valid = '0;
-  assign range_sched_done_head = '0; assign range_sat_valid = '0; assign range_sat = '0; assign range_sched_busy = '0;
+
+  localparam int PIPES = 2;
+
+  logic [PIPES-1:0][NUM_HEADS-1:0][NUM_SLOTS-1:0] pipe_busy;
+
+  for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
+    sfr_range_pipe #(
+      .NUM_HEADS      (NUM_HEADS),
+      .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
+    ) u_pipe (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ingest_pipe_valid     (ingest_range_valid[pipe]),
+      .ingest_pipe_beat      (ingest_range_beat[pipe]),
+      .pipe_cube_valid       (range_cube_valid[pipe]),
+      .pipe_cube_beat        (range_cube_beat[pipe]),
+      .pipe_sched_done_valid (range_sched_done_valid[pipe]),
+      .pipe_sched_done_head  (range_sched_done_head[pipe]),
+      .pipe_sat_valid        (range_sat_valid[pipe]),
+      .pipe_sat              (range_sat[pipe]),
+      .pipe_sched_busy       (pipe_busy[pipe])
+    );
+  end
+
+  // Both pipelines' busy bits are registered, so their union is too
+  assign range_sched_busy = pipe_busy[0] | pipe_busy[1];
+
 endmodule
