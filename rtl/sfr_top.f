@@ -19,6 +19,14 @@ rtl/cube/sfr_cube_writer.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect.sv
 rtl/angle/sfr_angle.sv
+rtl/output/sfr_output_stage.sv
+rtl/output/sfr_output_pack.sv
+rtl/output/sfr_output_wdata.sv
+rtl/output/sfr_output_cpl.sv
 rtl/output/sfr_output.sv
+rtl/fabric/sfr_fabric_skid.sv
+rtl/fabric/sfr_fabric_order.sv
+rtl/fabric/sfr_fabric_port.sv
+rtl/fabric/sfr_fabric_wr_arb.sv
 rtl/fabric/sfr_fabric.sv
 rtl/sfr_top.sv

@@ -1,0 +1,119 @@
+// Point output write-data buffer
+
+module sfr_output_wdata
+  import sfr_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  input  logic                   pack_wdata_write,
+  input  logic [AXI_DATA_W-1:0]  pack_wdata_data,
+  input  logic [1:0]             pack_wdata_half,
+  input  logic                   pack_wdata_last,
+  output logic                   wdata_pack_room,
+
+  output logic                   output_fabric_wdat_valid,
+  input  logic                   output_fabric_wdat_ready,
+  output sfr_mem_wdat_t          output_fabric_wdat
+);
+
+  localparam int BUF_DEPTH   = 4 * BURST_BEATS_MAX;
+  localparam int BUF_ADDR_W  = $clog2(BUF_DEPTH);
+  localparam int BUF_PTR_W   = BUF_ADDR_W + 1;
+  localparam int READ_LATENCY = 2;
+  localparam int PREFETCH_DEPTH = READ_LATENCY + 2;
+  localparam int HALF_BYTES  = AXI_STRB_W / 2;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [1:0]            half;
+    logic                  last;
+  } beat_t;
+
+  logic [BUF_PTR_W-1:0]  wr_ptr_q;
+  logic [BUF_PTR_W-1:0]  rd_ptr_q;
+  logic [BUF_PTR_W-1:0]  wr_ptr_next;
+  logic [BUF_PTR_W-1:0]  rd_ptr_next;
+  logic                  room_q;
+  logic [READ_LATENCY-1:0] inflight_q;
+  logic                  read_issue;
+  beat_t                 ram_wr_data;
+  logic                  ram_ecc_corrected;
+  logic                  ram_ecc_uncorrected;
+  beat_t                 ram_rd_data;
+  logic                  prefetch_in_ready;
+  logic                  prefetch_valid;
+  beat_t                 prefetch_out;
+  logic [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
+  logic [2:0]            prefetch_pending;
+
+  assign ram_wr_data.data = pack_wdata_data;
+  assign ram_wr_data.half = pack_wdata_half;
+  assign ram_wr_data.last = pack_wdata_last;
+
+  // Read ahead while the prefetch queue has space for everything in flight
+  assign prefetch_pending = 3'(prefetch_count) + 3'(inflight_q[0]) + 3'(inflight_q[1]);
+  assign read_issue       = (rd_ptr_q != wr_ptr_q) && (prefetch_pending < 3'(PREFETCH_DEPTH));
+  assign wr_ptr_next      = wr_ptr_q + BUF_PTR_W'(pack_wdata_write);
+  assign rd_ptr_next      = rd_ptr_q + BUF_PTR_W'(read_issue);
+
+  sfr_ram_1r1w #(
+    .WIDTH        ($bits(beat_t)),
+    .DEPTH        (BUF_DEPTH),
+    .READ_LATENCY (READ_LATENCY)
+  ) u_beat_ram (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_en           (pack_wdata_write),
+    .wr_addr         (wr_ptr_q[BUF_ADDR_W-1:0]),
+    .wr_data         (ram_wr_data),
+    .rd_en           (read_issue),
+    .rd_addr         (rd_ptr_q[BUF_ADDR_W-1:0]),
+    .rd_data         (ram_rd_data),
+    .ecc_inject      (2'b00),
+    .ecc_corrected   (ram_ecc_corrected),
+    .ecc_uncorrected (ram_ecc_uncorrected)
+  );
+
+  // Pointers and room for one more burst
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q   <= '0;
+      rd_ptr_q   <= '0;
+      inflight_q <= '0;
+      room_q     <= 1'b0;
+    end else begin
+      wr_ptr_q   <= wr_ptr_next;
+      rd_ptr_q   <= rd_ptr_next;
+      inflight_q <= {inflight_q[READ_LATENCY-2:0], read_issue};
+      room_q     <= ((wr_ptr_next - rd_ptr_next) <= BUF_PTR_W'(BUF_DEPTH - BURST_BEATS_MAX));
+    end
+  end
+
+  assign wdata_pack_room = room_q;
+
+  sfr_fifo #(
+    .T     (beat_t),
+    .DEPTH (PREFETCH_DEPTH)
+  ) u_prefetch (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (inflight_q[READ_LATENCY-1]),
+    .in_ready  (prefetch_in_ready),
+    .in_data   (ram_rd_data),
+    .out_valid (prefetch_valid),
+    .out_ready (output_fabric_wdat_ready),
+    .out_data  (prefetch_out),
+    .count     (prefetch_count)
+  );
+
+  assign output_fabric_wdat_valid = prefetch_valid;
+  assign output_fabric_wdat.data  = prefetch_out.data;
+  assign output_fabric_wdat.strb  = {{HALF_BYTES{prefetch_out.half[1]}}, {HALF_BYTES{prefetch_out.half[0]}}};
+  assign output_fabric_wdat.last  = prefetch_out.last;
+
+  logic unused_ok;
+  assign unused_ok = prefetch_in_ready ^ ram_ecc_corrected ^ ram_ecc_uncorrected;
+
+endmodule
