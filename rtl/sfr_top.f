@@ -5,6 +5,9 @@ rtl/common/sfr_reset_sync.sv
 rtl/common/sfr_fifo.sv
 rtl/ctrl/sfr_ctrl.sv
 rtl/sched/sfr_sched.sv
+rtl/ingest/sfr_ingest_pkg.sv
+rtl/ingest/sfr_ingest_head.sv
+rtl/ingest/sfr_ingest_pipe.sv
 rtl/ingest/sfr_ingest.sv
 rtl/fft/sfr_fft_pkg.sv
 rtl/fft/sfr_fft_delay.sv
