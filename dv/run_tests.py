@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+"""Silverfish-RSP test runner."""
+
+import argparse
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[1]
+KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+CASES = ROOT / "dv" / "tests" / "cases"
+
+
+def tb_build_command(build):
+    return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+            "--timescale", "1ps/1ps", "-O2", "-j", "2", "--Mdir", str(build / "tb" / "obj"),
+            "-f", "dv/tb/tb.f", "--top-module", "sfr_tb_top", "-o", "sfr_tb"]
+
+
+def case_command(build, name):
+    return [sys.executable, "dv/tb/sfr_tb_case.py", str(CASES / f"{name}.json"),
+            "--build", str(build / "tb")]
+
+
+def test_list(build):
+    """Every test as (name, command, time limit in seconds). The build runs first, alone."""
+    tests = [
+        ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
+        ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
+    ]
+    for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
+                 "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure"):
+        tests.append((f"top_{name}", case_command(build, name), 900))
+    return tests
+
+
+def load_known_failures():
+    known = {}
+    if KNOWN_FAILURES.exists():
+        for line in KNOWN_FAILURES.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
+    return known
+
+
+def run(name, command, limit, logs):
+    start = time.time()
+    log_path = logs / f"{name}.log"
+    try:
+        with open(log_path, "w") as out:
+            proc = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=limit)
+        ok = proc.returncode == 0
+        detail = f"exit {proc.returncode}"
+    except subprocess.TimeoutExpired:
+        ok = False
+        detail = f"timed out after {limit} s"
+    except OSError as exc:
+        ok = False
+        detail = f"could not start: {exc}"
+    return name, ok, detail, time.time() - start, log_path
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--only", nargs="*", help="run only these tests")
+    args = parser.parse_args()
+    build = Path(args.build).resolve()
+    logs = build / "tb" / "logs"
+    logs.mkdir(parents=True, exist_ok=True)
+    known = load_known_failures()
+
+    tests = test_list(build)
+    if args.only:
+        tests = [t for t in tests if t[0] in args.only]
+    results = []
+
+    # build the testbench once
+    print("building the top-level testbench", flush=True)
+    name, ok, detail, seconds, log_path = run("tb_build", tb_build_command(build), 900, logs)
+    print(f"{'PASS' if ok else 'FAIL'} tb_build ({seconds:.0f} s, {detail})", flush=True)
+    results.append((name, ok))
+    if not ok:
+        print(f"  see {log_path}", flush=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = [pool.submit(run, n, c, t, logs) for n, c, t in tests]
+        for future in futures:
+            name, ok, detail, seconds, log_path = future.result()
+            status = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
+            print(f"{status} {name} ({seconds:.0f} s, {detail})", flush=True)
+            if not ok:
+                print(f"  see {log_path}", flush=True)
+                if name in known:
+                    print(f"  known failure: {known[name]}", flush=True)
+            results.append((name, ok))
+
+    passed = sum(1 for _, ok in results if ok)
+    failed = len(results) - passed
+    unexpected = [n for n, ok in results if not ok and n not in known]
+    stale = [n for n, ok in results if ok and n in known]
+    for name in stale:
+        print(f"note: {name} passes but is listed as a known failure", flush=True)
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,499 @@
+// Testbench AXI memory with cube invariant checks
+
+module sfr_tb_axi_mem
+  import sfr_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+
+  input  logic [AXI_ID_W-1:0]   awid,
+  input  logic [AXI_ADDR_W-1:0] awaddr,
+  input  logic [AXI_LEN_W-1:0]  awlen,
+  input  logic [2:0]            awsize,
+  input  logic [1:0]            awburst,
+  input  logic                  awvalid,
+  output logic                  awready,
+  input  logic [AXI_DATA_W-1:0] wdata,
+  input  logic [AXI_STRB_W-1:0] wstrb,
+  input  logic                  wlast,
+  input  logic                  wvalid,
+  output logic                  wready,
+  output logic [AXI_ID_W-1:0]   bid,
+  output logic [1:0]            bresp,
+  output logic                  bvalid,
+  input  logic                  bready,
+  input  logic [AXI_ID_W-1:0]   arid,
+  input  logic [AXI_ADDR_W-1:0] araddr,
+  input  logic [AXI_LEN_W-1:0]  arlen,
+  input  logic [2:0]            arsize,
+  input  logic [1:0]            arburst,
+  input  logic                  arvalid,
+  output logic                  arready,
+  output logic [AXI_ID_W-1:0]   rid,
+  output logic [AXI_DATA_W-1:0] rdata,
+  output logic [1:0]            rresp,
+  output logic                  rlast,
+  output logic                  rvalid,
+  input  logic                  rready
+);
+
+  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // Cube word states, one per 4-byte sample
+  localparam byte unsigned CUBE_EMPTY         = 8'd0;
+  localparam byte unsigned CUBE_RANGE_WRITTEN = 8'd1;
+  localparam byte unsigned CUBE_RANGE_ACKED   = 8'd2;
+  localparam byte unsigned CUBE_RANGE_READ    = 8'd3;
+  localparam byte unsigned CUBE_VC_WRITTEN    = 8'd4;
+  localparam byte unsigned CUBE_VC_ACKED      = 8'd5;
+
+  localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           len;
+  } addr_cmd_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+  } wbeat_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [1:0]            resp;
+    longint unsigned       due;
+    longint unsigned       seq;
+    longint unsigned       first_key;
+    logic [1:0]            client;
+    bit                    complete;
+    logic [BURST_BEATS_MAX-1:0][AXI_STRB_W-1:0] strobes;
+  } bresp_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           len;
+    int unsigned           beat;
+    logic [1:0]            resp;
+    longint unsigned       due;
+    longint unsigned       seq;
+  } rburst_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    logic [1:0]      resp;
+  } err_range_t;
+
+  // Storage, sparse by 32-byte beat
+  logic [AXI_DATA_W-1:0] mem [longint unsigned];
+  byte unsigned          cube_state [longint unsigned];
+
+  addr_cmd_t  aw_queue [$];
+  wbeat_t     w_queue [$];
+  bresp_t     b_pending [$];
+  rburst_t    r_pending [$];
+  err_range_t err_ranges [$];
+
+  int unsigned     ready_percent;
+  int unsigned     latency_min;
+  int unsigned     latency_max;
+  bit              allow_rewrite;
+  bit              check_cube;
+  int              cube_log;
+  longint unsigned cycle;
+  longint unsigned seq_counter;
+  int unsigned     error_count;
+  int unsigned     write_bursts;
+  int unsigned     read_bursts;
+  int unsigned     outstanding_writes;
+  int unsigned     outstanding_reads;
+
+  int unsigned w_beat_index;
+  int          b_pick;
+  int          r_pick;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("mem_ready_pct=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("mem_lat_min=%d", latency_min)) latency_min = 10;
+    if (!$value$plusargs("mem_lat_max=%d", latency_max)) latency_max = 80;
+    allow_rewrite = $test$plusargs("mem_allow_rewrite");
+    check_cube = !$test$plusargs("mem_no_cube_check");
+    if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
+    cube_log = 0;
+    error_count = 0;
+    write_bursts = 0;
+    read_bursts = 0;
+    seq_counter = 0;
+    w_beat_index = 0;
+  end
+
+  // Report a failed memory check
+  function automatic void fail(input string message);
+    error_count++;
+    if (error_count <= 20) $display("%t MEM ERROR: %s", $time, message);
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic longint unsigned latency();
+    return longint'(latency_min + 32'($urandom) % (latency_max - latency_min + 1));
+  endfunction
+
+  // Add an address range that answers with an error
+  function automatic void add_error_range(input longint unsigned lo, input longint unsigned hi,
+                                          input logic [1:0] resp);
+    err_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.resp = resp;
+    err_ranges.push_back(range);
+  endfunction
+
+  function automatic logic [1:0] response_for(input logic [AXI_ADDR_W-1:0] addr,
+                                              input int unsigned len);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(addr);
+    last  = first + longint'(64'(len) + 64'd1) * longint'(BEAT_BYTES) - 64'd1;
+    foreach (err_ranges[i]) begin
+      if (first <= err_ranges[i].hi && last >= err_ranges[i].lo) return err_ranges[i].resp;
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Backdoor access for the host model
+  function automatic logic [127:0] read_entry(input longint unsigned addr);
+    logic [AXI_DATA_W-1:0] beat;
+    longint unsigned key;
+    key = addr >> 5;
+    beat = mem.exists(key) ? mem[key] : '0;
+    return addr[4] ? beat[255:128] : beat[127:0];
+  endfunction
+
+  function automatic void open_cube_log(input string path);
+    cube_log = $fopen(path, "w");
+  endfunction
+
+  // Reset the invariant when the interconnect is reset with the core
+  function automatic void clear_transactions();
+    aw_queue.delete();
+    w_queue.delete();
+    b_pending.delete();
+    r_pending.delete();
+    cube_state.delete();
+    w_beat_index = 0;
+    outstanding_writes = 0;
+    outstanding_reads = 0;
+  endfunction
+
+  // Apply one write beat to memory and to the cube state
+  function automatic void write_beat(input addr_cmd_t cmd, input wbeat_t beat,
+                                     input logic [1:0] resp);
+    longint unsigned key;
+    logic [AXI_DATA_W-1:0] old;
+    logic [1:0] client;
+    key = (longint'(cmd.addr) >> 5) + longint'(w_beat_index);
+    client = cmd.id[AXI_ID_W-1 -: 2];
+    if (resp == RESP_OKAY) begin
+      old = mem.exists(key) ? mem[key] : '0;
+      for (int b = 0; b < AXI_STRB_W; b++) begin
+        if (beat.strb[b]) old[8*b +: 8] = beat.data[8*b +: 8];
+      end
+      mem[key] = old;
+    end
+    if (cube_log != 0 && client == CLIENT_CUBE) begin
+      $fdisplay(cube_log, "%h %h %h", key << 5, beat.strb, beat.data);
+    end
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      logic [3:0] strobes;
+      longint unsigned word;
+      strobes = beat.strb[4*w +: 4];
+      word = key * WORDS_PER_BEAT + longint'(w);
+      if (strobes != 4'h0 && strobes != 4'hf) begin
+        fail($sformatf("client %0d writes part of a sample at %h", client, word << 2));
+      end
+      if (strobes != 4'h0 && check_cube && (client == CLIENT_CUBE || client == CLIENT_DOPPLER)) begin
+        byte unsigned state;
+        state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
+        if (client == CLIENT_CUBE) begin
+          if (state == CUBE_RANGE_WRITTEN || (state == CUBE_RANGE_ACKED && !allow_rewrite)) begin
+            fail($sformatf("range sample at %h written twice before the Doppler read", word << 2));
+          end else if (state == CUBE_VC_WRITTEN) begin
+            fail($sformatf("range sample at %h written over an unacknowledged VC write", word << 2));
+          end
+          cube_state[word] = CUBE_RANGE_WRITTEN;
+        end else begin
+          if (state == CUBE_VC_WRITTEN || state == CUBE_VC_ACKED) begin
+            fail($sformatf("VC sample at %h written twice", word << 2));
+          end else if (state != CUBE_RANGE_READ) begin
+            fail($sformatf("VC write at %h before its range data was read (state %0d)",
+                           word << 2, state));
+          end
+          cube_state[word] = CUBE_VC_WRITTEN;
+        end
+      end
+    end
+  endfunction
+
+  // Apply a write response to the cube state
+  function automatic void ack_write(input bresp_t pend);
+    if (!check_cube || !(pend.client == CLIENT_CUBE || pend.client == CLIENT_DOPPLER)) return;
+    for (int i = 0; i < BURST_BEATS_MAX * WORDS_PER_BEAT; i++) begin
+      longint unsigned word;
+      word = pend.first_key * WORDS_PER_BEAT + longint'(i);
+      if (pend.strobes[i / WORDS_PER_BEAT][4 * (i % WORDS_PER_BEAT)] && cube_state.exists(word)) begin
+        if (pend.client == CLIENT_CUBE && cube_state[word] == CUBE_RANGE_WRITTEN) begin
+          cube_state[word] = CUBE_RANGE_ACKED;
+        end
+        if (pend.client == CLIENT_DOPPLER && cube_state[word] == CUBE_VC_WRITTEN) begin
+          cube_state[word] = CUBE_VC_ACKED;
+        end
+      end
+    end
+  endfunction
+
+  // Check a read request against the cube phases
+  function automatic void check_read(input addr_cmd_t cmd);
+    logic [1:0] client;
+    client = cmd.id[AXI_ID_W-1 -: 2];
+    if (!check_cube) return;
+    for (int beat = 0; beat <= int'(cmd.len); beat++) begin
+      longint unsigned key;
+      int vc_words;
+      int stale_words;
+      key = (longint'(cmd.addr) >> 5) + longint'(beat);
+      vc_words = 0;
+      stale_words = 0;
+      for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+        longint unsigned word;
+        byte unsigned state;
+        word = key * WORDS_PER_BEAT + longint'(w);
+        state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
+        if (client == CLIENT_DOPPLER) begin
+          if (state != CUBE_RANGE_ACKED && state != CUBE_RANGE_READ) begin
+            fail($sformatf("Doppler read of %h before its write response (state %0d)",
+                           word << 2, state));
+          end
+        end else if (client == CLIENT_ANGLE) begin
+          if (state == CUBE_VC_ACKED) vc_words++;
+          else if (state == CUBE_RANGE_READ) stale_words++;
+          else begin
+            fail($sformatf("angle gather of %h before its VC write response (state %0d)",
+                           word << 2, state));
+          end
+        end
+      end
+      if (client == CLIENT_ANGLE && vc_words == 0 && stale_words != 0) begin
+        fail($sformatf("angle gather of beat %h holding no written-back VC data", key << 5));
+      end
+    end
+  endfunction
+
+  function automatic void mark_read(input longint unsigned key, input logic [1:0] client);
+    if (!check_cube || client != CLIENT_DOPPLER) return;
+    for (int w = 0; w < WORDS_PER_BEAT; w++) begin
+      longint unsigned word;
+      word = key * WORDS_PER_BEAT + longint'(w);
+      if (cube_state.exists(word) && cube_state[word] == CUBE_RANGE_ACKED) begin
+        cube_state[word] = CUBE_RANGE_READ;
+      end
+    end
+  endfunction
+
+  // Pick a random entry that is due and oldest of its ID
+  function automatic int pick_b();
+    int candidates [$];
+    foreach (b_pending[i]) begin
+      bit oldest;
+      oldest = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        if (b_pending[j].id == b_pending[i].id) oldest = 1'b0;
+      end
+      if (oldest && b_pending[i].complete && b_pending[i].due <= cycle) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom % candidates.size()];
+  endfunction
+
+  function automatic int pick_r();
+    int candidates [$];
+    foreach (r_pending[i]) begin
+      bit oldest;
+      oldest = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        if (r_pending[j].id == r_pending[i].id) oldest = 1'b0;
+      end
+      if (oldest && r_pending[i].due <= cycle) candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom % candidates.size()];
+  endfunction
+
+  // Channel behaviour
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      arready <= 1'b0;
+      bvalid  <= 1'b0;
+      rvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= '0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= '0;
+      rlast   <= 1'b0;
+      b_pick  <= -1;
+      r_pick  <= -1;
+      clear_transactions();
+      cycle   <= 0;
+    end else begin
+      cycle <= cycle + 1;
+
+      // accept write addresses
+      if (awvalid && awready) begin
+        addr_cmd_t cmd;
+        cmd.id   = awid;
+        cmd.addr = awaddr;
+        cmd.len  = int'(awlen);
+        aw_queue.push_back(cmd);
+        write_bursts++;
+        outstanding_writes++;
+      end
+
+      // accept write data
+      if (wvalid && wready) begin
+        wbeat_t beat;
+        beat.data = wdata;
+        beat.strb = wstrb;
+        beat.last = wlast;
+        w_queue.push_back(beat);
+      end
+
+      // retire write beats against their bursts
+      while (aw_queue.size() != 0 && w_queue.size() != 0) begin
+        addr_cmd_t cmd;
+        wbeat_t beat;
+        logic [1:0] resp;
+        cmd = aw_queue[0];
+        beat = w_queue.pop_front();
+        resp = response_for(cmd.addr, cmd.len);
+        if (w_beat_index == 0) begin
+          bresp_t pend;
+          pend.id = cmd.id;
+          pend.resp = resp;
+          pend.due = cycle + latency();
+          pend.seq = seq_counter;
+          pend.first_key = longint'(cmd.addr) >> 5;
+          pend.client = cmd.id[AXI_ID_W-1 -: 2];
+          pend.complete = 1'b0;
+          pend.strobes = '0;
+          seq_counter++;
+          b_pending.push_back(pend);
+        end
+        write_beat(cmd, beat, resp);
+        if (w_beat_index < BURST_BEATS_MAX) begin
+          b_pending[b_pending.size() - 1].strobes[w_beat_index] = beat.strb;
+        end
+        if (beat.last != (w_beat_index == cmd.len)) begin
+          fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last,
+                         w_beat_index, cmd.len + 1, cmd.addr));
+        end
+        if (w_beat_index == cmd.len) begin
+          b_pending[b_pending.size() - 1].complete = 1'b1;
+          void'(aw_queue.pop_front());
+          w_beat_index = 0;
+        end else begin
+          w_beat_index++;
+        end
+      end
+
+      // write responses, reordered across IDs
+      if (bvalid && bready) begin
+        ack_write(b_pending[b_pick]);
+        b_pending.delete(b_pick);
+        outstanding_writes--;
+      end
+      if (!bvalid || bready) begin
+        int pick;
+        pick = pick_b();
+        if (pick >= 0) begin
+          bvalid <= 1'b1;
+          bid    <= b_pending[pick].id;
+          bresp  <= b_pending[pick].resp;
+          b_pick <= pick;
+        end else begin
+          bvalid <= 1'b0;
+          b_pick <= -1;
+        end
+      end
+
+      // accept read addresses
+      if (arvalid && arready) begin
+        addr_cmd_t cmd;
+        rburst_t burst;
+        cmd.id   = arid;
+        cmd.addr = araddr;
+        cmd.len  = int'(arlen);
+        check_read(cmd);
+        burst.id   = arid;
+        burst.addr = araddr;
+        burst.len  = int'(arlen);
+        burst.beat = 0;
+        burst.resp = response_for(araddr, int'(arlen));
+        burst.due  = cycle + latency();
+        burst.seq  = seq_counter;
+        seq_counter++;
+        r_pending.push_back(burst);
+        read_bursts++;
+        outstanding_reads++;
+      end
+
+      // read data, interleaved across IDs
+      if (rvalid && rready) begin
+        mark_read((longint'(r_pending[r_pick].addr) >> 5) + longint'(r_pending[r_pick].beat),
+                  r_pending[r_pick].id[AXI_ID_W-1 -: 2]);
+        if (r_pending[r_pick].beat == r_pending[r_pick].len) begin
+          r_pending.delete(r_pick);
+          outstanding_reads--;
+        end else begin
+          r_pending[r_pick].beat++;
+        end
+      end
+      if (!rvalid || rready) begin
+        int pick;
+        pick = chance(ready_percent) ? pick_r() : -1;
+        if (pick >= 0) begin
+          longint unsigned key;
+          key = (longint'(r_pending[pick].addr) >> 5) + longint'(r_pending[pick].beat);
+          rvalid <= 1'b1;
+          rid    <= r_pending[pick].id;
+          rresp  <= r_pending[pick].resp;
+          rdata  <= mem.exists(key) ? mem[key] : '0;
+          rlast  <= (r_pending[pick].beat == r_pending[pick].len);
+          r_pick <= pick;
+        end else begin
+          rvalid <= 1'b0;
+          r_pick <= -1;
+        end
+      end
+
+      // random ready on the request channels
+      awready <= chance(ready_percent);
+      wready  <= chance(ready_percent);
+      arready <= chance(ready_percent);
+    end
+  end
+
+  // Unused request fields are checked at the top's ports
+  wire unused_ok = &{1'b0, awsize, awburst, arsize, arburst};
+
+endmodule

@@ -1,0 +1,564 @@
+#!/usr/bin/env python3
+"""Run one top-level test case: write its stimulus, simulate, compare with the model."""
+
+import argparse
+import json
+import math
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "model"))
+
+from sfr_model.chain import float_angle, float_frame, process_frame  # noqa: E402
+from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
+from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
+
+from sfr_tb_regs import RegisterMap  # noqa: E402
+
+CORE_MHZ = 425.0
+
+
+def log(message):
+    print(message, flush=True)
+
+
+# stimulus
+
+
+def hann_q15(n):
+    k = np.arange(n)
+    w = 0.5 - 0.5 * np.cos(2 * np.pi * (k + 0.5) / n)
+    return [int(v) for v in np.minimum(32767, np.floor(w * 32767 + 0.5))]
+
+
+def make_calibration(n_vc, kind, seed):
+    if kind == "unit":
+        return [(16384, 0)] * n_vc
+    rng = np.random.default_rng(seed)
+    gain = rng.uniform(0.85, 1.15, n_vc)
+    phase = rng.uniform(-0.4, 0.4, n_vc)
+    return [(int(round(16384 * g * math.cos(p))), int(round(16384 * g * math.sin(p))))
+            for g, p in zip(gain, phase)]
+
+
+class HeadSetup:
+    """One head of a case: settings, tables, geometry, targets and memory placement."""
+
+    def __init__(self, spec, seed):
+        self.spec = spec
+        self.head = spec["head"]
+        self.cfg = HeadConfig.from_dict(spec.get("config", {}))
+        cfg = self.cfg
+        self.rx_pos = spec["rx_pos"][:cfg.num_rx]
+        self.tx_pos = spec["tx_pos"][:cfg.num_tx]
+        if spec.get("range_window", "rect") == "hann":
+            cfg.range_window = hann_q15(cfg.n)
+        else:
+            cfg.range_window = [32767] * cfg.n
+        if spec.get("doppler_window", "rect") == "hann":
+            cfg.doppler_window = hann_q15(cfg.n_chirps)
+        else:
+            cfg.doppler_window = [32767] * cfg.n_chirps
+        cfg.calib = make_calibration(cfg.n_vc, spec.get("calib", "unit"), seed + self.head)
+        cfg.geometry = []
+        for v in range(cfg.n_vc):
+            tx, rx = divmod(v, cfg.num_rx)
+            cfg.geometry.append(geometry_word(1, self.tx_pos[tx][1] + self.rx_pos[rx][1],
+                                              self.tx_pos[tx][0] + self.rx_pos[rx][0]))
+        self.window_base = (self.head + 1) << 32
+        self.window_size = 1 << 30
+        cube_bytes = cfg.n * cfg.n_chirps * cfg.num_rx * 4
+        cube_span = (cube_bytes + 4095) // 4096 * 4096
+        self.cube_base = [self.window_base, self.window_base + cube_span]
+        self.ring_base = self.window_base + 2 * cube_span
+        self.ring_log2 = spec.get("ring_log2", 10)
+
+    def scene_text(self, frames):
+        cfg = self.cfg
+        s = self.spec
+        lines = [
+            f"size {cfg.n} {cfg.n_chirps} {cfg.num_rx} {cfg.num_tx} {cfg.bands}",
+            f"frames {frames} {s.get('gap_percent', 0)} {s.get('frame_gap', 200)} {s.get('link_error_beat', -1)}",
+            f"signal {s.get('rate_msps', 40.0)} {s.get('amplitude', 1000.0)} {s.get('noise', 10.0)}",
+            f"grid {1 << cfg.az_log2} {1 << cfg.el_log2}",
+        ]
+        for t in range(cfg.num_tx):
+            lines.append(f"tx {cfg.tx_band[t]} {self.tx_pos[t][0]} {self.tx_pos[t][1]}")
+        for r in range(cfg.num_rx):
+            lines.append(f"rx {self.rx_pos[r][0]} {self.rx_pos[r][1]}")
+        targets = s.get("targets", [])
+        lines.append(f"targets {len(targets)}")
+        for t in targets:
+            lines.append(f"t {t['range']} {t['doppler']} {t.get('az', 0.0)} {t.get('el', 0.0)} {t.get('amp', 1.0)}")
+        lines.append("end")
+        return "\n".join(lines) + "\n"
+
+    def program(self, regs):
+        """APB operations that configure and start this head."""
+        cfg = self.cfg
+        h = self.head
+        ops = [f"# head {h} settings"]
+        ops += regs.write_sup("WIN_BASE_LO", h, self.window_base & 0xFFFFFFFF)
+        ops += regs.write_sup("WIN_BASE_HI", h, self.window_base >> 32)
+        ops += regs.write_sup("WIN_SIZE_LO", h, self.window_size & 0xFFFFFFFF)
+        ops += regs.write_sup("WIN_SIZE_HI", h, self.window_size >> 32)
+        ops += self.pending(regs)
+        ops += regs.write_head(h, "RING_BASE_LO", self.ring_base & 0xFFFFFFFF)
+        ops += regs.write_head(h, "RING_BASE_HI", self.ring_base >> 32)
+        ops += regs.write_head(h, "RING_SIZE", self.ring_log2)
+        ops += self.tables(regs, bank=1)
+        ops += regs.write_head(h, "COMMIT", 0xF1)
+        return ops
+
+    def pending(self, regs):
+        cfg = self.cfg
+        h = self.head
+        bands = list(cfg.tx_band) + [0] * (12 - len(cfg.tx_band))
+        band_lo = sum((bands[t] & 0xF) << (4 * t) for t in range(8))
+        band_hi = sum((bands[8 + t] & 0xF) << (4 * t) for t in range(4))
+        ops = []
+        ops += regs.write_head(h, "GEOMETRY", cfg.range_log2 | (cfg.chirp_log2 << 4)
+                               | (cfg.num_rx << 8) | (cfg.num_tx << 16) | (cfg.band_log2 << 20))
+        ops += regs.write_head(h, "TX_BAND_LO", band_lo)
+        ops += regs.write_head(h, "TX_BAND_HI", band_hi)
+        ops += regs.write_head(h, "FRONT", (cfg.dc_enable & 1) | (0x2000 << 16))
+        ops += regs.write_head(h, "SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16))
+        ops += regs.write_head(h, "SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16))
+        ops += regs.write_head(h, "CFAR", cfg.cfar_dims | (cfg.range_guard << 4)
+                               | (cfg.range_train_log2 << 8) | (cfg.doppler_guard << 12)
+                               | (cfg.doppler_train_log2 << 16))
+        ops += regs.write_head(h, "CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16))
+        ops += regs.write_head(h, "ANGLE", cfg.az_log2 | (cfg.el_log2 << 4))
+        ops += regs.write_head(h, "POINT_LIMIT", cfg.point_limit)
+        ops += regs.write_head(h, "DEADLINE", 0xFFFFFFFF)
+        ops += regs.write_head(h, "CUBE0_LO", self.cube_base[0] & 0xFFFFFFFF)
+        ops += regs.write_head(h, "CUBE0_HI", self.cube_base[0] >> 32)
+        ops += regs.write_head(h, "CUBE1_LO", self.cube_base[1] & 0xFFFFFFFF)
+        ops += regs.write_head(h, "CUBE1_HI", self.cube_base[1] >> 32)
+        return ops
+
+    def tables(self, regs, bank):
+        cfg = self.cfg
+        h = self.head
+        ops = []
+        contents = [
+            (0, [w & 0xFFFF for w in cfg.range_window]),
+            (1, [w & 0xFFFF for w in cfg.doppler_window]),
+            (2, [(c[0] & 0xFFFF) | ((c[1] & 0xFFFF) << 16) for c in cfg.calib]),
+            (3, list(cfg.geometry)),
+        ]
+        for table, words in contents:
+            ops += regs.write_head(h, "TBL_SEL", table | (bank << 2))
+            for word in words:
+                ops += regs.write_head(h, "TBL_DATA", word)
+        return ops
+
+
+# results
+
+
+def read_beats(path):
+    beats = []
+    with open(path) as f:
+        for line in f:
+            user, last, data = line.split()
+            beats.append((int(user, 16), int(last, 16), int(data, 16)))
+    return beats
+
+
+def beats_to_frames(beats, cfg):
+    """Cut the accepted beats into complete frames of (N_c, N_rx, N) samples."""
+    per_rx = cfg.n // 4
+    per_frame = cfg.n_chirps * cfg.num_rx * per_rx
+    frames = []
+    i = 0
+    while i + per_frame <= len(beats):
+        if not beats[i][0] & 1:
+            raise ValueError(f"beat {i} should start a frame")
+        block = beats[i:i + per_frame]
+        words = np.array([[(b[2] >> (32 * k)) & 0xFFFFFFFF for k in range(4)] for b in block],
+                         dtype=np.int64)
+        re = words & 0xFFFF
+        im = (words >> 16) & 0xFFFF
+        re = np.where(re >= 32768, re - 65536, re).reshape(cfg.n_chirps, cfg.num_rx, cfg.n)
+        im = np.where(im >= 32768, im - 65536, im).reshape(cfg.n_chirps, cfg.num_rx, cfg.n)
+        frames.append((re, im))
+        i += per_frame
+    return frames, len(beats) - i
+
+
+def read_ring(path):
+    if not Path(path).exists():
+        return []
+    with open(path) as f:
+        return [int(line, 16) for line in f if line.strip()]
+
+
+def expected_entries(results, ring_size, host_reads):
+    """Ring contents the model predicts. Without host reads the ring fill is exact."""
+    entries = []
+    used = 0
+    for res in results:
+        written = 0
+        dropped = 0
+        for rec in res.records:
+            if host_reads or ring_size - used >= 2:
+                entries.append(rec)
+                used += 1
+                written += 1
+            else:
+                dropped += 1
+        summary = pack_summary(res.head, res.frame, points_written=written,
+                               points_dropped=res.excess + dropped,
+                               saturated=bool(res.sat_range or res.sat_doppler or res.sat_angle),
+                               truncated=res.excess > 0, ring_drop=dropped > 0, deadline=False)
+        if host_reads or ring_size - used >= 1:
+            entries.append(summary)
+            used += 1
+    return entries
+
+
+def compare_entries(label, got, want):
+    errors = 0
+    for i in range(max(len(got), len(want))):
+        g = got[i] if i < len(got) else None
+        w = want[i] if i < len(want) else None
+        if g != w:
+            errors += 1
+            if errors <= 8:
+                log(f"  {label} entry {i}:")
+                log(f"    got      {describe(g) if g is not None else 'nothing'}")
+                log(f"    expected {describe(w) if w is not None else 'nothing'}")
+    if errors:
+        log(f"  {label}: {errors} of {max(len(got), len(want))} entries differ "
+            f"({len(got)} read, {len(want)} expected)")
+    else:
+        log(f"  {label}: {len(got)} entries match the model exactly")
+    return errors
+
+
+# case flows
+
+
+class Case:
+    def __init__(self, path, build, seed_override=None):
+        self.path = Path(path)
+        self.spec = json.loads(self.path.read_text())
+        self.name = self.path.stem
+        self.build = Path(build)
+        self.out = self.build / self.name
+        self.out.mkdir(parents=True, exist_ok=True)
+        self.seed = seed_override if seed_override is not None else self.spec.get("seed", 1)
+        self.regs = RegisterMap(ROOT / "sw" / "sfr_regs.h")
+        self.heads = [HeadSetup(h, self.seed) for h in self.spec["heads"]]
+        self.flow = self.spec.get("flow", "normal")
+        self.batches = []
+
+    def stream_ops(self, batch, frames):
+        ops = []
+        for hs in self.heads:
+            scene = self.out / f"scene_h{hs.head}_b{batch}.txt"
+            scene.write_text(hs.scene_text(frames))
+            ops.append(f"stream {hs.head} {scene} {self.out / f'beats_h{hs.head}_b{batch}.txt'}")
+        return ops
+
+    def ring_ops(self, batch, target):
+        ops = []
+        for hs in self.heads:
+            ops.append(f"ring {hs.head} {hs.ring_base:x} {hs.ring_log2} {self.out / f'ring_h{hs.head}_b{batch}.txt'}")
+            ops.append(f"ring_start {hs.head} {target}")
+        return ops
+
+    def counter_dumps(self):
+        ops = []
+        for hs in self.heads:
+            for name in ("FRAMES_STARTED", "FRAMES_DONE", "RING_DROPS", "SUMMARY_DROPS",
+                         "POINT_EXCESS", "RING_WR_PTR", "STATE"):
+                ops.append(f"apb_dump {self.regs.head(hs.head, name):x}")
+            for cause in range(7):
+                ops.append(f"apb_dump {self.regs.head(hs.head, 'DROP_COUNT', cause):x}")
+        return ops
+
+    def start_ops(self):
+        ops = ["print checking identification",
+               f"apb_r {self.regs.sup('ID'):x} 53465201 ffffffff"]
+        enable = 0
+        for hs in self.heads:
+            ops += hs.program(self.regs)
+            enable |= 1 << hs.head
+        ops.append(f"apb_w {self.regs.sup('HEAD_ENABLE'):x} {enable:x}")
+        for hs in self.heads:
+            ops.append(f"apb_poll {self.regs.sup('HEAD_STATE'):x} {1 << (2 * hs.head):x} "
+                       f"{3 << (2 * hs.head):x} 20000")
+        return ops
+
+    def script(self):
+        frames = self.spec.get("frames", 2)
+        ops = []
+        if self.spec.get("cube_log"):
+            ops.append(f"cube_log {self.out / 'cube_writes.txt'}")
+        for err in self.spec.get("mem_errors", []):
+            ops.append(f"mem_error {err[0]:x} {err[1]:x} {err[2]}")
+        ops += ["print programming"] + self.start_ops()
+        flow = self.flow
+        if flow == "normal":
+            ops += ["print streaming"] + self.ring_ops(0, frames) + self.stream_ops(0, frames)
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            self.batches = [(0, frames, True)]
+        elif flow == "ring_full":
+            later = self.spec.get("later_frames", 2)
+            ops += ["print streaming with the host not reading"] + self.stream_ops(0, frames)
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += [f"wait {self.spec.get('settle_cycles', 100000)}"]
+            ops += ["print host drains the ring"] + self.ring_ops(0, frames)
+            ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            ops += ["print streaming later frames"] + self.ring_ops(1, later) + self.stream_ops(1, later)
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            self.batches = [(0, frames, False), (1, later, True)]
+        elif flow == "core_reset":
+            later = self.spec.get("later_frames", 2)
+            sup_id = self.regs.sup("ID")
+            geometry = self.regs.head(0, "GEOMETRY")
+            ops += ["print streaming"] + self.ring_ops(0, frames) + self.stream_ops(0, frames)
+            ops += [f"wait {self.spec.get('reset_after_cycles', 30000)}"]
+            ops += [f"apb_bg_read {self.regs.head(0, 'STATE'):x}", "core_reset_hold",
+                    f"apb_re {sup_id:x}", f"apb_we {geometry:x} 12345", "core_reset_release",
+                    f"apb_r {sup_id:x} 53465201 ffffffff", f"apb_r {geometry:x} 0 ffffffff"]
+            ops += [f"ring_stop {hs.head}" for hs in self.heads]
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += ["print reprogramming after the core reset"] + self.start_ops()
+            ops += self.ring_ops(1, later) + self.stream_ops(1, later)
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            self.batches = [(1, later, True)]
+        elif flow == "apb_reset":
+            sup_id = self.regs.sup("ID")
+            geometry = self.regs.head(0, "GEOMETRY")
+            hs0 = self.heads[0]
+            expected_geometry = (hs0.cfg.range_log2 | (hs0.cfg.chirp_log2 << 4) | (hs0.cfg.num_rx << 8)
+                                 | (hs0.cfg.num_tx << 16) | (hs0.cfg.band_log2 << 20))
+            ops += ["print streaming"] + self.ring_ops(0, frames) + self.stream_ops(0, frames)
+            ops += [f"wait {self.spec.get('reset_after_cycles', 30000)}"]
+            ops += [f"apb_bg_read {self.regs.head(0, 'STATE'):x}", "apb_reset_now 6",
+                    f"apb_r {sup_id:x} 53465201 ffffffff",
+                    f"apb_r {geometry:x} {expected_geometry:x} ffffffff"]
+            ops += [f"wait {self.spec.get('reset_after_cycles', 30000)}", "apb_reset 6",
+                    f"apb_r {sup_id:x} 53465201 ffffffff"]
+            ops += [f"stream_wait {hs.head}" for hs in self.heads]
+            ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            self.batches = [(0, frames, True)]
+        else:
+            raise ValueError(f"unknown flow {flow}")
+        ops += ["print reading counters"] + self.counter_dumps() + ["end"]
+        path = self.out / "script.txt"
+        path.write_text("\n".join(ops) + "\n")
+        return path
+
+    def simulate(self, binary):
+        script = self.script()
+        mem = self.spec.get("mem", {})
+        args = [str(binary), f"+script={script}", f"+dump={self.out / 'registers.txt'}",
+                f"+max_cycles={self.spec.get('max_cycles', 2000000)}",
+                f"+mem_ready_pct={mem.get('ready_pct', 70)}",
+                f"+mem_lat_min={mem.get('lat_min', 10)}", f"+mem_lat_max={mem.get('lat_max', 80)}",
+                f"+mem_seed={self.seed}", "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
+        if self.flow == "core_reset":
+            args.append("+mem_allow_rewrite")
+        log(f"{self.name}: simulating ({' '.join(args[1:])})")
+        start = time.time()
+        with open(self.out / "sim.log", "w") as sim_log:
+            proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                  timeout=self.spec.get("timeout_s", 600))
+            sim_log.write(proc.stdout)
+        lines = proc.stdout.splitlines()
+        for line in lines:
+            if " TB" in line or "ERROR" in line or "Assertion" in line or "SENSOR" in line \
+                    or line.startswith("TB") or "%Error" in line:
+                log("  sim: " + line.strip())
+        passed = proc.returncode == 0 and "TB RESULT: PASS" in lines
+        log(f"{self.name}: simulation {'passed its own checks' if passed else 'FAILED'} "
+            f"in {time.time() - start:.0f} s (exit {proc.returncode})")
+        return passed
+
+    def check(self):
+        errors = 0
+        frame_offset = {hs.head: 0 for hs in self.heads}
+        self.model_results = {}
+        for batch, frames, host_reads in self.batches:
+            for hs in self.heads:
+                beats_path = self.out / f"beats_h{hs.head}_b{batch}.txt"
+                if not beats_path.exists():
+                    log(f"  head {hs.head} batch {batch}: no beat log")
+                    errors += 1
+                    continue
+                sample_frames, rest = beats_to_frames(read_beats(beats_path), hs.cfg)
+                if len(sample_frames) != frames or rest:
+                    log(f"  head {hs.head} batch {batch}: {len(sample_frames)} whole frames logged "
+                        f"and {rest} beats left over, expected {frames} frames")
+                    errors += 1
+                log(f"  head {hs.head} batch {batch}: modelling {len(sample_frames)} frames")
+                results = []
+                for i, (re, im) in enumerate(sample_frames):
+                    res = process_frame(re, im, hs.cfg, head=hs.head, frame=frame_offset[hs.head] + i)
+                    res.samples = (re, im)
+                    results.append(res)
+                    log(f"    frame {res.frame}: {len(res.cells)} points, excess {res.excess}, "
+                        f"saturation range {res.sat_range:#x} Doppler {res.sat_doppler:#x} "
+                        f"angle {res.sat_angle:#x}")
+                frame_offset[hs.head] += len(sample_frames)
+                self.model_results[(hs.head, batch)] = results
+                want = expected_entries(results, 1 << hs.ring_log2, host_reads)
+                got = read_ring(self.out / f"ring_h{hs.head}_b{batch}.txt")
+                errors += compare_entries(f"head {hs.head} batch {batch} ring", got, want)
+        errors += self.check_counters()
+        for extra in self.spec.get("checks", []):
+            errors += getattr(self, f"check_{extra}")()
+        return errors
+
+    def check_counters(self):
+        path = self.out / "registers.txt"
+        if not path.exists():
+            log("  no register dump")
+            return 1
+        values = {}
+        for line in path.read_text().split("\n"):
+            if line.strip():
+                a, v = line.split()
+                values[int(a, 16)] = int(v, 16)
+        errors = 0
+        for hs in self.heads:
+            started = sum(f for b, f, _ in self.batches)
+            for cause in range(7):
+                v = values.get(self.regs.head(hs.head, "DROP_COUNT", cause))
+                if v != 0:
+                    log(f"  head {hs.head}: DROP_COUNT[{cause}] = {v}, expected 0")
+                    errors += 1
+            if self.flow in ("normal", "apb_reset", "ring_full"):
+                for name, want in (("FRAMES_STARTED", started),):
+                    v = values.get(self.regs.head(hs.head, name))
+                    if v != want:
+                        log(f"  head {hs.head}: {name} = {v}, expected {want}")
+                        errors += 1
+        if errors == 0:
+            log("  counters: no frame dropped, every frame started")
+        return errors
+
+    def check_angle(self):
+        """Angle estimates of the records at target cells against the floating-point twin."""
+        limit = self.spec.get("angle_tolerance_bins", 0.1)
+        worst = 0.0
+        count = 0
+        errors = 0
+        for hs in self.heads:
+            for batch, _, _ in self.batches:
+                got = read_ring(self.out / f"ring_h{hs.head}_b{batch}.txt")
+                points = [unpack(w) for w in got if w & 3 == 1]
+                for res in self.model_results.get((hs.head, batch), []):
+                    d, _ = float_frame(res.samples[0], res.samples[1], hs.cfg)
+                    for tgt in hs.spec.get("targets", []):
+                        r = int(round(tgt["range"])) % hs.cfg.n
+                        dop = int(round(tgt["doppler"])) % hs.cfg.n_chirps
+                        dprime = dop % hs.cfg.dprime
+                        shift = dop // hs.cfg.dprime
+                        match = [p for p in points if p["frame"] == res.frame
+                                 and p["range_bin"] == r and p["doppler"] == dop]
+                        if not match:
+                            log(f"  angle: no record at target cell r={r} doppler={dop} frame {res.frame}")
+                            errors += 1
+                            continue
+                        az_f, el_f = float_angle(d, hs.cfg, r, dprime, shift)
+                        n_az = 1 << hs.cfg.az_log2
+                        n_el = 1 << hs.cfg.el_log2
+                        daz = (match[0]["az"] / 64.0 - az_f + n_az / 2) % n_az - n_az / 2
+                        del_ = (match[0]["el"] / 64.0 - el_f + n_el / 2) % n_el - n_el / 2 if n_el > 1 else 0.0
+                        worst = max(worst, abs(daz), abs(del_))
+                        count += 1
+                        log(f"    r={r} doppler={dop}: az {match[0]['az'] / 64:.3f} vs {az_f:.3f}, "
+                            f"el {match[0]['el'] / 64:.3f} vs {el_f:.3f}")
+        log(f"  angle error against the floating-point model: {worst:.3f} bins over {count} "
+            f"estimates (limit {limit})")
+        if count == 0:
+            return errors + 1
+        return errors + (1 if worst > limit else 0)
+
+    def check_sqnr(self):
+        """Range FFT SQNR of the cube's range data against a double-precision FFT."""
+        hs = self.heads[0]
+        cfg = hs.cfg
+        path = self.out / "cube_writes.txt"
+        if not path.exists():
+            log("  sqnr: no cube write log")
+            return 1
+        cube = {}
+        with open(path) as f:
+            for line in f:
+                addr, strb, data = line.split()
+                addr = int(addr, 16)
+                data = int(data, 16)
+                strb = int(strb, 16)
+                for w in range(8):
+                    if (strb >> (4 * w)) & 0xF:
+                        cube[addr + 4 * w] = (data >> (32 * w)) & 0xFFFFFFFF
+        res = self.model_results[(hs.head, 0)][0]
+        re, im = res.samples
+        rows = cfg.tile_rows
+        tile_bytes = rows * cfg.n_chirps * cfg.num_rx * 4
+        got = np.zeros((cfg.num_rx, cfg.n), dtype=np.complex128)
+        missing = 0
+        for rx in range(cfg.num_rx):
+            for r in range(cfg.n):
+                addr = hs.cube_base[0] + (r // rows) * tile_bytes + ((0 * rows + r % rows) * cfg.num_rx + rx) * 4
+                if addr not in cube:
+                    missing += 1
+                    continue
+                word = cube[addr]
+                i = word & 0xFFFF
+                q = word >> 16
+                got[rx, r] = (i - 65536 if i >= 32768 else i) + 1j * (q - 65536 if q >= 32768 else q)
+        if missing:
+            log(f"  sqnr: {missing} range samples of chirp 0 never written")
+            return 1
+        x = re[0].astype(np.float64) + 1j * im[0].astype(np.float64)
+        if cfg.dc_enable:
+            x = x - np.mean(x, axis=-1, keepdims=True)
+        w = np.array(cfg.range_window[:cfg.n]) / 32768.0
+        scale = 2.0 ** bin(cfg.range_scale & ((1 << cfg.range_log2) - 1)).count("1")
+        ref = np.fft.fft(x * w, axis=-1) / scale
+        sqnr = 10 * np.log10(np.sum(np.abs(ref) ** 2) / np.sum(np.abs(got - ref) ** 2))
+        target = self.spec.get("sqnr_target_db", 66.0)
+        log(f"range FFT SQNR at {cfg.n} points: {sqnr:.1f} dB (target {target:.1f})")
+        return 0 if sqnr >= target else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tb"))
+    parser.add_argument("--seed", type=int)
+    args = parser.parse_args()
+    case = Case(args.case, args.build, args.seed)
+    binary = Path(args.build) / "obj" / "sfr_tb"
+    if not binary.exists():
+        log(f"{case.name}: FAIL, testbench binary {binary} missing")
+        return 1
+    sim_ok = case.simulate(binary)
+    log(f"{case.name}: comparing with the reference model")
+    try:
+        errors = case.check()
+    except (ValueError, KeyError, IndexError) as exc:
+        log(f"{case.name}: comparison could not run: {exc}")
+        errors = 1
+    ok = sim_ok and errors == 0
+    log(f"{case.name}: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

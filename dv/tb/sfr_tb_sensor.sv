@@ -1,0 +1,276 @@
+// Testbench radar head transceiver
+
+module sfr_tb_sensor
+  import sfr_pkg::*;
+#(
+  parameter int HEAD = 0
+) (
+  input  logic         clk,
+  input  logic         rst_n,
+  output logic [127:0] tdata,
+  output logic [3:0]   tuser,
+  output logic         tlast,
+  output logic         tvalid,
+  input  logic         tready
+);
+
+  localparam real CLOCK_MHZ = 425.0;
+  localparam real TWO_PI    = 6.283185307179586;
+  localparam int  MAX_TARGETS = 16;
+  localparam int  MAX_SAMPLES = RANGE_FFT_MAX;
+
+  // Scene
+  int  n_samples;
+  int  n_chirps;
+  int  n_rx;
+  int  n_tx;
+  int  n_bands;
+  int  n_frames;
+  int  n_az;
+  int  n_el;
+  int  n_targets;
+  int  gap_percent;
+  int  frame_gap;
+  int  link_error_beat;
+  real rate_msps;
+  real amplitude;
+  real noise_rms;
+  int  tx_band [TX_MAX];
+  int  rx_col [RX_MAX];
+  int  rx_row [RX_MAX];
+  int  tx_col [TX_MAX];
+  int  tx_row [TX_MAX];
+  real tgt_range [MAX_TARGETS];
+  real tgt_doppler [MAX_TARGETS];
+  real tgt_az [MAX_TARGETS];
+  real tgt_el [MAX_TARGETS];
+  real tgt_amp [MAX_TARGETS];
+
+  // Per-chirp synthesis state
+  real range_re [MAX_TARGETS][MAX_SAMPLES];
+  real range_im [MAX_TARGETS][MAX_SAMPLES];
+  real coef_re [MAX_TARGETS][RX_MAX];
+  real coef_im [MAX_TARGETS][RX_MAX];
+
+  longint unsigned cycle;
+  longint unsigned beats_sent;
+  bit              busy;
+  bit              aborted;
+  int              log_file;
+  real             spare_normal;
+  bit              spare_valid;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    tvalid = 1'b0;
+    tdata = '0;
+    tuser = '0;
+    tlast = 1'b0;
+    cycle = 0;
+    beats_sent = 0;
+    busy = 1'b0;
+    spare_valid = 1'b0;
+  end
+
+  // Draw a uniform value in (0, 1]
+  function automatic real uniform();
+    return (real'($urandom) + 1.0) / 4294967296.0;
+  endfunction
+
+  // Draw a standard normal value (Box-Muller)
+  function automatic real normal();
+    real radius;
+    real angle;
+    if (spare_valid) begin
+      spare_valid = 1'b0;
+      return spare_normal;
+    end
+    radius = $sqrt(-2.0 * $ln(uniform()));
+    angle = TWO_PI * uniform();
+    spare_normal = radius * $sin(angle);
+    spare_valid = 1'b1;
+    return radius * $cos(angle);
+  endfunction
+
+  function automatic logic [15:0] quantize(input real value);
+    real rounded;
+    rounded = $floor(value + 0.5);
+    if (rounded > 32767.0) rounded = 32767.0;
+    if (rounded < -32768.0) rounded = -32768.0;
+    return 16'($rtoi(rounded));
+  endfunction
+
+  // Read the scene file written by the test generator
+  task automatic load_scene(input string path, output bit ok);
+    int fd;
+    string key;
+    int code;
+    ok = 1'b0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("SENSOR %0d ERROR: cannot open %s", HEAD, path);
+      return;
+    end
+    code = $fscanf(fd, "%s %d %d %d %d %d", key, n_samples, n_chirps, n_rx, n_tx, n_bands);
+    code = $fscanf(fd, "%s %d %d %d %d", key, n_frames, gap_percent, frame_gap, link_error_beat);
+    code = $fscanf(fd, "%s %f %f %f", key, rate_msps, amplitude, noise_rms);
+    code = $fscanf(fd, "%s %d %d", key, n_az, n_el);
+    for (int t = 0; t < n_tx; t++) begin
+      code = $fscanf(fd, "%s %d %d %d", key, tx_band[t], tx_col[t], tx_row[t]);
+    end
+    for (int r = 0; r < n_rx; r++) begin
+      code = $fscanf(fd, "%s %d %d", key, rx_col[r], rx_row[r]);
+    end
+    code = $fscanf(fd, "%s %d", key, n_targets);
+    for (int k = 0; k < n_targets; k++) begin
+      code = $fscanf(fd, "%s %f %f %f %f %f", key, tgt_range[k], tgt_doppler[k], tgt_az[k],
+                     tgt_el[k], tgt_amp[k]);
+    end
+    code = $fscanf(fd, "%s", key);
+    $fclose(fd);
+    if (key != "end" || n_targets > MAX_TARGETS || n_samples > MAX_SAMPLES) begin
+      $display("SENSOR %0d ERROR: malformed scene %s (last token %s)", HEAD, path, key);
+      return;
+    end
+    ok = 1'b1;
+  endtask
+
+  // Range phasors of every target
+  function automatic void prepare_range();
+    for (int k = 0; k < n_targets; k++) begin
+      for (int n = 0; n < n_samples; n++) begin
+        real phase;
+        phase = TWO_PI * tgt_range[k] * real'(n) / real'(n_samples);
+        range_re[k][n] = $cos(phase);
+        range_im[k][n] = $sin(phase);
+      end
+    end
+  endfunction
+
+  // Sum the transmitters' DDMA codes and the array phases for one chirp
+  function automatic void prepare_chirp(input int chirp);
+    for (int k = 0; k < n_targets; k++) begin
+      for (int r = 0; r < n_rx; r++) begin
+        real sum_re;
+        real sum_im;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int t = 0; t < n_tx; t++) begin
+          real phase;
+          phase = TWO_PI * (real'(tx_band[t]) * real'(chirp) / real'(n_bands)
+                  + tgt_doppler[k] * real'(chirp) / real'(n_chirps)
+                  + tgt_az[k] * real'(tx_col[t] + rx_col[r]) / real'(n_az)
+                  + tgt_el[k] * real'(tx_row[t] + rx_row[r]) / real'(n_el));
+          sum_re += $cos(phase);
+          sum_im += $sin(phase);
+        end
+        coef_re[k][r] = amplitude * tgt_amp[k] * sum_re;
+        coef_im[k][r] = amplitude * tgt_amp[k] * sum_im;
+      end
+    end
+  endfunction
+
+  function automatic logic [127:0] make_beat(input int rx, input int first_sample);
+    logic [127:0] beat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      real sum_re;
+      real sum_im;
+      int n;
+      n = first_sample + lane;
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int k = 0; k < n_targets; k++) begin
+        sum_re += coef_re[k][rx] * range_re[k][n] - coef_im[k][rx] * range_im[k][n];
+        sum_im += coef_re[k][rx] * range_im[k][n] + coef_im[k][rx] * range_re[k][n];
+      end
+      if (noise_rms > 0.0) begin
+        sum_re += noise_rms * normal();
+        sum_im += noise_rms * normal();
+      end
+      beat[32*lane +: 16] = quantize(sum_re);
+      beat[32*lane + 16 +: 16] = quantize(sum_im);
+    end
+    return beat;
+  endfunction
+
+  // Present one beat and wait for its handshake
+  task automatic send(input logic [127:0] data, input logic [3:0] user, input logic last);
+    tdata  <= data;
+    tuser  <= user;
+    tlast  <= last;
+    tvalid <= 1'b1;
+    do begin
+      @(posedge clk);
+      if (!rst_n) begin
+        aborted = 1'b1;
+        tvalid <= 1'b0;
+        return;
+      end
+    end while (!tready);
+    beats_sent++;
+    $fdisplay(log_file, "%h %h %h", user, last, data);
+  endtask
+
+  // Drive a scene's frames, paced at the scene's sample rate
+  task automatic run(input string scene_path, input string log_path);
+    bit ok;
+    real interval;
+    real next_time;
+    int beats_per_rx;
+    load_scene(scene_path, ok);
+    if (!ok) return;
+    log_file = $fopen(log_path, "w");
+    busy = 1'b1;
+    aborted = 1'b0;
+    prepare_range();
+    beats_per_rx = n_samples / LANES;
+    interval = (rate_msps > 0.0) ? CLOCK_MHZ * LANES / (rate_msps * real'(n_rx)) : 0.0;
+    next_time = real'(cycle);
+    $display("%t SENSOR %0d: %0d frames of %0d chirps x %0d RX x %0d samples, %0.2f cycles per beat",
+             $time, HEAD, n_frames, n_chirps, n_rx, n_samples, interval);
+    for (int frame = 0; frame < n_frames && !aborted; frame++) begin
+      for (int chirp = 0; chirp < n_chirps && !aborted; chirp++) begin
+        prepare_chirp(chirp);
+        for (int rx = 0; rx < n_rx && !aborted; rx++) begin
+          for (int beat = 0; beat < beats_per_rx && !aborted; beat++) begin
+            logic [3:0] user;
+            logic last;
+            logic [127:0] data;
+            int index;
+            data = make_beat(rx, beat * LANES);
+            index = (chirp * n_rx + rx) * beats_per_rx + beat;
+            user[0] = (chirp == 0 && rx == 0 && beat == 0);
+            user[1] = (rx == 0 && beat == 0);
+            user[2] = (chirp == n_chirps - 1 && rx == n_rx - 1 && beat == beats_per_rx - 1);
+            user[3] = (frame == 0 && index == link_error_beat);
+            last = (rx == n_rx - 1 && beat == beats_per_rx - 1);
+
+            // pace to the sample rate and add random idle cycles
+            while (real'(cycle) < next_time) begin
+              tvalid <= 1'b0;
+              @(posedge clk);
+            end
+            if (gap_percent > 0 && ($urandom % 100) < gap_percent) begin
+              tvalid <= 1'b0;
+              repeat (1 + $urandom % 4) @(posedge clk);
+            end
+            next_time += interval;
+            send(data, user, last);
+          end
+        end
+      end
+      if (!aborted) begin
+        tvalid <= 1'b0;
+        repeat (frame_gap) @(posedge clk);
+        next_time = real'(cycle);
+      end
+    end
+    tvalid <= 1'b0;
+    $fclose(log_file);
+    $display("%t SENSOR %0d: %s after %0d beats", $time, HEAD, aborted ? "aborted" : "done",
+             beats_sent);
+    busy = 1'b0;
+  endtask
+
+endmodule

@@ -1,0 +1,553 @@
+// Silverfish-RSP top-level testbench
+
+module sfr_tb_top;
+  import sfr_pkg::*;
+
+  localparam int NUM_HEADS = NUM_HEADS_MAX;
+  localparam int CLK_HALF_PS = 1176;
+  localparam int RING_POLL_CYCLES = 500;
+
+  // Register offsets (interface specification, Registers)
+  localparam logic [14:0] REG_HEAD_PAGE   = 15'h1000;
+  localparam logic [14:0] REG_RING_WR_PTR = 15'h0cc;
+  localparam logic [14:0] REG_RING_RD_PTR = 15'h0d0;
+
+  logic clk;
+  logic rst_n;
+  logic pclk;
+  logic presetn;
+
+  logic [NUM_HEADS-1:0][127:0] s_axis_tdata;
+  logic [NUM_HEADS-1:0][3:0]   s_axis_tuser;
+  logic [NUM_HEADS-1:0]        s_axis_tlast;
+  logic [NUM_HEADS-1:0]        s_axis_tvalid;
+  logic [NUM_HEADS-1:0]        s_axis_tready;
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [3:0]            pstrb;
+  logic [2:0]            pprot;
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+
+  logic [AXI_ID_W-1:0]   m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [AXI_LEN_W-1:0]  m_axi_awlen;
+  logic [2:0]            m_axi_awsize;
+  logic [1:0]            m_axi_awburst;
+  logic [3:0]            m_axi_awcache;
+  logic [2:0]            m_axi_awprot;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [AXI_ID_W-1:0]   m_axi_bid;
+  logic [1:0]            m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [AXI_ID_W-1:0]   m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [AXI_LEN_W-1:0]  m_axi_arlen;
+  logic [2:0]            m_axi_arsize;
+  logic [1:0]            m_axi_arburst;
+  logic [3:0]            m_axi_arcache;
+  logic [2:0]            m_axi_arprot;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [AXI_ID_W-1:0]   m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0]            m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+
+  logic [NUM_HEADS-1:0]  irq_head;
+  logic                  irq_safety;
+
+  // Clocks, pclk asynchronous to clk
+  int unsigned pclk_half_ps;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF_PS) clk = ~clk;
+  end
+
+  initial begin
+    if (!$value$plusargs("pclk_half_ps=%d", pclk_half_ps)) pclk_half_ps = 4987;
+    pclk = 1'b0;
+    #(1733);
+    forever #(pclk_half_ps) pclk = ~pclk;
+  end
+
+  longint unsigned cycle;
+  longint unsigned max_cycles;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycle watchdog
+  initial begin
+    cycle = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    wait (cycle >= max_cycles);
+    $display("%t TB ERROR: watchdog expired after %0d cycles", $time, cycle);
+    finish_test(1);
+  end
+
+  // Design under test
+  sfr_top u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pclk          (pclk),
+    .presetn       (presetn),
+    .s_axis_tdata  (s_axis_tdata),
+    .s_axis_tuser  (s_axis_tuser),
+    .s_axis_tlast  (s_axis_tlast),
+    .s_axis_tvalid (s_axis_tvalid),
+    .s_axis_tready (s_axis_tready),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .pprot         (pprot),
+    .pready        (pready),
+    .prdata        (prdata),
+    .pslverr       (pslverr),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_awcache (m_axi_awcache),
+    .m_axi_awprot  (m_axi_awprot),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_arcache (m_axi_arcache),
+    .m_axi_arprot  (m_axi_arprot),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rdata   (m_axi_rdata),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .irq_head      (irq_head),
+    .irq_safety    (irq_safety)
+  );
+
+  // Memory behind the AXI master
+  sfr_tb_axi_mem u_mem (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .awid    (m_axi_awid),
+    .awaddr  (m_axi_awaddr),
+    .awlen   (m_axi_awlen),
+    .awsize  (m_axi_awsize),
+    .awburst (m_axi_awburst),
+    .awvalid (m_axi_awvalid),
+    .awready (m_axi_awready),
+    .wdata   (m_axi_wdata),
+    .wstrb   (m_axi_wstrb),
+    .wlast   (m_axi_wlast),
+    .wvalid  (m_axi_wvalid),
+    .wready  (m_axi_wready),
+    .bid     (m_axi_bid),
+    .bresp   (m_axi_bresp),
+    .bvalid  (m_axi_bvalid),
+    .bready  (m_axi_bready),
+    .arid    (m_axi_arid),
+    .araddr  (m_axi_araddr),
+    .arlen   (m_axi_arlen),
+    .arsize  (m_axi_arsize),
+    .arburst (m_axi_arburst),
+    .arvalid (m_axi_arvalid),
+    .arready (m_axi_arready),
+    .rid     (m_axi_rid),
+    .rdata   (m_axi_rdata),
+    .rresp   (m_axi_rresp),
+    .rlast   (m_axi_rlast),
+    .rvalid  (m_axi_rvalid),
+    .rready  (m_axi_rready)
+  );
+
+  // APB host
+  sfr_tb_apb_host u_apb (
+    .pclk    (pclk),
+    .presetn (presetn),
+    .psel    (psel),
+    .penable (penable),
+    .pwrite  (pwrite),
+    .paddr   (paddr),
+    .pwdata  (pwdata),
+    .pstrb   (pstrb),
+    .pprot   (pprot),
+    .pready  (pready),
+    .prdata  (prdata),
+    .pslverr (pslverr)
+  );
+
+  // Transceivers
+  string sensor_scene [NUM_HEADS];
+  string sensor_log [NUM_HEADS];
+  bit    sensor_go [NUM_HEADS];
+  bit    sensor_busy [NUM_HEADS];
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_sensor
+    sfr_tb_sensor #(
+      .HEAD (h)
+    ) u_sensor (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .tdata  (s_axis_tdata[h]),
+      .tuser  (s_axis_tuser[h]),
+      .tlast  (s_axis_tlast[h]),
+      .tvalid (s_axis_tvalid[h]),
+      .tready (s_axis_tready[h])
+    );
+
+    initial begin
+      forever begin
+        wait (sensor_go[h]);
+        sensor_busy[h] = 1'b1;
+        sensor_go[h] = 1'b0;
+        u_sensor.run(sensor_scene[h], sensor_log[h]);
+        sensor_busy[h] = 1'b0;
+      end
+    end
+  end
+
+  // Host model of the point rings
+  logic [AXI_ADDR_W-1:0] ring_base [NUM_HEADS];
+  int unsigned           ring_size_log2 [NUM_HEADS];
+  int unsigned           ring_target [NUM_HEADS];
+  int unsigned           ring_summaries [NUM_HEADS];
+  int unsigned           ring_records [NUM_HEADS];
+  int unsigned           ring_generation [NUM_HEADS];
+  bit                    ring_active [NUM_HEADS];
+  int                    ring_file [NUM_HEADS];
+  logic [31:0]           ring_rd [NUM_HEADS];
+  logic [31:0]           ring_wr_last [NUM_HEADS];
+  int unsigned           tb_errors;
+  int                    dump_file;
+
+  // Read one head's new entries and hand back the read pointer
+  task automatic ring_poll(input int head);
+    logic [31:0] wr;
+    logic [14:0] page;
+    page = REG_HEAD_PAGE + 15'(head) * REG_HEAD_PAGE;
+    u_apb.bus_lock.get(1);
+    u_apb.read(page + REG_RING_WR_PTR, wr, 1'b0);
+    u_apb.bus_lock.put(1);
+    if (wr - ring_wr_last[head] > 32'h8000_0000) begin
+      tb_errors++;
+      $display("%t RING ERROR: head %0d wr_ptr went back from %h to %h", $time, head,
+               ring_wr_last[head], wr);
+    end
+    if (wr - ring_rd[head] > (32'd1 << ring_size_log2[head])) begin
+      tb_errors++;
+      $display("%t RING ERROR: head %0d wr_ptr %h runs more than a ring ahead of rd_ptr %h",
+               $time, head, wr, ring_rd[head]);
+    end
+    ring_wr_last[head] = wr;
+    if (wr == ring_rd[head]) return;
+    while (ring_rd[head] != wr) begin
+      logic [127:0] entry;
+      logic [31:0] index;
+      index = ring_rd[head] & ((32'd1 << ring_size_log2[head]) - 1);
+      entry = u_mem.read_entry(longint'(ring_base[head]) + longint'(index) * 16);
+      $fdisplay(ring_file[head], "%h", entry);
+      if (entry[1:0] == REC_SUMMARY) ring_summaries[head]++;
+      else ring_records[head]++;
+      ring_rd[head]++;
+    end
+    $fflush(ring_file[head]);
+    u_apb.bus_lock.get(1);
+    u_apb.write(page + REG_RING_RD_PTR, ring_rd[head], 1'b0);
+    u_apb.bus_lock.put(1);
+  endtask
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_ring
+    initial begin
+      ring_active[h] = 1'b0;
+      forever begin
+        int unsigned generation;
+        wait (ring_active[h]);
+        generation = ring_generation[h];
+        while (ring_active[h] && ring_generation[h] == generation
+               && ring_summaries[h] < ring_target[h]) begin
+          repeat (RING_POLL_CYCLES + $urandom % RING_POLL_CYCLES) @(posedge clk);
+          if (ring_active[h] && ring_generation[h] == generation && rst_n && presetn) begin
+            ring_poll(h);
+          end
+        end
+        if (ring_generation[h] == generation) ring_active[h] = 1'b0;
+      end
+    end
+  end
+
+  // End the run with a result line
+  task automatic finish_test(input int forced_failure);
+    int unsigned total;
+    total = tb_errors + u_apb.error_count + u_mem.error_count + forced_failure;
+    foreach (ring_file[h]) begin
+      if (ring_file[h] != 0) $fclose(ring_file[h]);
+    end
+    $display("TB: %0d cycles, APB errors %0d, memory errors %0d, testbench errors %0d",
+             cycle, u_apb.error_count, u_mem.error_count, tb_errors);
+    $display("TB: write bursts %0d, read bursts %0d", u_mem.write_bursts, u_mem.read_bursts);
+    if (total == 0) $display("TB RESULT: PASS");
+    else $display("TB RESULT: FAIL");
+    $finish;
+  endtask
+
+  // Script interpreter
+  task automatic run_script(input string path);
+    int fd;
+    string op;
+    int code;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_errors++;
+      $display("TB ERROR: cannot open script %s", path);
+      return;
+    end
+    while (!$feof(fd)) begin
+      longint unsigned a;
+      longint unsigned b;
+      longint unsigned c;
+      logic [31:0] data;
+      logic [HEAD_W-1:0] hx;
+      string text;
+      code = $fscanf(fd, "%s", op);
+      if (code != 1) break;
+      if (op == "#") begin
+        code = $fgets(text, fd);
+        continue;
+      end
+      case (op)
+        "apb_w", "apb_we": begin
+          code = $fscanf(fd, "%h %h", a, b);
+          u_apb.bus_lock.get(1);
+          u_apb.write(15'(a), 32'(b), op == "apb_we");
+          u_apb.bus_lock.put(1);
+        end
+        "apb_r": begin
+          code = $fscanf(fd, "%h %h %h", a, b, c);
+          u_apb.bus_lock.get(1);
+          u_apb.read_check(15'(a), 32'(b), 32'(c));
+          u_apb.bus_lock.put(1);
+        end
+        "apb_re": begin
+          code = $fscanf(fd, "%h", a);
+          u_apb.bus_lock.get(1);
+          u_apb.read(15'(a), data, 1'b1);
+          u_apb.bus_lock.put(1);
+        end
+        "apb_poll": begin
+          longint unsigned limit;
+          longint unsigned start;
+          code = $fscanf(fd, "%h %h %h %d", a, b, c, limit);
+          start = cycle;
+          do begin
+            u_apb.bus_lock.get(1);
+            u_apb.read(15'(a), data, 1'b0);
+            u_apb.bus_lock.put(1);
+            if ((data & 32'(c)) == (32'(b) & 32'(c))) break;
+            repeat (100) @(posedge clk);
+          end while (cycle - start < limit);
+          if ((data & 32'(c)) != (32'(b) & 32'(c))) begin
+            tb_errors++;
+            $display("%t TB ERROR: register %h still %h, waited for %h under %h", $time, a, data,
+                     b, c);
+          end
+        end
+        "stream": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          code = $fscanf(fd, "%s %s", sensor_scene[hx], sensor_log[hx]);
+          sensor_go[hx] = 1'b1;
+          wait (sensor_busy[hx]);
+        end
+        "stream_wait": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          wait (!sensor_busy[hx]);
+        end
+        "ring": begin
+          code = $fscanf(fd, "%d %h %d %s", a, b, c, text);
+          hx = HEAD_W'(a);
+          ring_base[hx] = AXI_ADDR_W'(b);
+          ring_size_log2[hx] = int'(c);
+          ring_rd[hx] = '0;
+          ring_wr_last[hx] = '0;
+          ring_summaries[hx] = 0;
+          ring_records[hx] = 0;
+          ring_file[hx] = $fopen(text, "w");
+        end
+        "ring_start": begin
+          code = $fscanf(fd, "%d %d", a, b);
+          hx = HEAD_W'(a);
+          ring_target[hx] = int'(b);
+          ring_generation[hx]++;
+          ring_active[hx] = 1'b1;
+        end
+        "ring_wait": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          wait (!ring_active[hx]);
+          $display("%t TB: head %0d ring drained, %0d records and %0d summaries", $time, a,
+                   ring_records[hx], ring_summaries[hx]);
+        end
+        "ring_stop": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          ring_active[hx] = 1'b0;
+          ring_generation[hx]++;
+        end
+        "ring_reset": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          ring_rd[hx] = '0;
+          ring_wr_last[hx] = '0;
+        end
+        "wait": begin
+          code = $fscanf(fd, "%d", a);
+          repeat (int'(a)) @(posedge clk);
+        end
+        "core_reset": begin
+          code = $fscanf(fd, "%d", a);
+          $display("%t TB: core reset for %0d cycles", $time, a);
+          #(317);
+          rst_n = 1'b0;
+          repeat (int'(a)) @(posedge clk);
+          rst_n = 1'b1;
+        end
+        "core_reset_hold": begin
+          $display("%t TB: core reset asserted", $time);
+          #(317);
+          rst_n = 1'b0;
+          repeat (4) @(posedge clk);
+        end
+        "core_reset_release": begin
+          repeat (4) @(posedge pclk);
+          @(posedge clk);
+          rst_n = 1'b1;
+          $display("%t TB: core reset released", $time);
+        end
+        "apb_reset": begin
+          code = $fscanf(fd, "%d", a);
+          $display("%t TB: APB reset for %0d pclk cycles", $time, a);
+          u_apb.bus_lock.get(1);
+          #(211);
+          presetn = 1'b0;
+          repeat (int'(a)) @(posedge pclk);
+          presetn = 1'b1;
+          u_apb.bus_lock.put(1);
+        end
+        "apb_bg_read": begin
+          code = $fscanf(fd, "%h", a);
+          fork
+            begin
+              u_apb.bus_lock.get(1);
+              u_apb.read_any(15'(a));
+              u_apb.bus_lock.put(1);
+            end
+          join_none
+          @(posedge pclk);
+          @(posedge pclk);
+        end
+        "apb_reset_now": begin
+          code = $fscanf(fd, "%d", a);
+          $display("%t TB: APB reset for %0d pclk cycles", $time, a);
+          #(211);
+          presetn = 1'b0;
+          repeat (int'(a)) @(posedge pclk);
+          presetn = 1'b1;
+        end
+        "apb_dump": begin
+          code = $fscanf(fd, "%h", a);
+          u_apb.bus_lock.get(1);
+          u_apb.read(15'(a), data, 1'b0);
+          u_apb.bus_lock.put(1);
+          $fdisplay(dump_file, "%h %h", 15'(a), data);
+          $fflush(dump_file);
+        end
+        "mem_error": begin
+          code = $fscanf(fd, "%h %h %d", a, b, c);
+          u_mem.add_error_range(a, b, 2'(c));
+        end
+        "cube_log": begin
+          code = $fscanf(fd, "%s", text);
+          u_mem.open_cube_log(text);
+        end
+        "print": begin
+          code = $fgets(text, fd);
+          $display("%t TB:%s", $time, text.substr(0, text.len() - 2));
+        end
+        "end": begin
+          break;
+        end
+        default: begin
+          tb_errors++;
+          $display("TB ERROR: unknown script operation %s", op);
+          break;
+        end
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Test sequence
+  initial begin
+    string script;
+    string dump_path;
+    tb_errors = 0;
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    foreach (sensor_go[h]) begin
+      sensor_go[h] = 1'b0;
+      sensor_busy[h] = 1'b0;
+      ring_file[h] = 0;
+      ring_generation[h] = 0;
+      ring_target[h] = 0;
+    end
+    if ($value$plusargs("dump=%s", dump_path)) dump_file = $fopen(dump_path, "w");
+    else dump_file = $fopen("/dev/null", "w");
+    if (!$value$plusargs("script=%s", script)) begin
+      $display("TB ERROR: no +script given");
+      finish_test(1);
+    end
+    repeat (10) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge pclk);
+    presetn = 1'b1;
+    repeat (10) @(posedge clk);
+    $display("%t TB: running %s", $time, script);
+    run_script(script);
+    finish_test(0);
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+-f rtl/sfr_top.f
+dv/checkers/sfr_top_checker.sv
+dv/tb/sfr_tb_apb_host.sv
+dv/tb/sfr_tb_axi_mem.sv
+dv/tb/sfr_tb_sensor.sv
+dv/tb/sfr_tb_top.sv
