@@ -19,6 +19,15 @@ rtl/fft/sfr_fft.sv
 rtl/range/sfr_range_pipe.sv
 rtl/range/sfr_range.sv
 rtl/cube/sfr_cube_writer.sv
+rtl/doppler/sfr_doppler_pkg.sv
+rtl/doppler/sfr_doppler_tilebuf.sv
+rtl/doppler/sfr_doppler_reader.sv
+rtl/doppler/sfr_doppler_feed.sv
+rtl/doppler/sfr_doppler_colout.sv
+rtl/doppler/sfr_doppler_xbuf.sv
+rtl/doppler/sfr_doppler_search.sv
+rtl/doppler/sfr_doppler_vcgen.sv
+rtl/doppler/sfr_doppler_writer.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect.sv
 rtl/angle/sfr_angle.sv

@@ -1,0 +1,78 @@
+// Doppler engine definitions
+
+package sfr_doppler_pkg;
+  import sfr_pkg::*;
+
+  // Tile contexts, allocated in ring order
+  localparam int CTX_NUM = 4;
+  localparam int CTX_W   = 2;
+
+  // Bin table, one entry per range bin between feed and write-back
+  localparam int BIN_SEQ_W       = 6;
+  localparam int BIN_TABLE_DEPTH = 64;
+
+  localparam int BEATS_W   = 12;
+  localparam int COLS_W    = 10;
+  localparam int TPOS_W    = 7;
+  localparam int ROW_W     = 9;
+  localparam int POWER1_W  = 32;
+  localparam int PSUM_W    = 36;
+  localparam int METRIC_W  = 40;
+
+  // Settings of one tile, derived from the slot snapshot at acceptance
+  typedef struct packed {
+    sfr_tag_t                      tag;
+    logic [TILE_IDX_W-1:0]         tile;
+    logic                          last_tile;
+    logic                          buffer;
+    logic [3:0]                    chirp_log2;
+    logic [4:0]                    num_rx;
+    logic [2:0]                    rx_log2;
+    logic [3:0]                    num_tx;
+    logic [2:0]                    band_log2;
+    logic [3:0]                    dprime_log2;
+    logic [3:0]                    tile_log2;
+    logic [2:0]                    row_log2;
+    logic [BANDS_MAX-1:0]          empty;
+    logic [TX_MAX-1:0][BAND_W-1:0] tx_band;
+    logic [8:0]                    doppler_scale;
+    logic [3:0]                    nci_shift;
+    logic                          bank_win;
+    logic [AXI_ADDR_W-1:0]         base;
+    logic [BEATS_W-1:0]            read_beats;
+    logic [BEATS_W-1:0]            vc_beats;
+    logic [2:0]                    vc_tail;
+    logic [COLS_W-1:0]             cols;
+  } sfr_dop_tile_t;
+
+  // Bin table entry
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic                   bin_last;
+    logic [RANGE_BIN_W-1:0] range_bin;
+  } sfr_dop_bin_t;
+
+  // Write-back beat
+  typedef struct packed {
+    logic [CTX_W-1:0]             ctx;
+    logic [SAMPLES_PER_BEAT-1:0]  mask;
+    sfr_cplx16_t [SAMPLES_PER_BEAT-1:0] data;
+  } sfr_dop_beat_t;
+
+  // NCI cell with its context
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic             tile_last;
+    sfr_nci_t         nci;
+  } sfr_dop_cell_t;
+
+  // Reverse the low bits of a position
+  function automatic logic [8:0] sfr_dop_bitrev(input logic [8:0] value, input logic [3:0] width);
+    logic [8:0] reversed;
+    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+      reversed[bit_index] = value[8-bit_index];
+    end
+    return reversed >> (4'd9 - width);
+  endfunction
+
+endpackage

@@ -1,0 +1,578 @@
+// Doppler band powers, shift search and NCI rows
+
+module sfr_doppler_search
+  import sfr_pkg::*;
+  import sfr_doppler_pkg::*;
+#(
+  parameter int  PRING_DEPTH  = DOPPLER_FFT_MAX,
+  parameter int  SRING_DEPTH  = 2 * DOPPLER_FFT_MAX,
+  localparam int PRING_ADDR_W = $clog2(PRING_DEPTH),
+  localparam int SRING_ADDR_W = $clog2(SRING_DEPTH)
+) (
+  input  logic                                clk,
+  input  logic                                rst_n,
+
+  // Band power ring write port
+  input  logic                                colout_pring_valid,
+  input  logic [PRING_ADDR_W-1:0]             colout_pring_addr,
+  input  logic [LANES-1:0][PSUM_W-1:0]        colout_pring_data,
+  input  logic                                colout_bin_done,
+
+  // Bin table and contexts
+  input  sfr_dop_bin_t [BIN_TABLE_DEPTH-1:0]  bin_table,
+  input  logic [CTX_NUM-1:0]                  ctx_abandon,
+  input  sfr_dop_tile_t [CTX_NUM-1:0]         ctx_tile,
+
+  // Ring release and completed bins
+  output logic                                pring_release_valid,
+  output logic [12:0]                         pring_release,
+  output logic                                search_bin_done,
+
+  // Shift ring read port
+  input  logic                                sring_rd_valid,
+  input  logic [SRING_ADDR_W-1:0]             sring_rd_addr,
+  output logic [BAND_W-1:0]                   sring_rd_data,
+
+  // NCI rows
+  output logic                                doppler_detect_valid,
+  input  logic                                doppler_detect_ready,
+  output sfr_nci_t                            doppler_detect_nci,
+  output logic                                nci_done_valid,
+  output logic [CTX_W-1:0]                    nci_done_ctx
+);
+
+  localparam int NCI_DEPTH   = 32;
+  localparam int NCI_COUNT_W = $clog2(NCI_DEPTH + 1);
+  localparam int EVAL_STAGES = 9;
+  localparam int CAND        = 4;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [RANGE_BIN_W-1:0] range_bin;
+    logic [DPRIME_W-1:0]    dprime;
+    logic                   row_last;
+    logic                   bin_last;
+  } cell_meta_t;
+
+  typedef struct packed {
+    logic [1:0] group;
+    logic       group_first;
+    logic       group_last;
+    logic       half;
+    cell_meta_t meta;
+  } read_meta_t;
+
+  // Readout cursor
+  logic                       active_q;
+  logic [BIN_SEQ_W-1:0]       seq_q;
+  logic [BIN_SEQ_W:0]         pending_q;
+  logic [PRING_ADDR_W-1:0]    pring_next_q;
+  logic [PRING_ADDR_W-1:0]    pring_base_q;
+  logic [CTX_W-1:0]           ctx_q;
+  logic [RANGE_BIN_W-1:0]     range_bin_q;
+  logic                       bin_last_q;
+  logic [3:0]                 chirp_log2_q;
+  logic [2:0]                 band_log2_q;
+  logic [3:0]                 dprime_log2_q;
+  logic [DPRIME_W-1:0]        dprime_q;
+  logic [1:0]                 group_q;
+  logic [1:0]                 group_last;
+  logic [DPRIME_W-1:0]        dprime_last;
+  logic                       step_last;
+  logic                       bin_finish;
+  logic                       load;
+  logic                       credit_ok;
+  logic                       issue;
+  logic [NCI_COUNT_W:0]       inflight_q;
+  logic [NCI_COUNT_W-1:0]     fifo_count;
+  sfr_dop_bin_t               next_bin;
+  sfr_dop_tile_t              next_tile;
+  logic [8:0]                 position;
+  logic [8:0]                 beat;
+  logic                       half;
+
+  // Readout pipeline
+  read_meta_t                 read_meta;
+  read_meta_t                 read_meta_s1;
+  read_meta_t                 read_meta_s2;
+  logic                       read_valid_s1;
+  logic                       read_valid_s2;
+  logic [LANES-1:0][PSUM_W-1:0] pring_rd_data;
+  logic [BANDS_MAX-1:0][PSUM_W-1:0] assembly;
+  logic [BANDS_MAX-1:0][PSUM_W-1:0] assembly_q;
+
+  // Evaluation
+  logic                       vector_valid_q;
+  logic [BANDS_MAX-1:0][PSUM_W-1:0] vector_q;
+  cell_meta_t                 vector_meta_q;
+  logic [1:0]                 eval_step_q;
+  logic [1:0]                 eval_steps;
+  logic                       eval_valid;
+  logic                       eval_last;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only some fields of the tile are needed here
+  sfr_dop_tile_t              eval_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [EVAL_STAGES:1]                     stage_valid;
+  logic [EVAL_STAGES:1]                     stage_first;
+  logic [EVAL_STAGES:1]                     stage_last;
+  logic [EVAL_STAGES:1][1:0]                stage_step;
+  cell_meta_t [EVAL_STAGES:1]               stage_meta;
+
+  logic [CAND-1:0][7:0][PSUM_W:0]           level1_q;
+  logic [CAND-1:0][3:0][PSUM_W+1:0]         level2_q;
+  logic [CAND-1:0][1:0][PSUM_W+2:0]         level3_q;
+  logic [CAND-1:0][METRIC_W-1:0]            metric_q;
+  logic [7:0][PSUM_W:0]                     total1_q;
+  logic [3:0][PSUM_W+1:0]                   total2_q;
+  logic [1:0][PSUM_W+2:0]                   total3_q;
+  logic [METRIC_W-1:0]                      total4_q;
+  logic [METRIC_W-1:0]                      total5_q;
+  logic [METRIC_W-1:0]                      total6_q;
+  logic [CAND-1:0]                          cand_valid1_q;
+  logic [CAND-1:0]                          cand_valid2_q;
+  logic [CAND-1:0]                          cand_valid3_q;
+  logic [CAND-1:0]                          cand_valid4_q;
+  logic [1:0][METRIC_W-1:0]                 pair_metric_q;
+  logic [1:0][BAND_W-1:0]                   pair_shift_q;
+  logic [1:0]                               pair_valid_q;
+  logic [METRIC_W-1:0]                      best_metric_q;
+  logic [BAND_W-1:0]                        best_shift_q;
+  logic                                     best_valid_q;
+  logic [METRIC_W-1:0]                      run_metric_q;
+  logic [BAND_W-1:0]                        run_shift_q;
+  logic [METRIC_W-1:0]                      run_metric;
+  logic [BAND_W-1:0]                        run_shift;
+  logic [METRIC_W-1:0]                      out_metric_q;
+  logic [BAND_W-1:0]                        out_shift_q;
+  logic [METRIC_W-1:0]                      out_total_q;
+  logic [METRIC_W-1:0]                      nci_full_q;
+  logic [BAND_W-1:0]                        nci_shift_q;
+  logic [POWER_W-1:0]                       nci_power_q;
+  logic [BAND_W-1:0]                        nci_band_q;
+  logic                                     push;
+  sfr_dop_cell_t                            push_cell;
+  sfr_dop_tile_t                            push_tile;
+  logic [SRING_ADDR_W-1:0]                  sring_ptr_q;
+
+  // NCI queue and output register
+  logic                                     fifo_in_ready;
+  logic                                     fifo_out_valid;
+  logic                                     fifo_out_ready;
+  sfr_dop_cell_t                            fifo_out;
+  logic                                     out_valid_q;
+  sfr_dop_cell_t                            out_q;
+  logic                                     drop;
+  logic                                     take;
+  logic                                     bin_done_q;
+
+  // Band power ring, one RAM per lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pring
+    logic unused_ecc;
+    logic ecc_corrected;
+    logic ecc_uncorrected;
+
+    sfr_ram_1r1w #(
+      .WIDTH        (PSUM_W),
+      .DEPTH        (PRING_DEPTH),
+      .READ_LATENCY (2)
+    ) u_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (colout_pring_valid),
+      .wr_addr         (colout_pring_addr),
+      .wr_data         (colout_pring_data[lane]),
+      .rd_en           (issue),
+      .rd_addr         (pring_base_q + PRING_ADDR_W'(beat)),
+      .rd_data         (pring_rd_data[lane]),
+      .ecc_inject      (2'b00),
+      .ecc_corrected   (ecc_corrected),
+      .ecc_uncorrected (ecc_uncorrected)
+    );
+
+    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+  end
+
+  // Step through d' and band groups of the current bin
+  assign next_bin    = bin_table[seq_q];
+  assign next_tile   = ctx_tile[next_bin.ctx];
+  assign group_last  = (band_log2_q >= 3'd2) ? 2'((1 << (band_log2_q - 3'd2)) - 1) : 2'd0;
+  assign dprime_last = DPRIME_W'((1 << dprime_log2_q) - 1);
+  assign step_last   = (group_q == group_last);
+  assign credit_ok   = (32'(inflight_q) + 32'(fifo_count)) < NCI_DEPTH;
+  assign issue       = active_q && ((group_q != '0) || credit_ok);
+  assign bin_finish  = issue && step_last && (dprime_q == dprime_last);
+  assign load        = (pending_q != '0) && (!active_q || bin_finish);
+
+  // Position of the band group in the transform output
+  always_comb begin
+    logic [8:0] bin_low;
+    if (band_log2_q >= 3'd2) begin
+      bin_low = 9'(dprime_q) + (9'(group_q) << dprime_log2_q);
+      half    = 1'b0;
+    end else begin
+      bin_low = 9'(dprime_q) & 9'((1 << (chirp_log2_q - 4'd2)) - 1);
+      half    = dprime_q[3'(dprime_log2_q - 4'd1)];
+    end
+    position = sfr_dop_bitrev(bin_low, chirp_log2_q - 4'd2);
+    beat     = position;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q     <= 1'b0;
+      seq_q        <= '0;
+      pending_q    <= '0;
+      pring_next_q <= '0;
+      dprime_q     <= '0;
+      group_q      <= '0;
+      inflight_q   <= '0;
+    end else begin
+      pending_q  <= pending_q + (BIN_SEQ_W + 1)'(colout_bin_done) - (BIN_SEQ_W + 1)'(load);
+      inflight_q <= inflight_q + (NCI_COUNT_W + 1)'(issue && group_q == '0)
+                  - (NCI_COUNT_W + 1)'(push);
+      if (load) begin
+        active_q     <= 1'b1;
+        seq_q        <= seq_q + 1'b1;
+        pring_next_q <= pring_next_q + (PRING_ADDR_W'(1) << (next_tile.chirp_log2 - 4'd2));
+        dprime_q     <= '0;
+        group_q      <= '0;
+      end else if (bin_finish) begin
+        active_q <= 1'b0;
+      end else if (issue) begin
+        group_q <= step_last ? '0 : group_q + 1'b1;
+        if (step_last) begin
+          dprime_q <= dprime_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      pring_base_q  <= pring_next_q;
+      ctx_q         <= next_bin.ctx;
+      range_bin_q   <= next_bin.range_bin;
+      bin_last_q    <= next_bin.bin_last;
+      chirp_log2_q  <= next_tile.chirp_log2;
+      band_log2_q   <= next_tile.band_log2;
+      dprime_log2_q <= next_tile.dprime_log2;
+    end
+  end
+
+  assign pring_release_valid = bin_finish;
+  assign pring_release       = 13'(1) << (chirp_log2_q - 4'd2);
+
+  // Readout meta data, aligned with the RAM latency
+  assign read_meta.group            = group_q;
+  assign read_meta.group_first      = (group_q == '0);
+  assign read_meta.group_last       = step_last;
+  assign read_meta.half             = half;
+  assign read_meta.meta.ctx         = ctx_q;
+  assign read_meta.meta.range_bin   = range_bin_q;
+  assign read_meta.meta.dprime      = dprime_q;
+  assign read_meta.meta.row_last    = (dprime_q == dprime_last);
+  assign read_meta.meta.bin_last    = bin_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+      read_valid_s2 <= 1'b0;
+    end else begin
+      read_valid_s1 <= issue;
+      read_valid_s2 <= read_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_meta_s1 <= read_meta;
+    read_meta_s2 <= read_meta_s1;
+  end
+
+  // Place the four lanes into their bands
+  always_comb begin
+    logic [2:0] band_log2;
+    logic [1:0] lane;
+    logic [3:0] band;
+    lane      = '0;
+    band      = '0;
+    band_log2 = ctx_tile[read_meta_s2.meta.ctx].band_log2;
+    assembly  = read_meta_s2.group_first ? '0 : assembly_q;
+    if (band_log2 >= 3'd2) begin
+      for (int quarter = 0; quarter < 4; quarter++) begin
+        lane = 2'({quarter[0], quarter[1]});
+        band = 4'(read_meta_s2.group) + (4'(quarter) << (band_log2 - 3'd2));
+        assembly[band] = pring_rd_data[lane];
+      end
+    end else begin
+      assembly[0] = pring_rd_data[{read_meta_s2.half, 1'b0}];
+      assembly[1] = pring_rd_data[{read_meta_s2.half, 1'b1}];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s2) begin
+      assembly_q <= assembly;
+    end
+  end
+
+  // Hand a complete vector to the evaluation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vector_valid_q <= 1'b0;
+      eval_step_q    <= '0;
+    end else begin
+      if (read_valid_s2 && read_meta_s2.group_last) begin
+        vector_valid_q <= 1'b1;
+        eval_step_q    <= '0;
+      end else if (eval_valid && eval_last) begin
+        vector_valid_q <= 1'b0;
+      end else if (eval_valid) begin
+        eval_step_q <= eval_step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s2 && read_meta_s2.group_last) begin
+      vector_q      <= assembly;
+      vector_meta_q <= read_meta_s2.meta;
+    end
+  end
+
+  assign eval_tile  = ctx_tile[vector_meta_q.ctx];
+  assign eval_steps = (eval_tile.band_log2 >= 3'd2) ? 2'((1 << (eval_tile.band_log2 - 3'd2)) - 1) : 2'd0;
+  assign eval_valid = vector_valid_q;
+  assign eval_last  = (eval_step_q == eval_steps);
+
+  // Masked first adder level of four candidate shifts
+  always_ff @(posedge clk) begin
+    for (int cand = 0; cand < CAND; cand++) begin
+      logic [BANDS_MAX-1:0] mask;
+      logic [4:0]           shift;
+      logic [3:0]           band_mask;
+      shift     = 5'(eval_step_q) * 5'd4 + 5'(cand);
+      band_mask = 4'((1 << eval_tile.band_log2) - 1);
+      for (int band = 0; band < BANDS_MAX; band++) begin
+        logic [3:0] source;
+        source     = (4'(band) - shift[3:0]) & band_mask;
+        mask[band] = (band < (1 << eval_tile.band_log2)) && eval_tile.empty[source];
+      end
+      for (int pair = 0; pair < 8; pair++) begin
+        level1_q[cand][pair] <= (mask[2*pair] ? (PSUM_W+1)'(vector_q[2*pair]) : '0)
+                              + (mask[2*pair+1] ? (PSUM_W+1)'(vector_q[2*pair+1]) : '0);
+      end
+      cand_valid1_q[cand] <= (32'(shift) < (1 << eval_tile.band_log2));
+    end
+    for (int pair = 0; pair < 8; pair++) begin
+      total1_q[pair] <= (PSUM_W+1)'(vector_q[2*pair]) + (PSUM_W+1)'(vector_q[2*pair+1]);
+    end
+  end
+
+  // Remaining adder levels
+  always_ff @(posedge clk) begin
+    for (int cand = 0; cand < CAND; cand++) begin
+      for (int index = 0; index < 4; index++) begin
+        level2_q[cand][index] <= (PSUM_W+2)'(level1_q[cand][2*index])
+                               + (PSUM_W+2)'(level1_q[cand][2*index+1]);
+      end
+      for (int index = 0; index < 2; index++) begin
+        level3_q[cand][index] <= (PSUM_W+3)'(level2_q[cand][2*index])
+                               + (PSUM_W+3)'(level2_q[cand][2*index+1]);
+      end
+      metric_q[cand] <= METRIC_W'(level3_q[cand][0]) + METRIC_W'(level3_q[cand][1]);
+    end
+    for (int index = 0; index < 4; index++) begin
+      total2_q[index] <= (PSUM_W+2)'(total1_q[2*index]) + (PSUM_W+2)'(total1_q[2*index+1]);
+    end
+    for (int index = 0; index < 2; index++) begin
+      total3_q[index] <= (PSUM_W+3)'(total2_q[2*index]) + (PSUM_W+3)'(total2_q[2*index+1]);
+    end
+    total4_q      <= METRIC_W'(total3_q[0]) + METRIC_W'(total3_q[1]);
+    total5_q      <= total4_q;
+    total6_q      <= total5_q;
+    cand_valid2_q <= cand_valid1_q;
+    cand_valid3_q <= cand_valid2_q;
+    cand_valid4_q <= cand_valid3_q;
+  end
+
+  // Smallest metric, lowest shift on a tie
+  always_ff @(posedge clk) begin
+    for (int pair = 0; pair < 2; pair++) begin
+      logic take_upper;
+      take_upper = cand_valid4_q[2*pair+1]
+                && (!cand_valid4_q[2*pair] || metric_q[2*pair+1] < metric_q[2*pair]);
+      pair_metric_q[pair] <= take_upper ? metric_q[2*pair+1] : metric_q[2*pair];
+      pair_shift_q[pair]  <= BAND_W'(stage_step[4]) * BAND_W'(4) + BAND_W'(take_upper ? 2*pair+1 : 2*pair);
+      pair_valid_q[pair]  <= cand_valid4_q[2*pair] | cand_valid4_q[2*pair+1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic take_upper;
+    take_upper = pair_valid_q[1] && (!pair_valid_q[0] || pair_metric_q[1] < pair_metric_q[0]);
+    best_metric_q <= take_upper ? pair_metric_q[1] : pair_metric_q[0];
+    best_shift_q  <= take_upper ? pair_shift_q[1] : pair_shift_q[0];
+    best_valid_q  <= pair_valid_q[0] | pair_valid_q[1];
+  end
+
+  // Fold the steps of one d'
+  always_comb begin
+    run_metric = run_metric_q;
+    run_shift  = run_shift_q;
+    if (stage_first[6] || (best_valid_q && best_metric_q < run_metric_q)) begin
+      run_metric = best_metric_q;
+      run_shift  = best_shift_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[6]) begin
+      run_metric_q <= run_metric;
+      run_shift_q  <= run_shift;
+    end
+    if (stage_valid[6] && stage_last[6]) begin
+      out_metric_q <= run_metric;
+      out_shift_q  <= run_shift;
+      out_total_q  <= total6_q;
+    end
+  end
+
+  // Stage control of the evaluation
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[EVAL_STAGES-1:1], eval_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_first <= {stage_first[EVAL_STAGES-1:1], eval_step_q == '0};
+    stage_last  <= {stage_last[EVAL_STAGES-1:1], eval_last};
+    stage_step  <= {stage_step[EVAL_STAGES-1:1], eval_step_q};
+    stage_meta  <= {stage_meta[EVAL_STAGES-1:1], vector_meta_q};
+  end
+
+  // NCI from the transmitter bands, then scale and clamp
+  always_ff @(posedge clk) begin
+    if (stage_valid[7] && stage_last[7]) begin
+      nci_full_q  <= out_total_q - out_metric_q;
+      nci_shift_q <= out_shift_q;
+    end
+    if (stage_valid[8] && stage_last[8]) begin
+      logic [METRIC_W-1:0] scaled;
+      scaled      = nci_full_q >> ctx_tile[stage_meta[8].ctx].nci_shift;
+      nci_power_q <= (scaled > METRIC_W'({POWER_W{1'b1}})) ? {POWER_W{1'b1}} : scaled[POWER_W-1:0];
+      nci_band_q  <= nci_shift_q;
+    end
+  end
+
+  assign push      = stage_valid[9] && stage_last[9];
+  assign push_tile = ctx_tile[stage_meta[9].ctx];
+
+  always_comb begin
+    push_cell                = '0;
+    push_cell.ctx            = stage_meta[9].ctx;
+    push_cell.tile_last      = stage_meta[9].bin_last && stage_meta[9].row_last;
+    push_cell.nci.tag        = push_tile.tag;
+    push_cell.nci.range_bin  = stage_meta[9].range_bin;
+    push_cell.nci.dprime     = stage_meta[9].dprime;
+    push_cell.nci.shift      = nci_band_q;
+    push_cell.nci.power      = nci_power_q;
+    push_cell.nci.row_last   = stage_meta[9].row_last;
+    push_cell.nci.frame_last = push_tile.last_tile && stage_meta[9].bin_last && stage_meta[9].row_last;
+  end
+
+  // Shift ring for the write-back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sring_ptr_q <= '0;
+      bin_done_q  <= 1'b0;
+    end else begin
+      bin_done_q <= push && stage_meta[9].row_last;
+      if (push && stage_meta[9].row_last) begin
+        sring_ptr_q <= sring_ptr_q + (SRING_ADDR_W'(1) << push_tile.dprime_log2);
+      end
+    end
+  end
+
+  assign search_bin_done = bin_done_q;
+
+  begin : g_sring
+    logic unused_ecc;
+    logic ecc_corrected;
+    logic ecc_uncorrected;
+
+    sfr_ram_1r1w #(
+      .WIDTH        (BAND_W),
+      .DEPTH        (SRING_DEPTH),
+      .READ_LATENCY (2)
+    ) u_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (push),
+      .wr_addr         (sring_ptr_q + SRING_ADDR_W'(stage_meta[9].dprime)),
+      .wr_data         (nci_band_q),
+      .rd_en           (sring_rd_valid),
+      .rd_addr         (sring_rd_addr),
+      .rd_data         (sring_rd_data),
+      .ecc_inject      (2'b00),
+      .ecc_corrected   (ecc_corrected),
+      .ecc_uncorrected (ecc_uncorrected)
+    );
+
+    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+  end
+
+  // NCI queue, credits keep it from overflowing
+  sfr_fifo #(
+    .T     (sfr_dop_cell_t),
+    .DEPTH (NCI_DEPTH)
+  ) u_nci_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (push),
+    .in_ready  (fifo_in_ready),
+    .in_data   (push_cell),
+    .out_valid (fifo_out_valid),
+    .out_ready (fifo_out_ready),
+    .out_data  (fifo_out),
+    .count     (fifo_count)
+  );
+
+  // Output register, cells of a stale tile are dropped before they are offered
+  assign drop           = fifo_out_valid && !out_valid_q && ctx_abandon[fifo_out.ctx];
+  assign take           = fifo_out_valid && !ctx_abandon[fifo_out.ctx]
+                       && (!out_valid_q || doppler_detect_ready);
+  assign fifo_out_ready = drop || take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (take) begin
+      out_valid_q <= 1'b1;
+    end else if (doppler_detect_ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      out_q <= fifo_out;
+    end
+  end
+
+  assign doppler_detect_valid = out_valid_q;
+  assign doppler_detect_nci   = out_q.nci;
+  assign nci_done_valid       = (out_valid_q && doppler_detect_ready && out_q.tile_last)
+                             || (drop && fifo_out.tile_last);
+  assign nci_done_ctx         = drop ? fifo_out.ctx : out_q.ctx;
+
+  logic unused_ok;
+  assign unused_ok = ^{fifo_in_ready, push_tile, next_tile, stage_step[9:5], stage_first[9:7],
+                       stage_first[5:1]};
+
+endmodule

@@ -1,0 +1,264 @@
+// Doppler write-back and fences
+
+module sfr_doppler_writer
+  import sfr_pkg::*;
+  import sfr_doppler_pkg::*;
+#(
+  parameter int  WFIFO_DEPTH   = 32,
+  localparam int WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1)
+) (
+  input  logic                                clk,
+  input  logic                                rst_n,
+
+  // Tile contexts
+  input  logic [CTX_NUM-1:0]                  ctx_valid,
+  input  logic [CTX_NUM-1:0]                  ctx_setup,
+  input  logic [CTX_NUM-1:0]                  ctx_alloc,
+  input  logic [CTX_NUM-1:0]                  ctx_write_done,
+  input  logic [CTX_NUM-1:0]                  ctx_abandon,
+  input  sfr_dop_tile_t [CTX_NUM-1:0]         ctx_tile,
+  output logic                                write_done_valid,
+  output logic [CTX_W-1:0]                    write_done_ctx,
+  output logic                                write_err_valid,
+  output logic [CTX_W-1:0]                    write_err_ctx,
+  output logic [CTX_NUM-1:0]                  write_idle,
+
+  // Beats from the extraction
+  input  logic                                vcgen_beat_valid,
+  input  sfr_dop_beat_t                       vcgen_beat,
+  output logic [WFIFO_COUNT_W-1:0]            wfifo_count,
+
+  // Fabric write client
+  output logic                                writer_req_valid,
+  input  logic                                writer_req_ready,
+  output sfr_mem_req_t                        writer_req,
+  output logic                                doppler_fabric_wdat_valid,
+  input  logic                                doppler_fabric_wdat_ready,
+  output sfr_mem_wdat_t                       doppler_fabric_wdat,
+  input  logic                                fabric_doppler_bresp_valid,
+  input  sfr_mem_bresp_t                      fabric_doppler_bresp,
+
+  // Fence
+  output logic                                fence_valid,
+  output logic [CTX_W-1:0]                    fence_ctx
+);
+
+  localparam int BURSTS_DEPTH = 4;
+  localparam int OUTSTANDING_W = 8;
+  localparam int INFIFO_W      = WFIFO_COUNT_W;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [3:0]       len;
+  } burst_t;
+
+  // Request side
+  logic [CTX_W-1:0]                    ctx_q;
+  logic [BEATS_W-1:0]                  requested_q;
+  logic                                hold_q;
+  logic [CTX_NUM-1:0][BEATS_W-1:0]     pushed_q;
+  logic [CTX_NUM-1:0][INFIFO_W-1:0]    infifo_q;
+  logic [CTX_NUM-1:0][OUTSTANDING_W-1:0] outstanding_q;
+  logic [CTX_NUM-1:0]                  fenced_q;
+  logic [BEATS_W-1:0]                  remaining;
+  logic [BEATS_W-1:0]                  available;
+  logic [4:0]                          burst_beats;
+  logic                                current;
+  logic                                req_fire;
+  logic                                abandon;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only some fields of the tile are needed here
+  sfr_dop_tile_t                       tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Beat queue and bursts in flight
+  logic                                fifo_in_ready;
+  logic                                fifo_out_valid;
+  logic                                fifo_out_ready;
+  sfr_dop_beat_t                       fifo_out;
+  logic                                bursts_in_ready;
+  logic                                bursts_out_valid;
+  logic                                bursts_out_ready;
+  burst_t                              bursts_out;
+  logic [$clog2(BURSTS_DEPTH+1)-1:0]   bursts_count;
+  logic [3:0]                          beat_q;
+  logic                                send;
+  logic                                drop;
+  logic                                pop;
+
+  // Responses
+  logic [CTX_W-1:0]                    bresp_ctx;
+  logic                                bresp_hit;
+  logic [CTX_W-1:0]                    fence_pick;
+  logic                                fence_any;
+
+  assign tile        = ctx_tile[ctx_q];
+  assign abandon     = ctx_abandon[ctx_q];
+  assign current     = ctx_valid[ctx_q] && ctx_setup[ctx_q] && !ctx_write_done[ctx_q];
+  assign remaining   = tile.vc_beats - requested_q;
+  assign available   = pushed_q[ctx_q] - requested_q;
+  assign burst_beats = (remaining > BEATS_W'(BURST_BEATS_MAX)) ? 5'(BURST_BEATS_MAX) : 5'(remaining);
+
+  // Issue a burst once all of its beats are queued
+  assign writer_req_valid = current && (remaining != '0) && bursts_in_ready
+                         && (hold_q || (!abandon && available >= BEATS_W'(burst_beats)));
+  assign writer_req.addr  = tile.base + (AXI_ADDR_W'(requested_q) << $clog2(BEAT_BYTES));
+  assign writer_req.len   = 4'(burst_beats - 5'd1);
+  assign writer_req.tag   = tile.tag;
+  assign req_fire         = writer_req_valid && writer_req_ready;
+
+  assign write_done_valid = current && !writer_req_valid && ((remaining == '0) || abandon);
+  assign write_done_ctx   = ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q       <= '0;
+      requested_q <= '0;
+      hold_q      <= 1'b0;
+    end else begin
+      hold_q <= writer_req_valid && !writer_req_ready;
+      if (write_done_valid) begin
+        ctx_q       <= ctx_q + 1'b1;
+        requested_q <= '0;
+      end else if (req_fire) begin
+        requested_q <= requested_q + BEATS_W'(burst_beats);
+      end
+    end
+  end
+
+  sfr_fifo #(
+    .T     (burst_t),
+    .DEPTH (BURSTS_DEPTH)
+  ) u_bursts (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (req_fire),
+    .in_ready  (bursts_in_ready),
+    .in_data   ({ctx_q, writer_req.len}),
+    .out_valid (bursts_out_valid),
+    .out_ready (bursts_out_ready),
+    .out_data  (bursts_out),
+    .count     (bursts_count)
+  );
+
+  // Beat queue, the extraction holds credits for every beat it can still push
+  sfr_fifo #(
+    .T     (sfr_dop_beat_t),
+    .DEPTH (WFIFO_DEPTH)
+  ) u_beats (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (vcgen_beat_valid),
+    .in_ready  (fifo_in_ready),
+    .in_data   (vcgen_beat),
+    .out_valid (fifo_out_valid),
+    .out_ready (fifo_out_ready),
+    .out_data  (fifo_out),
+    .count     (wfifo_count)
+  );
+
+  // Send beats of issued bursts, drop beats that a stale tile will never request
+  assign send = fifo_out_valid && bursts_out_valid && (fifo_out.ctx == bursts_out.ctx);
+  assign drop = fifo_out_valid && !send && ctx_abandon[fifo_out.ctx];
+  assign pop  = (send && doppler_fabric_wdat_ready) || drop;
+
+  assign fifo_out_ready   = pop;
+  assign bursts_out_ready = send && doppler_fabric_wdat_ready && (beat_q == bursts_out.len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (send && doppler_fabric_wdat_ready) begin
+      beat_q <= (beat_q == bursts_out.len) ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  assign doppler_fabric_wdat_valid = send;
+
+  always_comb begin
+    doppler_fabric_wdat.data = fifo_out.data;
+    doppler_fabric_wdat.last = (beat_q == bursts_out.len);
+    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+      doppler_fabric_wdat.strb[4*sample +: 4] = {4{fifo_out.mask[sample]}};
+    end
+  end
+
+  // Responses of one head return in order, so the oldest context of that head owns them
+  always_comb begin
+    bresp_ctx = '0;
+    bresp_hit = 1'b0;
+    for (int age = CTX_NUM; age >= 1; age--) begin
+      logic [CTX_W-1:0] candidate;
+      candidate = ctx_q + CTX_W'(age);
+      if (outstanding_q[candidate] != '0
+          && ctx_tile[candidate].tag.head == fabric_doppler_bresp.head) begin
+        bresp_ctx = candidate;
+        bresp_hit = 1'b1;
+      end
+    end
+  end
+
+  // Per-context counters
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q      <= '0;
+      infifo_q      <= '0;
+      outstanding_q <= '0;
+      fenced_q      <= '0;
+    end else begin
+      for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+        logic push_hit;
+        logic pop_hit;
+        logic issue_hit;
+        logic resp_hit;
+        push_hit  = vcgen_beat_valid && (vcgen_beat.ctx == CTX_W'(ctx));
+        pop_hit   = pop && (fifo_out.ctx == CTX_W'(ctx));
+        issue_hit = req_fire && (ctx_q == CTX_W'(ctx));
+        resp_hit  = fabric_doppler_bresp_valid && bresp_hit && (bresp_ctx == CTX_W'(ctx));
+        if (ctx_alloc[ctx]) begin
+          pushed_q[ctx] <= '0;
+          fenced_q[ctx] <= 1'b0;
+        end else begin
+          pushed_q[ctx] <= pushed_q[ctx] + BEATS_W'(push_hit);
+          if (fence_valid && fence_ctx == CTX_W'(ctx)) begin
+            fenced_q[ctx] <= 1'b1;
+          end
+        end
+        infifo_q[ctx]      <= infifo_q[ctx] + INFIFO_W'(push_hit) - INFIFO_W'(pop_hit);
+        outstanding_q[ctx] <= outstanding_q[ctx] + OUTSTANDING_W'(issue_hit)
+                            - OUTSTANDING_W'(resp_hit);
+      end
+    end
+  end
+
+  assign write_err_valid = fabric_doppler_bresp_valid && bresp_hit && fabric_doppler_bresp.err;
+  assign write_err_ctx   = bresp_ctx;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+      write_idle[ctx] = (outstanding_q[ctx] == '0) && (infifo_q[ctx] == '0);
+    end
+  end
+
+  // Fence a tile once every burst is answered
+  always_comb begin
+    fence_pick = '0;
+    fence_any  = 1'b0;
+    for (int ctx = CTX_NUM - 1; ctx >= 0; ctx--) begin
+      if (ctx_valid[ctx] && ctx_write_done[ctx] && !ctx_abandon[ctx] && !fenced_q[ctx]
+          && outstanding_q[ctx] == '0 && infifo_q[ctx] == '0) begin
+        fence_pick = CTX_W'(ctx);
+        fence_any  = 1'b1;
+      end
+    end
+  end
+
+  assign fence_valid = fence_any;
+  assign fence_ctx   = fence_pick;
+
+  logic unused_ok;
+  assign unused_ok = ^{fifo_in_ready, bursts_count};
+
+endmodule
