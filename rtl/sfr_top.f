@@ -29,6 +29,12 @@ rtl/doppler/sfr_doppler_search.sv
 rtl/doppler/sfr_doppler_vcgen.sv
 rtl/doppler/sfr_doppler_writer.sv
 rtl/doppler/sfr_doppler.sv
+rtl/detect/sfr_detect_pkg.sv
+rtl/detect/sfr_detect_line.sv
+rtl/detect/sfr_detect_seq.sv
+rtl/detect/sfr_detect_cfar.sv
+rtl/detect/sfr_detect_push.sv
+rtl/detect/sfr_detect_queue.sv
 rtl/detect/sfr_detect.sv
 rtl/angle/sfr_angle.sv
 rtl/output/sfr_output_stage.sv

@@ -2,6 +2,7 @@
 
 module sfr_detect
   import sfr_pkg::*;
+  import sfr_detect_pkg::*;
 #(
   parameter int NUM_HEADS  = NUM_HEADS_MAX,
   parameter int POINTS_NUM = POINTS_MAX
@@ -26,7 +27,323 @@ module sfr_detect
   output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         detect_sched_busy,
   output sfr_head_evt_t [NUM_HEADS-1:0]                        detect_ctrl_evt
 );
-  assign doppler_detect_ready = 1'b0; assign detect_sched_line_room = '0; assign detect_sched_cell_valid = '0;
-  assign detect_sched_cell = '0; assign detect_angle_valid = 1'b0; assign detect_angle_cell = '0;
-  assign detect_sched_busy = '0; assign detect_ctrl_evt = '0;
+
+  localparam int RAM_ADDR_W = HEAD_W + LINE_ADDR_W;
+  localparam int HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+
+  // Input register, never backpressures once out of reset
+  logic      ready_q;
+  logic      in_valid_q;
+  sfr_nci_t  in_cell_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q    <= 1'b0;
+      in_valid_q <= 1'b0;
+    end else begin
+      ready_q    <= 1'b1;
+      in_valid_q <= doppler_detect_valid && ready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (doppler_detect_valid && ready_q) begin
+      in_cell_q <= doppler_detect_nci;
+    end
+  end
+
+  assign doppler_detect_ready = ready_q;
+
+  // Per-head line buffer state
+  logic [NUM_HEADS-1:0]                   line_wr_en;
+  logic [NUM_HEADS-1:0][LINE_ADDR_W-1:0]  line_wr_word;
+  logic [NUM_HEADS-1:0][LANE_W-1:0]       line_wr_lane;
+  logic [NUM_HEADS-1:0]                   line_pick_ready;
+  sfr_detect_row_t [NUM_HEADS-1:0]        line_pick_row;
+  logic [NUM_HEADS-1:0]                   pick_line_take;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]    line_busy;
+  logic [NUM_HEADS-1:0][QUEUE_CNT_W-1:0]  push_line_queue_free;
+  logic [NUM_HEADS-1:0]                   push_line_row_done;
+  logic [NUM_HEADS-1:0]                   push_line_marker_pending;
+  logic [NUM_HEADS-1:0]                   push_line_marker_done;
+  logic                                   seq_line_free_valid;
+  logic [HEAD_W-1:0]                      seq_line_free_head;
+  logic [1:0]                             seq_line_free_gen;
+  logic [LINE_PTR_W-1:0]                  seq_line_free_ptr;
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_line
+    sfr_detect_line #(
+      .HEAD (HEAD_W'(h))
+    ) u_line (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_snap                (sched_snap[h]),
+      .sched_slot_epoch          (sched_slot_epoch[h]),
+      .sched_head_purge          (sched_head_purge[h]),
+      .sched_line_dispatch_valid (sched_doppler_valid
+                                  && sched_doppler_job.tag.head == HEAD_W'(h)),
+      .sched_line_dispatch_job   (sched_doppler_job),
+      .input_line_valid          (in_valid_q && in_cell_q.tag.head == HEAD_W'(h)),
+      .input_line_cell           (in_cell_q),
+      .line_ram_wr_en            (line_wr_en[h]),
+      .line_ram_wr_word          (line_wr_word[h]),
+      .line_ram_wr_lane          (line_wr_lane[h]),
+      .push_line_queue_free      (push_line_queue_free[h]),
+      .push_line_marker_pending  (push_line_marker_pending[h]),
+      .push_line_marker_done     (push_line_marker_done[h]),
+      .push_line_row_done        (push_line_row_done[h]),
+      .line_pick_ready           (line_pick_ready[h]),
+      .line_pick_row             (line_pick_row[h]),
+      .pick_line_take            (pick_line_take[h]),
+      .seq_line_free_valid       (seq_line_free_valid && seq_line_free_head == HEAD_W'(h)),
+      .seq_line_free_gen         (seq_line_free_gen),
+      .seq_line_free_ptr         (seq_line_free_ptr),
+      .line_sched_room           (detect_sched_line_room[h]),
+      .line_busy                 (line_busy[h])
+    );
+  end
+
+  // Line RAM write, registered from the head that owns the cell
+  logic                   wr_en_q;
+  logic [RAM_ADDR_W-1:0]  wr_addr_q;
+  logic [LANE_W-1:0]      wr_lane_q;
+  logic [CELL_W-1:0]      wr_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q <= 1'b0;
+    end else begin
+      wr_en_q <= |line_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_data_q <= {in_cell_q.shift, in_cell_q.power};
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      if (line_wr_en[h]) begin
+        wr_addr_q <= {HEAD_W'(h), line_wr_word[h]};
+        wr_lane_q <= line_wr_lane[h];
+      end
+    end
+  end
+
+  // Line RAM, one bank per lane so a row word reads in one access
+  logic                   seq_ram_rd_en;
+  logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr;
+  sfr_line_word_t         ram_seq_rd_data;
+  logic [LINE_LANES-1:0]  bank_ecc_corrected;
+  logic [LINE_LANES-1:0]  bank_ecc_uncorrected;
+
+  for (genvar b = 0; b < LINE_LANES; b++) begin : g_bank
+    sfr_ram_1r1w #(
+      .WIDTH        (CELL_W),
+      .DEPTH        (NUM_HEADS_MAX * LINE_WORDS),
+      .READ_LATENCY (2)
+    ) u_ram (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .wr_en           (wr_en_q && wr_lane_q == LANE_W'(b)),
+      .wr_addr         (wr_addr_q),
+      .wr_data         (wr_data_q),
+      .rd_en           (seq_ram_rd_en),
+      .rd_addr         (seq_ram_rd_addr),
+      .rd_data         (ram_seq_rd_data[b]),
+      .ecc_inject      (2'b00),
+      .ecc_corrected   (bank_ecc_corrected[b]),
+      .ecc_uncorrected (bank_ecc_uncorrected[b])
+    );
+  end
+
+  // Row picker, round robin over heads with a row ready
+  logic                   pick_valid_q;
+  sfr_detect_row_t        pick_row_q;
+  logic [HEAD_IDX_W-1:0]  pick_last_q;
+  logic                   pick_seq_ready;
+  logic                   pick_load;
+  logic                   pick_found;
+  logic [HEAD_IDX_W-1:0]  pick_head;
+
+  always_comb begin
+    pick_found = 1'b0;
+    pick_head  = '0;
+    for (int i = 1; i <= NUM_HEADS; i++) begin
+      logic [HEAD_IDX_W-1:0] h;
+      h = HEAD_IDX_W'((int'(pick_last_q) + i) % NUM_HEADS);
+      if (!pick_found && line_pick_ready[h]) begin
+        pick_found = 1'b1;
+        pick_head  = HEAD_IDX_W'(h);
+      end
+    end
+  end
+
+  assign pick_load = pick_found && (!pick_valid_q || pick_seq_ready);
+
+  always_comb begin
+    pick_line_take = '0;
+    if (pick_load) begin
+      pick_line_take[pick_head] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q <= 1'b0;
+      pick_last_q  <= '0;
+    end else begin
+      if (pick_load) begin
+        pick_valid_q <= 1'b1;
+        pick_last_q  <= pick_head;
+      end else if (pick_seq_ready) begin
+        pick_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_load) begin
+      pick_row_q <= line_pick_row[pick_head];
+    end
+  end
+
+  // Row reads and the CFAR datapath
+  logic              seq_cfar_row_valid;
+  logic              seq_cfar_row_ready;
+  sfr_detect_row_t   seq_cfar_row;
+  logic              seq_cfar_feed_valid;
+  logic              seq_cfar_feed_ready;
+  sfr_line_word_t    seq_cfar_feed;
+  logic              seq_cfar_range_valid;
+  logic              seq_cfar_range_ready;
+  sfr_sum_word_t     seq_cfar_range;
+  logic              cfar_push_valid;
+  sfr_detect_ctx_t   cfar_push_ctx;
+  logic              cfar_push_detect;
+  logic [POWER_W-1:0] cfar_push_noise;
+
+  sfr_detect_seq #(
+    .NUM_HEADS (NUM_HEADS_MAX)
+  ) u_seq (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pick_seq_valid       (pick_valid_q),
+    .pick_seq_ready       (pick_seq_ready),
+    .pick_seq_row         (pick_row_q),
+    .seq_ram_rd_en        (seq_ram_rd_en),
+    .seq_ram_rd_addr      (seq_ram_rd_addr),
+    .ram_seq_rd_data      (ram_seq_rd_data),
+    .seq_line_free_valid  (seq_line_free_valid),
+    .seq_line_free_head   (seq_line_free_head),
+    .seq_line_free_gen    (seq_line_free_gen),
+    .seq_line_free_ptr    (seq_line_free_ptr),
+    .seq_cfar_row_valid   (seq_cfar_row_valid),
+    .seq_cfar_row_ready   (seq_cfar_row_ready),
+    .seq_cfar_row         (seq_cfar_row),
+    .seq_cfar_feed_valid  (seq_cfar_feed_valid),
+    .seq_cfar_feed_ready  (seq_cfar_feed_ready),
+    .seq_cfar_feed        (seq_cfar_feed),
+    .seq_cfar_range_valid (seq_cfar_range_valid),
+    .seq_cfar_range_ready (seq_cfar_range_ready),
+    .seq_cfar_range       (seq_cfar_range)
+  );
+
+  sfr_detect_cfar u_cfar (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .seq_cfar_row_valid   (seq_cfar_row_valid),
+    .seq_cfar_row_ready   (seq_cfar_row_ready),
+    .seq_cfar_row         (seq_cfar_row),
+    .seq_cfar_feed_valid  (seq_cfar_feed_valid),
+    .seq_cfar_feed_ready  (seq_cfar_feed_ready),
+    .seq_cfar_feed        (seq_cfar_feed),
+    .seq_cfar_range_valid (seq_cfar_range_valid),
+    .seq_cfar_range_ready (seq_cfar_range_ready),
+    .seq_cfar_range       (seq_cfar_range),
+    .cfar_push_valid      (cfar_push_valid),
+    .cfar_push_ctx        (cfar_push_ctx),
+    .cfar_push_detect     (cfar_push_detect),
+    .cfar_push_noise      (cfar_push_noise)
+  );
+
+  // Point limit, markers and cell queues
+  logic [NUM_HEADS-1:0][QUEUE_CNT_W-1:0]  queue_push_fill;
+  logic [NUM_HEADS-1:0]                   push_queue_valid;
+  sfr_cell_t [NUM_HEADS-1:0]              push_queue_cell;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]    push_busy;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]    queue_busy;
+  logic [NUM_HEADS-1:0]                   push_ctrl_point_excess;
+
+  sfr_detect_push #(
+    .NUM_HEADS (NUM_HEADS)
+  ) u_push (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .sched_snap               (sched_snap),
+    .sched_slot_epoch         (sched_slot_epoch),
+    .sched_head_purge         (sched_head_purge),
+    .cfar_push_valid          (cfar_push_valid),
+    .cfar_push_ctx            (cfar_push_ctx),
+    .cfar_push_detect         (cfar_push_detect),
+    .cfar_push_noise          (cfar_push_noise),
+    .pick_push_valid          (pick_load),
+    .pick_push_head           (HEAD_W'(pick_head)),
+    .pick_push_dprime_log2    (line_pick_row[pick_head].dprime_log2),
+    .queue_push_fill          (queue_push_fill),
+    .push_queue_valid         (push_queue_valid),
+    .push_queue_cell          (push_queue_cell),
+    .push_line_queue_free     (push_line_queue_free),
+    .push_line_row_done       (push_line_row_done),
+    .push_line_marker_pending (push_line_marker_pending),
+    .push_line_marker_done    (push_line_marker_done),
+    .push_busy                (push_busy),
+    .push_ctrl_point_excess   (push_ctrl_point_excess)
+  );
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_queue
+    sfr_detect_queue u_queue (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .sched_head_purge  (sched_head_purge[h]),
+      .push_queue_valid  (push_queue_valid[h]),
+      .push_queue_cell   (push_queue_cell[h]),
+      .queue_push_fill   (queue_push_fill[h]),
+      .queue_sched_valid (detect_sched_cell_valid[h]),
+      .queue_sched_cell  (detect_sched_cell[h]),
+      .sched_queue_pop   (sched_detect_pop_valid && sched_detect_pop_head == HEAD_W'(h)),
+      .queue_busy        (queue_busy[h])
+    );
+  end
+
+  // Popped cell to the angle engine one cycle later
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detect_angle_valid <= 1'b0;
+    end else begin
+      detect_angle_valid <= sched_detect_pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_detect_pop_valid) begin
+      detect_angle_cell <= detect_sched_cell[HEAD_IDX_W'(sched_detect_pop_head)];
+    end
+  end
+
+  // Slot busy and events
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        detect_sched_busy[h][s] = line_busy[h][s] || queue_busy[h][s] || push_busy[h][s]
+                                || (in_valid_q && in_cell_q.tag.head == HEAD_W'(h)
+                                    && in_cell_q.tag.slot == 1'(s))
+                                || (detect_angle_valid && detect_angle_cell.tag.head == HEAD_W'(h)
+                                    && detect_angle_cell.tag.slot == 1'(s));
+      end
+      detect_ctrl_evt[h]              = '0;
+      detect_ctrl_evt[h].point_excess = push_ctrl_point_excess[h];
+    end
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{bank_ecc_corrected, bank_ecc_uncorrected, POINTS_NUM};
+
 endmodule

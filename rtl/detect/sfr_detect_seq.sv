@@ -1,0 +1,448 @@
+// Detection row read sequencer
+
+module sfr_detect_seq
+  import sfr_pkg::*;
+  import sfr_detect_pkg::*;
+#(
+  parameter int NUM_HEADS   = NUM_HEADS_MAX,
+  parameter int FEED_DEPTH  = 12,
+  parameter int RANGE_DEPTH = 4,
+  parameter int ROWQ_DEPTH  = 4,
+  localparam int RAM_ADDR_W = HEAD_W + LINE_ADDR_W
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  input  logic                   pick_seq_valid,
+  output logic                   pick_seq_ready,
+  input  sfr_detect_row_t        pick_seq_row,
+
+  output logic                   seq_ram_rd_en,
+  output logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr,
+  input  sfr_line_word_t         ram_seq_rd_data,
+
+  output logic                   seq_line_free_valid,
+  output logic [HEAD_W-1:0]      seq_line_free_head,
+  output logic [1:0]             seq_line_free_gen,
+  output logic [LINE_PTR_W-1:0]  seq_line_free_ptr,
+
+  output logic                   seq_cfar_row_valid,
+  input  logic                   seq_cfar_row_ready,
+  output sfr_detect_row_t        seq_cfar_row,
+  output logic                   seq_cfar_feed_valid,
+  input  logic                   seq_cfar_feed_ready,
+  output sfr_line_word_t         seq_cfar_feed,
+  output logic                   seq_cfar_range_valid,
+  input  logic                   seq_cfar_range_ready,
+  output sfr_sum_word_t          seq_cfar_range
+);
+
+  localparam int SUM_ADDR_W  = HEAD_W + ROW_WORD_W;
+  localparam int FEED_CNT_W  = $clog2(FEED_DEPTH + 1);
+  localparam int RANGE_CNT_W = $clog2(RANGE_DEPTH + 1);
+  localparam int ROWQ_CNT_W  = $clog2(ROWQ_DEPTH + 1);
+  localparam int JOBS        = 4;
+  localparam int JOB_IDX_W   = $clog2(JOBS);
+  localparam int RD_LATENCY  = 2;
+
+  // Current row
+  logic                   cur_valid_q;
+  sfr_detect_row_t        cur_q;
+  logic [6:0]             feed_left_q;
+  logic [ROW_WORD_W-1:0]  feed_word_q;
+  logic [9:0]             feed_need_q;
+  logic [ROW_WORD_W:0]    range_left_q;
+  logic [ROW_WORD_W-1:0]  range_word_q;
+  logic [9:0]             range_need_q;
+
+  // Range job in progress
+  logic                   job_active_q;
+  logic [5:0]             job_init_left_q;
+  logic [ROW_W-1:0]       job_init_row_q;
+  logic [3:0]             job_steps_q;
+
+  // FIFO levels and reads in flight
+  logic [FEED_CNT_W-1:0]  feed_count;
+  logic [RANGE_CNT_W-1:0] range_count;
+  logic [ROWQ_CNT_W-1:0]  rowq_count;
+  logic [FEED_CNT_W-1:0]  feed_inflight_q;
+  logic [RANGE_CNT_W-1:0] range_resv_q;
+
+  // Jobs between their summary read and their write-back
+  logic [JOBS-1:0]                        job_busy_q;
+  logic [JOBS-1:0][SUM_ADDR_W-1:0]        job_addr_q;
+  logic [JOB_IDX_W-1:0]                   job_alloc_q;
+  logic [JOB_IDX_W-1:0]                   job_retire_q;
+
+  // Read tags beside the RAM latency
+  logic [RD_LATENCY-1:0]                  rtag_valid_q;
+  sfr_detect_rtag_t [RD_LATENCY-1:0]      rtag_q;
+
+  logic                   row_done;
+  logic                   row_load;
+  logic                   rowq_ready;
+  logic                   feed_pending;
+  logic                   range_pending;
+  logic                   prefer_range;
+  logic                   job_room;
+  logic                   job_hazard;
+  logic                   job_start;
+  logic                   job_issue;
+  logic                   feed_issue;
+  logic                   feed_room;
+  logic [SUM_ADDR_W-1:0]  job_addr;
+
+  // Row completes once every read is issued
+  assign row_done = cur_valid_q && (feed_left_q == '0) && (range_left_q == '0) && !job_active_q;
+  assign rowq_ready = (rowq_count != ROWQ_CNT_W'(ROWQ_DEPTH));
+  assign row_load = pick_seq_valid && rowq_ready && (!cur_valid_q || row_done);
+  assign pick_seq_ready = rowq_ready && (!cur_valid_q || row_done);
+
+  // Choose the read that is needed first
+  assign feed_pending  = cur_valid_q && (feed_left_q != '0);
+  assign range_pending = cur_valid_q && (range_left_q != '0) && !job_active_q;
+  assign prefer_range  = range_pending && (!feed_pending || range_need_q <= feed_need_q);
+  assign job_addr      = {cur_q.head, range_word_q};
+
+  always_comb begin
+    job_hazard = 1'b0;
+    for (int j = 0; j < JOBS; j++) begin
+      if (job_busy_q[j] && job_addr_q[j] == job_addr) begin
+        job_hazard = 1'b1;
+      end
+    end
+  end
+
+  assign job_room   = (32'(range_count) + 32'(range_resv_q) < RANGE_DEPTH)
+                    && !job_busy_q[job_alloc_q] && !job_hazard;
+  assign feed_room  = (32'(feed_count) + 32'(feed_inflight_q) < FEED_DEPTH);
+  assign job_start  = prefer_range && job_room;
+  assign job_issue  = job_active_q || job_start;
+  assign feed_issue = !job_issue && !prefer_range && feed_pending && feed_room;
+
+  // Current read of the range job
+  logic [5:0]        job_init_left;
+  logic [ROW_W-1:0]  job_init_row;
+  logic [3:0]        job_steps;
+  logic              job_first;
+  logic [1:0]        step_index;
+  logic              read_init;
+  logic              read_step;
+  logic [5:0]        init_after;
+  logic [3:0]        steps_after;
+  logic [ROW_W-1:0]  job_row;
+  logic              job_sub;
+
+  assign job_first     = !job_active_q;
+  assign job_init_left = job_first ? (cur_q.plan.init ? cur_q.plan.init_count : 6'd0)
+                                   : job_init_left_q;
+  assign job_init_row  = job_first ? cur_q.plan.init_first : job_init_row_q;
+  assign job_steps     = job_first ? cur_q.plan.step_valid : job_steps_q;
+  assign read_init     = (job_init_left != '0);
+  assign read_step     = !read_init && (job_steps != '0);
+
+  always_comb begin
+    step_index = 2'd0;
+    for (int i = 3; i >= 0; i--) begin
+      if (job_steps[i]) begin
+        step_index = 2'(i);
+      end
+    end
+  end
+
+  assign init_after  = read_init ? job_init_left - 6'd1 : job_init_left;
+  assign steps_after = read_step ? (job_steps & ~(4'b0001 << step_index)) : job_steps;
+  assign job_row     = read_init ? job_init_row : cur_q.plan.step_row[step_index];
+  assign job_sub     = read_step && cur_q.plan.step_sub[step_index];
+
+  // Line RAM read request
+  logic [ROW_W-1:0]       read_row;
+  logic [ROW_WORD_W-1:0]  read_word;
+  logic [LINE_PTR_W-1:0]  read_ptr;
+
+  assign read_row  = job_issue ? job_row : cur_q.row;
+  assign read_word = job_issue ? range_word_q : feed_word_q;
+  assign read_ptr  = cur_q.frame_base + (LINE_PTR_W'(read_row) << cur_q.word_log2)
+                   + LINE_PTR_W'(read_word);
+
+  assign seq_ram_rd_en   = job_issue || feed_issue;
+  assign seq_ram_rd_addr = {cur_q.head, read_ptr[LINE_ADDR_W-1:0]};
+
+  // Row state and cursors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q     <= 1'b0;
+      feed_left_q     <= '0;
+      feed_word_q     <= '0;
+      feed_need_q     <= '0;
+      range_left_q    <= '0;
+      range_word_q    <= '0;
+      range_need_q    <= '0;
+      job_active_q    <= 1'b0;
+      job_init_left_q <= '0;
+      job_init_row_q  <= '0;
+      job_steps_q     <= '0;
+    end else begin
+      // Advance the feed cursor
+      if (feed_issue) begin
+        feed_left_q <= feed_left_q - 7'd1;
+        feed_word_q <= (feed_word_q + 1'b1) & ROW_WORD_W'((1 << cur_q.word_log2) - 1);
+        if (cur_q.dprime_log2 > 4'd3) begin
+          feed_need_q <= feed_need_q + 10'd8 - (feed_need_q == '0 ? 10'(cur_q.feed_start[2:0]) : 10'd0);
+        end else begin
+          feed_need_q <= feed_need_q + (10'd1 << cur_q.dprime_log2)
+                       - (feed_need_q == '0 ? 10'(cur_q.feed_start) : 10'd0);
+        end
+      end
+
+      // Step through the range job
+      if (job_issue) begin
+        job_init_left_q <= init_after;
+        job_init_row_q  <= job_init_row + 1'b1;
+        job_steps_q     <= steps_after;
+        job_active_q    <= (init_after != '0) || (steps_after != '0);
+        if ((init_after == '0) && (steps_after == '0)) begin
+          range_left_q <= range_left_q - 1'b1;
+          range_word_q <= range_word_q + 1'b1;
+          range_need_q <= range_need_q + 10'd8;
+        end
+      end
+
+      // Take the next row
+      if (row_load) begin
+        cur_valid_q  <= 1'b1;
+        feed_left_q  <= pick_seq_row.feed_words;
+        feed_word_q  <= ROW_WORD_W'(pick_seq_row.feed_start >> LANE_W);
+        feed_need_q  <= '0;
+        range_left_q <= pick_seq_row.plan.enable ? (ROW_WORD_W + 1)'(1) << pick_seq_row.word_log2
+                                                 : '0;
+        range_word_q <= '0;
+        range_need_q <= 10'(pick_seq_row.doppler_half) << 1;
+        job_active_q <= 1'b0;
+      end else if (row_done) begin
+        cur_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_load) begin
+      cur_q <= pick_seq_row;
+    end
+  end
+
+  // Release rows the next row of the head no longer needs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_line_free_valid <= 1'b0;
+      seq_line_free_head  <= '0;
+      seq_line_free_gen   <= '0;
+      seq_line_free_ptr   <= '0;
+    end else begin
+      seq_line_free_valid <= row_done;
+      if (row_done) begin
+        seq_line_free_head <= cur_q.head;
+        seq_line_free_gen  <= cur_q.gen;
+        seq_line_free_ptr  <= cur_q.frame_base + (LINE_PTR_W'(cur_q.free_row) << cur_q.word_log2);
+      end
+    end
+  end
+
+  // Read tags
+  sfr_detect_rtag_t issue_tag;
+
+  always_comb begin
+    issue_tag.feed       = feed_issue;
+    issue_tag.job_first  = job_first;
+    issue_tag.job_last   = (init_after == '0) && (steps_after == '0);
+    issue_tag.use_data   = read_init || read_step;
+    issue_tag.sub        = job_sub;
+    issue_tag.from_ram   = job_first && !cur_q.plan.init;
+    issue_tag.result     = job_first ? !cur_q.plan.init : (read_init && job_init_left == 6'd1);
+    if (job_first && cur_q.plan.init && read_init && job_init_left == 6'd1) begin
+      issue_tag.result = 1'b1;
+    end
+    issue_tag.write_back = cur_q.plan.write_back;
+    issue_tag.head       = cur_q.head;
+    issue_tag.word       = range_word_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtag_valid_q <= '0;
+    end else begin
+      rtag_valid_q <= {rtag_valid_q[RD_LATENCY-2:0], seq_ram_rd_en};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rtag_q[0] <= issue_tag;
+    for (int i = 1; i < RD_LATENCY; i++) begin
+      rtag_q[i] <= rtag_q[i-1];
+    end
+  end
+
+  // Returning read
+  sfr_detect_rtag_t ret_tag;
+  logic             ret_feed;
+  logic             ret_range;
+
+  assign ret_tag   = rtag_q[RD_LATENCY-1];
+  assign ret_feed  = rtag_valid_q[RD_LATENCY-1] && ret_tag.feed;
+  assign ret_range = rtag_valid_q[RD_LATENCY-1] && !ret_tag.feed;
+
+  // Training sum rows, one word per head and row word
+  sfr_sum_word_t    sum_rd_data;
+  sfr_sum_word_t    acc_q;
+  sfr_sum_word_t    acc_base;
+  sfr_sum_word_t    acc_next;
+  logic             sum_wr_en;
+  logic             unused_ecc;
+  logic             sum_ecc_corrected;
+  logic             sum_ecc_uncorrected;
+
+  always_comb begin
+    for (int l = 0; l < LINE_LANES; l++) begin
+      logic [SUM_W-1:0] value;
+      value       = SUM_W'(ram_seq_rd_data[l][POWER_W-1:0]);
+      acc_base[l] = ret_tag.job_first ? (ret_tag.from_ram ? sum_rd_data[l] : '0) : acc_q[l];
+      if (!ret_tag.use_data) begin
+        acc_next[l] = acc_base[l];
+      end else if (ret_tag.sub) begin
+        acc_next[l] = acc_base[l] - value;
+      end else begin
+        acc_next[l] = acc_base[l] + value;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_range) begin
+      acc_q <= acc_next;
+    end
+  end
+
+  assign sum_wr_en = ret_range && ret_tag.job_last && ret_tag.write_back;
+
+  sfr_ram_1r1w #(
+    .WIDTH        (LINE_LANES * SUM_W),
+    .DEPTH        (NUM_HEADS * ROW_WORDS_MAX),
+    .READ_LATENCY (RD_LATENCY)
+  ) u_sum_ram (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_en           (sum_wr_en),
+    .wr_addr         ({ret_tag.head, ret_tag.word}),
+    .wr_data         (acc_next),
+    .rd_en           (job_start),
+    .rd_addr         (job_addr),
+    .rd_data         (sum_rd_data),
+    .ecc_inject      (2'b00),
+    .ecc_corrected   (sum_ecc_corrected),
+    .ecc_uncorrected (sum_ecc_uncorrected)
+  );
+
+  assign unused_ecc = sum_ecc_corrected ^ sum_ecc_uncorrected;
+
+  // Job scoreboard and FIFO reservations
+  logic range_push;
+  logic job_retire;
+
+  assign range_push = ret_range && ret_tag.result;
+  assign job_retire = ret_range && ret_tag.job_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_busy_q      <= '0;
+      job_addr_q      <= '0;
+      job_alloc_q     <= '0;
+      job_retire_q    <= '0;
+      range_resv_q    <= '0;
+      feed_inflight_q <= '0;
+    end else begin
+      if (job_start) begin
+        job_busy_q[job_alloc_q] <= 1'b1;
+        job_addr_q[job_alloc_q] <= job_addr;
+        job_alloc_q             <= job_alloc_q + 1'b1;
+      end
+      if (job_retire) begin
+        job_busy_q[job_retire_q] <= 1'b0;
+        job_retire_q             <= job_retire_q + 1'b1;
+      end
+      if (job_start && !range_push) begin
+        range_resv_q <= range_resv_q + 1'b1;
+      end else if (!job_start && range_push) begin
+        range_resv_q <= range_resv_q - 1'b1;
+      end
+      if (feed_issue && !ret_feed) begin
+        feed_inflight_q <= feed_inflight_q + 1'b1;
+      end else if (!feed_issue && ret_feed) begin
+        feed_inflight_q <= feed_inflight_q - 1'b1;
+      end
+    end
+  end
+
+  // Hand-over FIFOs to the CFAR datapath
+  sfr_sum_word_t range_value;
+  logic          rowq_in_ready;
+  logic          feed_in_ready;
+  logic          range_in_ready;
+  logic          unused_ready;
+
+  assign unused_ready = rowq_in_ready ^ feed_in_ready ^ range_in_ready;
+
+  assign range_value = ret_tag.from_ram ? acc_base : acc_next;
+
+  sfr_fifo #(
+    .T     (sfr_detect_row_t),
+    .DEPTH (ROWQ_DEPTH)
+  ) u_row_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (row_load),
+    .in_ready  (rowq_in_ready),
+    .in_data   (pick_seq_row),
+    .out_valid (seq_cfar_row_valid),
+    .out_ready (seq_cfar_row_ready),
+    .out_data  (seq_cfar_row),
+    .count     (rowq_count)
+  );
+
+  sfr_fifo #(
+    .T     (sfr_line_word_t),
+    .DEPTH (FEED_DEPTH)
+  ) u_feed_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (ret_feed),
+    .in_ready  (feed_in_ready),
+    .in_data   (ram_seq_rd_data),
+    .out_valid (seq_cfar_feed_valid),
+    .out_ready (seq_cfar_feed_ready),
+    .out_data  (seq_cfar_feed),
+    .count     (feed_count)
+  );
+
+  sfr_fifo #(
+    .T     (sfr_sum_word_t),
+    .DEPTH (RANGE_DEPTH)
+  ) u_range_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (range_push),
+    .in_ready  (range_in_ready),
+    .in_data   (range_value),
+    .out_valid (seq_cfar_range_valid),
+    .out_ready (seq_cfar_range_ready),
+    .out_data  (seq_cfar_range),
+    .count     (range_count)
+  );
+
+  // Row fields used only by the CFAR datapath, and the pointer wrap bit
+  logic unused_ok;
+  assign unused_ok = ^{cur_q, read_ptr};
+
+endmodule
