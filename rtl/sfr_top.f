@@ -4,6 +4,10 @@ rtl/common/sfr_sync.sv
 rtl/common/sfr_reset_sync.sv
 rtl/common/sfr_fifo.sv
 rtl/ctrl/sfr_ctrl.sv
+rtl/sched/sfr_sched_dwrr.sv
+rtl/sched/sfr_sched_head.sv
+rtl/sched/sfr_sched_range.sv
+rtl/sched/sfr_sched_stats.sv
 rtl/sched/sfr_sched.sv
 rtl/ingest/sfr_ingest_pkg.sv
 rtl/ingest/sfr_ingest_head.sv

@@ -8,7 +8,10 @@ module sfr_sched
   input  logic                                                     clk,
   input  logic                                                     rst_n,
   input  sfr_cfg_t        [NUM_HEADS-1:0]                          ctrl_cfg_next,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the enables and weights of the supervisor set are read here
   input  sfr_sup_cfg_t                                             ctrl_sup,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic            [NUM_HEADS-1:0]                          ctrl_head_run,
   input  logic            [NUM_HEADS-1:0]                          ctrl_sched_abort,
   output sfr_cfg_t        [NUM_HEADS-1:0][NUM_SLOTS-1:0]           sched_snap,
@@ -36,6 +39,8 @@ module sfr_sched
   input  logic            [1:0]                                    range_sched_done_valid,
   input  logic            [1:0][HEAD_W-1:0]                        range_sched_done_head,
   input  logic            [1:0]                                    range_sat_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Saturation reports are taken by tag only, the stage mask goes to the registers
   input  sfr_sat_evt_t    [1:0]                                    range_sat,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           range_sched_busy,
   input  logic            [NUM_HEADS-1:0]                          cube_sched_room,
@@ -50,6 +55,7 @@ module sfr_sched
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           doppler_sched_busy,
   input  logic                                                     doppler_sat_valid,
   input  sfr_sat_evt_t                                             doppler_sat,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic            [NUM_HEADS-1:0]                          detect_sched_line_room,
   input  logic            [NUM_HEADS-1:0]                          detect_sched_cell_valid,
   input  sfr_cell_t       [NUM_HEADS-1:0]                          detect_sched_cell,
@@ -61,19 +67,286 @@ module sfr_sched
   input  sfr_tag_t                                                 angle_sched_frame_done,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           angle_sched_busy,
   input  logic                                                     angle_sat_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Saturation reports are taken by tag only
   input  sfr_sat_evt_t                                             angle_sat,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  logic            [NUM_HEADS-1:0]                          output_sched_room,
   input  logic                                                     output_sched_summary_valid,
   input  sfr_tag_t                                                 output_sched_summary,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           output_sched_busy,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy
 );
-  assign sched_snap = '0; assign sched_slot_epoch = '0; assign sched_slot_frame = '0;
-  assign sched_slot_state = '{default: '{default: SLOT_FREE}};
-  assign sched_slot_sat = '0; assign sched_slot_late = '0; assign sched_head_purge = '0;
-  assign sched_ctrl_drained = '0; assign sched_ctrl_stat = '0; assign sched_ctrl_evt = '0;
-  assign sched_ingest_slot_free = '0; assign sched_ingest_slot = '0;
-  assign sched_range_valid = 1'b0; assign sched_range_dispatch = '0;
-  assign sched_doppler_valid = 1'b0; assign sched_doppler_job = '0;
-  assign sched_detect_pop_valid = 1'b0; assign sched_detect_pop_head = '0;
+
+  localparam int ANGLE_CELL_COST   = 200;
+  localparam int ANGLE_MARKER_COST = 16;
+  localparam int INDEX_W           = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+
+  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]  slot_busy;
+  logic            [NUM_HEADS-1:0]                 head_enable;
+  logic            [NUM_HEADS-1:0]                 head_purge;
+  logic            [NUM_HEADS-1:0]                 head_drained;
+  logic            [NUM_HEADS-1:0]                 evt_deadline_miss;
+  logic            [NUM_HEADS-1:0]                 evt_drain_timeout;
+
+  // Per-head report filters
+  logic            [NUM_HEADS-1:0]                 written_valid;
+  logic            [NUM_HEADS-1:0]                 fence_valid;
+  logic            [NUM_HEADS-1:0]                 done_valid;
+  logic            [NUM_HEADS-1:0]                 summary_valid;
+  logic            [NUM_HEADS-1:0][3:0]            sat_valid;
+  sfr_tag_t        [3:0]                           sat_tag;
+
+  // Candidates
+  logic            [NUM_HEADS-1:0]                 range_tag_valid;
+  sfr_tag_t        [NUM_HEADS-1:0]                 range_tag;
+  logic            [NUM_HEADS-1:0][15:0]           range_cost;
+  logic            [NUM_HEADS-1:0]                 range_sent;
+  logic            [15:0]                          range_sent_cost;
+  logic            [NUM_HEADS-1:0]                 doppler_cand_valid;
+  sfr_doppler_job_t [NUM_HEADS-1:0]                doppler_cand;
+  logic            [NUM_HEADS-1:0][15:0]           doppler_cost;
+  logic            [NUM_HEADS-1:0]                 doppler_ready;
+  logic            [NUM_HEADS-1:0]                 doppler_sent;
+  logic                                            doppler_decide;
+  logic            [INDEX_W-1:0]                   doppler_decide_head;
+  logic                                            doppler_grant_q;
+  logic            [HEAD_W-1:0]                    doppler_head_q;
+  logic            [15:0]                          doppler_sent_cost;
+  logic            [NUM_HEADS-1:0]                 angle_cell_ok;
+  logic            [NUM_HEADS-1:0]                 angle_ready;
+  logic            [NUM_HEADS-1:0][15:0]           angle_cost;
+  logic            [NUM_HEADS-1:0]                 angle_sent;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A pop carries no payload, so the decision itself is not captured
+  logic                                            angle_decide;
+  logic            [INDEX_W-1:0]                   angle_decide_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                            angle_grant_q;
+  logic            [HEAD_W-1:0]                    angle_head_q;
+  logic            [15:0]                          angle_sent_cost;
+
+  // Job bucket admission is not built yet and always passes
+  logic            [NUM_HEADS-1:0]                 job_bucket_ok;
+
+  assign job_bucket_ok = '1;
+  assign sat_tag[0]    = range_sat[0].tag;
+  assign sat_tag[1]    = range_sat[1].tag;
+  assign sat_tag[2]    = doppler_sat.tag;
+  assign sat_tag[3]    = angle_sat.tag;
+
+  // Combine busy vectors and filter reports per head
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        slot_busy[h][s] = ingest_sched_busy[h][s] | range_sched_busy[h][s]
+                        | cube_sched_busy[h][s] | doppler_sched_busy[h][s]
+                        | detect_sched_busy[h][s] | angle_sched_busy[h][s]
+                        | output_sched_busy[h][s] | fabric_sched_busy[h][s];
+      end
+      head_enable[h]   = ctrl_sup.head_enable[h] && ctrl_head_run[h] && !head_purge[h];
+      written_valid[h] = cube_sched_written_valid && (cube_sched_written.head == HEAD_W'(h));
+      fence_valid[h]   = doppler_sched_fence_valid
+                      && (doppler_sched_fence.tag.head == HEAD_W'(h));
+      done_valid[h]    = angle_sched_frame_done_valid
+                      && (angle_sched_frame_done.head == HEAD_W'(h));
+      summary_valid[h] = output_sched_summary_valid
+                      && (output_sched_summary.head == HEAD_W'(h));
+      sat_valid[h][0]  = range_sat_valid[0] && (range_sat[0].tag.head == HEAD_W'(h));
+      sat_valid[h][1]  = range_sat_valid[1] && (range_sat[1].tag.head == HEAD_W'(h));
+      sat_valid[h][2]  = doppler_sat_valid && (doppler_sat.tag.head == HEAD_W'(h));
+      sat_valid[h][3]  = angle_sat_valid && (angle_sat.tag.head == HEAD_W'(h));
+    end
+  end
+
+  // Head contexts
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
+    sfr_sched_head #(
+      .HEAD (HEAD_W'(h))
+    ) u_head (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ctrl_cfg_next        (ctrl_cfg_next[h]),
+      .ctrl_head_run        (ctrl_head_run[h]),
+      .ctrl_abort           (ctrl_sched_abort[h]),
+      .ingest_frame_start   (ingest_sched_frame_start[h]),
+      .ingest_frame_accept  (ingest_sched_frame_accept[h]),
+      .ingest_frame_end     (ingest_sched_frame_end[h]),
+      .ingest_frame_drop    (ingest_sched_frame_drop[h]),
+      .cube_written_valid   (written_valid[h]),
+      .cube_written         (cube_sched_written),
+      .doppler_fence_valid  (fence_valid[h]),
+      .doppler_fence        (doppler_sched_fence),
+      .angle_done_valid     (done_valid[h]),
+      .angle_done           (angle_sched_frame_done),
+      .output_summary_valid (summary_valid[h]),
+      .output_summary       (output_sched_summary),
+      .sat_valid            (sat_valid[h]),
+      .sat_tag              (sat_tag),
+      .slot_busy            (slot_busy[h]),
+      .range_sent           (range_sent[h]),
+      .doppler_sent         (doppler_sent[h]),
+      .doppler_sent_slot    (sched_doppler_job.tag.slot),
+      .slot_snap            (sched_snap[h]),
+      .slot_epoch           (sched_slot_epoch[h]),
+      .slot_frame           (sched_slot_frame[h]),
+      .slot_state           (sched_slot_state[h]),
+      .slot_sat             (sched_slot_sat[h]),
+      .slot_late            (sched_slot_late[h]),
+      .head_purge           (head_purge[h]),
+      .head_drained         (head_drained[h]),
+      .evt_deadline_miss    (evt_deadline_miss[h]),
+      .evt_drain_timeout    (evt_drain_timeout[h]),
+      .ingest_slot_free     (sched_ingest_slot_free[h]),
+      .ingest_slot          (sched_ingest_slot[h]),
+      .range_tag_valid      (range_tag_valid[h]),
+      .range_tag            (range_tag[h]),
+      .range_cost           (range_cost[h]),
+      .doppler_valid        (doppler_cand_valid[h]),
+      .doppler_job          (doppler_cand[h]),
+      .doppler_cost         (doppler_cost[h]),
+      .detect_cell          (detect_sched_cell[h]),
+      .angle_cell_ok        (angle_cell_ok[h])
+    );
+  end
+
+  assign sched_head_purge   = head_purge;
+  assign sched_ctrl_drained = head_drained;
+
+  // Range dispatch
+  sfr_sched_range #(
+    .NUM_HEADS (NUM_HEADS)
+  ) u_range (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .head_enable       (head_enable),
+    .weight            (ctrl_sup.weight_range[NUM_HEADS-1:0]),
+    .tag_valid         (range_tag_valid),
+    .tag               (range_tag),
+    .cost              (range_cost),
+    .ingest_cc_ready   (ingest_sched_cc_ready),
+    .ingest_pipe_ready (ingest_sched_pipe_ready),
+    .ingest_input_done (ingest_sched_input_done),
+    .cube_room         (cube_sched_room),
+    .range_done_valid  (range_sched_done_valid),
+    .range_done_head   (range_sched_done_head),
+    .range_valid_q     (sched_range_valid),
+    .range_dispatch_q  (sched_range_dispatch),
+    .range_cost_q      (range_sent_cost),
+    .head_sent         (range_sent)
+  );
+
+  // Doppler dispatch
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      doppler_ready[h] = doppler_cand_valid[h] && detect_sched_line_room[h] && job_bucket_ok[h];
+    end
+  end
+
+  sfr_sched_dwrr #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (16),
+    .DEFICIT_W (24),
+    .BASE_LOG2 (12),
+    .RESERVED  (1'b1)
+  ) u_doppler_dwrr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_enable   (head_enable),
+    .job_ready     (doppler_ready),
+    .job_cost      (doppler_cost),
+    .weight        (ctrl_sup.weight_doppler[NUM_HEADS-1:0]),
+    .engine_ready  (doppler_sched_ready),
+    .decide_grant  (doppler_decide),
+    .decide_head   (doppler_decide_head),
+    .grant_valid_q (doppler_grant_q),
+    .grant_head_q  (doppler_head_q),
+    .grant_cost_q  (doppler_sent_cost)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_doppler_job <= '0;
+    end else if (doppler_decide) begin
+      sched_doppler_job <= doppler_cand[doppler_decide_head];
+    end
+  end
+
+  assign sched_doppler_valid = doppler_grant_q;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      doppler_sent[h] = doppler_grant_q && (doppler_head_q == HEAD_W'(h));
+    end
+  end
+
+  // Angle pops
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      angle_ready[h] = detect_sched_cell_valid[h] && angle_cell_ok[h] && output_sched_room[h]
+                    && job_bucket_ok[h];
+      angle_cost[h]  = detect_sched_cell[h].frame_end ? 16'(ANGLE_MARKER_COST)
+                                                      : 16'(ANGLE_CELL_COST);
+    end
+  end
+
+  sfr_sched_dwrr #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (16),
+    .DEFICIT_W (24),
+    .BASE_LOG2 (8),
+    .RESERVED  (1'b1)
+  ) u_angle_dwrr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_enable   (head_enable),
+    .job_ready     (angle_ready),
+    .job_cost      (angle_cost),
+    .weight        (ctrl_sup.weight_angle[NUM_HEADS-1:0]),
+    .engine_ready  (angle_sched_ready),
+    .decide_grant  (angle_decide),
+    .decide_head   (angle_decide_head),
+    .grant_valid_q (angle_grant_q),
+    .grant_head_q  (angle_head_q),
+    .grant_cost_q  (angle_sent_cost)
+  );
+
+  assign sched_detect_pop_valid = angle_grant_q;
+  assign sched_detect_pop_head  = angle_head_q;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      angle_sent[h] = angle_grant_q && (angle_head_q == HEAD_W'(h));
+    end
+  end
+
+  // Engine-time counters
+  sfr_sched_stats #(
+    .NUM_HEADS (NUM_HEADS)
+  ) u_stats (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ctrl_head_run     (ctrl_head_run),
+    .head_enable       (head_enable),
+    .range_sent        (range_sent),
+    .range_cost        (range_sent_cost),
+    .doppler_backlog   (doppler_cand_valid),
+    .doppler_sent      (doppler_sent),
+    .doppler_cost      (doppler_sent_cost),
+    .angle_backlog     (detect_sched_cell_valid),
+    .angle_sent        (angle_sent),
+    .angle_cost        (angle_sent_cost),
+    .sched_ctrl_stat   (sched_ctrl_stat)
+  );
+
+  // Events into the register block
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      sched_ctrl_evt[h]               = '0;
+      sched_ctrl_evt[h].deadline_miss = evt_deadline_miss[h];
+      sched_ctrl_evt[h].drain_done    = head_drained[h];
+      sched_ctrl_evt[h].drain_timeout = evt_drain_timeout[h];
+    end
+  end
+
 endmodule

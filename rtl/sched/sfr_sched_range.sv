@@ -1,0 +1,121 @@
+// Range pipeline dispatch
+
+module sfr_sched_range
+  import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS = NUM_HEADS_MAX
+) (
+  input  logic                                  clk,
+  input  logic                                  rst_n,
+  input  logic     [NUM_HEADS-1:0]              head_enable,
+  input  logic     [NUM_HEADS-1:0][7:0]         weight,
+  input  logic     [NUM_HEADS-1:0]              tag_valid,
+  input  sfr_tag_t [NUM_HEADS-1:0]              tag,
+  input  logic     [NUM_HEADS-1:0][15:0]        cost,
+  input  logic     [NUM_HEADS-1:0]              ingest_cc_ready,
+  input  logic     [1:0]                        ingest_pipe_ready,
+  input  logic     [NUM_HEADS-1:0]              ingest_input_done,
+  input  logic     [NUM_HEADS-1:0]              cube_room,
+  input  logic     [1:0]                        range_done_valid,
+  input  logic     [1:0][HEAD_W-1:0]            range_done_head,
+  output logic                                  range_valid_q,
+  output sfr_range_dispatch_t                   range_dispatch_q,
+  output logic     [15:0]                       range_cost_q,
+  output logic     [NUM_HEADS-1:0]              head_sent
+);
+
+  localparam int INFLIGHT_W = 6;
+  localparam int INDEX_W    = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+
+  logic [NUM_HEADS-1:0]                  lock_q;
+  logic [NUM_HEADS-1:0][INFLIGHT_W-1:0]  inflight_q;
+  logic [NUM_HEADS-1:0]                  last_pipe_q;
+  logic [NUM_HEADS-1:0]                  pipe_ok;
+  logic [NUM_HEADS-1:0]                  pipe_sel;
+  logic [NUM_HEADS-1:0]                  job_ready;
+  logic                                  decide_grant;
+  logic [INDEX_W-1:0]                    decide_head;
+  logic                                  grant_valid_q;
+  logic [HEAD_W-1:0]                     grant_head_q;
+
+  // Pick the pipe: the same one while the head's earlier output is still inside
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      if (inflight_q[h] != '0) begin
+        pipe_sel[h] = last_pipe_q[h];
+        pipe_ok[h]  = ingest_pipe_ready[last_pipe_q[h]];
+      end else begin
+        pipe_sel[h] = !ingest_pipe_ready[0];
+        pipe_ok[h]  = |ingest_pipe_ready;
+      end
+      job_ready[h] = head_enable[h] && tag_valid[h] && ingest_cc_ready[h] && !lock_q[h]
+                  && cube_room[h] && pipe_ok[h];
+    end
+  end
+
+  sfr_sched_dwrr #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (16),
+    .DEFICIT_W (24),
+    .BASE_LOG2 (8),
+    .RESERVED  (1'b0)
+  ) u_dwrr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_enable   (head_enable),
+    .job_ready     (job_ready),
+    .job_cost      (cost),
+    .weight        (weight),
+    .engine_ready  (1'b1),
+    .decide_grant  (decide_grant),
+    .decide_head   (decide_head),
+    .grant_valid_q (grant_valid_q),
+    .grant_head_q  (grant_head_q),
+    .grant_cost_q  (range_cost_q)
+  );
+
+  // Dispatch register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_dispatch_q <= '0;
+    end else if (decide_grant) begin
+      range_dispatch_q.tag  <= tag[decide_head];
+      range_dispatch_q.pipe <= pipe_sel[decide_head];
+    end
+  end
+
+  assign range_valid_q = grant_valid_q;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      head_sent[h] = grant_valid_q && (grant_head_q == HEAD_W'(h));
+    end
+  end
+
+  // Input locks and jobs whose output has not left
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_q      <= '0;
+      inflight_q  <= '0;
+      last_pipe_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        logic [1:0] leaving;
+        leaving = 2'd0;
+        for (int p = 0; p < 2; p++) begin
+          if (range_done_valid[p] && (range_done_head[p] == HEAD_W'(h))) begin
+            leaving = leaving + 1'b1;
+          end
+        end
+        if (head_sent[h]) begin
+          lock_q[h]      <= 1'b1;
+          last_pipe_q[h] <= range_dispatch_q.pipe;
+        end else if (ingest_input_done[h]) begin
+          lock_q[h] <= 1'b0;
+        end
+        inflight_q[h] <= inflight_q[h] + INFLIGHT_W'(head_sent[h]) - INFLIGHT_W'(leaving);
+      end
+    end
+  end
+
+endmodule
