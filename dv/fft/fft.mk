@@ -1,0 +1,67 @@
+# FFT core and range pipeline testbenches
+#
+#   make -f dv/fft/fft.mk test BUILD=build/fft
+
+SHELL   := /bin/bash
+BUILD   ?= build/fft
+PYTHON  ?= python3
+JOBS    ?= 2
+SEEDS   ?= 1 2
+
+# Testbenches drive reset from the clock process and use blocking
+# assignments in their monitors, so those two warnings are off for them only
+TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKSEQ \
+            --x-assign unique --x-initial unique -j $(JOBS) \
+            -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt
+
+CORE_FILES  := rtl/sfr_pkg.sv rtl/common/sfr_ram_1r1w.sv $(shell cat rtl/fft/sfr_fft.f)
+RANGE_FILES := $(CORE_FILES) rtl/range/sfr_range_pipe.sv rtl/range/sfr_range.sv
+CHECKERS    := dv/checkers/sfr_fft_checker.sv dv/checkers/sfr_range_pipe_checker.sv
+
+CORE_BIN  := $(BUILD)/obj_core/sfr_fft_tb
+RANGE_BIN := $(BUILD)/obj_range/sfr_range_tb
+
+.PHONY: test vectors lint-sizes clean
+
+test: vectors $(CORE_BIN) $(RANGE_BIN)
+	@set -eo pipefail; for seed in $(SEEDS); do \
+	  echo "fft test: core testbench, seed $$seed"; \
+	  $(CORE_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	    | tee $(BUILD)/core_seed$$seed.log; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/core_seed$$seed.log | tail -n 1 \
+	    | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'; \
+	  echo "fft test: range testbench, seed $$seed"; \
+	  $(RANGE_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	    | tee $(BUILD)/range_seed$$seed.log; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/range_seed$$seed.log | tail -n 1 \
+	    | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'; \
+	done
+	@echo "fft test: NumPy comparison of the core outputs"
+	@$(PYTHON) dv/fft/fft_vectors.py check $(BUILD)
+	@echo "fft test: range SQNR"
+	@$(PYTHON) dv/fft/range_vectors.py check $(BUILD)
+	@echo "fft test: passed"
+
+vectors:
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/fft/fft_vectors.py gen $(BUILD)
+	@$(PYTHON) dv/fft/range_vectors.py gen $(BUILD)
+
+$(CORE_BIN): dv/fft/tb.vlt $(CORE_FILES) dv/checkers/sfr_fft_checker.sv dv/fft/sfr_fft_tb.sv
+	@echo "fft test: building the core testbench"
+	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_core --top-module sfr_fft_tb $^ -o sfr_fft_tb
+
+$(RANGE_BIN): dv/fft/tb.vlt $(RANGE_FILES) $(CHECKERS) dv/fft/sfr_range_tb.sv
+	@echo "fft test: building the range testbench"
+	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_range --top-module sfr_range_tb $^ -o sfr_range_tb
+
+# Lint the core at the sizes the other engines use
+lint-sizes:
+	@set -e; for size in 10 9 6 4 3; do \
+	  echo "fft lint: MAX_LOG2 $$size"; \
+	  verilator --lint-only -Wall --top-module sfr_fft -GMAX_LOG2=$$size syn/lint.vlt $(CORE_FILES); \
+	  slang --quiet $(CORE_FILES) --top sfr_fft -G MAX_LOG2=$$size; \
+	done
+
+clean:
+	rm -rf $(BUILD)

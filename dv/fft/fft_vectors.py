@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+"""Stimulus, expected values and NumPy checks for the FFT core testbench.
+
+  fft_vectors.py gen BUILD_DIR     write core_stim.txt and core_expect.txt
+  fft_vectors.py check BUILD_DIR   compare core_dump.txt with NumPy (SQNR)
+"""
+
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "model"))
+
+from sfr_model.fft import fft_fixed, to_natural  # noqa: E402
+
+MAX_LOG2 = 10
+LANES = 4
+DATA_W = 20
+SEED = 20240611
+SQNR_TARGET_DB = 66.0
+FULL = (1 << (DATA_W - 1)) - 1
+
+
+def hex_w(v, w):
+    return "%0*x" % ((w + 3) // 4, int(v) & ((1 << w) - 1))
+
+
+def tone(n, rng, amplitude):
+    k = rng.integers(1, n)
+    phase = rng.uniform(0, 2 * np.pi)
+    t = np.arange(n)
+    x = amplitude * np.exp(1j * (2 * np.pi * k * t / n + phase))
+    return np.round(x.real) + 1j * np.round(x.imag)
+
+
+def noise(n, rng, bits):
+    top = 1 << (bits - 1)
+    return rng.integers(-top, top, n) + 1j * rng.integers(-top, top, n)
+
+
+def build_jobs(rng):
+    """Return the job list: (name, log2, scale, gap, samples)."""
+    jobs = []
+    full_scale = (1 << MAX_LOG2) - 1
+
+    # Tones and random data at every size, every stage scaled
+    for log2 in range(2, MAX_LOG2 + 1):
+        n = 1 << log2
+        jobs.append(("tone", log2, full_scale, 3, tone(n, rng, 0.95 * FULL)))
+        jobs.append(("random", log2, full_scale, 0, noise(n, rng, DATA_W)))
+
+    # Random data and random scaling, saturating wherever the model says so
+    for log2 in range(2, MAX_LOG2 + 1):
+        n = 1 << log2
+        scale = int(rng.integers(0, 1 << log2))
+        jobs.append(("random-scale", log2, scale, int(rng.integers(0, 5)), noise(n, rng, 12)))
+
+    # Back-to-back jobs of mixed sizes with no idle cycle
+    for _ in range(24):
+        log2 = int(rng.integers(2, MAX_LOG2 + 1))
+        n = 1 << log2
+        jobs.append(("back-to-back", log2, full_scale, 0, noise(n, rng, DATA_W)))
+
+    # Full-scale DC with the last stage unscaled, so only the last stage saturates
+    for log2 in range(2, MAX_LOG2 + 1):
+        n = 1 << log2
+        scale = ((1 << log2) - 1) & ~(1 << (log2 - 1))
+        jobs.append(("last-stage-sat", log2, scale, 1, np.full(n, FULL + 1j * FULL)))
+    return jobs
+
+
+def gen(build):
+    rng = np.random.default_rng(SEED)
+    jobs = build_jobs(rng)
+    stim = []
+    expect = []
+    meta = []
+    for index, (name, log2, scale, gap, x) in enumerate(jobs):
+        n = 1 << log2
+        y, mask = fft_fixed(x, log2, scale)
+        if name == "last-stage-sat" and mask != 1 << (log2 - 1):
+            raise SystemExit("fft vectors: job %d saturates stages %x, not only the last" % (index, mask))
+        for _ in range(gap):
+            stim.append("0 0 0 0 000 0000 " + " ".join(["00000"] * (2 * LANES)))
+        for beat in range(n // LANES):
+            lanes = x[LANES * beat:LANES * beat + LANES]
+            values = " ".join(hex_w(v.real, DATA_W) + " " + hex_w(v.imag, DATA_W) for v in lanes)
+            stim.append("1 %d %d %x %03x %04x %s" % (beat == 0, beat == n // LANES - 1, log2, scale, index, values))
+            outs = y[LANES * beat:LANES * beat + LANES]
+            values = " ".join(hex_w(v.real, DATA_W) + " " + hex_w(v.imag, DATA_W) for v in outs)
+            last = beat == n // LANES - 1
+            expect.append("%d %d %04x %03x %s" % (beat == 0, last, index, mask if last else 0, values))
+        meta.append({"name": name, "log2": log2, "scale": scale, "mask": mask,
+                     "input": [[float(v.real), float(v.imag)] for v in x]})
+    for _ in range(8):
+        stim.append("0 0 0 0 000 0000 " + " ".join(["00000"] * (2 * LANES)))
+    build.mkdir(parents=True, exist_ok=True)
+    (build / "core_stim.txt").write_text("\n".join(stim) + "\n")
+    (build / "core_expect.txt").write_text("\n".join(expect) + "\n")
+    (build / "core_jobs.json").write_text(json.dumps(meta))
+    print("fft vectors: %d jobs, %d input cycles, %d output beats"
+          % (len(jobs), len(stim), len(expect)))
+
+
+def signed(v, w):
+    v = int(v, 16)
+    return v - (1 << w) if v >= 1 << (w - 1) else v
+
+
+def sqnr_db(reference, measured):
+    err = np.sum(np.abs(measured - reference) ** 2)
+    sig = np.sum(np.abs(reference) ** 2)
+    if err == 0:
+        return float("inf")
+    return 10 * np.log10(sig / err)
+
+
+def check(build):
+    meta = json.loads((build / "core_jobs.json").read_text())
+    dump_path = build / "core_dump.txt"
+    if not dump_path.exists():
+        print("fft numpy check: no dump at %s" % dump_path)
+        print("0 passed, 1 failed")
+        return 1
+    beats = {}
+    for line in dump_path.read_text().splitlines():
+        fields = line.split()
+        tag = int(fields[0], 16)
+        values = [signed(v, DATA_W) for v in fields[1:]]
+        beats.setdefault(tag, []).extend(values[2 * k] + 1j * values[2 * k + 1] for k in range(LANES))
+    passed = failed = 0
+    for index, job in enumerate(meta):
+        full = (1 << job["log2"]) - 1
+        if (job["scale"] & full) != full or job["mask"] != 0:
+            continue
+        x = np.array([a + 1j * b for a, b in job["input"]])
+        n = 1 << job["log2"]
+        got = np.array(beats.get(index, []))
+        if got.shape[0] != n:
+            print("fft numpy check: job %d %s N=%d has %d outputs" % (index, job["name"], n, got.shape[0]))
+            failed += 1
+            continue
+        reference = np.fft.fft(x) / n
+        measured = to_natural(got, job["log2"])
+        db = sqnr_db(reference, measured)
+        ok = db >= SQNR_TARGET_DB
+        print("fft numpy check: job %d %-12s N=%4d SQNR %.1f dB %s" % (index, job["name"], n, db, "ok" if ok else "FAIL"))
+        passed += ok
+        failed += not ok
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+def main():
+    if len(sys.argv) != 3 or sys.argv[1] not in ("gen", "check"):
+        print(__doc__)
+        return 2
+    build = Path(sys.argv[2])
+    if sys.argv[1] == "gen":
+        gen(build)
+        return 0
+    return check(build)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
