@@ -40,6 +40,14 @@ rtl/detect/sfr_detect_cfar.sv
 rtl/detect/sfr_detect_push.sv
 rtl/detect/sfr_detect_queue.sv
 rtl/detect/sfr_detect.sv
+rtl/angle/sfr_angle_pkg.sv
+rtl/angle/sfr_angle_power.sv
+rtl/angle/sfr_angle_divider.sv
+rtl/angle/sfr_angle_gather.sv
+rtl/angle/sfr_angle_place.sv
+rtl/angle/sfr_angle_azimuth.sv
+rtl/angle/sfr_angle_elevation.sv
+rtl/angle/sfr_angle_interp.sv
 rtl/angle/sfr_angle.sv
 rtl/output/sfr_output_stage.sv
 rtl/output/sfr_output_pack.sv
