@@ -22,6 +22,11 @@ rtl/fft/sfr_fft_cross.sv
 rtl/fft/sfr_fft.sv
 rtl/range/sfr_range_pipe.sv
 rtl/range/sfr_range.sv
+rtl/cube/sfr_cube_pkg.sv
+rtl/cube/sfr_cube_head.sv
+rtl/cube/sfr_cube_segment.sv
+rtl/cube/sfr_cube_reader.sv
+rtl/cube/sfr_cube_wqueue.sv
 rtl/cube/sfr_cube_writer.sv
 rtl/doppler/sfr_doppler_pkg.sv
 rtl/doppler/sfr_doppler_tilebuf.sv

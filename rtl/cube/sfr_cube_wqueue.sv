@@ -1,0 +1,164 @@
+// Cube writer write queue
+
+module sfr_cube_wqueue
+  import sfr_pkg::*;
+  import sfr_cube_pkg::*;
+#(
+  parameter int  QUEUE_DEPTH = 64,
+  parameter int  REQ_DEPTH   = 16,
+  localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH),
+  localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1),
+  localparam int REQ_CNT_W   = $clog2(REQ_DEPTH + 1)
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+
+  // From the reader
+  input  logic                    wdat_push,
+  input  sfr_mem_wdat_t           wdat,
+  input  logic                    req_push,
+  input  sfr_cube_req_t           req,
+  output logic [QUEUE_CNT_W-1:0]  queue_space,
+  output logic [REQ_CNT_W-1:0]    req_space,
+
+  // Fabric client port
+  output logic                    cube_fabric_req_valid,
+  input  logic                    cube_fabric_req_ready,
+  output sfr_mem_req_t            cube_fabric_req,
+  output logic                    cube_fabric_wdat_valid,
+  input  logic                    cube_fabric_wdat_ready,
+  output sfr_mem_wdat_t           cube_fabric_wdat,
+
+  // Accepted request
+  output logic                    req_accept,
+  output sfr_cube_req_t           req_accepted
+);
+
+  localparam int PREFETCH_DEPTH = 4;
+  localparam int WDAT_W         = $bits(sfr_mem_wdat_t);
+
+  // Requests wait here until the fabric takes them
+  logic                    req_in_ready;
+  logic                    req_valid;
+  sfr_cube_req_t           req_head;
+  logic [REQ_CNT_W-1:0]    req_count;
+
+  sfr_fifo #(
+    .T     (sfr_cube_req_t),
+    .DEPTH (REQ_DEPTH)
+  ) u_req_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (req_push),
+    .in_ready  (req_in_ready),
+    .in_data   (req),
+    .out_valid (req_valid),
+    .out_ready (cube_fabric_req_ready),
+    .out_data  (req_head),
+    .count     (req_count)
+  );
+
+  assign cube_fabric_req_valid = req_valid;
+  assign cube_fabric_req       = req_head.req;
+  assign req_accept            = req_valid && cube_fabric_req_ready;
+  assign req_accepted          = req_head;
+
+  // Write data in a RAM with a small prefetch queue in front of the port
+  logic [QUEUE_PTR_W-1:0]  wr_ptr_q;
+  logic [QUEUE_PTR_W-1:0]  rd_ptr_q;
+  logic [QUEUE_CNT_W-1:0]  stored_q;
+  logic [1:0]              read_pipe_q;
+  logic                    read_issue;
+  logic [WDAT_W-1:0]       read_data;
+  logic                    prefetch_in_ready;
+  logic                    prefetch_valid;
+  sfr_mem_wdat_t           prefetch_head;
+  logic [2:0]              prefetch_count;
+  logic                    wdat_pop;
+  logic [1:0]              ram_ecc_status;
+  logic [8:0]              granted_q;
+
+  assign read_issue = (stored_q != '0)
+                   && ((32'(prefetch_count) + 32'(read_pipe_q[0]) + 32'(read_pipe_q[1]))
+                       < PREFETCH_DEPTH);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q    <= '0;
+      rd_ptr_q    <= '0;
+      stored_q    <= '0;
+      read_pipe_q <= '0;
+    end else begin
+      wr_ptr_q    <= wr_ptr_q + QUEUE_PTR_W'(wdat_push);
+      rd_ptr_q    <= rd_ptr_q + QUEUE_PTR_W'(read_issue);
+      stored_q    <= stored_q + QUEUE_CNT_W'(wdat_push) - QUEUE_CNT_W'(read_issue);
+      read_pipe_q <= {read_pipe_q[0], read_issue};
+    end
+  end
+
+  // Keep one entry spare so a slot is never read and written in one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_space <= '0;
+      req_space   <= '0;
+    end else begin
+      queue_space <= QUEUE_CNT_W'(QUEUE_DEPTH - 1) - stored_q
+                   - QUEUE_CNT_W'(wdat_push) + QUEUE_CNT_W'(read_issue);
+      req_space   <= REQ_CNT_W'(REQ_DEPTH) - req_count
+                   - REQ_CNT_W'(req_push) + REQ_CNT_W'(req_accept);
+    end
+  end
+
+  sfr_ram_1r1w #(
+    .WIDTH        (WDAT_W),
+    .DEPTH        (QUEUE_DEPTH),
+    .READ_LATENCY (2)
+  ) u_data (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wr_en           (wdat_push),
+    .wr_addr         (wr_ptr_q),
+    .wr_data         (wdat),
+    .rd_en           (read_issue),
+    .rd_addr         (rd_ptr_q),
+    .rd_data         (read_data),
+    .ecc_inject      (2'b00),
+    .ecc_corrected   (ram_ecc_status[0]),
+    .ecc_uncorrected (ram_ecc_status[1])
+  );
+
+  sfr_fifo #(
+    .T     (sfr_mem_wdat_t),
+    .DEPTH (PREFETCH_DEPTH)
+  ) u_prefetch (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (read_pipe_q[1]),
+    .in_ready  (prefetch_in_ready),
+    .in_data   (sfr_mem_wdat_t'(read_data)),
+    .out_valid (prefetch_valid),
+    .out_ready (wdat_pop),
+    .out_data  (prefetch_head),
+    .count     (prefetch_count)
+  );
+
+  // Present data only for bursts the fabric has accepted
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q <= '0;
+    end else begin
+      granted_q <= granted_q + (req_accept ? 9'(req_head.req.len) + 9'd1 : 9'd0)
+                 - 9'(wdat_pop);
+    end
+  end
+
+  assign cube_fabric_wdat_valid = prefetch_valid && (granted_q != '0);
+  assign cube_fabric_wdat       = prefetch_head;
+  assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
+
+  logic unused_ok;
+  assign unused_ok = ^{ram_ecc_status, prefetch_in_ready, req_in_ready};
+
+endmodule
