@@ -18,22 +18,17 @@ CORE_FILES  := rtl/sfr_pkg.sv rtl/common/sfr_ram_1r1w.sv $(shell cat rtl/fft/sfr
 RANGE_FILES := $(CORE_FILES) rtl/range/sfr_range_pipe.sv rtl/range/sfr_range.sv
 CHECKERS    := dv/checkers/sfr_fft_checker.sv dv/checkers/sfr_range_pipe_checker.sv
 
-CORE_BIN  := $(BUILD)/obj_core/sfr_fft_tb
-RANGE_BIN := $(BUILD)/obj_range/sfr_range_tb
+BENCH_BIN := $(BUILD)/obj_bench/sfr_fft_bench
+BENCH_SRC := dv/fft/sfr_fft_tb.sv dv/fft/sfr_range_tb.sv dv/fft/sfr_fft_bench.sv
 
 .PHONY: test vectors lint-sizes clean
 
-test: vectors $(CORE_BIN) $(RANGE_BIN)
+test: vectors $(BENCH_BIN)
 	@set -eo pipefail; for seed in $(SEEDS); do \
-	  echo "fft test: core testbench, seed $$seed"; \
-	  $(CORE_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
-	    | tee $(BUILD)/core_seed$$seed.log; \
-	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/core_seed$$seed.log | tail -n 1 \
-	    | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'; \
-	  echo "fft test: range testbench, seed $$seed"; \
-	  $(RANGE_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
-	    | tee $(BUILD)/range_seed$$seed.log; \
-	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/range_seed$$seed.log | tail -n 1 \
+	  echo "fft test: core and range testbenches, seed $$seed"; \
+	  $(BENCH_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	    | tee $(BUILD)/bench_seed$$seed.log; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/bench_seed$$seed.log | tail -n 1 \
 	    | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'; \
 	done
 	@echo "fft test: NumPy comparison of the core outputs"
@@ -47,13 +42,9 @@ vectors:
 	@$(PYTHON) dv/fft/fft_vectors.py gen $(BUILD)
 	@$(PYTHON) dv/fft/range_vectors.py gen $(BUILD)
 
-$(CORE_BIN): dv/fft/tb.vlt $(CORE_FILES) dv/checkers/sfr_fft_checker.sv dv/fft/sfr_fft_tb.sv
-	@echo "fft test: building the core testbench"
-	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_core --top-module sfr_fft_tb $^ -o sfr_fft_tb
-
-$(RANGE_BIN): dv/fft/tb.vlt $(RANGE_FILES) $(CHECKERS) dv/fft/sfr_range_tb.sv
-	@echo "fft test: building the range testbench"
-	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_range --top-module sfr_range_tb $^ -o sfr_range_tb
+$(BENCH_BIN): dv/fft/tb.vlt $(RANGE_FILES) $(CHECKERS) $(BENCH_SRC)
+	@echo "fft test: building the testbench"
+	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_bench --top-module sfr_fft_bench $^ -o sfr_fft_bench
 
 # Lint the core at the sizes the other engines use
 lint-sizes:

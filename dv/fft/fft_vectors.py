@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Stimulus, expected values and NumPy checks for the FFT core testbench.
 
-  fft_vectors.py gen BUILD_DIR     write core_stim.txt and core_expect.txt
-  fft_vectors.py check BUILD_DIR   compare core_dump.txt with NumPy (SQNR)
+  fft_vectors.py gen BUILD_DIR     write core<M>_stim.txt and core<M>_expect.txt
+  fft_vectors.py check BUILD_DIR   compare core<M>_dump.txt with NumPy (SQNR)
+
+M is the core's MAX_LOG2: 10 for range, 9 for Doppler and 4 for elevation.
 """
 
 import json
@@ -16,12 +18,14 @@ sys.path.insert(0, str(REPO / "model"))
 
 from sfr_model.fft import fft_fixed, to_natural  # noqa: E402
 
-MAX_LOG2 = 10
+CORE_SIZES = (10, 9, 4)
 LANES = 4
 DATA_W = 20
 SEED = 20240611
 SQNR_TARGET_DB = 66.0
 FULL = (1 << (DATA_W - 1)) - 1
+FULL_SCALE_JOBS = ("tone", "random", "back-to-back")
+IDLE = "0 0 0 0 000 0000 " + " ".join(["00000"] * (2 * LANES))
 
 
 def hex_w(v, w):
@@ -41,40 +45,40 @@ def noise(n, rng, bits):
     return rng.integers(-top, top, n) + 1j * rng.integers(-top, top, n)
 
 
-def build_jobs(rng):
+def build_jobs(rng, max_log2):
     """Return the job list: (name, log2, scale, gap, samples)."""
     jobs = []
-    full_scale = (1 << MAX_LOG2) - 1
+    full_scale = (1 << max_log2) - 1
 
     # Tones and random data at every size, every stage scaled
-    for log2 in range(2, MAX_LOG2 + 1):
+    for log2 in range(2, max_log2 + 1):
         n = 1 << log2
         jobs.append(("tone", log2, full_scale, 3, tone(n, rng, 0.95 * FULL)))
         jobs.append(("random", log2, full_scale, 0, noise(n, rng, DATA_W)))
 
     # Random data and random scaling, saturating wherever the model says so
-    for log2 in range(2, MAX_LOG2 + 1):
+    for log2 in range(2, max_log2 + 1):
         n = 1 << log2
         scale = int(rng.integers(0, 1 << log2))
         jobs.append(("random-scale", log2, scale, int(rng.integers(0, 5)), noise(n, rng, 12)))
 
     # Back-to-back jobs of mixed sizes with no idle cycle
     for _ in range(24):
-        log2 = int(rng.integers(2, MAX_LOG2 + 1))
+        log2 = int(rng.integers(2, max_log2 + 1))
         n = 1 << log2
         jobs.append(("back-to-back", log2, full_scale, 0, noise(n, rng, DATA_W)))
 
     # Full-scale DC with the last stage unscaled, so only the last stage saturates
-    for log2 in range(2, MAX_LOG2 + 1):
+    for log2 in range(2, max_log2 + 1):
         n = 1 << log2
         scale = ((1 << log2) - 1) & ~(1 << (log2 - 1))
         jobs.append(("last-stage-sat", log2, scale, 1, np.full(n, FULL + 1j * FULL)))
     return jobs
 
 
-def gen(build):
-    rng = np.random.default_rng(SEED)
-    jobs = build_jobs(rng)
+def gen(build, max_log2):
+    rng = np.random.default_rng(SEED + max_log2)
+    jobs = build_jobs(rng, max_log2)
     stim = []
     expect = []
     meta = []
@@ -84,7 +88,7 @@ def gen(build):
         if name == "last-stage-sat" and mask != 1 << (log2 - 1):
             raise SystemExit("fft vectors: job %d saturates stages %x, not only the last" % (index, mask))
         for _ in range(gap):
-            stim.append("0 0 0 0 000 0000 " + " ".join(["00000"] * (2 * LANES)))
+            stim.append(IDLE)
         for beat in range(n // LANES):
             lanes = x[LANES * beat:LANES * beat + LANES]
             values = " ".join(hex_w(v.real, DATA_W) + " " + hex_w(v.imag, DATA_W) for v in lanes)
@@ -95,14 +99,13 @@ def gen(build):
             expect.append("%d %d %04x %03x %s" % (beat == 0, last, index, mask if last else 0, values))
         meta.append({"name": name, "log2": log2, "scale": scale, "mask": mask,
                      "input": [[float(v.real), float(v.imag)] for v in x]})
-    for _ in range(8):
-        stim.append("0 0 0 0 000 0000 " + " ".join(["00000"] * (2 * LANES)))
+    stim += [IDLE] * 8
     build.mkdir(parents=True, exist_ok=True)
-    (build / "core_stim.txt").write_text("\n".join(stim) + "\n")
-    (build / "core_expect.txt").write_text("\n".join(expect) + "\n")
-    (build / "core_jobs.json").write_text(json.dumps(meta))
-    print("fft vectors: %d jobs, %d input cycles, %d output beats"
-          % (len(jobs), len(stim), len(expect)))
+    (build / ("core%d_stim.txt" % max_log2)).write_text("\n".join(stim) + "\n")
+    (build / ("core%d_expect.txt" % max_log2)).write_text("\n".join(expect) + "\n")
+    (build / ("core%d_jobs.json" % max_log2)).write_text(json.dumps(meta))
+    print("fft vectors: MAX_LOG2 %d, %d jobs, %d input cycles, %d output beats"
+          % (max_log2, len(jobs), len(stim), len(expect)))
 
 
 def signed(v, w):
@@ -118,13 +121,13 @@ def sqnr_db(reference, measured):
     return 10 * np.log10(sig / err)
 
 
-def check(build):
-    meta = json.loads((build / "core_jobs.json").read_text())
-    dump_path = build / "core_dump.txt"
+def check(build, max_log2):
+    """Return (passed, failed) of the NumPy comparison for one core size."""
+    meta = json.loads((build / ("core%d_jobs.json" % max_log2)).read_text())
+    dump_path = build / ("core%d_dump.txt" % max_log2)
     if not dump_path.exists():
         print("fft numpy check: no dump at %s" % dump_path)
-        print("0 passed, 1 failed")
-        return 1
+        return 0, 1
     beats = {}
     for line in dump_path.read_text().splitlines():
         fields = line.split()
@@ -134,24 +137,26 @@ def check(build):
     passed = failed = 0
     for index, job in enumerate(meta):
         full = (1 << job["log2"]) - 1
-        if (job["scale"] & full) != full or job["mask"] != 0:
+        # The SQNR target is for near-full-scale inputs with every stage scaled
+        if job["name"] not in FULL_SCALE_JOBS or (job["scale"] & full) != full or job["mask"] != 0:
             continue
         x = np.array([a + 1j * b for a, b in job["input"]])
         n = 1 << job["log2"]
         got = np.array(beats.get(index, []))
         if got.shape[0] != n:
-            print("fft numpy check: job %d %s N=%d has %d outputs" % (index, job["name"], n, got.shape[0]))
+            print("fft numpy check: MAX_LOG2 %d job %d %s N=%d has %d outputs"
+                  % (max_log2, index, job["name"], n, got.shape[0]))
             failed += 1
             continue
         reference = np.fft.fft(x) / n
         measured = to_natural(got, job["log2"])
         db = sqnr_db(reference, measured)
         ok = db >= SQNR_TARGET_DB
-        print("fft numpy check: job %d %-12s N=%4d SQNR %.1f dB %s" % (index, job["name"], n, db, "ok" if ok else "FAIL"))
+        print("fft numpy check: MAX_LOG2 %2d job %2d %-12s N=%4d SQNR %5.1f dB %s"
+              % (max_log2, index, job["name"], n, db, "ok" if ok else "FAIL"))
         passed += ok
         failed += not ok
-    print("%d passed, %d failed" % (passed, failed))
-    return 0 if failed == 0 and passed > 0 else 1
+    return passed, failed
 
 
 def main():
@@ -160,9 +165,16 @@ def main():
         return 2
     build = Path(sys.argv[2])
     if sys.argv[1] == "gen":
-        gen(build)
+        for max_log2 in CORE_SIZES:
+            gen(build, max_log2)
         return 0
-    return check(build)
+    passed = failed = 0
+    for max_log2 in CORE_SIZES:
+        p, f = check(build, max_log2)
+        passed += p
+        failed += f
+    print("%d passed, %d failed" % (passed, failed))
+    return 0 if failed == 0 and passed > 0 else 1
 
 
 if __name__ == "__main__":

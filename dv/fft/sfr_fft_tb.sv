@@ -1,13 +1,20 @@
 // FFT core testbench
 
-module sfr_fft_tb;
+module sfr_fft_tb
   import sfr_pkg::*;
+#(
+  parameter int MAX_LOG2 = 10
+) (
+  input  logic  clk,
+  input  string build_dir,
+  output bit    done,
+  output int    passed,
+  output int    failed
+);
 
-  localparam int MAX_LOG2 = 10;
   localparam int TAG_W    = 16;
   localparam int TIMEOUT  = 200000;
 
-  logic                      clk;
   logic                      rst_n;
   logic                      in_valid;
   logic                      in_first;
@@ -45,8 +52,6 @@ module sfr_fft_tb;
   );
 
   int    cycle;
-  int    passed;
-  int    failed;
   int    beats_checked;
   int    beat_errors;
   int    job_errors;
@@ -54,13 +59,9 @@ module sfr_fft_tb;
   int    expect_fd;
   int    dump_fd;
   int    input_cycles [$];
-  string build_dir;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   // Drive one cycle of stimulus per line
-  task automatic drive_line(output bit done);
+  task automatic drive_line(output bit end_of_file);
     int                  fields;
     logic                valid;
     logic                first;
@@ -72,8 +73,8 @@ module sfr_fft_tb;
     fields = $fscanf(stim_fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", valid, first, last,
                      log2, scale, tag, value[0], value[1], value[2], value[3], value[4], value[5],
                      value[6], value[7]);
-    done = (fields != 14);
-    if (done) begin
+    end_of_file = (fields != 14);
+    if (end_of_file) begin
       valid = 1'b0;
     end
     in_valid <= valid;
@@ -86,7 +87,7 @@ module sfr_fft_tb;
       in_data[lane].re <= value[2*lane];
       in_data[lane].im <= value[2*lane+1];
     end
-    if (!done && valid) begin
+    if (!end_of_file && valid) begin
       input_cycles.push_back(cycle + 1);
     end
   endtask
@@ -155,8 +156,8 @@ module sfr_fft_tb;
         $display("job %0d failed with %0d bad beats", tag, job_errors);
       end
       if (tag % 10 == 0) begin
-        $display("fft tb: job %0d done at cycle %0d, %0d passed, %0d failed", tag, cycle, passed,
-                 failed);
+        $display("fft tb: MAX_LOG2 %0d job %0d done at cycle %0d, %0d passed, %0d failed", MAX_LOG2,
+                 tag, cycle, passed, failed);
       end
       job_errors = 0;
     end
@@ -174,34 +175,32 @@ module sfr_fft_tb;
   end
 
   initial begin
-    bit done;
+    bit stim_done;
     int settle;
+    done          = 1'b0;
     cycle         = 0;
     passed        = 0;
     failed        = 0;
     beat_errors   = 0;
     job_errors    = 0;
     beats_checked = 0;
-    if (!$value$plusargs("build=%s", build_dir)) begin
-      build_dir = "build/fft";
-    end
-    stim_fd   = $fopen({build_dir, "/core_stim.txt"}, "r");
-    expect_fd = $fopen({build_dir, "/core_expect.txt"}, "r");
-    dump_fd   = $fopen({build_dir, "/core_dump.txt"}, "w");
+    stim_fd   = $fopen($sformatf("%s/core%0d_stim.txt", build_dir, MAX_LOG2), "r");
+    expect_fd = $fopen($sformatf("%s/core%0d_expect.txt", build_dir, MAX_LOG2), "r");
+    dump_fd   = $fopen($sformatf("%s/core%0d_dump.txt", build_dir, MAX_LOG2), "w");
     if (stim_fd == 0 || expect_fd == 0 || dump_fd == 0) begin
-      $display("FAIL: cannot open the vector files in %s", build_dir);
-      $display("0 passed, 1 failed");
-      $finish;
-    end
+      $display("FAIL: cannot open the MAX_LOG2 %0d vector files in %s", MAX_LOG2, build_dir);
+      failed = 1;
+      done   = 1'b1;
+    end else begin
     $display("fft tb: MAX_LOG2 %0d, latency %0d cycles", MAX_LOG2, dut.LATENCY);
     in_valid = 1'b0;
     rst_n    = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
-    done = 1'b0;
-    while (!done) begin
-      drive_line(done);
+    stim_done = 1'b0;
+    while (!stim_done) begin
+      drive_line(stim_done);
       @(posedge clk);
     end
     settle = 0;
@@ -222,9 +221,10 @@ module sfr_fft_tb;
       end
     end
     $fclose(dump_fd);
-    $display("fft tb: %0d beats checked", beats_checked);
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    $display("fft tb: MAX_LOG2 %0d, %0d beats checked, %0d passed, %0d failed", MAX_LOG2,
+             beats_checked, passed, failed);
+    done = 1'b1;
+    end
   end
 
 endmodule

@@ -1,14 +1,20 @@
 // Range pipeline testbench
 
-module sfr_range_tb;
+module sfr_range_tb
   import sfr_pkg::*;
+(
+  input  logic  clk,
+  input  string build_dir,
+  output bit    done,
+  output int    passed,
+  output int    failed
+);
 
   localparam int NUM_HEADS      = 4;
   localparam int RANGE_FFT_SIZE = 1024;
   localparam int PIPES          = 2;
   localparam int TIMEOUT        = 20000;
 
-  logic                                   clk;
   logic                                   rst_n;
   logic           [1:0]                   ingest_range_valid;
   sfr_range_in_t  [1:0]                   ingest_range_beat;
@@ -38,8 +44,6 @@ module sfr_range_tb;
   );
 
   int    cycle;
-  int    passed;
-  int    failed;
   int    job_errors [PIPES];
   int    stim_fd [PIPES];
   int    expect_fd [PIPES];
@@ -49,10 +53,6 @@ module sfr_range_tb;
   int    pipe_latency;
   int    jobs_in_flight [NUM_HEADS][NUM_SLOTS];
   int    busy_errors;
-  string build_dir;
-
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
 
   // Drive one cycle of one pipe's stimulus
   task automatic drive_line(input int pipe);
@@ -222,15 +222,15 @@ module sfr_range_tb;
 
   initial begin
     int settle;
+    bit opened;
+    done         = 1'b0;
+    opened       = 1'b1;
     cycle        = 0;
     passed       = 0;
     failed       = 0;
     busy_errors  = 0;
     pipe_latency = -1;
     jobs_in_flight = '{default: 0};
-    if (!$value$plusargs("build=%s", build_dir)) begin
-      build_dir = "build/fft";
-    end
     for (int pipe = 0; pipe < PIPES; pipe++) begin
       job_errors[pipe] = 0;
       stim_done[pipe]  = 1'b0;
@@ -238,11 +238,14 @@ module sfr_range_tb;
       expect_fd[pipe]  = $fopen($sformatf("%s/range_expect_%0d.txt", build_dir, pipe), "r");
       dump_fd[pipe]    = $fopen($sformatf("%s/range_dump_%0d.txt", build_dir, pipe), "w");
       if (stim_fd[pipe] == 0 || expect_fd[pipe] == 0 || dump_fd[pipe] == 0) begin
-        $display("FAIL: cannot open the range vector files in %s", build_dir);
-        $display("0 passed, 1 failed");
-        $finish;
+        opened = 1'b0;
       end
     end
+    if (!opened) begin
+      $display("FAIL: cannot open the range vector files in %s", build_dir);
+      failed = 1;
+      done   = 1'b1;
+    end else begin
     ingest_range_valid = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -271,8 +274,9 @@ module sfr_range_tb;
     end
     $fclose(dump_fd[0]);
     $fclose(dump_fd[1]);
-    $display("%0d passed, %0d failed", passed, failed);
-    $finish;
+    $display("range tb: %0d passed, %0d failed", passed, failed);
+    done = 1'b1;
+    end
   end
 
 endmodule
