@@ -250,10 +250,12 @@ module sfr_doppler
     tile      = setup_tile[1];
     tile_log2 = sfr_tile_log2(setup_cfg_s1);
     rx_log2   = 3'(sfr_clog2_rx(setup_cfg_s1.num_rx));
-    occupied  = '0;
-    for (int tx = 0; tx < TX_MAX; tx++) begin
-      if (tx < int'(setup_cfg_s1.num_tx)) begin
-        occupied[setup_cfg_s1.tx_band[tx]] = 1'b1;
+    for (int band = 0; band < BANDS_MAX; band++) begin
+      occupied[band] = (band >= (1 << setup_cfg_s1.band_log2));
+      for (int tx = 0; tx < TX_MAX; tx++) begin
+        if (tx < int'(setup_cfg_s1.num_tx) && int'(setup_cfg_s1.tx_band[tx]) == band) begin
+          occupied[band] = 1'b1;
+        end
       end
     end
     tile.chirp_log2    = setup_cfg_s1.chirp_log2;
@@ -264,7 +266,7 @@ module sfr_doppler
     tile.dprime_log2   = setup_cfg_s1.chirp_log2 - 4'(setup_cfg_s1.band_log2);
     tile.tile_log2     = tile_log2;
     tile.row_log2      = 3'(tile_log2 + 4'(rx_log2) - 4'd3);
-    tile.empty         = ~occupied & BANDS_MAX'((1 << setup_cfg_s1.band_log2) - 1);
+    tile.empty         = ~occupied;
     tile.tx_band       = setup_cfg_s1.tx_band;
     tile.doppler_scale = setup_cfg_s1.doppler_scale;
     tile.nci_shift     = setup_cfg_s1.nci_shift;
