@@ -50,7 +50,7 @@ $(BENCH_BIN): dv/fft/tb.vlt $(RANGE_FILES) $(CHECKERS) $(BENCH_SRC)
 lint-sizes:
 	@set -e; for size in 10 9 6 4 3; do \
 	  echo "fft lint: MAX_LOG2 $$size"; \
-	  verilator --lint-only -Wall --top-module sfr_fft -GMAX_LOG2=$$size syn/lint.vlt $(CORE_FILES); \
+	  verilator --quiet --lint-only -Wall --top-module sfr_fft -GMAX_LOG2=$$size syn/lint.vlt dv/fft/tb.vlt $(CORE_FILES); \
 	  slang --quiet $(CORE_FILES) --top sfr_fft -G MAX_LOG2=$$size; \
 	done
 
