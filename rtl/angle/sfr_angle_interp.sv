@@ -138,8 +138,8 @@ module sfr_angle_interp
   meta_t                        meta_last;
 
   assign meta_last = meta_q[LAST];
-  assign az_mask   = AZ_POS_W'((1 << (meta_last.item.az_log2 + 3'd6)) - 1);
-  assign el_mask   = EL_POS_W'((1 << (meta_last.item.el_log2 + 3'd6)) - 1);
+  assign az_mask   = AZ_POS_W'((1 << (4'(meta_last.item.az_log2) + 4'd6)) - 1);
+  assign el_mask   = EL_POS_W'((1 << (4'(meta_last.item.el_log2) + 4'd6)) - 1);
 
   always_comb begin
     az_position = ({meta_last.az_peak, 6'b000000} + AZ_POS_W'(az_offset)) & az_mask;

@@ -1,0 +1,56 @@
+# Angle engine testbench
+#
+#   make -f dv/angle/angle.mk test BUILD=build/angle
+
+SHELL   := /bin/bash
+BUILD   ?= build/angle
+PYTHON  ?= python3
+JOBS    ?= 2
+
+# The testbench drives its stimulus from clocked processes with blocking
+# assignments, so those two warnings are off for it only
+TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKSEQ \
+            --x-assign unique --x-initial unique -j $(JOBS) \
+            -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt dv/angle/tb.vlt
+
+ANGLE_FILES := rtl/sfr_pkg.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_fifo.sv \
+               $(shell cat rtl/fft/sfr_fft.f) $(shell grep '^rtl/angle/' rtl/sfr_top.f)
+CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv)
+TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
+
+# name case seed plusargs
+TESTS := throughput:throughput:1:+throughput=1 \
+         mixed:mixed:2:+backpressure=1 \
+         mixed_free:mixed:3:+backpressure=0
+
+.PHONY: test cases clean
+
+test: $(TB_BIN) cases
+	@pass=0; fail=0; \
+	for test in $(TESTS); do \
+	  IFS=: read -r name case seed args <<< "$$test"; \
+	  echo "angle test: $$name (case $$case, seed $$seed)"; \
+	  if timeout 300 $(TB_BIN) +case=$(BUILD)/$$case +verilator+rand+reset+2 +verilator+seed+$$seed \
+	       $$args > $(BUILD)/$$name.log 2>&1 && grep -q '^angle tb: PASS' $(BUILD)/$$name.log; then \
+	    pass=$$((pass + 1)); \
+	  else \
+	    fail=$$((fail + 1)); \
+	  fi; \
+	  grep -E '^angle (tb|engine):|Assertion|%Error' $(BUILD)/$$name.log | head -n 30; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+cases:
+	@mkdir -p $(BUILD)
+	@$(PYTHON) dv/angle/gen_angle_case.py throughput $(BUILD)/throughput --seed 1
+	@$(PYTHON) dv/angle/gen_angle_case.py mixed $(BUILD)/mixed --seed 2
+
+$(TB_BIN): syn/lint.vlt dv/angle/tb.vlt $(ANGLE_FILES) $(CHECKERS) dv/angle/sfr_angle_tb.sv
+	@mkdir -p $(BUILD)
+	@echo "angle test: building the testbench"
+	@verilator $(TB_FLAGS) -Mdir $(BUILD)/obj_angle --top-module sfr_angle_tb $(filter-out %.vlt,$^) \
+	  -o sfr_angle_tb
+
+clean:
+	rm -rf $(BUILD)/obj_angle $(BUILD)/throughput $(BUILD)/mixed $(BUILD)/*.log
