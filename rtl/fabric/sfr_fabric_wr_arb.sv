@@ -19,10 +19,11 @@ module sfr_fabric_wr_arb
   output logic                        arb_grant_pass
 );
 
-  // One beat of another client costs four beats of cube-writer credit (80 %)
+  // Another client's burst costs four credits per beat plus one extra beat, so the
+  // cube writer keeps its 80 % with margin over a window that starts with credit banked
   localparam int CREDIT_W     = 7;
   localparam int OTHER_SHIFT  = 2;
-  localparam int CREDIT_MAX   = BURST_BEATS_MAX << OTHER_SHIFT;
+  localparam int CREDIT_MAX   = (BURST_BEATS_MAX + 1) << OTHER_SHIFT;
 
   logic [CREDIT_W-1:0] credit_q;
   logic [1:0]          last_other_q;
@@ -79,7 +80,7 @@ module sfr_fabric_wr_arb
   assign cube_waiting     = port_arb_valid[CLIENT_CUBE] && port_arb_pass[CLIENT_CUBE];
   assign cube_eligible    = cube_waiting && issue_ok;
   assign cube_beats       = CREDIT_W'(port_arb_len[CLIENT_CUBE]) + 1'b1;
-  assign other_cost       = (CREDIT_W'(port_arb_len[other_client]) + 1'b1) << OTHER_SHIFT;
+  assign other_cost       = (CREDIT_W'(port_arb_len[other_client]) + CREDIT_W'(2)) << OTHER_SHIFT;
   assign other_affordable = !cube_waiting || (credit_q >= other_cost);
 
   assign grant_other = !fail_found && other_found && other_affordable;

@@ -1,0 +1,167 @@
+// Memory fabric assertions
+
+module sfr_fabric_checker
+  import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS = NUM_HEADS_MAX
+) (
+  input logic                                  clk,
+  input logic                                  rst_n,
+  input logic          [NUM_CLIENTS-1:0]       client_fabric_req_valid,
+  input logic          [NUM_CLIENTS-1:0]       client_fabric_req_ready,
+  input sfr_mem_req_t  [NUM_CLIENTS-1:0]       client_fabric_req,
+  input logic          [NUM_CLIENTS-1:0]       client_fabric_wdat_valid,
+  input logic          [NUM_CLIENTS-1:0]       client_fabric_wdat_ready,
+  input sfr_mem_wdat_t [NUM_CLIENTS-1:0]       client_fabric_wdat,
+  input logic          [NUM_CLIENTS-1:0]       fabric_client_rdat_valid,
+  input logic          [NUM_CLIENTS-1:0]       fabric_client_bresp_valid,
+  input logic [AXI_ID_W-1:0]                   m_axi_awid,
+  input logic [AXI_ADDR_W-1:0]                 m_axi_awaddr,
+  input logic [AXI_LEN_W-1:0]                  m_axi_awlen,
+  input logic                                  m_axi_awvalid,
+  input logic                                  m_axi_awready,
+  input logic [AXI_DATA_W-1:0]                 m_axi_wdata,
+  input logic [AXI_STRB_W-1:0]                 m_axi_wstrb,
+  input logic                                  m_axi_wlast,
+  input logic                                  m_axi_wvalid,
+  input logic                                  m_axi_wready,
+  input logic [AXI_ID_W-1:0]                   m_axi_arid,
+  input logic [AXI_ADDR_W-1:0]                 m_axi_araddr,
+  input logic [AXI_LEN_W-1:0]                  m_axi_arlen,
+  input logic                                  m_axi_arvalid,
+  input logic                                  m_axi_arready,
+  input logic                                  m_axi_rvalid,
+  input logic                                  m_axi_rlast,
+  input logic [AXI_ID_W-1:0]                   m_axi_rid,
+  input logic                                  m_axi_bvalid,
+  input logic [AXI_ID_W-1:0]                   m_axi_bid,
+  input logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0]  window_base,
+  input logic [NUM_HEADS-1:0][AXI_ADDR_W:0]    window_end_q,
+  input logic [5:0]                            rd_count_q,
+  input logic [5:0]                            wr_count_q,
+  input logic [5:0]                            others_count_q,
+  input logic                                  wr_grant_valid,
+  input logic                                  wr_order_in_ready,
+  input logic                                  w_take,
+  input logic                                  w_last,
+  input logic [1:0]                            wr_order_front_client,
+  input logic                                  r1_valid_q,
+  input logic                                  r1_last_q,
+  input logic                                  r1_known,
+  input logic                                  b1_valid_q,
+  input logic                                  b1_known
+);
+
+  // Whole burst inside the window of the head in its ID, within one 4 KB page
+  function automatic logic burst_allowed(input logic [AXI_ID_W-1:0] id,
+                                         input logic [AXI_ADDR_W-1:0] addr,
+                                         input logic [AXI_LEN_W-1:0] len);
+    logic [AXI_ADDR_W:0] burst_end;
+    logic [HEAD_W-1:0]   head;
+    head      = id[HEAD_W-1:0];
+    burst_end = {1'b0, addr} + (((AXI_ADDR_W + 1)'(len) + 1'b1) << 5);
+    if (32'(head) >= NUM_HEADS) return 1'b0;
+    if (len > AXI_LEN_W'(BURST_BEATS_MAX - 1)) return 1'b0;
+    if ((32'(addr[11:5]) + 32'(len)) > 127) return 1'b0;
+    return (addr >= window_base[head]) && (burst_end <= window_end_q[head]);
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // AXI channels hold while stalled
+  a_aw_hold: assert property (m_axi_awvalid && !m_axi_awready
+                              |=> m_axi_awvalid && $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen}));
+  a_ar_hold: assert property (m_axi_arvalid && !m_axi_arready
+                              |=> m_axi_arvalid && $stable({m_axi_arid, m_axi_araddr, m_axi_arlen}));
+  a_w_hold:  assert property (m_axi_wvalid && !m_axi_wready
+                              |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+
+  // No transaction leaves its head's window
+  a_aw_window: assert property (m_axi_awvalid |-> burst_allowed(m_axi_awid, m_axi_awaddr, m_axi_awlen));
+  a_ar_window: assert property (m_axi_arvalid |-> burst_allowed(m_axi_arid, m_axi_araddr, m_axi_arlen));
+
+  // Outstanding limits
+  a_reads_limit:  assert property (rd_count_q <= 6'(AXI_OUTSTANDING));
+  a_writes_limit: assert property (wr_count_q <= 6'(AXI_OUTSTANDING));
+  a_others_limit: assert property (others_count_q <= 6'd8);
+
+  // Write order queue never overflows
+  a_wr_order_room: assert property (wr_grant_valid |-> wr_order_in_ready);
+
+  // Responses belong to outstanding transactions
+  a_r_known: assert property (r1_valid_q && r1_last_q |-> r1_known);
+  a_b_known: assert property (b1_valid_q |-> b1_known);
+
+  // One client on each shared response bus
+  a_rdat_one:  assert property ($onehot0(fabric_client_rdat_valid));
+  a_bresp_one: assert property ($onehot0(fabric_client_bresp_valid));
+
+  // Client rules: requests hold while waiting, beats end where the burst ends
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
+    a_req_hold: assert property (client_fabric_req_valid[client] && !client_fabric_req_ready[client]
+                                 |=> client_fabric_req_valid[client]
+                                     && $stable(client_fabric_req[client]));
+    a_req_aligned: assert property (client_fabric_req_valid[client]
+                                    |-> (client_fabric_req[client].addr[4:0] == '0));
+  end
+
+  a_wlast_match: assert property (w_take |-> client_fabric_wdat[wr_order_front_client].last == w_last);
+
+  logic unused_ok;
+  assign unused_ok = ^{client_fabric_wdat_valid, client_fabric_wdat_ready, m_axi_rvalid, m_axi_rlast,
+                       m_axi_rid, m_axi_bvalid, m_axi_bid};
+
+endmodule
+
+bind sfr_fabric sfr_fabric_checker #(
+  .NUM_HEADS (NUM_HEADS)
+) u_sfr_fabric_checker (
+  .clk                       (clk),
+  .rst_n                     (rst_n),
+  .client_fabric_req_valid   (client_fabric_req_valid),
+  .client_fabric_req_ready   (client_fabric_req_ready),
+  .client_fabric_req         (client_fabric_req),
+  .client_fabric_wdat_valid  (client_fabric_wdat_valid),
+  .client_fabric_wdat_ready  (client_fabric_wdat_ready),
+  .client_fabric_wdat        (client_fabric_wdat),
+  .fabric_client_rdat_valid  (fabric_client_rdat_valid),
+  .fabric_client_bresp_valid (fabric_client_bresp_valid),
+  .m_axi_awid                (m_axi_awid),
+  .m_axi_awaddr              (m_axi_awaddr),
+  .m_axi_awlen               (m_axi_awlen),
+  .m_axi_awvalid             (m_axi_awvalid),
+  .m_axi_awready             (m_axi_awready),
+  .m_axi_wdata               (m_axi_wdata),
+  .m_axi_wstrb               (m_axi_wstrb),
+  .m_axi_wlast               (m_axi_wlast),
+  .m_axi_wvalid              (m_axi_wvalid),
+  .m_axi_wready              (m_axi_wready),
+  .m_axi_arid                (m_axi_arid),
+  .m_axi_araddr              (m_axi_araddr),
+  .m_axi_arlen               (m_axi_arlen),
+  .m_axi_arvalid             (m_axi_arvalid),
+  .m_axi_arready             (m_axi_arready),
+  .m_axi_rvalid              (m_axi_rvalid),
+  .m_axi_rlast               (m_axi_rlast),
+  .m_axi_rid                 (m_axi_rid),
+  .m_axi_bvalid              (m_axi_bvalid),
+  .m_axi_bid                 (m_axi_bid),
+  .window_base               (window_base),
+  .window_end_q              (window_end_q),
+  .rd_count_q                (rd_count_q),
+  .wr_count_q                (wr_count_q),
+  .others_count_q            (others_count_q),
+  .wr_grant_valid            (wr_grant_valid),
+  .wr_order_in_ready         (wr_order_in_ready),
+  .w_take                    (w_take),
+  .w_last                    (w_last),
+  .wr_order_front_client     (wr_order_front.client),
+  .r1_valid_q                (r1_valid_q),
+  .r1_last_q                 (r1_last_q),
+  .r1_known                  (r1_known),
+  .b1_valid_q                (b1_valid_q),
+  .b1_known                  (b1_known)
+);

@@ -1,0 +1,45 @@
+# Memory fabric testbench, run as: make -f dv/fabric/fabric.mk test BUILD=build/fabric
+
+BUILD  ?= build/fabric
+SEEDS  ?= 1 2 3 4
+CYCLES ?= 60000
+ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+SOURCES := \
+  $(ROOT)/rtl/sfr_pkg.sv \
+  $(ROOT)/rtl/common/sfr_fifo.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_skid.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_order.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_port.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_wr_arb.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric.sv \
+  $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
+  $(ROOT)/dv/fabric/sfr_tb_axi_mem.sv \
+  $(ROOT)/dv/fabric/tb_fabric.sv
+
+.PHONY: test build
+
+build: $(BUILD)/obj/Vtb_fabric
+
+$(BUILD)/obj/Vtb_fabric: $(SOURCES)
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --top-module tb_fabric -Mdir $(BUILD)/obj $(SOURCES) > $(BUILD)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/build.log; exit 1)
+
+test: build
+	@pass=0; fail=0; \
+	for seed in $(SEEDS); do \
+	  echo "fabric: seed $$seed"; \
+	  $(BUILD)/obj/Vtb_fabric +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    +cycles=$(CYCLES) > $(BUILD)/seed$$seed.log 2>&1; \
+	  status=$$?; \
+	  grep -E "^(end of run|before reset|outstanding|cube|completed|FAILED|ERROR|%Error|.*passed)" $(BUILD)/seed$$seed.log | tail -16; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/seed$$seed.log | tail -1); \
+	  p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
+	  f=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \
+	  if [ $$status -ne 0 ] || [ -z "$$p" ]; then p=0; f=1; echo "fabric: seed $$seed did not finish"; fi; \
+	  pass=$$((pass + p)); fail=$$((fail + f)); \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
