@@ -14,6 +14,9 @@ module sfr_range_tb
   localparam int RANGE_FFT_SIZE = 1024;
   localparam int PIPES          = 2;
   localparam int TIMEOUT        = 20000;
+  localparam int RESET_AFTER    = 150;
+  localparam int QUIET_CYCLES   = 600;
+  localparam int TONE_BEATS     = 256;
 
   logic                                   rst_n;
   logic           [1:0]                   ingest_range_valid;
@@ -53,6 +56,8 @@ module sfr_range_tb
   int    pipe_latency;
   int    jobs_in_flight [NUM_HEADS][NUM_SLOTS];
   int    busy_errors;
+  bit    quiet;
+  int    quiet_errors;
 
   // Drive one cycle of one pipe's stimulus
   task automatic drive_line(input int pipe);
@@ -94,6 +99,16 @@ module sfr_range_tb
     if (value[0][0]) begin
       input_cycles[pipe].push_back(cycle + 1);
     end
+  endtask
+
+  // Restart pipe 0 stimulus and expected values from the tone job
+  task automatic reopen_stimulus();
+    $fclose(stim_fd[0]);
+    $fclose(expect_fd[0]);
+    stim_fd[0]    = $fopen($sformatf("%s/range_stim_0.txt", build_dir), "r");
+    expect_fd[0]  = $fopen($sformatf("%s/range_expect_0.txt", build_dir), "r");
+    stim_done[0]  = 1'b0;
+    job_errors[0] = 0;
   endtask
 
   // Compare one output beat and its job events with the expected line
@@ -185,7 +200,17 @@ module sfr_range_tb
 
   // Outputs, events and busy bits against an independent job count
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      jobs_in_flight = '{default: 0};
+    end else if (quiet) begin
+      if (range_cube_valid != '0 || range_sched_done_valid != '0 || range_sat_valid != '0
+          || range_sched_busy != '0) begin
+        if (quiet_errors < 5) begin
+          $display("FAIL cycle %0d: output, event or busy bit after reset with no input", cycle);
+        end
+        quiet_errors++;
+      end
+    end else begin
       for (int pipe = 0; pipe < PIPES; pipe++) begin
         if (range_cube_valid[pipe]) begin
           check_beat(pipe);
@@ -229,6 +254,8 @@ module sfr_range_tb
     passed       = 0;
     failed       = 0;
     busy_errors  = 0;
+    quiet        = 1'b0;
+    quiet_errors = 0;
     pipe_latency = -1;
     jobs_in_flight = '{default: 0};
     for (int pipe = 0; pipe < PIPES; pipe++) begin
@@ -266,6 +293,53 @@ module sfr_range_tb
       $display("FAIL: input beats never came out");
       failed++;
     end
+
+    // Reset pipe traffic in the middle of the tone job
+    $display("range tb: reset in mid-job at cycle %0d", cycle);
+    reopen_stimulus();
+    for (int line = 0; line < RESET_AFTER; line++) begin
+      drive_line(0);
+      @(posedge clk);
+    end
+    rst_n <= 1'b0;
+    ingest_range_valid <= '0;
+    repeat (3) @(posedge clk);
+    input_cycles[0].delete();
+    rst_n <= 1'b1;
+
+    // Nothing may come out of the pipe until new input arrives
+    quiet = 1'b1;
+    repeat (QUIET_CYCLES) @(posedge clk);
+    quiet = 1'b0;
+    if (quiet_errors != 0) begin
+      $display("FAIL: %0d cycles with output after reset", quiet_errors);
+      failed++;
+    end else begin
+      passed++;
+    end
+
+    // Run the tone job again from the first cycle after the quiet period
+    $display("range tb: tone job again after reset at cycle %0d", cycle);
+    reopen_stimulus();
+    while (!stim_done[0]) begin
+      drive_line(0);
+      @(posedge clk);
+      if (input_cycles[0].size() == TONE_BEATS) begin
+        stim_done[0] = 1'b1;
+      end
+    end
+    ingest_range_valid <= '0;
+    settle = 0;
+    while (input_cycles[0].size() != 0 && settle < TIMEOUT) begin
+      @(posedge clk);
+      settle++;
+    end
+    repeat (4) @(posedge clk);
+    if (input_cycles[0].size() != 0) begin
+      $display("FAIL: tone job after reset never came out");
+      failed++;
+    end
+
     if (busy_errors != 0) begin
       $display("FAIL: %0d cycles with a wrong busy bit", busy_errors);
       failed++;
