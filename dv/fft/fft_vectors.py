@@ -73,6 +73,17 @@ def build_jobs(rng, max_log2):
         n = 1 << log2
         scale = ((1 << log2) - 1) & ~(1 << (log2 - 1))
         jobs.append(("last-stage-sat", log2, scale, 1, np.full(n, FULL + 1j * FULL)))
+
+    # First difference of exactly -2^19 in the last quarter, so only the -j rotation saturates
+    for log2 in (4, 6):
+        if log2 > max_log2:
+            continue
+        n = 1 << log2
+        x = np.zeros(n, dtype=complex)
+        x[n // 4:n // 2] = -(1 << 18)
+        x[3 * n // 4:] = 1 << 18
+        scale = ((1 << log2) - 1) & ~1
+        jobs.append(("minus-j-sat", log2, scale, 2, x))
     return jobs
 
 
@@ -85,6 +96,8 @@ def gen(build, max_log2):
     for index, (name, log2, scale, gap, x) in enumerate(jobs):
         n = 1 << log2
         y, mask = fft_fixed(x, log2, scale)
+        if name == "minus-j-sat" and not mask & 1:
+            raise SystemExit("fft vectors: job %d does not saturate in the -j rotation" % index)
         if name == "last-stage-sat" and mask != 1 << (log2 - 1):
             raise SystemExit("fft vectors: job %d saturates stages %x, not only the last" % (index, mask))
         for _ in range(gap):
