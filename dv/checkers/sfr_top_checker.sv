@@ -108,7 +108,7 @@ module sfr_top_checker
 
   // Stream ports
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_stream
-    stream_ready_out_of_reset: assert property (@(posedge clk) awake_q |-> s_axis_tready[h])
+    stream_ready_out_of_reset: assert property (@(posedge clk) rst_n && awake_q |-> s_axis_tready[h])
       else $error("head %0d TREADY low out of reset", h);
     stream_ready_low_in_reset: assert property (@(posedge clk) !rst_n |-> !s_axis_tready[h])
       else $error("head %0d TREADY high during core reset", h);
@@ -142,7 +142,7 @@ module sfr_top_checker
     else $error("R changed while waiting");
 
   // Response channels always ready
-  responses_ready: assert property (@(posedge clk) awake_q |-> m_axi_bready && m_axi_rready)
+  responses_ready: assert property (@(posedge clk) rst_n && awake_q |-> m_axi_bready && m_axi_rready)
     else $error("BREADY or RREADY low out of reset");
 
   // Nothing issued in reset

@@ -38,7 +38,6 @@ module sfr_tb_axi_mem
 );
 
   localparam logic [1:0] RESP_OKAY   = 2'b00;
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // Cube word states, one per 4-byte sample
   localparam byte unsigned CUBE_EMPTY         = 8'd0;
@@ -144,7 +143,11 @@ module sfr_tb_axi_mem
   endfunction
 
   function automatic longint unsigned latency();
-    return longint'(latency_min + 32'($urandom) % (latency_max - latency_min + 1));
+    int unsigned span;
+    int unsigned value;
+    span = latency_max - latency_min + 1;
+    value = latency_min + $urandom % span;
+    return longint'(value);
   endfunction
 
   // Add an address range that answers with an error
@@ -338,6 +341,9 @@ module sfr_tb_axi_mem
   endfunction
 
   // Channel behaviour
+  // The model keeps its queues with blocking updates, in order within the cycle, while the
+  // channel outputs it drives are nonblocking.
+  /* verilator lint_off BLKSEQ */
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       awready <= 1'b0;
@@ -492,6 +498,8 @@ module sfr_tb_axi_mem
       arready <= chance(ready_percent);
     end
   end
+
+  /* verilator lint_on BLKSEQ */
 
   // Unused request fields are checked at the top's ports
   wire unused_ok = &{1'b0, awsize, awburst, arsize, arburst};

@@ -1,5 +1,8 @@
 // Testbench radar head transceiver
 
+// Loop indices and counts are plain ints wider than the arrays they index.
+/* verilator lint_off UNUSEDSIGNAL */
+
 module sfr_tb_sensor
   import sfr_pkg::*;
 #(
@@ -54,7 +57,6 @@ module sfr_tb_sensor
 
   longint unsigned cycle;
   longint unsigned beats_sent;
-  bit              busy;
   bit              aborted;
   int              log_file;
   real             spare_normal;
@@ -69,7 +71,6 @@ module sfr_tb_sensor
     tlast = 1'b0;
     cycle = 0;
     beats_sent = 0;
-    busy = 1'b0;
     spare_valid = 1'b0;
   end
 
@@ -106,30 +107,43 @@ module sfr_tb_sensor
     int fd;
     string key;
     int code;
+    int fields;
+    int expected;
     ok = 1'b0;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $display("SENSOR %0d ERROR: cannot open %s", HEAD, path);
       return;
     end
+    fields = 0;
     code = $fscanf(fd, "%s %d %d %d %d %d", key, n_samples, n_chirps, n_rx, n_tx, n_bands);
+    fields += code;
     code = $fscanf(fd, "%s %d %d %d %d", key, n_frames, gap_percent, frame_gap, link_error_beat);
+    fields += code;
     code = $fscanf(fd, "%s %f %f %f", key, rate_msps, amplitude, noise_rms);
+    fields += code;
     code = $fscanf(fd, "%s %d %d", key, n_az, n_el);
+    fields += code;
     for (int t = 0; t < n_tx; t++) begin
       code = $fscanf(fd, "%s %d %d %d", key, tx_band[t], tx_col[t], tx_row[t]);
+      fields += code;
     end
     for (int r = 0; r < n_rx; r++) begin
       code = $fscanf(fd, "%s %d %d", key, rx_col[r], rx_row[r]);
+      fields += code;
     end
     code = $fscanf(fd, "%s %d", key, n_targets);
+    fields += code;
     for (int k = 0; k < n_targets; k++) begin
       code = $fscanf(fd, "%s %f %f %f %f %f", key, tgt_range[k], tgt_doppler[k], tgt_az[k],
                      tgt_el[k], tgt_amp[k]);
+      fields += code;
     end
     code = $fscanf(fd, "%s", key);
     $fclose(fd);
-    if (key != "end" || n_targets > MAX_TARGETS || n_samples > MAX_SAMPLES) begin
+    expected = 6 + 5 + 4 + 3 + 4 * n_tx + 3 * n_rx + 2 + 6 * n_targets;
+    if (key != "end" || fields != expected || n_targets > MAX_TARGETS
+        || n_samples > MAX_SAMPLES) begin
       $display("SENSOR %0d ERROR: malformed scene %s (last token %s)", HEAD, path, key);
       return;
     end
@@ -221,7 +235,6 @@ module sfr_tb_sensor
     load_scene(scene_path, ok);
     if (!ok) return;
     log_file = $fopen(log_path, "w");
-    busy = 1'b1;
     aborted = 1'b0;
     prepare_range();
     beats_per_rx = n_samples / LANES;
@@ -270,7 +283,8 @@ module sfr_tb_sensor
     $fclose(log_file);
     $display("%t SENSOR %0d: %s after %0d beats", $time, HEAD, aborted ? "aborted" : "done",
              beats_sent);
-    busy = 1'b0;
   endtask
 
 endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */

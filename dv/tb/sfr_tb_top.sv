@@ -12,10 +12,13 @@ module sfr_tb_top;
   localparam logic [14:0] REG_RING_WR_PTR = 15'h0cc;
   localparam logic [14:0] REG_RING_RD_PTR = 15'h0d0;
 
+  // The resets drive asynchronous flops in the design and synchronous ones in the checkers.
+  /* verilator lint_off SYNCASYNCNET */
   logic clk;
   logic rst_n;
   logic pclk;
   logic presetn;
+  /* verilator lint_on SYNCASYNCNET */
 
   logic [NUM_HEADS-1:0][127:0] s_axis_tdata;
   logic [NUM_HEADS-1:0][3:0]   s_axis_tuser;
@@ -79,12 +82,15 @@ module sfr_tb_top;
     forever #(CLK_HALF_PS) clk = ~clk;
   end
 
+  // The APB half period comes from a plusarg and is never zero.
+  /* verilator lint_off ZERODLY */
   initial begin
     if (!$value$plusargs("pclk_half_ps=%d", pclk_half_ps)) pclk_half_ps = 4987;
     pclk = 1'b0;
     #(1733);
     forever #(pclk_half_ps) pclk = ~pclk;
   end
+  /* verilator lint_on ZERODLY */
 
   longint unsigned cycle;
   longint unsigned max_cycles;
@@ -520,11 +526,20 @@ module sfr_tb_top;
     $fclose(fd);
   endtask
 
+  // Interrupts and cache attributes are checked by the port checker or not at all
+  wire unused_ok = &{1'b0, m_axi_awcache, m_axi_awprot, m_axi_arcache, m_axi_arprot, irq_head,
+                     irq_safety};
+
   // Test sequence
   initial begin
     string script;
     string dump_path;
     tb_errors = 0;
+
+    // Start both resets high so that their assertion is an edge for every flop
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    #(100);
     rst_n = 1'b0;
     presetn = 1'b0;
     foreach (sensor_go[h]) begin
