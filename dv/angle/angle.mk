@@ -15,7 +15,7 @@ TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKS
 
 ANGLE_FILES := rtl/sfr_pkg.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_fifo.sv \
                $(shell cat rtl/fft/sfr_fft.f) $(shell grep '^rtl/angle/' rtl/sfr_top.f)
-CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv)
+CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv) $(wildcard dv/checkers/sfr_fft_checker.sv)
 TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
 
 # name case seed plusargs
