@@ -292,7 +292,7 @@ module sfr_doppler
 
   always_ff @(posedge clk) begin
     offset_s5     <= AXI_ADDR_W'(offset_factor_s4)
-                  << (setup_tile[4].tile_log2 + setup_tile[4].chirp_log2 + 4'd2);
+                  << (5'(setup_tile[4].tile_log2) + 5'(setup_tile[4].chirp_log2) + 5'd2);
     vc_samples_s5 <= 16'(channels_s4) << (setup_tile[4].tile_log2 + setup_tile[4].dprime_log2);
     setup_tile[5] <= setup_tile[4];
     setup_ctx[5]  <= setup_ctx[4];

@@ -119,7 +119,7 @@ module sfr_doppler_colout
       end
       if (bin_end) begin
         seq_q       <= seq_q + 1'b1;
-        xring_ptr_q <= xring_ptr_q + (XRING_ADDR_W'(1) << (tile.rx_log2 + 3'(tile.chirp_log2) - 3'd3));
+        xring_ptr_q <= xring_ptr_q + (XRING_ADDR_W'(1) << (4'(tile.rx_log2) + tile.chirp_log2 - 4'd3));
         pring_ptr_q <= pring_ptr_q + (PRING_ADDR_W'(1) << (tile.chirp_log2 - 4'd2));
       end
     end

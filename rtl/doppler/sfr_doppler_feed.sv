@@ -137,7 +137,7 @@ module sfr_doppler_feed
   assign tile_end   = bin_end && (row_q == row_last);
 
   // Ring space for one more bin
-  assign xring_need = USED_W'(1) << (tile_q.rx_log2 + 3'(tile_q.chirp_log2) - 3'd3);
+  assign xring_need = USED_W'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd3);
   assign pring_need = USED_W'(1) << (tile_q.chirp_log2 - 4'd2);
   assign sring_need = USED_W'(1) << tile_q.dprime_log2;
   assign space_ok   = (xring_used_q + xring_need <= USED_W'(XRING_DEPTH))

@@ -149,7 +149,7 @@ module sfr_doppler_vcgen
         ctx_q        <= next_bin.ctx;
         bin_last_q   <= next_bin.bin_last;
         xring_next_q <= xring_next_q
-                      + (XRING_ADDR_W'(1) << (next_tile.rx_log2 + 3'(next_tile.chirp_log2) - 3'd3));
+                      + (XRING_ADDR_W'(1) << (4'(next_tile.rx_log2) + next_tile.chirp_log2 - 4'd3));
         sring_next_q <= sring_next_q + (SRING_ADDR_W'(1) << next_tile.dprime_log2);
         dprime_q     <= '0;
         tx_q         <= '0;
@@ -179,7 +179,7 @@ module sfr_doppler_vcgen
   end
 
   assign xring_release_valid = bin_finish;
-  assign xring_release       = 13'(1) << (tile_q.rx_log2 + 3'(tile_q.chirp_log2) - 3'd3);
+  assign xring_release       = 13'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd3);
   assign sring_release_valid = bin_finish;
   assign sring_release       = 13'(1) << tile_q.dprime_log2;
   assign bin_release_valid   = bin_finish;
