@@ -403,6 +403,8 @@ package sfr_pkg;
   endfunction
 
   // Return log2 of the tile height R_t, capped at the range size
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Callers pass the whole settings set; only the geometry fields are read
   function automatic logic [3:0] sfr_tile_log2(input sfr_cfg_t cfg);
     logic [4:0] limit;
     limit = 5'd14 - 5'(cfg.chirp_log2) - 5'(sfr_clog2_rx(cfg.num_rx));
@@ -414,5 +416,6 @@ package sfr_pkg;
   function automatic logic [3:0] sfr_dprime_log2(input sfr_cfg_t cfg);
     return cfg.chirp_log2 - 4'(cfg.band_log2);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -586,4 +586,9 @@ module sfr_top
     .m_axi_rready              (m_axi_rready)
   );
 
+  // Handshake bits of client directions that do not exist
+  logic unused_ok;
+  assign unused_ok = ^{fabric_client_rdat_valid[CLIENT_CUBE], fabric_client_rdat_valid[CLIENT_OUTPUT],
+                       fabric_client_bresp_valid[CLIENT_ANGLE], client_fabric_wdat_ready[CLIENT_ANGLE]};
+
 endmodule

@@ -8,7 +8,10 @@ module sfr_reset_sync #(
   output logic rst_n_out
 );
 
+  // The last stage is the reset of the domain, so it is both flopped and used asynchronously
+  /* verilator lint_off SYNCASYNCNET */
   logic [STAGES-1:0] stage_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
