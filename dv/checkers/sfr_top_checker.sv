@@ -68,6 +68,8 @@ module sfr_top_checker
 
   logic [4:0]               awake_count_q;
   logic                     awake_q;
+  logic [1:0]               asleep_count_q;
+  logic                     asleep_q;
   logic [OUTSTANDING_W-1:0] writes_open_q;
   logic [OUTSTANDING_W-1:0] reads_open_q;
   logic [2:0]               core_reset_p_q;
@@ -82,6 +84,17 @@ module sfr_top_checker
     end else if (!awake_q) begin
       awake_count_q <= awake_count_q + 5'd1;
       awake_q       <= (awake_count_q == 5'(RESET_EXIT_CYCLES - 1));
+    end
+  end
+
+  // Time in reset, so that flops behind a synchronized reset have seen it
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      asleep_count_q <= '0;
+      asleep_q       <= 1'b0;
+    end else if (!asleep_q) begin
+      asleep_count_q <= asleep_count_q + 2'd1;
+      asleep_q       <= (asleep_count_q == 2'd2);
     end
   end
 
@@ -110,7 +123,8 @@ module sfr_top_checker
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_stream
     stream_ready_out_of_reset: assert property (@(posedge clk) rst_n && awake_q |-> s_axis_tready[h])
       else $error("head %0d TREADY low out of reset", h);
-    stream_ready_low_in_reset: assert property (@(posedge clk) !rst_n |-> !s_axis_tready[h])
+    stream_ready_low_in_reset: assert property (@(posedge clk)
+      !rst_n && asleep_q |-> !s_axis_tready[h])
       else $error("head %0d TREADY high during core reset", h);
     stream_valid_held: assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid[h] && !s_axis_tready[h] |=> s_axis_tvalid[h]
@@ -147,7 +161,7 @@ module sfr_top_checker
 
   // Nothing issued in reset
   quiet_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid)
+    !rst_n && asleep_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid)
     else $error("AXI request during core reset");
 
   // Burst shape

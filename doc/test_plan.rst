@@ -1,0 +1,229 @@
+Silverfish-RSP test plan
+========================
+
+The block is verified at its ports against one transaction-level reference
+model. The model and the tests are written from the interface specification
+and the port list of ``sfr_top`` only. Where the design and the model disagree,
+the specification decides which one is fixed.
+
+Reference model
+---------------
+
+The model is the Python package ``model/sfr_model`` (NumPy and SciPy, listed in
+``model/requirements.txt``). It is bit-accurate with every number format of the
+interface specification:
+
+* ``fft.py`` holds the fixed-point FFT of "Fixed-point FFT" (``fft_fixed``,
+  ``bitrev``, ``twiddle``, ``rnd``, ``sat``) and its floating-point twin
+  ``fft_float``, which runs the same in-place algorithm with exact twiddles and
+  no rounding.
+* ``chain.py`` runs one head frame from its 16-bit samples to point records and
+  the frame summary: DC removal, range window, range FFT and output rounding,
+  Doppler window and FFT, band powers, shift search, NCI, VC extraction, CA-CFAR
+  with the range edge rule and the circular Doppler window, point limit, SNR
+  code, calibration, grid placement, azimuth and elevation FFTs, peaks and
+  parabolic interpolation. ``float_frame`` and ``float_angle`` are its
+  floating-point twin.
+* ``records.py`` packs and decodes the 128-bit records.
+* ``scene.py`` synthesizes point targets in Python, for the model's own tests.
+
+The model decides a few points that the specification leaves open. You should
+read them as the model's reading, to be confirmed by the specification:
+
+* The multiply by ``-j`` inside a stage pair sets the saturation flag of the
+  pair's first stage.
+* The summary's ``saturated`` flag is the OR of every range and Doppler FFT
+  stage, both output roundings, and the azimuth and elevation FFTs and their
+  roundings for the reported cells. Calibration saturation is not included.
+* ``points_dropped`` is clamped at 8191, the largest value of its field.
+
+The model checks itself against NumPy's FFT, the independent check of both
+transforms (``model/tests/test_fft.py`` and ``model/tests/test_chain.py``).
+
+Testbench
+---------
+
+The top-level testbench ``sfr_tb_top`` (``dv/tb``) is plain SystemVerilog for
+Verilator (``--binary --timing --assert``). It contains:
+
+* One transceiver per head (``sfr_tb_sensor``). It synthesizes FMCW beat
+  signals for point targets at a range, unfolded Doppler bin, azimuth and
+  elevation over the array geometry given by receiver and transmitter
+  positions. Transmitter ``t`` at chirp ``c`` carries the DDMA code
+  ``exp(j 2 pi band_t c / B)``. Gaussian noise is added, the result is rounded
+  to 16-bit I/Q and driven with the markers of "Sensor stream", paced at the
+  scene's sample rate per receive channel (40 Msps gives one beat every
+  ``42.5 / N_rx`` cycles) with optional random idle cycles. Every accepted beat
+  is logged.
+* An AXI memory (``sfr_tb_axi_mem``), sparse by 32-byte beat, with random
+  ready on AW, W and AR, random response latency, write responses and read
+  data reordered and interleaved across IDs (in order within an ID), and
+  SLVERR or DECERR by address range. It checks the two-phase cube invariant of
+  "Memory layout" per 4-byte sample, telling the phases apart by the client in
+  the AXI ID. A range sample may be written once and read by the Doppler engine
+  only after its write response. A VC sample may be written once, only over
+  range data that the Doppler engine has read, and gathered by the angle engine
+  only after its write response. It also checks WLAST against the burst length
+  and that no write strobe covers part of a sample. The memory is reset with
+  the core, as the specification requires of the interconnect.
+* An APB host (``sfr_tb_apb_host``) on ``pclk``, asynchronous to ``clk``, that
+  checks PSLVERR on every access and fails an access that waits more than 4,000
+  cycles for PREADY.
+* A host model of the point rings. It polls ``RING_WR_PTR`` over APB, reads the
+  new entries from the memory, writes them to a file and advances
+  ``RING_RD_PTR`` like software. It fails the test if ``wr_ptr`` moves back or
+  runs more than a ring ahead of ``rd_ptr``.
+* A cycle watchdog (``+max_cycles``). Every flop starts from random state
+  (``+verilator+rand+reset+2``) with the case's fixed seed.
+* The port checker ``sfr_top_checker`` (``dv/checkers``), bound to
+  ``sfr_top``, with concurrent assertions on every handshake at the ports.
+
+.. list-table:: Port checker properties
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``stream_ready_out_of_reset``
+     - TREADY of every head high from 16 cycles after core reset release
+   * - ``stream_ready_low_in_reset``
+     - TREADY low from the third cycle of a core reset
+   * - ``stream_valid_held``, ``aw_held``, ``w_held``, ``ar_held``, ``b_held``,
+       ``r_held``
+     - A transfer that waits keeps its valid and its payload
+   * - ``responses_ready``
+     - BREADY and RREADY high out of reset
+   * - ``quiet_in_reset``
+     - No AXI request from the third cycle of a core reset
+   * - ``aw_shape``, ``ar_shape``
+     - INCR, 32-byte beats, at most 16 beats, aligned, AxCACHE 4'b0011,
+       AxPROT 3'b000
+   * - ``aw_in_page``, ``ar_in_page``
+     - No burst crosses a 4 KB boundary
+   * - ``aw_id_head``, ``ar_id_head``
+     - The ID names a head of the build
+   * - ``writes_limited``, ``reads_limited``, ``no_stray_write_response``
+     - At most 32 writes and 32 reads outstanding
+   * - ``apb_setup_then_access``, ``apb_access_held``
+     - APB phases of the host
+   * - ``apb_error_in_core_reset``
+     - An access while the core is in reset completes at once with PSLVERR
+
+Test flow
+---------
+
+Each top-level test is a scene description in ``dv/tests/cases`` (JSON). The
+script ``dv/tb/sfr_tb_case.py`` writes the scene files of the transceivers and
+an APB script for the testbench into ``build/tb/<case>``, runs the simulation,
+and then runs the model on exactly the samples that the design accepted (read
+back from the beat logs). Expected records are therefore computed after the
+simulation. The register offsets come from the C register header.
+
+Software programming follows "Configuration sets": the window registers, the
+pending registers, the ring registers, all four tables into bank 1 (bank 0 is
+active and busy after reset), then ``COMMIT`` with every swap bit, then
+``HEAD_ENABLE``, after which the test waits for RUN in ``HEAD_STATE``.
+
+A test passes only when the simulation ends with its own checks clean
+(assertions, memory checks, APB responses, ring pointers, watchdog), every ring
+entry equals the model's entry exactly and in order, ``DROP_COUNT`` is zero for
+every cause and ``FRAMES_STARTED`` equals the frames sent. A missing log, beat
+file or register dump fails the test.
+
+Tests
+-----
+
+``make test`` runs ``dv/run_tests.py``. It builds the testbench into
+``build/tb/obj`` and runs the tests below, two at a time. It prints one line
+per test and a last line ``N passed, N failed``, and it exits non-zero when a
+test fails that is not listed in ``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``model_fft``
+     - Random and full-scale data at every size from 1 to 1,024
+     - The vectorized model equals a literal transcription of the
+       specification's algorithm, both twins against NumPy, no saturation for
+       a full-scale tone with every scale bit set
+     - Model correctness
+   * - ``model_chain``
+     - A synthesized frame with one target in each of 8 DDMA bands
+     - Range and Doppler stages against NumPy, the float twin against a NumPy
+       chain, every target found with its shift, CFAR edge windows, SNR code,
+       parabola, record packing
+     - Model correctness
+   * - ``top_smallest_sizes``
+     - Two heads at once at N = 64 and N_c = 32, one with 1 RX and B = 8, one
+       with 4 RX and range-only CFAR, 2 frames each
+     - Records and summaries exact, no drop
+     - R3 (``R_t`` capped at ``N``), multi-head operation
+   * - ``top_full_rate_n64``
+     - One head at N = 64 with 16 RX at 40 Msps, 4 frames back to back
+     - Records exact, ``DROP_COUNT`` zero
+     - R9
+   * - ``top_uc1_long_range``
+     - Use case 1: N = 256, N_c = 64, 8 RX, 6 TX, B = 8, 2 frames. One target
+       in every band (``s*`` 0 to 7), one at range bin 0, targets at
+       ``d' = 0`` and ``d' = D' - 1`` and at the last range bin, 4 x 12 grid
+       with elevation, random calibration
+     - Records and summaries exact
+     - Use case 1, R6, corner cases at range bin 0 and at a Doppler wrap
+   * - ``top_range_sqnr_1024``
+     - A near-full-scale tone (amplitude 30,000) at N = 1,024, window 32767,
+       every range scale bit set
+     - SQNR of chirp 0's range data, read from the cube writes, against a
+       double-precision NumPy FFT of the same 16-bit input, at least 66.0 dB.
+       Also records exact
+     - Use case 1 SQNR target
+   * - ``top_angle_accuracy``
+     - 4 targets at fractional azimuth and elevation, 20 dB SNR per virtual
+       channel after the range and Doppler transforms, 2 frames
+     - Every target cell reported. Azimuth and elevation within 0.1 bin of
+       the floating-point model on the same samples (largest error printed).
+       Records exact
+     - Use case 1 angle target
+   * - ``top_ring_full``
+     - 4 frames of about 36 points into a 64-entry ring while the host does not
+       read, then the host drains the ring, then 2 more frames
+     - The first frames fill the ring exactly as the model predicts (records
+       while two entries are free, summaries while one is), including
+       ``points_dropped`` and ``ring_drop``. The later frames match exactly
+     - R4
+   * - ``top_core_reset``
+     - Core reset in mid-frame with an APB read in flight, a read and a write
+       during reset, a read in the first cycles after it, then the head is
+       programmed again and 2 frames are sent
+     - Accesses in reset end with PSLVERR at once (checker), the write had no
+       effect (register reads its reset value), the first access after reset
+       completes normally, later frames exact. Frames cut by the reset are not
+       compared
+     - R5, reset requirement
+   * - ``top_apb_reset``
+     - APB reset in mid-access and again between accesses while 3 frames
+       stream, each followed by an access at once
+     - The configuration reads back unchanged, every frame exact
+     - R5, reset requirement
+   * - ``top_backpressure``
+     - The two-head scene of ``top_smallest_sizes`` with 25% ready on every
+       request channel, 40 to 400 cycles of latency and 40% random stream gaps
+     - Records exact, no drop
+     - R7 (cube invariant under reordering), backpressure
+
+Every top-level test runs with random memory latency, backpressure on every
+request channel, reordering across IDs and the cube invariant checker.
+
+Not covered yet
+---------------
+
+These are not written yet and are listed in the README's known issues:
+use case 2 (four heads, latency and shares), use case 3 (isolation with
+malformed markers, stalled streams, SLVERR and floods), use case 4
+(reconfiguration between frames), use case 5 (interference), head soft reset
+with a Doppler tile in flight (R2), the cube writer's share of write beats at
+peak input (R8), and the use case 2 latency measurement (R10, R11). The memory
+model can inject SLVERR and DECERR by address range (``mem_errors`` in a case),
+but no case uses it yet.
