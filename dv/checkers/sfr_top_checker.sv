@@ -68,8 +68,7 @@ module sfr_top_checker
 
   logic [4:0]               awake_count_q;
   logic                     awake_q;
-  logic [1:0]               asleep_count_q;
-  logic                     asleep_q;
+  int unsigned              asleep_cycles;
   logic [OUTSTANDING_W-1:0] writes_open_q;
   logic [OUTSTANDING_W-1:0] reads_open_q;
   logic [2:0]               core_reset_p_q;
@@ -87,15 +86,13 @@ module sfr_top_checker
     end
   end
 
-  // Time in reset, so that flops behind a synchronized reset have seen it
-  always_ff @(posedge clk) begin
-    if (rst_n) begin
-      asleep_count_q <= '0;
-      asleep_q       <= 1'b0;
-    end else if (!asleep_q) begin
-      asleep_count_q <= asleep_count_q + 2'd1;
-      asleep_q       <= (asleep_count_q == 2'd2);
-    end
+  // Cycles in reset, so that flops behind a synchronized reset have seen it. The count starts
+  // from a known value because the design's flops start from random state.
+  initial asleep_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) asleep_cycles <= 0;
+    else if (asleep_cycles < 3) asleep_cycles <= asleep_cycles + 1;
   end
 
   // Outstanding transactions
@@ -124,7 +121,7 @@ module sfr_top_checker
     stream_ready_out_of_reset: assert property (@(posedge clk) rst_n && awake_q |-> s_axis_tready[h])
       else $error("head %0d TREADY low out of reset", h);
     stream_ready_low_in_reset: assert property (@(posedge clk)
-      !rst_n && asleep_q |-> !s_axis_tready[h])
+      !rst_n && asleep_cycles >= 3 |-> !s_axis_tready[h])
       else $error("head %0d TREADY high during core reset", h);
     stream_valid_held: assert property (@(posedge clk) disable iff (!rst_n)
       s_axis_tvalid[h] && !s_axis_tready[h] |=> s_axis_tvalid[h]
@@ -161,7 +158,7 @@ module sfr_top_checker
 
   // Nothing issued in reset
   quiet_in_reset: assert property (@(posedge clk)
-    !rst_n && asleep_q |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid)
+    !rst_n && asleep_cycles >= 3 |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid)
     else $error("AXI request during core reset");
 
   // Burst shape
