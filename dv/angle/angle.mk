@@ -20,6 +20,7 @@ TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
 
 # name case seed plusargs
 TESTS := throughput:throughput:1:+throughput=1 \
+         reset:mixed:4:+reset_at=20 \
          mixed:mixed:2:+backpressure=1 \
          mixed_free:mixed:3:+backpressure=0
 

@@ -98,6 +98,8 @@ module sfr_angle_tb;
   string      case_dir;
   bit         backpressure;
   bit         throughput;
+  int         reset_at;
+  bit         reset_done;
   longint     cycle;
   int         errors;
   logic [31:0] memory [longint];
@@ -251,6 +253,8 @@ module sfr_angle_tb;
     backpressure = plusarg != 0;
     if (!$value$plusargs("throughput=%d", plusarg)) plusarg = 0;
     throughput = plusarg != 0;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    reset_done = 1'b0;
     load_case();
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -280,6 +284,10 @@ module sfr_angle_tb;
       popped_q     <= 1'b1;
       item_index   <= item_index + 1;
     end
+    if (!rst_n) begin
+      pending_q  <= 1'b0;
+      item_index <= 0;
+    end
   end
 
   initial begin
@@ -304,7 +312,11 @@ module sfr_angle_tb;
       bursts.push_back(burst);
     end
     fabric_angle_rdat_valid <= 1'b0;
-    if (!burst_active && (bursts.size() != 0) && (bursts[0].due <= cycle)) begin
+    if (!rst_n) begin
+      bursts.delete();
+      burst_active = 1'b0;
+    end
+    if (rst_n && !burst_active && (bursts.size() != 0) && (bursts[0].due <= cycle)) begin
       burst_now     = bursts.pop_front();
       burst_beat    = 0;
       burst_active  = 1'b1;
@@ -362,6 +374,10 @@ module sfr_angle_tb;
       out_time.push_back(cycle);
       out_index <= out_index + 1;
     end
+    if (!rst_n) begin
+      out_index <= 0;
+      out_time.delete();
+    end
   end
 
   // Saturation reports in order of the saturating cells
@@ -382,6 +398,10 @@ module sfr_angle_tb;
         fail("frame-done tag differs from the marker just taken");
       end
     end
+    if (!rst_n) begin
+      sat_seen     <= 0;
+      markers_done <= 0;
+    end
   end
 
   initial begin
@@ -390,6 +410,17 @@ module sfr_angle_tb;
     markers_done = 0;
     errors       = 0;
     item_index   = 0;
+  end
+
+  // Core reset in mid-traffic, then the whole case again from the first cycle after it
+  always @(posedge clk) begin
+    if ((reset_at != 0) && !reset_done && rst_n && (out_index == reset_at)) begin
+      reset_done = 1'b1;
+      $display("angle tb: core reset after %0d messages, with %0d items popped", out_index, item_index);
+      rst_n <= 1'b0;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+    end
   end
 
   // Finish, measure and report
