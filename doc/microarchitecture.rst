@@ -266,3 +266,216 @@ near-full-scale jobs with every stage scaled are compared with NumPy's FFT.
 The tone sits exactly on a bin, so the reference has almost no energy
 outside it. A tone between bins spreads over all bins, and the 16-bit output
 rounding then dominates the error. That case has not been measured.
+
+Angle engine
+------------
+
+The angle engine (``sfr_angle``) turns each item it takes from detection into
+exactly one message to point output. Items pass six stages in the order they
+were accepted, so messages of every head leave in acceptance order. Each stage
+holds its own item while the next one works on the previous item, and the
+azimuth transforms of one cell run while the next cell is gathered and
+calibrated.
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - Gather
+     - ``sfr_angle_gather``
+     - Input queue, snapshot lookup, VC address, bursts, gather buffer,
+       read-data routing
+   * - Placement
+     - ``sfr_angle_place``
+     - Calibration and geometry tables, two channels per cycle through the
+       calibration product, grid banks
+   * - Azimuth
+     - ``sfr_angle_azimuth``
+     - Row feeder, azimuth FFT, row spectra, power sums, running peak
+   * - Elevation
+     - ``sfr_angle_elevation``
+     - Neighbour and column reads, elevation FFT or the size-1 and size-2
+       transforms, power, running peak
+   * - Interpolation
+     - ``sfr_angle_interp``, ``sfr_angle_divider``
+     - Two restoring dividers, SNR code, record packing
+   * - Output
+     - ``sfr_angle``
+     - Output queue, frame-done report, busy vector
+
+Items
+~~~~~
+
+``angle_sched_ready`` is registered. It is high while the input queue of 8
+items holds at most 4, so up to 4 items can be on their way from a pop to
+``detect_angle_valid``. With pops never in two consecutive cycles, this covers
+a delay of up to 6 cycles from the pop to the cell. A cell that arrives while
+the queue is full is an error that the checker reports.
+
+Settings are read from ``sched_snap[head][slot]`` once, when the gather stage
+takes the item, together with ``sched_slot_frame``. An item whose epoch
+differs from ``sched_slot_epoch`` at that moment is stale. Stale items and
+frame-end markers issue no reads and carry no data. They still pass every
+stage in order, and each crosses the azimuth and elevation cores as one
+4-point dummy beat, which costs one cycle per core.
+
+Gathers
+~~~~~~~
+
+The byte address of a cell's first channel is
+``cube_base[slot] + (tile(r) R_t N_c N_rx + ((r mod R_t) D' + d') N_tx N_rx) 4``
+with both products registered twice. The gather covers every 32-byte beat
+that holds one of the cell's ``N_tx N_rx`` channels, at most 25 beats, split
+into bursts of at most 16 beats that end at the next 4 KB boundary. Each
+burst is issued only if the item's epoch still matches, so an item that turns
+stale stops issuing but still waits for the bursts already issued.
+
+The gather buffer has four slots of 32 beats, one per cell, and a cell is
+issued only when a slot is free, so read data never waits. Even and odd beats
+sit in separate RAMs, which lets placement read two channels that straddle a
+beat boundary in one cycle. Read data of different heads may interleave. Each
+head has a queue of the slots of its outstanding bursts, and ``rdat.head``
+selects the queue. The fabric must return every requested beat, with ``last``
+on the last beat of each burst, also for local error completions. Data with
+``err`` set is used as it is, and the head's abort then makes the item's
+message stale.
+
+Calibration and placement
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The calibration and geometry tables of each head and bank hold 192 entries,
+split into even and odd channels (``4 x 2 x 96`` words per RAM). A table write
+with an entry address of 192 or more, or a head beyond ``NUM_HEADS``, is
+ignored. The tables cannot be read back.
+
+Placement waits until the item's slot is complete and a grid bank is free,
+then reads two channels per cycle. The product ``VC x C`` has two register
+stages, followed by the rounding sum and the saturation to 20 bits. The grid
+has two banks of ``16 x 64`` positions in four lane RAMs, one per column
+modulo four, so that the feeder reads one row beat per cycle. When both
+channels of a pair go to the same lane, the second is written one cycle
+later, which costs one cycle per such pair. Channels are written in
+increasing ``v``, so the higher ``v`` wins a shared position. An occupancy
+bit per position is cleared when placement takes a bank, and positions
+without a channel read as zero.
+
+Azimuth
+~~~~~~~
+
+The feeder sends the occupied rows of a bank in increasing row order, one
+beat per cycle, with no gap between rows or between cells. It takes the next
+item only while it holds an output credit and, for an item with rows, a free
+spectra bank. The core output of every row is written to the spectra RAM
+(two banks of ``16 rows x 16 beats x 160 bits``) for the elevation input.
+Each lane rounds the output to 16 bits and squares it in two stages, and the
+row sums accumulate per bin. During the last row the final sums go to a small
+RAM for the neighbour reads, and the peak is found by a compare over lane
+pairs, then the beat, then the running maximum. Bins are compared by their
+natural index, so the lowest bin wins a tie.
+
+Elevation
+~~~~~~~~~
+
+For each item the elevation stage reads the two azimuth neighbours, then the
+value at the azimuth peak of each occupied row, and releases the spectra bank.
+Sizes of 4 to 16 points go through the elevation core. Sizes 1 and 2 are
+computed in the stage (the identity, or one butterfly with ``el_scale[0]``
+and a unit twiddle) and ride a dummy beat through the core, so the order is
+kept. An item with no occupied row gets zero in both dimensions, which is
+also what the algorithm gives for an empty grid. The column powers of the
+last two items are held, so that the neighbour lookup of one item does not
+race the next item.
+
+Interpolation and records
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both dividers compute ``q`` with one quotient bit per registered stage. A
+first compare sets ``q = 32`` when ``|num| 64 >= 32 |den|``, and five
+restoring steps give the smaller quotients. The SNR code is computed beside
+them. A marker message carries ``frame_end = 1``, the marker's ``excess``,
+and a record with type 2, the head and the frame number. A stale point item
+carries a point record built from zero data, which point output discards.
+
+``angle_sat_valid`` pulses when the record of a point with data is built and
+any flag of the cell is set. ``angle_sat.stages`` bit ``s`` is the OR of
+azimuth stage ``s`` over all rows and elevation stage ``s``, and bit 10 is the
+saturation of the 16-bit rounding of ``A`` or ``E``. Markers and items that
+were stale when gathered report nothing.
+
+Output, frame done and busy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Messages wait in an output queue of 8. The feeder reserves a place for every
+item it starts, so the stages behind it never stall. ``angle_output_valid``
+and ``angle_output_msg`` come from the queue and hold while not taken.
+
+``angle_sched_frame_done_valid`` pulses in the cycle after point output takes
+a marker message, with the marker's tag, when the marker's epoch still
+matches ``sched_slot_epoch``. Every gather of the head accepted before the
+marker has returned by then. A stale marker is answered by its message but
+gives no frame-done pulse.
+
+Each head and slot has an item count, raised when ``detect_angle_valid``
+delivers an item and lowered when point output takes its message.
+``angle_sched_busy[h][s]`` is the registered result of the count after each
+clock edge. ``sched_head_purge`` needs no action in the engine.
+
+Throughput
+~~~~~~~~~~
+
+At ``N_az = 64`` a cell with ``R`` occupied rows holds the azimuth core for
+``16 R`` cycles, and placement needs ``N_tx N_rx / 2`` cycles plus one per
+lane conflict. With 8 rows and 192 channels the azimuth core is the limit at
+128 cycles per cell. The four gather slots let gathers run up to three cells
+ahead of placement, so a read latency of up to about 3 x 128 cycles should be
+hidden. That bound is derived from the design and has not been measured, since
+the testbench returns gathers after 30 to 90 cycles.
+
+Verification
+~~~~~~~~~~~~
+
+``make -f dv/angle/angle.mk test BUILD=build/angle`` runs the engine alone
+from random initial state with assertions on, with the FFT core, the bound
+checkers in ``dv/checkers/sfr_angle*_checker.sv`` and the FFT core checker.
+``dv/angle/gen_angle_case.py`` writes the items, the tables and the cube
+words, and takes every expected record and saturation mask from the
+reference model (``angle_of_cell`` and the record packing). The testbench
+emulates the scheduler pops, returns gathers after 30 to 90 cycles, and
+compares every message, saturation report and frame-done pulse in order.
+
+.. list-table:: Tests
+   :header-rows: 1
+
+   * - Test
+     - Case
+   * - ``throughput``
+     - 80 cells of 192 channels at ``N_az = 64`` and 8 rows over four heads,
+       then one marker per head and slot. Output always ready
+   * - ``reset``
+     - Mixed case with a core reset after 20 messages, then the whole case
+       again from the first cycle after reset
+   * - ``mixed``
+     - Four heads with 192, 15, 40 and 128 channels, ``N_az`` 64, 16, 32
+       and 64, ``N_el`` 8, 2, 1 and 16, disabled, shared and outside
+       geometry entries, about 8% stale items, random backpressure on the
+       requests, the pops and the output
+   * - ``mixed_free``
+     - The mixed case without backpressure
+
+.. list-table:: Measured results
+   :header-rows: 1
+
+   * - Quantity
+     - Target
+     - Measured
+     - Make target
+   * - Cycles per cell sustained at ``N_az = 64``, 8 rows, 192 channels
+     - 200
+     - 128
+     - ``make -f dv/angle/angle.mk test``
+
+The tests do not cover a change of epoch while an item is in the engine
+(stale items are stale on arrival), read data with ``err`` set, a full input
+queue, or ``NUM_HEADS`` below 4.
