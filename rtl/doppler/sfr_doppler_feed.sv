@@ -89,6 +89,8 @@ module sfr_doppler_feed
   logic               issue;
   logic               tile_start;
   logic               tile_skip;
+  logic               tile_chain;
+  logic [CTX_W-1:0]   ctx_next;
 
   logic [USED_W-1:0]  xring_used_q;
   logic [USED_W-1:0]  pring_used_q;
@@ -150,6 +152,11 @@ module sfr_doppler_feed
                    && !ctx_feed_done[ctx_q];
   assign tile_skip  = tile_start && ctx_abandon[ctx_q];
 
+  // Go straight on to the next tile to keep the transform busy
+  assign ctx_next   = ctx_q + 1'b1;
+  assign tile_chain = issue && tile_end && ctx_valid[ctx_next] && ctx_read_done[ctx_next]
+                   && !ctx_feed_done[ctx_next] && !ctx_abandon[ctx_next];
+
   // Column sequencer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,8 +184,10 @@ module sfr_doppler_feed
         row_q <= row_q + 1'b1;
       end
       if (tile_end) begin
-        state_q <= FEED_IDLE;
-        ctx_q   <= ctx_q + 1'b1;
+        state_q <= tile_chain ? FEED_RUN : FEED_IDLE;
+        ctx_q   <= ctx_next;
+        row_q   <= '0;
+        col_q   <= '0;
       end
     end
   end
@@ -186,6 +195,8 @@ module sfr_doppler_feed
   always_ff @(posedge clk) begin
     if (tile_start) begin
       tile_q <= ctx_tile[ctx_q];
+    end else if (tile_chain) begin
+      tile_q <= ctx_tile[ctx_next];
     end
   end
 
