@@ -1,0 +1,81 @@
+// Cube writer checker
+
+module sfr_cube_writer_checker
+  import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS = NUM_HEADS_MAX
+) (
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic [1:0]            range_valid,
+  input sfr_range_out_t [1:0]  range_beat,
+  input logic                  req_valid,
+  input logic                  req_ready,
+  input sfr_mem_req_t          req,
+  input logic                  wdat_valid,
+  input logic                  wdat_ready,
+  input sfr_mem_wdat_t         wdat,
+  input logic                  bresp_valid,
+  input logic [HEAD_W-1:0]     bresp_head,
+  input logic [NUM_HEADS-1:0]  order_valid,
+  input logic [NUM_HEADS-1:0]  order_in_ready,
+  input logic                  req_accept,
+  input logic [HEAD_W-1:0]     accept_head,
+  input logic [8:0]            granted,
+  input logic                  written_valid
+);
+
+  // Requests and write data hold while they wait
+  a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(req));
+
+  a_wdat_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid && !wdat_ready |=> wdat_valid && $stable(wdat));
+
+  // Requests are whole beats, at most 16, inside one 4 KB page
+  a_req_aligned : assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (req.addr[4:0] == '0)
+                  && ((req.addr[11:5] + 7'(req.len)) >= req.addr[11:5]));
+
+  // Data is offered only for accepted bursts
+  a_wdat_granted : assert property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid |-> (granted != '0));
+
+  // Every response belongs to an outstanding burst of its head
+  a_resp_known : assert property (@(posedge clk) disable iff (!rst_n)
+    bresp_valid |-> order_valid[bresp_head]);
+
+  a_order_room : assert property (@(posedge clk) disable iff (!rst_n)
+    req_accept |-> order_in_ready[accept_head]);
+
+  // A head's beats come from one pipe at a time
+  a_one_pipe_per_head : assert property (@(posedge clk) disable iff (!rst_n)
+    (range_valid == 2'b11) |-> (range_beat[0].hdr.tag.head != range_beat[1].hdr.tag.head));
+
+  c_written : cover property (@(posedge clk) disable iff (!rst_n)
+    written_valid);
+
+endmodule
+
+bind sfr_cube_writer sfr_cube_writer_checker #(
+  .NUM_HEADS (NUM_HEADS)
+) u_sfr_cube_writer_checker (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .range_valid    (range_cube_valid),
+  .range_beat     (range_cube_beat),
+  .req_valid      (cube_fabric_req_valid),
+  .req_ready      (cube_fabric_req_ready),
+  .req            (cube_fabric_req),
+  .wdat_valid     (cube_fabric_wdat_valid),
+  .wdat_ready     (cube_fabric_wdat_ready),
+  .wdat           (cube_fabric_wdat),
+  .bresp_valid    (fabric_cube_bresp_valid),
+  .bresp_head     (fabric_cube_bresp.head),
+  .order_valid    (order_valid),
+  .order_in_ready (order_in_ready),
+  .req_accept     (req_accept),
+  .accept_head    (req_accepted.req.tag.head),
+  .granted        (u_wqueue.granted_q),
+  .written_valid  (cube_sched_written_valid)
+);
