@@ -52,6 +52,9 @@ def head_configs(case, rng):
         for v in range(n_vc):
             row = min(v // per_row, n_el - 1)
             col = (v % per_row) % n_az
+            if case != "throughput" and head == 2:
+                # Both channels of every pair in one grid lane, and some shared positions
+                col = (4 * v + v // 8) % n_az
             words.append(geometry_word(1, row, col))
         if case != "throughput":
             words[1] = geometry_word(0, 0, 1)
