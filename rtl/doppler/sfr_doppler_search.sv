@@ -87,8 +87,11 @@ module sfr_doppler_search
   logic [NCI_COUNT_W-1:0]     fifo_count;
   sfr_dop_bin_t               next_bin;
   sfr_dop_tile_t              next_tile;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Positions stay below the ring depth, so the upper bits are zero in reduced builds
   logic [8:0]                 position;
-  logic [8:0]                 beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PRING_ADDR_W-1:0]    beat;
   logic                       half;
 
   // Readout pipeline
@@ -184,7 +187,7 @@ module sfr_doppler_search
       .wr_addr         (colout_pring_addr),
       .wr_data         (colout_pring_data[lane]),
       .rd_en           (issue),
-      .rd_addr         (pring_base_q + PRING_ADDR_W'(beat)),
+      .rd_addr         (pring_base_q + beat),
       .rd_data         (pring_rd_data[lane]),
       .ecc_inject      (2'b00),
       .ecc_corrected   (ecc_corrected),
@@ -216,7 +219,7 @@ module sfr_doppler_search
       half    = dprime_q[3'(dprime_log2_q - 4'd1)];
     end
     position = sfr_dop_bitrev(bin_low, chirp_log2_q - 4'd2);
-    beat     = position;
+    beat     = PRING_ADDR_W'(position);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
