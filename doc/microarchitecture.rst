@@ -459,10 +459,16 @@ compares every message, saturation report and frame-done pulse in order.
    * - ``mixed``
      - Four heads with 192, 15, 40 and 128 channels, ``N_az`` 64, 16, 32
        and 64, ``N_el`` 8, 2, 1 and 16, disabled, shared and outside
-       geometry entries, about 8% stale items, random backpressure on the
-       requests, the pops and the output
+       geometry entries, one head whose channel pairs always share a grid
+       lane, about 8% stale items, random backpressure on the requests, the
+       pops and the output
    * - ``mixed_free``
      - The mixed case without backpressure
+   * - ``abort``
+     - The mixed case with the epoch of head 3, slot 1 advanced in
+       mid-traffic. That slot's messages are checked for order and tag only,
+       its marker must give no frame-done pulse, and the checker requires
+       every newly raised request to carry a current epoch
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -476,6 +482,6 @@ compares every message, saturation report and frame-done pulse in order.
      - 128
      - ``make -f dv/angle/angle.mk test``
 
-The tests do not cover a change of epoch while an item is in the engine
-(stale items are stale on arrival), read data with ``err`` set, a full input
-queue, or ``NUM_HEADS`` below 4.
+The tests do not cover read data with ``err`` set, a full input queue, or
+``NUM_HEADS`` below 4, and they measure throughput only with geometries
+whose channel pairs never share a grid lane.

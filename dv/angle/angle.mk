@@ -22,7 +22,8 @@ TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
 TESTS := throughput:throughput:1:+throughput=1 \
          reset:mixed:4:+reset_at=20 \
          mixed:mixed:2:+backpressure=1 \
-         mixed_free:mixed:3:+backpressure=0
+         mixed_free:mixed:3:+backpressure=0 \
+         abort:mixed:5:+abort_at=2500
 
 .PHONY: test cases clean
 

@@ -8,6 +8,8 @@ module sfr_angle_tb;
   localparam int WARMUP        = 8;
   localparam int MEASURED      = 64;
   localparam int TARGET_CYCLES = 200;
+  localparam int ABORT_HEAD    = 3;
+  localparam int ABORT_SLOT    = 1;
 
   typedef struct {
     logic [HEAD_W-1:0]      head;
@@ -99,6 +101,7 @@ module sfr_angle_tb;
   bit         backpressure;
   bit         throughput;
   int         reset_at;
+  int         abort_at;
   bit         reset_done;
   longint     cycle;
   int         errors;
@@ -203,8 +206,13 @@ module sfr_angle_tb;
       expect_entry.excess    = POINT_CNT_W'(excess);
       expect_entry.record    = record;
       expect_entry.mask      = mask;
+      if ((abort_at != 0) && (head == ABORT_HEAD) && (slot == ABORT_SLOT)) begin
+        // Content of the aborted slot depends on when the abort lands
+        expect_entry.stale = 1'b1;
+        expect_entry.mask  = '0;
+      end
       expected.push_back(expect_entry);
-      if (mask != '0) begin
+      if (expect_entry.mask != '0) begin
         sat_expected.push_back(expect_entry);
       end
     end
@@ -254,6 +262,7 @@ module sfr_angle_tb;
     if (!$value$plusargs("throughput=%d", plusarg)) plusarg = 0;
     throughput = plusarg != 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
     reset_done = 1'b0;
     load_case();
     repeat (5) @(posedge clk);
@@ -382,7 +391,8 @@ module sfr_angle_tb;
 
   // Saturation reports in order of the saturating cells
   always @(posedge clk) begin
-    if (rst_n && angle_sat_valid) begin
+    if (rst_n && angle_sat_valid && !((abort_at != 0) && (angle_sat.tag.head == HEAD_W'(ABORT_HEAD))
+                                      && (angle_sat.tag.slot == 1'(ABORT_SLOT)))) begin
       if (sat_seen >= sat_expected.size()) begin
         fail($sformatf("unexpected saturation report %03h", angle_sat.stages));
       end else if ((angle_sat.stages != sat_expected[sat_seen].mask)
@@ -423,6 +433,15 @@ module sfr_angle_tb;
     end
   end
 
+  // Abort one slot in mid-traffic by advancing its epoch
+  always @(posedge clk) begin
+    if ((abort_at != 0) && (cycle == longint'(abort_at))) begin
+      $display("angle tb: epoch of head %0d slot %0d advanced with %0d items popped", ABORT_HEAD, ABORT_SLOT,
+               item_index);
+      sched_slot_epoch[ABORT_HEAD][ABORT_SLOT] <= sched_slot_epoch[ABORT_HEAD][ABORT_SLOT] + 1'b1;
+    end
+  end
+
   // Finish, measure and report
   initial begin
     int markers;
@@ -440,7 +459,10 @@ module sfr_angle_tb;
     end
     markers = 0;
     foreach (expected[index]) begin
-      if (expected[index].frame_end) markers++;
+      if (expected[index].frame_end && !((abort_at != 0) && (expected[index].head == HEAD_W'(ABORT_HEAD))
+                                         && (expected[index].slot == 1'(ABORT_SLOT)))) begin
+        markers++;
+      end
     end
     if (markers_done != markers) begin
       fail($sformatf("%0d frame-done pulses, expected %0d", markers_done, markers));

@@ -9,6 +9,7 @@ module sfr_angle_checker
 ) (
   input logic                                                  clk,
   input logic                                                  rst_n,
+  input logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][EPOCH_W-1:0]      sched_slot_epoch,
   input logic                                                  detect_angle_valid,
   input logic                                                  queue_in_ready,
   input logic                                                  angle_output_valid,
@@ -45,6 +46,24 @@ module sfr_angle_checker
   a_request_page : assert property (@(posedge clk) disable iff (!rst_n)
     angle_fabric_req_valid |-> 32'(angle_fabric_req.addr[11:$clog2(BEAT_BYTES)]) + 32'(angle_fabric_req.len)
                                < 32'(PAGE_BEATS));
+
+  // A request is raised only for an item whose epoch was current in the cycle before
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][EPOCH_W-1:0] epoch_q;
+  logic                                             request_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q        <= '0;
+      request_held_q <= 1'b0;
+    end else begin
+      epoch_q        <= sched_slot_epoch;
+      request_held_q <= angle_fabric_req_valid && !angle_fabric_req_ready;
+    end
+  end
+
+  a_request_current : assert property (@(posedge clk) disable iff (!rst_n)
+    angle_fabric_req_valid && !request_held_q
+    |-> angle_fabric_req.tag.epoch == epoch_q[angle_fabric_req.tag.head][angle_fabric_req.tag.slot]);
 
   // Cells arrive only while the input queue has room, never in two cycles running
   a_input_room : assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,6 +103,7 @@ bind sfr_angle sfr_angle_checker #(
 ) u_sfr_angle_checker (
   .clk                          (clk),
   .rst_n                        (rst_n),
+  .sched_slot_epoch             (sched_slot_epoch),
   .detect_angle_valid           (detect_angle_valid),
   .queue_in_ready               (queue_in_ready),
   .angle_output_valid           (angle_output_valid),
