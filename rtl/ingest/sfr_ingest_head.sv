@@ -202,19 +202,20 @@ module sfr_ingest_head
 
   // Check one beat against the markers expected at its position
   function automatic logic [NUM_DROP_CAUSES-1:0] check_beat(
-    input sfr_tuser_t user,
+    input logic       link,
+    input logic       chirp_start,
+    input logic       frame_end,
     input logic       last,
     input logic       want_chirp_start,
     input logic       want_last,
     input logic       want_frame_end,
     input logic       full
   );
-    if (user.link) return cause_bit(DROP_LINK);
-    if (user.frame_start && !want_chirp_start) return cause_bit(DROP_MARKER);
+    if (link) return cause_bit(DROP_LINK);
     if (last != want_last) return cause_bit(DROP_LENGTH);
-    if (user.chirp_start != want_chirp_start) return cause_bit(DROP_MARKER);
-    if (user.frame_end && !last) return cause_bit(DROP_MARKER);
-    if (user.frame_end != want_frame_end) return cause_bit(DROP_COUNT);
+    if (chirp_start != want_chirp_start) return cause_bit(DROP_MARKER);
+    if (frame_end && !last) return cause_bit(DROP_MARKER);
+    if (frame_end != want_frame_end) return cause_bit(DROP_COUNT);
     if (full) return cause_bit(DROP_OVERFLOW);
     return '0;
   endfunction
@@ -335,9 +336,12 @@ module sfr_ingest_head
   assign buf_full       = occupancy[INGEST_PTR_W-1];
   assign buf_full_first = occupancy_first[INGEST_PTR_W-1];
 
-  assign beat_fault  = check_beat(beat_user_s2, beat_last_s2, exp_chirp_start, exp_last,
-                                  exp_frame_end, buf_full);
-  assign first_fault = check_beat(beat_user_s2, beat_last_s2, 1'b1, 1'b0, 1'b0, buf_full_first);
+  assign beat_fault  = check_beat(beat_user_s2.link, beat_user_s2.chirp_start,
+                                  beat_user_s2.frame_end, beat_last_s2, exp_chirp_start,
+                                  exp_last, exp_frame_end, buf_full);
+  assign first_fault = check_beat(beat_user_s2.link, beat_user_s2.chirp_start,
+                                  beat_user_s2.frame_end, beat_last_s2, 1'b1, 1'b0, 1'b0,
+                                  buf_full_first);
 
   // Frame decisions
   always_comb begin
