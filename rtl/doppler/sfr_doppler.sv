@@ -306,6 +306,19 @@ module sfr_doppler
     setup_ctx[6]           <= setup_ctx[5];
   end
 
+  // Stale epoch or purge of the head
+  logic [CTX_NUM-1:0] ctx_stale;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+      int head;
+      head           = (int'(ctx_tag_q[ctx].head) < NUM_HEADS) ? int'(ctx_tag_q[ctx].head) : 0;
+      ctx_stale[ctx] = ctx_valid_q[ctx]
+                    && ((sched_slot_epoch[head][ctx_tag_q[ctx].slot] != ctx_tag_q[ctx].epoch)
+                        || sched_head_purge[head]);
+    end
+  end
+
   // Context state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -322,11 +335,6 @@ module sfr_doppler
     end else begin
       ctx_valid_q <= ctx_valid_next;
       for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-        logic stale;
-        int   head;
-        head  = (int'(ctx_tag_q[ctx].head) < NUM_HEADS) ? int'(ctx_tag_q[ctx].head) : 0;
-        stale = (sched_slot_epoch[head][ctx_tag_q[ctx].slot] != ctx_tag_q[ctx].epoch)
-             || sched_head_purge[head];
         if (ctx_alloc[ctx]) begin
           ctx_tag_q[ctx]        <= sched_doppler_job.tag;
           ctx_setup_q[ctx]      <= 1'b0;
@@ -363,7 +371,7 @@ module sfr_doppler
           if (fence_valid && fence_ctx == CTX_W'(ctx)) begin
             ctx_fenced_q[ctx] <= 1'b1;
           end
-          if ((ctx_valid_q[ctx] && stale)
+          if (ctx_stale[ctx]
               || (reader_err_valid && reader_err_ctx == CTX_W'(ctx))
               || (write_err_valid && write_err_ctx == CTX_W'(ctx))) begin
             ctx_abandon_q[ctx] <= 1'b1;
@@ -382,26 +390,28 @@ module sfr_doppler
   end
 
   // Busy while any context of the slot is held
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] busy_next;
+
+  always_comb begin
+    busy_next = '0;
+    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+      logic [HEAD_W-1:0] tag_head;
+      logic              tag_slot;
+      tag_head = ctx_alloc[ctx] ? sched_doppler_job.tag.head : ctx_tag_q[ctx].head;
+      tag_slot = ctx_alloc[ctx] ? sched_doppler_job.tag.slot : ctx_tag_q[ctx].slot;
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        if (ctx_valid_next[ctx] && int'(tag_head) == head) begin
+          busy_next[head][tag_slot] = 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= '0;
     end else begin
-      for (int head = 0; head < NUM_HEADS; head++) begin
-        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          logic hit;
-          hit = 1'b0;
-          for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-            logic [HEAD_W-1:0] tag_head;
-            logic              tag_slot;
-            tag_head = ctx_alloc[ctx] ? sched_doppler_job.tag.head : ctx_tag_q[ctx].head;
-            tag_slot = ctx_alloc[ctx] ? sched_doppler_job.tag.slot : ctx_tag_q[ctx].slot;
-            if (ctx_valid_next[ctx] && int'(tag_head) == head && int'(tag_slot) == slot) begin
-              hit = 1'b1;
-            end
-          end
-          busy_q[head][slot] <= hit;
-        end
-      end
+      busy_q <= busy_next;
     end
   end
 

@@ -200,6 +200,21 @@ module sfr_doppler_writer
     end
   end
 
+  // Per-context events
+  logic [CTX_NUM-1:0] push_hit;
+  logic [CTX_NUM-1:0] pop_hit;
+  logic [CTX_NUM-1:0] issue_hit;
+  logic [CTX_NUM-1:0] resp_hit;
+
+  always_comb begin
+    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+      push_hit[ctx]  = vcgen_beat_valid && (vcgen_beat.ctx == CTX_W'(ctx));
+      pop_hit[ctx]   = pop && (fifo_out.ctx == CTX_W'(ctx));
+      issue_hit[ctx] = req_fire && (ctx_q == CTX_W'(ctx));
+      resp_hit[ctx]  = fabric_doppler_bresp_valid && bresp_hit && (bresp_ctx == CTX_W'(ctx));
+    end
+  end
+
   // Per-context counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -209,26 +224,18 @@ module sfr_doppler_writer
       fenced_q      <= '0;
     end else begin
       for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-        logic push_hit;
-        logic pop_hit;
-        logic issue_hit;
-        logic resp_hit;
-        push_hit  = vcgen_beat_valid && (vcgen_beat.ctx == CTX_W'(ctx));
-        pop_hit   = pop && (fifo_out.ctx == CTX_W'(ctx));
-        issue_hit = req_fire && (ctx_q == CTX_W'(ctx));
-        resp_hit  = fabric_doppler_bresp_valid && bresp_hit && (bresp_ctx == CTX_W'(ctx));
         if (ctx_alloc[ctx]) begin
           pushed_q[ctx] <= '0;
           fenced_q[ctx] <= 1'b0;
         end else begin
-          pushed_q[ctx] <= pushed_q[ctx] + BEATS_W'(push_hit);
+          pushed_q[ctx] <= pushed_q[ctx] + BEATS_W'(push_hit[ctx]);
           if (fence_valid && fence_ctx == CTX_W'(ctx)) begin
             fenced_q[ctx] <= 1'b1;
           end
         end
-        infifo_q[ctx]      <= infifo_q[ctx] + INFIFO_W'(push_hit) - INFIFO_W'(pop_hit);
-        outstanding_q[ctx] <= outstanding_q[ctx] + OUTSTANDING_W'(issue_hit)
-                            - OUTSTANDING_W'(resp_hit);
+        infifo_q[ctx]      <= infifo_q[ctx] + INFIFO_W'(push_hit[ctx]) - INFIFO_W'(pop_hit[ctx]);
+        outstanding_q[ctx] <= outstanding_q[ctx] + OUTSTANDING_W'(issue_hit[ctx])
+                            - OUTSTANDING_W'(resp_hit[ctx]);
       end
     end
   end
