@@ -1,0 +1,178 @@
+// Doppler engine checker
+
+module sfr_doppler_checker
+  import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS   = NUM_HEADS_MAX,
+  parameter int XRING_DEPTH = TILE_SAMPLES / SAMPLES_PER_BEAT,
+  parameter int PRING_DEPTH = DOPPLER_FFT_MAX,
+  parameter int SRING_DEPTH = 2 * DOPPLER_FFT_MAX
+) (
+  input logic                                clk,
+  input logic                                rst_n,
+
+  // Ports
+  input logic                                sched_doppler_valid,
+  input logic                                doppler_sched_ready,
+  input logic                                doppler_sched_fence_valid,
+  input logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] doppler_sched_busy,
+  input logic                                doppler_detect_valid,
+  input logic                                doppler_detect_ready,
+  input sfr_nci_t                            doppler_detect_nci,
+  input logic                                doppler_fabric_req_valid,
+  input logic                                doppler_fabric_req_ready,
+  input logic                                doppler_fabric_req_write,
+  input sfr_mem_req_t                        doppler_fabric_req,
+  input logic                                doppler_fabric_wdat_valid,
+  input logic                                doppler_fabric_wdat_ready,
+  input sfr_mem_wdat_t                       doppler_fabric_wdat,
+  input logic                                fabric_doppler_rdat_valid,
+  input logic                                fabric_doppler_bresp_valid,
+
+  // Internal state
+  input logic [3:0]                          ctx_valid,
+  input logic [13:0]                         xring_used,
+  input logic [13:0]                         pring_used,
+  input logic [13:0]                         sring_used,
+  input logic [6:0]                          bins_used,
+  input logic                                reader_active,
+  input logic                                bresp_owner,
+  input logic                                nci_push,
+  input logic                                nci_fifo_ready,
+  input logic                                beat_push,
+  input logic                                beat_fifo_ready,
+  input logic                                burst_push,
+  input logic                                burst_fifo_ready
+);
+
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int PAGE_BEATS = 4096 / BEAT_BYTES;
+
+  // Handshakes hold until taken
+  a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_req_valid && !doppler_fabric_req_ready |=>
+      doppler_fabric_req_valid && $stable(doppler_fabric_req) && $stable(doppler_fabric_req_write));
+
+  a_wdat_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_wdat_valid && !doppler_fabric_wdat_ready |=>
+      doppler_fabric_wdat_valid && $stable(doppler_fabric_wdat));
+
+  a_nci_hold : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_detect_valid && !doppler_detect_ready |=>
+      doppler_detect_valid && $stable(doppler_detect_nci));
+
+  // Requests are whole aligned bursts inside one 4 KB page
+  a_read_burst : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_req_valid && !doppler_fabric_req_write |->
+      doppler_fabric_req.len == 4'(BURST_BEATS_MAX - 1)
+      && doppler_fabric_req.addr[BEAT_SHIFT+3:0] == '0);
+
+  a_write_aligned : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_req_valid && doppler_fabric_req_write |->
+      doppler_fabric_req.addr[BEAT_SHIFT-1:0] == '0);
+
+  a_no_page_cross : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_req_valid |->
+      32'(doppler_fabric_req.addr[11:BEAT_SHIFT]) + 32'(doppler_fabric_req.len) < PAGE_BEATS);
+
+  // Strobes cover whole samples from the start of the beat
+  a_strobe_prefix : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_wdat_valid |->
+      ((doppler_fabric_wdat.strb + 1'b1) & doppler_fabric_wdat.strb) == '0
+      && doppler_fabric_wdat.strb != '0);
+
+  a_strobe_samples : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_wdat_valid |-> (doppler_fabric_wdat.strb & 32'h11111111) == ((doppler_fabric_wdat.strb >> 3) & 32'h11111111));
+
+  a_partial_is_last : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_wdat_valid && doppler_fabric_wdat.strb != '1 |-> doppler_fabric_wdat.last);
+
+  // NCI cells
+  a_frame_last_on_row_last : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_detect_valid && doppler_detect_nci.frame_last |-> doppler_detect_nci.row_last);
+
+  // Memory responses only for transactions in flight
+  a_read_data_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    fabric_doppler_rdat_valid |-> reader_active);
+
+  a_bresp_expected : assert property (@(posedge clk) disable iff (!rst_n)
+    fabric_doppler_bresp_valid |-> bresp_owner);
+
+  // Rings and queues never overflow
+  a_xring_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(xring_used) <= XRING_DEPTH);
+
+  a_pring_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(pring_used) <= PRING_DEPTH);
+
+  a_sring_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    32'(sring_used) <= SRING_DEPTH);
+
+  a_bin_bound : assert property (@(posedge clk) disable iff (!rst_n)
+    bins_used <= 7'd64);
+
+  a_nci_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
+    nci_push |-> nci_fifo_ready);
+
+  a_beat_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
+    beat_push |-> beat_fifo_ready);
+
+  a_burst_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
+    burst_push |-> burst_fifo_ready);
+
+  // Busy covers every tile held, and a full engine is not ready
+  a_busy_when_held : assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid != '0 |-> doppler_sched_busy != '0);
+
+  a_idle_not_busy : assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid == '0 |-> doppler_sched_busy == '0);
+
+  a_ready_needs_context : assert property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid == '1 |-> !doppler_sched_ready);
+
+  a_fence_single : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_sched_fence_valid |-> ctx_valid != '0);
+
+  logic unused_ok;
+  assign unused_ok = sched_doppler_valid;
+
+endmodule
+
+bind sfr_doppler sfr_doppler_checker #(
+  .NUM_HEADS   (NUM_HEADS),
+  .XRING_DEPTH (XRING_DEPTH),
+  .PRING_DEPTH (PRING_DEPTH),
+  .SRING_DEPTH (SRING_DEPTH)
+) u_sfr_doppler_checker (
+  .clk                        (clk),
+  .rst_n                      (rst_n),
+  .sched_doppler_valid        (sched_doppler_valid),
+  .doppler_sched_ready        (doppler_sched_ready),
+  .doppler_sched_fence_valid  (doppler_sched_fence_valid),
+  .doppler_sched_busy         (doppler_sched_busy),
+  .doppler_detect_valid       (doppler_detect_valid),
+  .doppler_detect_ready       (doppler_detect_ready),
+  .doppler_detect_nci         (doppler_detect_nci),
+  .doppler_fabric_req_valid   (doppler_fabric_req_valid),
+  .doppler_fabric_req_ready   (doppler_fabric_req_ready),
+  .doppler_fabric_req_write   (doppler_fabric_req_write),
+  .doppler_fabric_req         (doppler_fabric_req),
+  .doppler_fabric_wdat_valid  (doppler_fabric_wdat_valid),
+  .doppler_fabric_wdat_ready  (doppler_fabric_wdat_ready),
+  .doppler_fabric_wdat        (doppler_fabric_wdat),
+  .fabric_doppler_rdat_valid  (fabric_doppler_rdat_valid),
+  .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid),
+  .ctx_valid                  (ctx_valid_q),
+  .xring_used                 (u_feed.xring_used_q),
+  .pring_used                 (u_feed.pring_used_q),
+  .sring_used                 (u_feed.sring_used_q),
+  .bins_used                  (u_feed.bins_used_q),
+  .reader_active              (u_reader.active_q),
+  .bresp_owner                (u_writer.bresp_hit),
+  .nci_push                   (u_search.push),
+  .nci_fifo_ready             (u_search.fifo_in_ready),
+  .beat_push                  (u_writer.vcgen_beat_valid),
+  .beat_fifo_ready            (u_writer.fifo_in_ready),
+  .burst_push                 (u_writer.req_fire),
+  .burst_fifo_ready           (u_writer.bursts_in_ready)
+);
