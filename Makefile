@@ -40,5 +40,8 @@ elab:
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi
 
+synth:
+	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --jobs $(JOBS)
+
 clean:
 	rm -rf $(BUILD)
