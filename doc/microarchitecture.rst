@@ -485,3 +485,276 @@ compares every message, saturation report and frame-done pulse in order.
 The tests do not cover read data with ``err`` set, a full input queue, or
 ``NUM_HEADS`` below 4, and they measure throughput only with geometries
 whose channel pairs never share a grid lane.
+
+Doppler engine
+--------------
+
+The Doppler engine (``sfr_doppler``) takes one tile at a time from the
+scheduler, reads it from the cube, transforms every (range bin, RX) column
+over the chirps and writes the virtual-channel data back into the same tile
+region. On the way it sends one NCI row per range bin to detection. The
+reads of the next tile, the transform of the current tile and the write-back
+of the previous range bins all run at the same time. The engine is built from
+seven blocks.
+
+.. list-table:: Blocks
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``sfr_doppler``
+     - Job acceptance, tile settings, tile contexts, busy vector, fence,
+       request port sharing
+   * - ``sfr_doppler_reader``
+     - Tile read bursts and the position of every read beat in the tile
+   * - ``sfr_doppler_tilebuf``
+     - Two tile buffers, written a beat at a time and read a column beat at a
+       time
+   * - ``sfr_doppler_feed``
+     - Column sequencer, Doppler window table, window multiply, FFT core
+   * - ``sfr_doppler_colout``
+     - Output rounding, spectrum ring writes, band power accumulation over
+       RX, saturation flags of the tile
+   * - ``sfr_doppler_xbuf``
+     - Spectrum ring holding the rounded ``X`` of the range bins in flight
+   * - ``sfr_doppler_search``
+     - Band power ring, shift search, NCI, shift ring, NCI queue and output
+   * - ``sfr_doppler_vcgen``
+     - VC extraction in write-back order and packing into beats
+   * - ``sfr_doppler_writer``
+     - Beat queue, write bursts, write responses, fences
+
+Tiles and contexts
+~~~~~~~~~~~~~~~~~~
+
+A tile occupies one of four contexts from acceptance until it retires. The
+contexts are allocated in ring order, and every block works through them in
+that order. ``doppler_sched_ready`` is registered and is high when the next
+context in the ring and the next of the two tile buffers are both free. At
+acceptance the engine copies the settings it needs from
+``sched_snap[head][slot]`` into the context, which takes six cycles, and it
+never looks at the snapshot again. The tile base address is
+``cube_base[slot] + tile x R_t x N_c x N_rx x 4`` as in the interface
+specification.
+
+A context retires when its reads have returned, its columns have been fed,
+its last NCI cell has been taken or dropped, its write-back beats have all
+left, every write response has returned, and either its fence has been sent
+or the tile was abandoned. ``doppler_sched_busy[head][slot]`` is set from the
+clock edge that accepts a tile of the slot until the edge after its last
+context of that slot retires.
+
+Reads and tile buffers
+~~~~~~~~~~~~~~~~~~~~~~
+
+One tile is read at a time, as consecutive 16-beat bursts in address order.
+The next tile starts reading when all read data of the previous one has
+returned. A tile buffer is reserved for the whole tile at acceptance, so
+every read has room for its data. Read data is written at the rate it
+arrives, up to one beat per cycle.
+
+Each tile buffer holds 32 RAMs, one per pair of chirp modulo 4 and column
+modulo 8, where the column is ``r x N_rx + rx``. A chirp row is padded to
+``R_t x 2^ceil(log2 N_rx)`` samples, which always fits because the tile
+height is derived with the same rounding. A read beat covers at most two
+chirp rows, so its eight samples land in eight different RAMs, and the four
+chirps of one column beat come from the four chirp banks.
+
+Column transform
+~~~~~~~~~~~~~~~~
+
+Columns are fed in the order range bin, then RX, one beat of four chirps per
+cycle, with no idle cycle between columns, between range bins or between
+tiles whose reads are complete. The Doppler window table has one RAM per
+lane so that single coefficients can be written. It is indexed by head,
+bank and chirp, and the bank comes from ``bank_doppler_win`` of the tile. The
+window product is rounded and saturated to 20 bits and fed to ``sfr_fft``
+with ``MAX_LOG2`` equal to ``log2(DOPPLER_FFT_SIZE)``. Note that the core's
+latency is that of its largest size, so small columns spend most of their
+time in the core.
+
+The output is rounded to 16 bits. The rounded spectrum goes into the
+spectrum ring, and ``|X|^2`` is accumulated over the RX of the range bin in
+an accumulator RAM indexed by output beat. The last RX writes the sum into
+the band power ring instead.
+
+Rings and admission of a range bin
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A range bin holds space in three rings from the cycle its first column
+enters the transform until the block that reads the space is done with it.
+The feed starts a range bin only when all three have room and the bin table
+has a free entry, because the transform itself cannot stop.
+
+.. list-table:: Rings
+   :header-rows: 1
+
+   * - Ring
+     - Size (full build)
+     - Space per range bin
+     - Released by
+   * - Spectrum ring, 8 RAMs
+     - ``TILE_SIZE`` samples
+     - ``2^ceil(log2 N_rx) x N_c`` samples
+     - VC extraction, after its last read of the bin
+   * - Band power ring, 4 RAMs of 36 bits
+     - ``DOPPLER_FFT_SIZE`` entries per RAM
+     - ``N_c / 4`` entries per RAM
+     - Shift search, after its last read of the bin
+   * - Shift ring
+     - ``2 x DOPPLER_FFT_SIZE`` entries of 4 bits
+     - ``D'`` entries
+     - VC extraction, after its last read of the bin
+   * - Bin table
+     - 64 entries
+     - One entry
+     - VC extraction
+
+In the spectrum ring, lane ``k`` of output beat ``t`` of channel ``rx`` is
+placed so that the four lanes of a beat use four different RAMs and the RX
+of one spectrum position use different RAMs as well. With
+``N_rx > 4`` the RAM is ``(rx + k) mod 8``. With ``N_rx <= 4`` it is
+``4 (t mod 2) + (rx + k) mod 4``.
+
+Shift search and NCI
+~~~~~~~~~~~~~~~~~~~~
+
+For each ``d'`` the search reads the band powers of all ``B`` bands from the
+band power ring, four per cycle, so a ``d'`` takes ``B / 4`` cycles, or one
+cycle for ``B <= 4``. It then evaluates four candidate shifts per cycle over
+the same number of cycles, each as a masked sum of the 16 band powers
+through a pipelined adder tree. The smallest metric wins, and the lowest
+shift wins a tie. The NCI is the sum of all band powers minus the winning
+metric. This equals the sum over the transmitter bands because the
+configuration check makes the transmitter bands distinct, so every band is
+either empty or holds exactly one transmitter.
+
+Cells enter a 32-entry queue. The search starts a ``d'`` only when the queue
+and the cells already in the pipeline leave room for it, so it simply waits
+while detection holds ``doppler_detect_ready`` low. A range bin's cells are
+sent in ``d'`` order, and range bins in tile order. The shift of every cell is
+also written to the shift ring for the write-back.
+
+VC write-back
+~~~~~~~~~~~~~
+
+The extraction walks each range bin in the order ``d'``, TX, and groups of up
+to eight RX, and reads one spectrum position of up to eight RX per cycle.
+With ``N_rx`` of 8 or 16 it so produces a full beat per cycle, and with other
+channel counts it produces ``N_rx`` or ``N_rx - 8`` samples per cycle. A
+packer joins the samples into 32-byte beats in address order. The VC region
+of every tile starts on a beat boundary, so only the last beat of a tile can
+be partial, and it is written with the strobes of its whole samples.
+
+The writer issues the region as 16-beat bursts from the tile start, the last
+one shorter, and issues a burst only when all of its beats are in the
+32-entry beat queue. Bursts never cross 4 KB because the tile start is
+512-byte aligned. Reads and writes share the request port. The two take
+turns when both are waiting, and a request that has been offered is held
+until the fabric takes it. Write responses are matched to tiles by head in
+issue order. When every burst of a tile has its response, the engine pulses
+``doppler_sched_fence_valid`` with the tile's tag and index, one cycle after
+the last response.
+
+Stale tiles and errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+A tile is abandoned when its epoch differs from
+``sched_slot_epoch[head][slot]``, when ``sched_head_purge[head]`` is high, when
+read data of the tile comes back with ``err`` set, or when one of its write
+responses has ``err`` set. The engine treats all four the same way.
+
+.. list-table:: Abandoned tile
+   :header-rows: 1
+
+   * - Where the tile is
+     - What the engine does
+   * - Reading
+     - Issues no further read. Read data already requested is taken and
+       ignored
+   * - Waiting for the transform
+     - Skips the tile. No column is fed and no cell or VC data is made
+   * - In the transform
+     - Lets the columns already fed run through, drops its cells at the NCI
+       queue output and extracts no further VC data
+   * - Writing back
+     - Issues no further write burst, still sends the beats of bursts
+       already issued, and drops the beats that were never requested
+   * - Any
+     - Waits for every issued transaction, sends no fence and no saturation
+       event, then retires
+
+A cell that is already offered to detection stays offered until it is
+taken, so detection sees at most one cell of a tile after it went stale.
+An abandoned tile costs at most the rest of its transform, about one tile of
+engine time.
+
+Saturation
+~~~~~~~~~~
+
+The FFT stage flags of every column and the output rounding flag are
+collected per tile. At the end of the tile's last column the engine pulses
+``doppler_sat_valid`` when any flag is set and the tile is not abandoned.
+Bits 0 to 8 of ``stages`` are the transform stages and bit 10 is the output
+rounding.
+
+Timing at the ports
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - ``doppler_sched_ready`` after an acceptance
+     - Low for at least one cycle when the next context or tile buffer is
+       taken, registered
+   * - Transform time of a tile
+     - ``R_t x N_rx x N_c / 4`` cycles, 4,096 for a full tile
+   * - First NCI cell of a range bin
+     - About ``LATENCY`` of the core plus 20 cycles after its last column
+       has entered the core
+   * - Fence
+     - One cycle after the tile's last write response
+   * - Requests
+     - Reads are 16 beats. Writes are 1 to 16 beats, all beats queued before
+       the request is offered
+
+Storage
+~~~~~~~
+
+.. list-table:: RAM bits of the full build
+   :header-rows: 1
+
+   * - Storage
+     - Bits
+   * - Tile buffers, 2 x 32 RAMs of 512 x 32
+     - 1,048,576
+   * - Spectrum ring, 8 RAMs of 2,048 x 32
+     - 524,288
+   * - Band power ring, 4 RAMs of 512 x 36
+     - 73,728
+   * - Accumulator, 4 RAMs of 128 x 36
+     - 18,432
+   * - Doppler window table, 4 RAMs of 1,024 x 16
+     - 65,536
+   * - Shift ring, 1,024 x 4
+     - 4,096
+
+The NCI queue (32 cells), the beat queue (32 beats of 266 bits) and the bin
+table (64 entries of 13 bits) are flip-flops.
+
+Limits
+~~~~~~
+
+* With ``N_rx`` of 1, 2 or 3 the extraction makes fewer than four VC samples
+  per cycle. Tiles with many transmitters then take longer than their
+  transform time. For example ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
+  seven transmitters need about 14,300 cycles per full tile instead of 4,096.
+* The tile height comes from ``sfr_tile_log2``, which assumes 16,384 samples
+  per tile. A build with a smaller ``TILE_SIZE`` is only correct for
+  settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
+  this.
+* The band power ring holds four range bins at ``N_c = 512``. With
+  ``N_rx = 1`` at that size the ring can hold back the transform for a few
+  cycles per range bin.
