@@ -755,6 +755,3 @@ Limits
   per tile. A build with a smaller ``TILE_SIZE`` is only correct for
   settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
   this.
-* The band power ring holds four range bins at ``N_c = 512``. With
-  ``N_rx = 1`` at that size the ring can hold back the transform for a few
-  cycles per range bin.
