@@ -54,6 +54,7 @@ module sfr_sched_checker
   logic [NUM_HEADS-1:0]                cell_valid_q;
   logic [NUM_HEADS-1:0]                output_room_q;
   logic                                angle_ready_q;
+  sfr_slot_state_e [NUM_HEADS-1:0][NUM_SLOTS-1:0] state_past_q;
   logic [INDEX_W-1:0]                  range_head;
   logic [INDEX_W-1:0]                  doppler_head;
   logic [INDEX_W-1:0]                  pop_head;
@@ -100,7 +101,9 @@ module sfr_sched_checker
       cell_valid_q      <= '0;
       output_room_q     <= '0;
       angle_ready_q     <= 1'b0;
+      state_past_q      <= '{default: '{default: SLOT_FREE}};
     end else begin
+      state_past_q      <= sched_slot_state;
       range_lock_past_q <= range_lock_q;
       cc_ready_q        <= ingest_sched_cc_ready;
       cube_room_q       <= cube_sched_room;
@@ -127,7 +130,7 @@ module sfr_sched_checker
                           && pipe_ready_q[sched_range_dispatch.pipe]
                           && !range_lock_past_q[range_head]);
   a_range_filling: assert property (@(posedge clk) disable iff (!rst_n)
-    sched_range_valid |-> (sched_slot_state[range_head][sched_range_dispatch.tag.slot]
+    sched_range_valid |-> (state_past_q[range_head][sched_range_dispatch.tag.slot]
                            == SLOT_FILLING));
   a_doppler_admit: assert property (@(posedge clk) disable iff (!rst_n)
     sched_doppler_valid |-> doppler_ready_q && line_room_q[doppler_head] && doppler_sched_ready);

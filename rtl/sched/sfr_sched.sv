@@ -230,6 +230,7 @@ module sfr_sched
     .cube_room         (cube_sched_room),
     .range_done_valid  (range_sched_done_valid),
     .range_done_head   (range_sched_done_head),
+    .head_drained      (head_drained),
     .range_valid_q     (sched_range_valid),
     .range_dispatch_q  (sched_range_dispatch),
     .range_cost_q      (range_sent_cost),

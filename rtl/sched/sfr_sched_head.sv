@@ -175,7 +175,9 @@ module sfr_sched_head
       release_here[s] = (slot_busy[s] == 1'b0)
                      && (((state_q[s] == SLOT_GATHERING) && done_q[s])
                       || (state_q[s] == SLOT_ABORTING));
-      miss_here[s]    = timing_q[s] && !summary_here[s] && (remaining_q[s] == '0) && !late_q[s];
+      miss_here[s]    = timing_q[s] && (remaining_q[s] == '0) && !late_q[s]
+                     && !accept_here[s] && !abort_here[s] && !drop_here[s]
+                     && (state_next[s] != SLOT_FREE);
     end
   end
 
@@ -327,13 +329,13 @@ module sfr_sched_head
           timing_q[s]    <= 1'b1;
           remaining_q[s] <= snap_q[s].deadline;
         end else if (timing_q[s]) begin
-          if (summary_here[s]) begin
-            timing_q[s] <= 1'b0;
-          end else if (remaining_q[s] != '0) begin
-            remaining_q[s] <= remaining_q[s] - 1'b1;
-          end else begin
+          if (remaining_q[s] == '0) begin
             timing_q[s] <= 1'b0;
             late_q[s]   <= 1'b1;
+          end else if (summary_here[s]) begin
+            timing_q[s] <= 1'b0;
+          end else begin
+            remaining_q[s] <= remaining_q[s] - 1'b1;
           end
         end
       end

@@ -18,6 +18,7 @@ module sfr_sched_range
   input  logic     [NUM_HEADS-1:0]              cube_room,
   input  logic     [1:0]                        range_done_valid,
   input  logic     [1:0][HEAD_W-1:0]            range_done_head,
+  input  logic     [NUM_HEADS-1:0]              head_drained,
   output logic                                  range_valid_q,
   output sfr_range_dispatch_t                   range_dispatch_q,
   output logic     [15:0]                       range_cost_q,
@@ -110,10 +111,16 @@ module sfr_sched_range
         if (head_sent[h]) begin
           lock_q[h]      <= 1'b1;
           last_pipe_q[h] <= range_dispatch_q.pipe;
-        end else if (ingest_input_done[h]) begin
+        end else if (ingest_input_done[h] || head_drained[h]) begin
           lock_q[h] <= 1'b0;
         end
-        inflight_q[h] <= inflight_q[h] + INFLIGHT_W'(head_sent[h]) - INFLIGHT_W'(leaving);
+
+        // A dispatch that found ingest empty never leaves a pipe, so a drained head restarts
+        if (head_drained[h]) begin
+          inflight_q[h] <= '0;
+        end else begin
+          inflight_q[h] <= inflight_q[h] + INFLIGHT_W'(head_sent[h]) - INFLIGHT_W'(leaving);
+        end
       end
     end
   end
