@@ -1,1 +1,63 @@
-(This section is written with the unit that implements it.)
+Errors are contained at the smallest scope that covers them: a record, a
+frame or a head. An error of one head never changes the records, slots or
+shares of another head. The table gives each error as the scheduler handles
+it. The register section gives the counter and interrupt register fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Scope
+     - Action
+     - Counted and reported
+   * - Marker out of place, wrong chirp length or count, link error flag,
+       stream silent past ``stall_timeout``, ingest buffer overflow
+     - Frame
+     - Ingest drops the rest of the frame. Its slot goes ABORTING with a new
+       epoch and returns to FREE once no unit holds its work. The head's
+       other slot continues
+     - Drop counter of the first cause, head interrupt where enabled. No
+       summary is written
+   * - No free slot at frame start, or a frame start while the head drains
+     - Frame
+     - The frame is dropped whole and takes no slot
+     - Drop cause 6, frame counter still advances
+   * - Invalid configuration at commit
+     - Head
+     - The commit is refused and the frame runs with the active set
+     - Configuration error status
+   * - SLVERR or DECERR, firewall violation, uncorrectable ECC in the head's
+       data or tables
+     - Head, fatal
+     - Control aborts the head: both slots go ABORTING, the head drains, and
+       the head halts until software starts it again
+     - Error status, head interrupt, drain-done event
+   * - Head soft reset
+     - Head
+     - As a fatal error, but the head returns to idle with its registers kept
+     - Drain-done event
+   * - Drain longer than 2^20 cycles
+     - Head
+     - The drain continues
+     - Drain-timeout event, once per drain
+   * - Ring full, or more detections than ``point_limit``
+     - Record
+     - The record is dropped and the frame continues
+     - Drop counters, summary flags
+   * - Deadline miss
+     - Report
+     - The slot's late flag is set and the frame continues
+     - Deadline-miss event once per frame, summary flag
+   * - FFT saturation in any stage of a frame's jobs
+     - Report
+     - The slot's saturation flag is set and the frame continues
+     - Saturation events, summary flag
+
+During a drain the scheduler holds ``sched_head_purge`` for the head. Units
+then drop the head's queued work that has not started, admit none of its new
+work, and let work already in an engine finish. Such work carries the old
+epoch and its results are discarded. The drain ends in the first cycle in
+which both slots of the head are FREE, and never before every unit's busy bit
+and the fabric's outstanding bit of both slots have been clear. A drain
+therefore lasts at most one job per engine plus the memory's response time,
+unless a unit holds work without end, which the drain timeout reports.
