@@ -152,6 +152,23 @@ beat or the write response of that request is presented to the client,
 including local error completions. The scheduler uses it to decide when a
 slot is drained.
 
+Point ring writes
+~~~~~~~~~~~~~~~~~
+
+Point output stages up to 32 messages per head and writes the accepted
+records of one head as one burst of consecutive ring entries, two entries per
+beat. A burst ends at 16 beats, at a 4 KB boundary, at the end of the ring,
+after a summary record, or as soon as the head has no further staged record,
+so a burst can be a single beat holding one record. A beat that holds only
+one record is written with the strobes of its half. The ring size is taken
+from ``size_log2`` limited to the range 6 to 16.
+
+``RING_WR_PTR`` advances by a burst's entries when its write response
+returns, bursts of one head in order. An error response advances it as well,
+because the entries are already allocated, and the head becomes fatal through
+its bus error. Such a burst's summary is reported to the scheduler but does not
+count as a frame done.
+
 Ordering
 ~~~~~~~~
 
