@@ -52,13 +52,18 @@ module sfr_fabric_checker
   input logic                                  b1_known
 );
 
-  // Whole burst inside the window of the head in its ID, within one 4 KB page
-  function automatic logic burst_allowed(input logic [AXI_ID_W-1:0] id,
+  // Whole burst inside the window of the head in its ID, within one 4 KB page, from a
+  // client that issues that direction
+  function automatic logic burst_allowed(input logic write,
+                                         input logic [AXI_ID_W-1:0] id,
                                          input logic [AXI_ADDR_W-1:0] addr,
                                          input logic [AXI_LEN_W-1:0] len);
     logic [AXI_ADDR_W:0] burst_end;
     logic [HEAD_W-1:0]   head;
-    head      = id[HEAD_W-1:0];
+    logic [1:0]          client;
+    {client, head} = id;
+    if (write && (client == CLIENT_ANGLE)) return 1'b0;
+    if (!write && ((client == CLIENT_CUBE) || (client == CLIENT_OUTPUT))) return 1'b0;
     burst_end = {1'b0, addr} + (((AXI_ADDR_W + 1)'(len) + 1'b1) << 5);
     if (32'(head) >= NUM_HEADS) return 1'b0;
     if (len > AXI_LEN_W'(BURST_BEATS_MAX - 1)) return 1'b0;
@@ -69,7 +74,10 @@ module sfr_fabric_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // Assertions sample the reset synchronously, the design resets asynchronously
+  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   // AXI channels hold while stalled
   a_aw_hold: assert property (m_axi_awvalid && !m_axi_awready
@@ -80,8 +88,8 @@ module sfr_fabric_checker
                               |=> m_axi_wvalid && $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
 
   // No transaction leaves its head's window
-  a_aw_window: assert property (m_axi_awvalid |-> burst_allowed(m_axi_awid, m_axi_awaddr, m_axi_awlen));
-  a_ar_window: assert property (m_axi_arvalid |-> burst_allowed(m_axi_arid, m_axi_araddr, m_axi_arlen));
+  a_aw_window: assert property (m_axi_awvalid |-> burst_allowed(1'b1, m_axi_awid, m_axi_awaddr, m_axi_awlen));
+  a_ar_window: assert property (m_axi_arvalid |-> burst_allowed(1'b0, m_axi_arid, m_axi_araddr, m_axi_arlen));
 
   // Outstanding limits
   a_reads_limit:  assert property (rd_count_q <= 6'(AXI_OUTSTANDING));

@@ -32,7 +32,10 @@ module sfr_output_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // Assertions sample the reset synchronously, the design resets asynchronously
+  /* verilator lint_off SYNCASYNCNET */
   default disable iff (!rst_n);
+  /* verilator lint_on SYNCASYNCNET */
 
   // Handshakes toward the fabric hold while stalled
   a_req_hold:  assert property (output_fabric_req_valid && !output_fabric_req_ready
