@@ -22,7 +22,8 @@ state) and WO write-only (reads as zero).
 
 Each access crosses into the core clock domain and takes a few cycles of both
 clocks, so ``PREADY`` is low for several cycles. While the core domain is in
-reset every access completes at once with PSLVERR and has no effect.
+reset every access completes with PSLVERR within six ``pclk`` cycles and has
+no effect.
 
 Supervisor page
 ~~~~~~~~~~~~~~~

@@ -11,7 +11,9 @@ cycles of both clocks.
      - Behaviour
    * - Core reset alone
      - TREADY of every stream is low, the AXI master issues nothing, and
-       every APB access completes at once with PSLVERR and no effect. All
+       every APB access completes with PSLVERR and no effect within six
+       ``pclk`` cycles. An access that starts while the release is still
+       crossing into the APB domain waits and is carried out normally. All
        registers, tables, slots and counters return to their reset values.
        The AXI interconnect behind the master must be reset together with
        the core, because an AXI master cannot abandon transactions in flight

@@ -18,6 +18,7 @@ from sfr_model.chain import float_angle, float_frame, process_frame  # noqa: E40
 from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
+from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
@@ -52,10 +53,30 @@ class HeadSetup:
     def __init__(self, spec, seed):
         self.spec = spec
         self.head = spec["head"]
-        self.cfg = HeadConfig.from_dict(spec.get("config", {}))
+        self.seed = seed
+        self.cfg = self.build_config(spec)
         cfg = self.cfg
         self.rx_pos = spec["rx_pos"][:cfg.num_rx]
         self.tx_pos = spec["tx_pos"][:cfg.num_tx]
+
+        # named settings that a flow commits later, built over the first set
+        self.sets = {"A": cfg}
+        for name, changes in spec.get("sets", {}).items():
+            self.sets[name] = self.variant(changes)
+        self.window_base = (self.head + 1) << 32
+        self.window_size = 1 << 30
+        cube_bytes = max(c.n * c.n_chirps * c.num_rx * 4 for c in self.sets.values())
+        cube_span = (cube_bytes + 4095) // 4096 * 4096
+        self.cube_span = cube_span
+        self.cube_base = [self.window_base, self.window_base + cube_span]
+        self.ring_base = self.window_base + 2 * cube_span
+        self.ring_log2 = spec.get("ring_log2", 10)
+
+    def build_config(self, spec):
+        """Settings and tables of one set, from a head description or a variant of it."""
+        cfg = HeadConfig.from_dict(spec.get("config", {}))
+        rx_pos = spec["rx_pos"][:cfg.num_rx]
+        tx_pos = spec["tx_pos"][:cfg.num_tx]
         if spec.get("range_window", "rect") == "hann":
             cfg.range_window = hann_q15(cfg.n)
         else:
@@ -64,22 +85,30 @@ class HeadSetup:
             cfg.doppler_window = hann_q15(cfg.n_chirps)
         else:
             cfg.doppler_window = [32767] * cfg.n_chirps
-        cfg.calib = make_calibration(cfg.n_vc, spec.get("calib", "unit"), seed + self.head)
+        cfg.calib = make_calibration(cfg.n_vc, spec.get("calib", "unit"),
+                                     self.seed + self.head + spec.get("calib_seed", 0))
+        columns = [tx_pos[v // cfg.num_rx][0] + rx_pos[v % cfg.num_rx][0] for v in range(cfg.n_vc)]
         cfg.geometry = []
         for v in range(cfg.n_vc):
             tx, rx = divmod(v, cfg.num_rx)
-            cfg.geometry.append(geometry_word(1, self.tx_pos[tx][1] + self.rx_pos[rx][1],
-                                              self.tx_pos[tx][0] + self.rx_pos[rx][0]))
-        self.window_base = (self.head + 1) << 32
-        self.window_size = 1 << 30
-        cube_bytes = cfg.n * cfg.n_chirps * cfg.num_rx * 4
-        cube_span = (cube_bytes + 4095) // 4096 * 4096
-        self.cube_base = [self.window_base, self.window_base + cube_span]
-        self.ring_base = self.window_base + 2 * cube_span
-        self.ring_log2 = spec.get("ring_log2", 10)
+            column = columns[v]
+            if spec.get("geometry", "normal") == "mirror":
+                column = max(columns) - column
+            cfg.geometry.append(geometry_word(1, tx_pos[tx][1] + rx_pos[rx][1], column))
+        return cfg
 
-    def scene_text(self, frames):
-        cfg = self.cfg
+    def variant(self, changes):
+        """A set that differs from the head's first set in the given settings and tables."""
+        spec = {key: value for key, value in self.spec.items() if key not in ("sets", "config")}
+        spec["config"] = dict(self.spec.get("config", {}))
+        spec["config"].update(changes.get("config", {}))
+        for key in ("range_window", "doppler_window", "calib", "calib_seed", "geometry"):
+            if key in changes:
+                spec[key] = changes[key]
+        return self.build_config(spec)
+
+    def scene_text(self, frames, cfg=None, targets=None):
+        cfg = cfg or self.cfg
         s = self.spec
         lines = [
             f"size {cfg.n} {cfg.n_chirps} {cfg.num_rx} {cfg.num_tx} {cfg.bands}",
@@ -91,7 +120,7 @@ class HeadSetup:
             lines.append(f"tx {cfg.tx_band[t]} {self.tx_pos[t][0]} {self.tx_pos[t][1]}")
         for r in range(cfg.num_rx):
             lines.append(f"rx {self.rx_pos[r][0]} {self.rx_pos[r][1]}")
-        targets = s.get("targets", [])
+        targets = s.get("targets", []) if targets is None else targets
         lines.append(f"targets {len(targets)}")
         for t in targets:
             lines.append(f"t {t['range']} {t['doppler']} {t.get('az', 0.0)} {t.get('el', 0.0)} {t.get('amp', 1.0)}")
@@ -115,44 +144,56 @@ class HeadSetup:
         ops += regs.write_head(h, "COMMIT", 0xF1)
         return ops
 
-    def pending(self, regs):
-        cfg = self.cfg
-        h = self.head
+    def pending_values(self, cfg=None):
+        """The pending registers of a set, in address order, as (name, value)."""
+        cfg = cfg or self.cfg
         bands = list(cfg.tx_band) + [0] * (12 - len(cfg.tx_band))
         band_lo = sum((bands[t] & 0xF) << (4 * t) for t in range(8))
         band_hi = sum((bands[8 + t] & 0xF) << (4 * t) for t in range(4))
+        return [
+            ("GEOMETRY", cfg.range_log2 | (cfg.chirp_log2 << 4) | (cfg.num_rx << 8)
+             | (cfg.num_tx << 16) | (cfg.band_log2 << 20)),
+            ("TX_BAND_LO", band_lo),
+            ("TX_BAND_HI", band_hi),
+            ("FRONT", (cfg.dc_enable & 1) | (0x2000 << 16)),
+            ("INTF_THRESHOLD", 0),
+            ("SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16)),
+            ("SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16)),
+            ("CFAR", cfg.cfar_dims | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
+             | (cfg.doppler_guard << 12) | (cfg.doppler_train_log2 << 16)),
+            ("CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16)),
+            ("ANGLE", cfg.az_log2 | (cfg.el_log2 << 4)),
+            ("POINT_LIMIT", cfg.point_limit),
+            ("DEADLINE", 0xFFFFFFFF),
+            ("CUBE0_LO", self.cube_base[0] & 0xFFFFFFFF),
+            ("CUBE0_HI", self.cube_base[0] >> 32),
+            ("CUBE1_LO", self.cube_base[1] & 0xFFFFFFFF),
+            ("CUBE1_HI", self.cube_base[1] >> 32),
+        ]
+
+    def pending(self, regs, cfg=None):
         ops = []
-        ops += regs.write_head(h, "GEOMETRY", cfg.range_log2 | (cfg.chirp_log2 << 4)
-                               | (cfg.num_rx << 8) | (cfg.num_tx << 16) | (cfg.band_log2 << 20))
-        ops += regs.write_head(h, "TX_BAND_LO", band_lo)
-        ops += regs.write_head(h, "TX_BAND_HI", band_hi)
-        ops += regs.write_head(h, "FRONT", (cfg.dc_enable & 1) | (0x2000 << 16))
-        ops += regs.write_head(h, "SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16))
-        ops += regs.write_head(h, "SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16))
-        ops += regs.write_head(h, "CFAR", cfg.cfar_dims | (cfg.range_guard << 4)
-                               | (cfg.range_train_log2 << 8) | (cfg.doppler_guard << 12)
-                               | (cfg.doppler_train_log2 << 16))
-        ops += regs.write_head(h, "CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16))
-        ops += regs.write_head(h, "ANGLE", cfg.az_log2 | (cfg.el_log2 << 4))
-        ops += regs.write_head(h, "POINT_LIMIT", cfg.point_limit)
-        ops += regs.write_head(h, "DEADLINE", 0xFFFFFFFF)
-        ops += regs.write_head(h, "CUBE0_LO", self.cube_base[0] & 0xFFFFFFFF)
-        ops += regs.write_head(h, "CUBE0_HI", self.cube_base[0] >> 32)
-        ops += regs.write_head(h, "CUBE1_LO", self.cube_base[1] & 0xFFFFFFFF)
-        ops += regs.write_head(h, "CUBE1_HI", self.cube_base[1] >> 32)
+        for name, value in self.pending_values(cfg):
+            if name == "INTF_THRESHOLD":
+                continue
+            ops += regs.write_head(self.head, name, value)
         return ops
 
-    def tables(self, regs, bank):
-        cfg = self.cfg
-        h = self.head
-        ops = []
-        contents = [
+    def table_words(self, cfg=None):
+        cfg = cfg or self.cfg
+        return [
             (0, [w & 0xFFFF for w in cfg.range_window]),
             (1, [w & 0xFFFF for w in cfg.doppler_window]),
             (2, [(c[0] & 0xFFFF) | ((c[1] & 0xFFFF) << 16) for c in cfg.calib]),
             (3, list(cfg.geometry)),
         ]
-        for table, words in contents:
+
+    def tables(self, regs, bank, cfg=None, which=(0, 1, 2, 3)):
+        h = self.head
+        ops = []
+        for table, words in self.table_words(cfg):
+            if table not in which:
+                continue
             ops += regs.write_head(h, "TBL_SEL", table | (bank << 2))
             for word in words:
                 ops += regs.write_head(h, "TBL_DATA", word)
@@ -258,6 +299,11 @@ class Case:
         self.heads = [HeadSetup(h, self.seed) for h in self.spec["heads"]]
         self.flow = self.spec.get("flow", "normal")
         self.batches = []
+        self.plan = None
+        self.plan_checks = []
+        self.frames_started = {}
+        self.frames_done = {}
+        self.log = log
 
     def stream_ops(self, batch, frames):
         ops = []
@@ -300,6 +346,12 @@ class Case:
     def script(self):
         frames = self.spec.get("frames", 2)
         ops = []
+        if self.flow in FLOWS:
+            ops = FLOWS[self.flow](self)
+            ops += ["print reading counters"] + self.counter_dumps() + ["end"]
+            path = self.out / "script.txt"
+            path.write_text("\n".join(ops) + "\n")
+            return path
         if self.spec.get("cube_log"):
             ops.append(f"cube_log {self.out / 'cube_writes.txt'}")
         for err in self.spec.get("mem_errors", []):
@@ -316,7 +368,9 @@ class Case:
             ops += ["print streaming with the host not reading"] + self.stream_ops(0, frames)
             ops += [f"stream_wait {hs.head}" for hs in self.heads]
             ops += [f"wait {self.spec.get('settle_cycles', 100000)}"]
-            ops += ["print host drains the ring"] + self.ring_ops(0, frames)
+            # Summaries of frames that found the ring full are dropped, so the host
+            # waits only for those the case says fit
+            ops += ["print host drains the ring"] + self.ring_ops(0, self.spec.get("drain_summaries", frames))
             ops += [f"ring_wait {hs.head}" for hs in self.heads]
             ops += ["print streaming later frames"] + self.ring_ops(1, later) + self.stream_ops(1, later)
             ops += [f"stream_wait {hs.head}" for hs in self.heads]
@@ -365,6 +419,7 @@ class Case:
         script = self.script()
         mem = self.spec.get("mem", {})
         args = [str(binary), f"+script={script}", f"+dump={self.out / 'registers.txt'}",
+                f"+probe={self.out / 'probes.txt'}",
                 f"+max_cycles={self.spec.get('max_cycles', 2000000)}",
                 f"+mem_ready_pct={mem.get('ready_pct', 70)}",
                 f"+mem_lat_min={mem.get('lat_min', 10)}", f"+mem_lat_max={mem.get('lat_max', 80)}",
@@ -388,6 +443,9 @@ class Case:
         return passed
 
     def check(self):
+        if self.plan is not None:
+            return check_plan(self, (beats_to_frames, read_beats, read_ring, expected_entries,
+                                     compare_entries))
         errors = 0
         frame_offset = {hs.head: 0 for hs in self.heads}
         self.model_results = {}
@@ -552,7 +610,7 @@ def main():
     log(f"{case.name}: comparing with the reference model")
     try:
         errors = case.check()
-    except (ValueError, KeyError, IndexError) as exc:
+    except (ValueError, KeyError, IndexError, StopIteration) as exc:
         log(f"{case.name}: comparison could not run: {exc}")
         errors = 1
     ok = sim_ok and errors == 0

@@ -53,6 +53,7 @@ module sfr_apb_bridge
   logic [APB_DATA_W-1:0] payload_wdata_q;
   logic [3:0]            payload_strb_q;
   logic                  pready_q;
+  logic [2:0]            settle_count_q;
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  core_ready_p;
@@ -138,6 +139,7 @@ module sfr_apb_bridge
       payload_wdata_q <= '0;
       payload_strb_q  <= '0;
       pready_q        <= 1'b0;
+      settle_count_q  <= '0;
       pslverr_q       <= 1'b0;
       prdata_q        <= '0;
     end else begin
@@ -151,12 +153,8 @@ module sfr_apb_bridge
             payload_addr_q  <= paddr;
             payload_wdata_q <= pwdata;
             payload_strb_q  <= pstrb;
-            if (!core_out_of_reset_p) begin
-              pready_q    <= 1'b1;
-              pslverr_q   <= 1'b1;
-              prdata_q    <= '0;
-              apb_state_q <= APB_DONE;
-            end else if (!core_ready_p || (ack_tgl_p != req_tgl_p_q)) begin
+            settle_count_q  <= '0;
+            if (!core_out_of_reset_p || !core_ready_p || (ack_tgl_p != req_tgl_p_q)) begin
               apb_state_q <= APB_SETTLE;
             end else begin
               req_tgl_p_q <= !req_tgl_p_q;
@@ -165,13 +163,19 @@ module sfr_apb_bridge
           end
         end
 
-        // Wait for the two sides to agree after a reset of either
+        // Wait for the two sides to agree after a reset of either. The core's
+        // reset release reaches this side a few cycles late, so an access is
+        // refused only when the core is still seen in reset after six cycles.
         APB_SETTLE: begin
           if (!core_out_of_reset_p) begin
-            pready_q    <= 1'b1;
-            pslverr_q   <= 1'b1;
-            prdata_q    <= '0;
-            apb_state_q <= APB_DONE;
+            if (settle_count_q == 3'd5) begin
+              pready_q    <= 1'b1;
+              pslverr_q   <= 1'b1;
+              prdata_q    <= '0;
+              apb_state_q <= APB_DONE;
+            end else begin
+              settle_count_q <= settle_count_q + 1'b1;
+            end
           end else if (core_ready_p && (ack_tgl_p == req_tgl_p_q)) begin
             req_tgl_p_q <= !req_tgl_p_q;
             apb_state_q <= APB_WAIT;
