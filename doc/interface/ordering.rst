@@ -1,1 +1,41 @@
-(This section is written with the unit that implements it.)
+The units that own a shared resource state what happens where requests meet
+on it, in the "Ordering" parts of `Sensor stream`_ (stream buffers and chirp
+buffers), `Frame processing`_ (frame slots) and `Memory traffic`_ (the AXI
+port). The register block adds the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - A write that sets ``COMMIT`` and the head's frame start in the same
+       cycle
+     - The frame runs with the active set. The commit stays pending and is
+       decided at the next frame start. The set is checked during the four
+       cycles after the commit is written, and only a checked set can be
+       taken
+   * - A write to a pending register or ``TBL_DATA`` while ``COMMIT`` is
+       pending
+     - Refused with PSLVERR, no effect
+   * - A ``TBL_DATA`` write and a frame start that makes the written bank
+       busy
+     - The write is checked against the bank state before the frame start
+       takes effect. A write that was accepted completes before any stage of
+       the new frame reads the table, because table reads of a frame start
+       after its first channel-chirp has been buffered
+   * - Soft reset and a fatal error of the same head in the same cycle
+     - The fatal error wins: the head drains and then halts
+   * - A write of ``HEAD_ENABLE`` that stops a head and a fatal error in the
+       same cycle
+     - The fatal error wins
+   * - Two heads started in the same write whose windows overlap
+     - Both are started, because each is checked against heads that are not
+       IDLE. Software must not enable overlapping windows in one write
+   * - A write of ``RING_RD_PTR`` and a ring write of the same head
+     - The order is free. Point output uses the value it sees when it
+       allocates an entry, which can only make it more conservative
+   * - A W1C write of ``STATUS`` and an event setting the same bit in the
+       same cycle
+     - The bit stays set
+   * - An APB access and a reset of either domain
+     - See `Clocks and resets`_. No access is repeated or invented
