@@ -29,8 +29,7 @@ port). The register block adds the following.
        same cycle
      - The fatal error wins
    * - Two heads started in the same write whose windows overlap
-     - Both are started, because each is checked against heads that are not
-       IDLE. Software must not enable overlapping windows in one write
+     - Both enables are refused
    * - A write of ``RING_RD_PTR`` and a ring write of the same head
      - The order is free. Point output uses the value it sees when it
        allocates an entry, which can only make it more conservative

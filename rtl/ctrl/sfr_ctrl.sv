@@ -87,7 +87,9 @@ module sfr_ctrl
   logic [SAFETY_W-1:0]                   safety_status_q;
   logic [SAFETY_W-1:0]                   safety_enable_q;
   logic [SAFETY_W-1:0]                   safety_set;
-  logic [NUM_HEADS-1:0]                  window_ok_q;
+  logic [NUM_HEADS-1:0][NUM_HEADS-1:0]   overlap_q;
+  logic [NUM_HEADS-1:0]                  nonempty_q;
+  logic [NUM_HEADS-1:0]                  window_ok;
   logic                                  irq_safety_q;
 
   // Head pages
@@ -283,16 +285,26 @@ module sfr_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_ok_q <= '0;
+      overlap_q  <= '0;
+      nonempty_q <= '0;
     end else begin
       for (int h = 0; h < NUM_HEADS; h++) begin
-        window_ok_q[h] <= (window_size_q[h] != '0);
+        nonempty_q[h] <= (window_size_q[h] != '0);
         for (int g = 0; g < NUM_HEADS; g++) begin
-          if (g != h && head_state[g] != HEAD_IDLE
-              && window_end[h] > SPAN_W'(window_base_q[g])
-              && window_end[g] > SPAN_W'(window_base_q[h])) begin
-            window_ok_q[h] <= 1'b0;
-          end
+          overlap_q[h][g] <= (g != h) && (window_end[h] > SPAN_W'(window_base_q[g]))
+                          && (window_end[g] > SPAN_W'(window_base_q[h]));
+        end
+      end
+    end
+  end
+
+  // A head may start only clear of every head that runs, drains, halts or starts with it
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      window_ok[h] = nonempty_q[h];
+      for (int g = 0; g < NUM_HEADS; g++) begin
+        if (overlap_q[h][g] && ((head_state[g] != HEAD_IDLE) || head_start[g])) begin
+          window_ok[h] = 1'b0;
         end
       end
     end
@@ -361,7 +373,7 @@ module sfr_ctrl
       .reg_err             (head_err[h]),
       .sup_start           (head_start[h]),
       .sup_stop            (head_stop[h]),
-      .sup_window_ok       (window_ok_q[h]),
+      .sup_window_ok       (window_ok[h]),
       .sup_window_base     (window_base_q[h]),
       .sup_window_size     (window_size_q[h]),
       .head_enable_refused (head_enable_refused[h]),
