@@ -355,7 +355,7 @@ module sfr_doppler_search
       logic [BANDS_MAX-1:0] mask;
       logic [4:0]           shift;
       logic [3:0]           band_mask;
-      shift     = 5'(eval_step_q) * 5'd4 + 5'(cand);
+      shift     = {1'b0, eval_step_q, 2'(cand)};
       band_mask = 4'((1 << eval_tile.band_log2) - 1);
       for (int band = 0; band < BANDS_MAX; band++) begin
         logic [3:0] source;
@@ -407,7 +407,7 @@ module sfr_doppler_search
       take_upper = cand_valid4_q[2*pair+1]
                 && (!cand_valid4_q[2*pair] || metric_q[2*pair+1] < metric_q[2*pair]);
       pair_metric_q[pair] <= take_upper ? metric_q[2*pair+1] : metric_q[2*pair];
-      pair_shift_q[pair]  <= BAND_W'(stage_step[4]) * BAND_W'(4) + BAND_W'(take_upper ? 2*pair+1 : 2*pair);
+      pair_shift_q[pair]  <= {stage_step[4], 1'(pair), take_upper};
       pair_valid_q[pair]  <= cand_valid4_q[2*pair] | cand_valid4_q[2*pair+1];
     end
   end

@@ -82,7 +82,7 @@ module sfr_doppler_xbuf
                           | (ADDR_W'(rd_lane) << (rd_rx_log2 - 3'd3))
                           | ADDR_W'(rd_group));
       end else begin
-        ram_rd_en[bank]   = rd_valid && (bank / 4 == int'(rd_beat[0]));
+        ram_rd_en[bank]   = rd_valid && ((bank >= 4) == rd_beat[0]);
         ram_rd_addr[bank] = rd_base + ((ADDR_W'(rd_beat >> 1) << rd_rx_log2) | ADDR_W'(channel));
       end
     end
