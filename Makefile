@@ -4,7 +4,7 @@ BUILD      ?= build
 TOP        := sfr_top
 FILELIST   := rtl/sfr_top.f
 PYTHON     ?= python3
-JOBS       ?= 2
+JOBS       ?= 4
 
 # Shipped builds: full size, and the reduced build used for place and route
 BUILD_FULL    :=

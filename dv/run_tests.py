@@ -2,6 +2,7 @@
 """Silverfish-RSP test runner."""
 
 import argparse
+import os
 import subprocess
 import sys
 import time
@@ -15,7 +16,7 @@ CASES = ROOT / "dv" / "tests" / "cases"
 
 def tb_build_command(build):
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-            "--timescale", "1ps/1ps", "-O2", "-j", "2", "--Mdir", str(build / "tb" / "obj"),
+            "--timescale", "1ps/1ps", "-O2", "-j", str(os.cpu_count() or 2), "--Mdir", str(build / "tb" / "obj"),
             "-f", "dv/tb/tb.f", "--top-module", "sfr_tb_top", "-o", "sfr_tb"]
 
 
@@ -30,8 +31,12 @@ def test_list(build):
         ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
     ]
+    for unit in ("fft", "angle", "fabric", "sched"):
+        tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
+                                       "test", f"BUILD={build / unit}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
-                 "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure"):
+                 "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
+                 "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 

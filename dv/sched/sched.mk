@@ -17,6 +17,7 @@ build: $(SIM)
 
 $(SIM): $(SRCS) dv/sched/sched.mk
 	@echo "sched: building testbench"
+	@mkdir -p $(BUILD)/sim
 	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
 	  -Mdir $(BUILD)/sim --top-module tb_sched -o Vtb_sched syn/lint.vlt $(SRCS) \
 	  > $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)

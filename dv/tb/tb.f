@@ -1,4 +1,5 @@
 -f rtl/sfr_top.f
+-f dv/checkers/checkers.f
 dv/checkers/sfr_top_checker.sv
 dv/tb/sfr_tb_apb_host.sv
 dv/tb/sfr_tb_axi_mem.sv

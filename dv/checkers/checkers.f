@@ -1,0 +1,18 @@
+// Bound checkers of every unit
+dv/checkers/sfr_angle_azimuth_checker.sv
+dv/checkers/sfr_angle_checker.sv
+dv/checkers/sfr_angle_elevation_checker.sv
+dv/checkers/sfr_angle_gather_checker.sv
+dv/checkers/sfr_angle_place_checker.sv
+dv/checkers/sfr_cube_head_checker.sv
+dv/checkers/sfr_cube_wqueue_checker.sv
+dv/checkers/sfr_cube_writer_checker.sv
+dv/checkers/sfr_doppler_checker.sv
+dv/checkers/sfr_fabric_checker.sv
+dv/checkers/sfr_fft_checker.sv
+dv/checkers/sfr_ingest_checker.sv
+dv/checkers/sfr_ingest_head_checker.sv
+dv/checkers/sfr_ingest_pipe_checker.sv
+dv/checkers/sfr_output_checker.sv
+dv/checkers/sfr_range_pipe_checker.sv
+dv/checkers/sfr_sched_checker.sv
