@@ -215,8 +215,9 @@ in natural order and leaves bin ``k`` at position ``bitrev_m(k)``. Stage
 before the rounding. A size of 1 leaves the data unchanged, and a size of 2 is
 the single radix-2 stage, whose twiddle is exactly one. Saturation in ``bf``,
 ``mj`` or ``tw`` sets the saturation flag of the stage that produced the value
-(a twiddle after a pair belongs to its second stage). With every scale bit
-set, a full-scale tone cannot saturate.
+(a twiddle after a pair belongs to its second stage, and the multiply by
+``-j`` to the pair's first stage). With every scale bit set, a full-scale tone
+cannot saturate.
 
 Range output
 ~~~~~~~~~~~~
@@ -425,10 +426,13 @@ Records are 128 bits, little-endian, field bit positions as below.
      - Point records written to the ring
    * - 49:37
      - points_dropped
-     - Excess detections plus records dropped on a full ring
+     - Excess detections plus records dropped on a full ring, saturating at
+       8191
    * - 50
      - saturated
-     - Any FFT stage of the frame saturated
+     - Any stage or output rounding of the frame's range and Doppler
+       transforms, or of the angle transforms of its reported cells,
+       saturated. Calibration saturation is not included
    * - 51
      - truncated
      - Detections beyond ``point_limit``
