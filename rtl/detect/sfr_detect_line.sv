@@ -471,7 +471,9 @@ module sfr_detect_line
     r.doppler_alpha      = b_param_q.doppler_alpha;
     r.plan               = plan;
     c_row_q <= r;
-    c_hi_q  <= b_hi_q;
+
+    // The row's own update of the training sums reads one row past its window
+    c_hi_q  <= b_param_q.range_en ? b_hi_next_q : b_hi_q;
   end
 
   // Row ready to test: window arrived, queue room for a full row, frame still current
