@@ -755,3 +755,224 @@ Limits
   per tile. A build with a smaller ``TILE_SIZE`` is only correct for
   settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
   this.
+
+Detection
+---------
+
+Detection (``sfr_detect``) keeps a window of NCI rows per head, tests one
+cell per cycle with CA-CFAR along range and along Doppler, and queues the
+detected cells of each head for the angle engine. Every setting comes from
+the snapshot of the row's slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``sfr_detect_line``
+     - Per head: frames held in the line buffer, tile reservations, room
+       flag, the plan of the next row to test
+   * - ``sfr_detect_seq``
+     - Line buffer reads of a row, training-sum rows, hand-over FIFOs
+   * - ``sfr_detect_cfar``
+     - Doppler delay line, running sums, threshold products, decision
+   * - ``sfr_detect_push``
+     - Point limit, excess count, frame-end markers, queue reservations
+   * - ``sfr_detect_queue``
+     - Per head: cell queue RAM with a registered, prefetched head
+
+Line buffer
+~~~~~~~~~~~
+
+The line buffer is eight RAM banks, one per lane, each of
+``NUM_HEADS_MAX x 1,024`` cells of 36 bits (power and ``s*``). A word is
+eight cells of one row, so one read returns eight consecutive ``d'``. Each
+head owns 1,024 words used as a ring. A row starts on a word boundary and
+takes ``max(1, D'/8)`` words, so rows of ``D'`` of 2 or 4 leave lanes unused.
+Row ``r`` of a frame is at word ``base + r x max(1, D'/8)``, where ``base``
+is the write pointer when the frame's first cell arrived. A head can hold two
+frames, the end of one and the start of the next, back to back in its ring.
+
+Cells are discarded when their epoch differs from the slot's or their head is
+purged. The first cell of a frame (``range_bin`` and ``d'`` both zero) opens
+the frame, and later cells must match its slot and epoch.
+
+Room flag
+~~~~~~~~~
+
+``detect_sched_line_room[h]`` is registered from the words held (write
+pointer minus free pointer), the words reserved by admitted tiles that have
+not fully arrived, and the words of the next tile. A dispatch reserves
+``R_t`` rows of its slot, and each arriving row releases one. While a frame
+is partly admitted the next tile is taken to be of the same slot, and after
+its last tile the larger tile of the two slots is used. The flag is also high
+whenever nothing is held or reserved. A dispatch is seen by the flag two
+cycles later.
+
+The configuration check's bound ``(2 (G_r + T_r) + 1 + R_t) x D' <= 8,192``
+is enough for this rule. While a row waits for its window, at most
+``2 (G_r + T_r) + 1`` rows are held, so one tile always fits beside them.
+
+Rows and windows
+~~~~~~~~~~~~~~~~
+
+Rows of a head are tested in order. With ``H = G_r + T_r``, the range window
+of row ``r`` is ``[lo(r), r-G-1]`` and ``[r+G+1, hi(r)]``, where
+
+.. code-block:: text
+
+   hi(r) = min(N-1, r + H + min(T, max(0, H - r)))
+   lo(r) = max(0, r - H - min(T, max(0, r + H - (N-1))))
+
+Row ``r`` is tested once row ``hi(r+1)`` has arrived, or the frame's last row
+has, because the row also updates the training sums for ``r+1``. After the
+row's reads are issued, the rows below ``lo(r+1)`` are released. When range
+CFAR is off, ``G_r`` and ``T_r`` count as zero and each row is tested as it
+arrives.
+
+Detection takes a head's next row only when the head's queue has room for
+``D'`` cells beside the cells already queued and the rows already in the
+datapath, and otherwise serves another head round robin. A head with a full
+queue therefore never stalls another.
+
+Range sums
+~~~~~~~~~~
+
+The range training sum ``S_r(r, d')`` is kept as a row of sums per head
+(one 8-lane word of 37-bit sums per line word, ``NUM_HEADS_MAX x 32`` words
+in one RAM). For each word of row ``r`` a job reads the stored ``S_r(r)``,
+hands it to the datapath and adds or subtracts the rows that enter or leave
+the window on the way to ``r+1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row read
+     - Sign
+     - When
+   * - ``r - G``
+     - add
+     - ``r >= G``
+   * - ``hi(r) + 1``
+     - add
+     - ``hi(r+1) > hi(r)``
+   * - ``r + G + 1``
+     - subtract
+     - ``r + G + 1 <= hi(r)``
+   * - ``lo(r)``
+     - subtract
+     - ``lo(r+1) > lo(r)``
+
+Row 0 instead sums rows ``G+1`` to ``G+2T`` before these steps, and the last
+row writes nothing back. A job is never started on a sum word whose update is
+still in flight. A row therefore costs at most five line reads per word, and
+the first row of a frame ``2 T_r + 2`` per word.
+
+Doppler sums
+~~~~~~~~~~~~
+
+The CUT row is read a second time as a feed of ``D' + 2 H_d`` cells
+(``H_d = G_d + T_d``) starting at ``d' = -H_d`` modulo ``D'``. Feed words and
+range jobs are issued in the order the datapath needs them. The cells pass
+through a 48-cell delay line that is cleared behind each row's first cell.
+The cell under test is at position ``H_d``, and the lead and lag sums are
+running sums of the differences between the cells entering and leaving each
+side, so no adder tree is built. The first ``2 H_d`` cells of a row only
+fill the line.
+
+Decision
+~~~~~~~~
+
+The datapath has seven stages after the delay line: taps, differences,
+running sums, statistics, two stages for each product ``alpha x S`` and the
+compare. The statistic stage is where order-statistic CFAR would select its
+rank. Today it passes the CA sums, because the configuration check refuses
+``range_os`` and ``doppler_os``. A dimension detects when
+``nci << (9 + t) > alpha x S`` and its noise is ``S >> (t + 1)``. For
+``cfar_dims`` both, the cell is detected when both dimensions detect, and
+the noise is the larger estimate. The value 3 of ``cfar_dims``, which the
+check refuses, also selects both.
+
+Cell queues
+~~~~~~~~~~~
+
+Each head has a queue RAM of 512 cells. A frame's first ``point_limit``
+detections are queued in detection order. Later detections are counted and
+each pulses ``point_excess``. After the frame's last cell has passed, a
+frame-end marker carrying the tag and the excess count is queued as soon as
+the queue has a free entry, and the head's next frame is not tested before
+that.
+
+The queue head is prefetched into a four-entry flop FIFO and then into a
+register. ``detect_sched_cell_valid[h]`` and ``detect_sched_cell[h]`` come
+straight from that register. A pop shows the cell on ``detect_angle_cell``
+in the next cycle, and the head register reloads in the same cycle, so a head
+can be popped every second cycle.
+
+Ports
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Behaviour
+   * - ``doppler_detect_ready``
+     - High from the first cycle after reset. Detection never backpressures
+       the Doppler engine, because admission keeps the line buffer from
+       overflowing
+   * - ``detect_sched_line_room[h]``
+     - Registered. Reflects a dispatch two cycles later
+   * - ``detect_sched_cell_valid[h]``, ``detect_sched_cell[h]``
+     - Registered head of the queue. Valid a few cycles after the push
+   * - ``detect_angle_valid``, ``detect_angle_cell``
+     - One cycle after ``sched_detect_pop_valid``, no ready
+   * - ``detect_sched_busy[h][s]``
+     - Driven from flops only. Set while the slot has a cell in the input
+       register, a frame in the line buffer, a reserved tile, a row in the
+       datapath, a queued cell or marker, or the cell in the angle output
+       register
+   * - ``detect_ctrl_evt[h]``
+     - Only ``point_excess`` is driven
+
+Purge and stale frames
+~~~~~~~~~~~~~~~~~~~~~~
+
+While ``sched_head_purge[h]`` is high, the head's frames, reservations,
+queue and pending marker are cleared and its arriving cells are dropped.
+Rows of the head already in the datapath run to the end and are discarded
+at the queue. A frame whose epoch becomes stale without a purge is dropped
+once none of its rows is in the datapath, and its cells and marker are
+discarded at the queue.
+
+Storage
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Bits
+   * - Line buffer, 8 RAMs of 4,096 x 36
+     - 1,179,648
+   * - Training-sum rows, 128 x 296
+     - 37,888
+   * - Cell queues, 4 RAMs of 512 x 107
+     - 219,136
+
+The feed FIFO (12 words of 288 bits), the range FIFO (4 words of 296 bits),
+the row FIFO and the 48-cell delay line are flip-flops.
+
+Limits
+~~~~~~
+
+* A row costs ``D' + 2 H_d`` cycles in the datapath, and for ``D'`` of 2 or 4
+  the row's reads can take longer. The rate is one cell under test per
+  cycle only inside a row. Because the Doppler engine needs at least two
+  cycles per cell (``N_rx x B >= 8``) and ``D' >= 2 H_d + 1``, detection
+  still keeps up with it.
+* The first row of a frame with range CFAR on reads ``2 T_r + 2`` rows per
+  word before its first cell can be tested.
+* The room rule assumes that a head's frames reach the Doppler engine in the
+  order of their slots' frame starts.
+* The RAMs are sized for ``NUM_HEADS_MAX`` heads whatever ``NUM_HEADS`` is.
