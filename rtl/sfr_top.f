@@ -3,6 +3,9 @@ rtl/common/sfr_ram_1r1w.sv
 rtl/common/sfr_sync.sv
 rtl/common/sfr_reset_sync.sv
 rtl/common/sfr_fifo.sv
+rtl/ctrl/sfr_apb_bridge.sv
+rtl/ctrl/sfr_ctrl_check.sv
+rtl/ctrl/sfr_ctrl_head.sv
 rtl/ctrl/sfr_ctrl.sv
 rtl/sched/sfr_sched_dwrr.sv
 rtl/sched/sfr_sched_head.sv

@@ -7,6 +7,9 @@ dv/checkers/sfr_angle_place_checker.sv
 dv/checkers/sfr_cube_head_checker.sv
 dv/checkers/sfr_cube_wqueue_checker.sv
 dv/checkers/sfr_cube_writer_checker.sv
+dv/checkers/sfr_detect_checker.sv
+dv/checkers/sfr_detect_line_checker.sv
+dv/checkers/sfr_detect_seq_checker.sv
 dv/checkers/sfr_doppler_checker.sv
 dv/checkers/sfr_fabric_checker.sv
 dv/checkers/sfr_fft_checker.sv
