@@ -706,9 +706,9 @@ Timing at the ports
 
    * - Quantity
      - Value
-   * - ``doppler_sched_ready`` after an acceptance
-     - Low for at least one cycle when the next context or tile buffer is
-       taken, registered
+   * - ``doppler_sched_ready``
+     - Registered. Low from the cycle after an acceptance that takes the
+       last free context or tile buffer
    * - Transform time of a tile
      - ``R_t x N_rx x N_c / 4`` cycles, 4,096 for a full tile
    * - First NCI cell of a range bin
