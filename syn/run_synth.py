@@ -132,6 +132,23 @@ def ram_interfaces(rams_path):
     return modules
 
 
+def rename_rams(unit_dir, modules):
+    # Give the black boxes plain names, because the timer reads escaped names
+    # with brackets differently from the Liberty cell names
+    names = {}
+    for index, module in enumerate(sorted(modules)):
+        names[module] = f"sfr_ram_macro_{index}"
+    netlist_path = unit_dir / "netlist.v"
+    netlist = netlist_path.read_text()
+    for module, name in names.items():
+        netlist = netlist.replace(f"\\{module} ", f"{name} ")
+    netlist_path.write_text(netlist)
+    with open(unit_dir / "ram_names.txt", "w") as listing:
+        for module, name in names.items():
+            listing.write(f"{name} {module}\n")
+    return {names[module]: ports for module, ports in modules.items()}
+
+
 def ram_liberty(modules, path):
     widths = sorted({port[2] for ports in modules.values() for port in ports if port[2]})
     text = ["library (sfr_ram_boundary) {",
@@ -208,11 +225,27 @@ def parse_results(unit_dir):
     return cells, float(area.group(1)), worst, total
 
 
-def run_unit(unit, params, build_dir, source_dir, libraries, timeout):
+def synthesize(unit, unit_dir, source_dir, env, timeout):
+    log(f"{unit}: synthesis started")
+    error = run(["yosys", "-q", "-l", str(unit_dir / "yosys.log"), "-c", str(SYN_DIR / "synth.tcl")],
+                source_dir, env, unit_dir / "yosys.out", timeout)
+    if error:
+        return f"synthesis {error}"
+
+    # A black box that kept its default widths would cut port bits
+    resized = [line for line in (unit_dir / "yosys.log").read_text().splitlines()
+               if "Resizing cell port" in line]
+    if resized:
+        return f"synthesis resized {len(resized)} ports, see yosys.log"
+    return None
+
+
+def run_unit(unit, params, build_dir, source_dir, libraries, timeout, sta_only):
     unit_dir = build_dir / unit
-    if unit_dir.exists():
-        shutil.rmtree(unit_dir)
-    unit_dir.mkdir(parents=True)
+    if not sta_only:
+        if unit_dir.exists():
+            shutil.rmtree(unit_dir)
+        unit_dir.mkdir(parents=True)
     env = dict(os.environ)
     env.update({
         "TMPDIR": "/tmp",
@@ -227,25 +260,22 @@ def run_unit(unit, params, build_dir, source_dir, libraries, timeout):
     })
     result = {"unit": unit, "cells": None, "area": None, "worst": None, "total": None, "error": None}
 
-    # Synthesize
+    # Synthesize, or reuse the netlist of an earlier run
     start = time.monotonic()
-    log(f"{unit}: synthesis started")
-    error = run(["yosys", "-q", "-l", str(unit_dir / "yosys.log"), "-c", str(SYN_DIR / "synth.tcl")],
-                source_dir, env, unit_dir / "yosys.out", timeout)
-    if error:
-        result["error"] = f"synthesis {error}"
-        log(f"{unit}: {result['error']}")
-        return result
-    resized = [line for line in (unit_dir / "yosys.log").read_text().splitlines()
-               if "Resizing cell port" in line]
-    if resized:
-        result["error"] = f"synthesis resized {len(resized)} ports, see yosys.log"
-        log(f"{unit}: {result['error']}")
-        return result
-    log(f"{unit}: synthesis done in {time.monotonic() - start:.0f} s")
+    if sta_only:
+        if not (unit_dir / "netlist.v").exists():
+            result["error"] = "no netlist from an earlier run"
+            return result
+    else:
+        error = synthesize(unit, unit_dir, source_dir, env, timeout)
+        if error:
+            result["error"] = error
+            log(f"{unit}: {result['error']}")
+            return result
+        log(f"{unit}: synthesis done in {time.monotonic() - start:.0f} s")
 
     # Model the RAM black boxes as clocked boundaries
-    modules = ram_interfaces(unit_dir / "rams.v")
+    modules = rename_rams(unit_dir, ram_interfaces(unit_dir / "rams.v"))
     ram_library = unit_dir / "rams.lib"
     ram_liberty(modules, ram_library)
     env["SFR_SYN_LIBS"] += f" {ram_library}"
@@ -302,14 +332,23 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=2400,
                         help="limit in seconds for each synthesis or timing step")
+    parser.add_argument("--top-timeout", type=int, default=1800,
+                        help="limit in seconds for each step of the full build")
     parser.add_argument("--units", nargs="*", help="run only these units")
+    parser.add_argument("--sta-only", action="store_true",
+                        help="time the netlists of the last run again")
     parser.add_argument("--no-top", action="store_true", help="leave out the full build")
     args = parser.parse_args()
 
     build_dir = (REPO_DIR / args.build).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     try:
-        commit, source_dir = prepare_sources(build_dir)
+        if args.sta_only:
+            commit = (build_dir / "commit.txt").read_text().strip()
+            source_dir = build_dir / "src"
+        else:
+            commit, source_dir = prepare_sources(build_dir)
+            (build_dir / "commit.txt").write_text(commit + "\n")
         libraries = prepare_libraries(build_dir)
     except (RuntimeError, OSError, subprocess.CalledProcessError) as exc:
         log(f"cannot start: {exc}")
@@ -322,7 +361,9 @@ def main():
     if args.units:
         jobs = [unit for unit in jobs if unit[0] in args.units]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_unit, unit, params, build_dir, source_dir, libraries, args.timeout)
+        futures = [pool.submit(run_unit, unit, params, build_dir, source_dir, libraries,
+                               args.top_timeout if unit == TOP[0] else args.timeout,
+                               args.sta_only)
                    for unit, params in jobs]
         results = [future.result() for future in futures]
 

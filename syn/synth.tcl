@@ -46,8 +46,9 @@ foreach module [split [string trim $ram_modules] "\n"] {
 hierarchy -check -top $top
 tee -q -o $out_dir/rams.txt select -list-mod =sfr_ram_1r1w*
 
-# Generic synthesis with fast carry chains
-synth -top $top -flatten -run :fine
+# Generic synthesis with Booth multipliers and fast carry chains. The generic
+# ABC pass is skipped because the Liberty mapping below does the real work.
+synth -top $top -flatten -booth -noabc -run :fine
 
 # List arrays left outside the RAM wrapper, which become flip-flops
 set memory_report [open $out_dir/memories.txt w]
@@ -63,7 +64,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   puts $memory_report "$cell $depth x $width = [expr {$width * $depth}] bits"
 }
 close $memory_report
-synth -top $top -flatten -run fine: \
+synth -top $top -flatten -booth -noabc -run fine: \
   -extra-map $flow_home/platforms/common/lcu_kogge_stone.v
 opt -purge
 
