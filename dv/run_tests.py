@@ -87,13 +87,14 @@ def main():
         tests = [t for t in tests if t[0] in args.only]
     results = []
 
-    # build the testbench once
-    print("building the top-level testbench", flush=True)
-    name, ok, detail, seconds, log_path = run("tb_build", tb_build_command(build), 900, logs)
-    print(f"{'PASS' if ok else 'FAIL'} tb_build ({seconds:.0f} s, {detail})", flush=True)
-    results.append((name, ok))
-    if not ok:
-        print(f"  see {log_path}", flush=True)
+    # build the top-level testbench once, when a top-level test needs it
+    if any(n.startswith("top_") for n, _, _ in tests):
+        print("building the top-level testbench", flush=True)
+        name, ok, detail, seconds, log_path = run("tb_build", tb_build_command(build), 900, logs)
+        print(f"{'PASS' if ok else 'FAIL'} tb_build ({seconds:.0f} s, {detail})", flush=True)
+        results.append((name, ok))
+        if not ok:
+            print(f"  see {log_path}", flush=True)
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run, n, c, t, logs) for n, c, t in tests]

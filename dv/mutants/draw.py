@@ -30,13 +30,13 @@ SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|localparam|parameter|typed
 
 # Unit directory to the test that exercises it
 UNIT_TEST = {
-    "fft": "fft",
-    "range": "fft",
-    "sched": "sched",
-    "fabric": "fabric",
-    "angle": "angle",
+    "fft": "unit_fft",
+    "range": "unit_fft",
+    "sched": "unit_sched",
+    "fabric": "unit_fabric",
+    "angle": "unit_angle",
 }
-DEFAULT_TEST = "top_use_case_1"
+DEFAULT_TEST = "top_smallest_sizes"
 
 
 def candidates():
@@ -93,7 +93,9 @@ def main():
         rows.append(f"M{index:02d}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
                     f"{UNIT_TEST.get(unit, DEFAULT_TEST)}\t{code.strip()}")
     header = "id\tkind\tfile\tline\told\tnew\ttest\tline_text"
-    pathlib.Path(args.out).write_text(header + "\n" + "\n".join(rows) + "\n")
+    note = ("# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.py applies to a copy of\n"
+            "# the repository, never to the product, and the test that must catch it. Drawn once by draw.py.\n")
+    pathlib.Path(args.out).write_text(note + header + "\n" + "\n".join(rows) + "\n")
     print(f"draw: wrote {len(rows)} rows to {args.out}")
     return 0
 

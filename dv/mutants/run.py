@@ -6,13 +6,14 @@ import pathlib
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
 
 def load(table):
     rows = []
-    lines = pathlib.Path(table).read_text().splitlines()
+    lines = [x for x in pathlib.Path(table).read_text().splitlines() if not x.startswith("#")]
     keys = lines[0].split("\t")
     for line in lines[1:]:
         if line.strip():
@@ -45,47 +46,53 @@ def apply(copy, row):
     return None
 
 
+def run_one(row, build):
+    copy = pathlib.Path(build) / row["id"]
+    copy_repo(copy)
+    problem = apply(copy, row)
+    if problem:
+        return row, "not run", problem
+    # A mutant that does not compile is not a kill
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-f", "rtl/sfr_top.f", "--top-module", "sfr_top"],
+                          cwd=copy, capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row, "not run", "does not build"
+    result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1",
+                             "--only", row["test"]],
+                            cwd=copy, capture_output=True, text=True)
+    (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0:
+        return row, "survived", ""
+    if "timed out after" in result.stdout:
+        return row, "not run", "wall-clock time-out"
+    return row, "killed", ""
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids")
     parser.add_argument("--tests", nargs="*", default=None, help="run only mutants of these tests")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
-    rows = load(args.table)
-    killed = survived = invalid = 0
+    rows = [r for r in load(args.table)
+            if (args.only is None or r["id"] in args.only)
+            and (args.tests is None or r["test"] in args.tests)]
     for row in rows:
-        if args.only is not None and row["id"] not in args.only:
-            continue
-        if args.tests is not None and row["test"] not in args.tests:
-            continue
-        copy = pathlib.Path(args.build) / row["id"]
-        copy_repo(copy)
-        problem = apply(copy, row)
-        if problem:
-            print(f"mutant {row['id']}: {problem}")
-            invalid += 1
-            continue
         print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}', "
               f"test {row['test']}", flush=True)
-        result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build",
-                                 "--only", row["test"], "--mutant"],
-                                cwd=copy, capture_output=True, text=True)
-        log = copy / "mutant.log"
-        log.write_text(result.stdout + result.stderr)
-        if result.returncode == 0:
-            print(f"mutant {row['id']}: SURVIVED")
-            survived += 1
-        elif "BUILD FAILED" in result.stdout:
-            print(f"mutant {row['id']}: does not build")
-            invalid += 1
-        else:
-            print(f"mutant {row['id']}: killed")
-            killed += 1
-    print(f"mutants: {killed} killed, {survived} survived, {invalid} not run")
-    print(f"{killed} passed, {survived + invalid} failed")
-    return 0 if survived == 0 and invalid == 0 else 1
+    counts = {"killed": 0, "survived": 0, "not run": 0}
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for row, outcome, detail in pool.map(lambda r: run_one(r, args.build), rows):
+            counts[outcome] += 1
+            print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
+    print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
+          f"{counts['not run']} not run")
+    print(f"{counts['killed']} passed, {counts['survived'] + counts['not run']} failed")
+    return 0 if counts["survived"] == 0 and counts["not run"] == 0 else 1
 
 
 if __name__ == "__main__":
