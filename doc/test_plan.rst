@@ -75,6 +75,16 @@ Verilator (``--binary --timing --assert``). It contains:
   runs more than a ring ahead of ``rd_ptr``.
 * A cycle watchdog (``+max_cycles``). Every flop starts from random state
   (``+verilator+rand+reset+2``) with the case's fixed seed.
+* Traffic counters of AR, R, AW and B handshakes per head and client. A script
+  step can wait for a count since a mark (for example the Doppler engine's
+  last read beat of a tile) and log the counters around an APB write, so a
+  soft reset can be placed in a phase of a frame that the ports show.
+* A quiet check for drained heads. From the drain until the head is started
+  again, the memory must hold no open transaction of the head and the master
+  must issue no request with the head's ID.
+* After a head has drained, its cube buffers are released in the memory's
+  cube check, so the next frame may write them again while a stale Doppler
+  write-back still fails the check.
 * The port checker ``sfr_top_checker`` (``dv/checkers``), bound to
   ``sfr_top``, with concurrent assertions on every handshake at the ports.
 
@@ -216,14 +226,94 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
 Every top-level test runs with random memory latency, backpressure on every
 request channel, reordering across IDs and the cube invariant checker.
 
+Configuration sets and resets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below follow "Configuration sets", "Tables", "Clocks and resets"
+and "Abort and drain" of the interface specification. Each frame's records are
+compared with the model run under the set that the specification assigns to
+that frame. To show that the comparison can tell the sets apart, the model is
+also run on the same samples under every set that a fault would give (the
+other set, or a mix of old and new settings or banks), and the case fails if
+any of them gives the same ring entries. Register checks are exact under the
+stored fields of each register. Besides the ring, these cases require
+``FRAMES_STARTED`` and ``FRAMES_DONE`` to equal the frames sent and written,
+and every ``DROP_COUNT`` to be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_commit_lock``
+     - Set A is committed with every swap bit before the head starts, then
+       every pending register and ``TBL_DATA`` is written with other values.
+       After the first frame start set B is written and committed, and set C
+       is written to every pending register and ``TBL_DATA`` while no frame
+       start can arrive. After the next frame start set C is written again
+       without a commit. Three frames
+     - Each refused write ends with PSLVERR, ``TBL_SEL`` does not advance and
+       every pending register reads back the pending set. ``COMMIT`` and
+       ``STATE`` show the commit pending until the frame start and clear after
+       it, when writes are taken again. Frame 0 matches set A and frames 1 and
+       2 set B (not A, not C)
+     - Commit lock
+   * - ``top_table_swap``
+     - Four tables in bank 1 and a commit with every swap bit, one frame. Then
+       other contents into all four tables of bank 0, a new ``nci_shift`` and
+       range threshold committed with no swap bit, one frame. Then a commit
+       with the calibration swap bit alone, one frame
+     - ``TBL_STATE`` exact at each step (``0xF00F`` after the first frame
+       start, ``0xB40B`` after the calibration swap). Writes to an active bank
+       end with PSLVERR and leave ``TBL_SEL``. The second frame matches the new
+       settings with the bank 1 tables, the third the bank 0 calibration with
+       the bank 1 windows and geometry
+     - Per-table swap
+   * - ``top_reconfig``
+     - Use case 4. Head 0 runs two frames at N = 64, and during the second one
+       a new set is committed (N = 128, ``nci_shift``, both thresholds, range
+       window and calibration in bank 0, swap bits for those two tables). Two
+       frames follow at once. Head 1 runs a steady scene throughout
+     - The old frames match the old set and the new frames the new set,
+       neither matches a mix of old and new settings or calibration, and the
+       last old frame still holds its slot when the first new frame starts.
+       Head 1 matches exactly. ``TBL_STATE`` shows the two swapped tables
+     - Use case 4
+   * - ``top_apb_reset_odd``
+     - Three frames. During the first, the script holds the bus, evens out
+       the access count, writes ``TBL_DATA`` (request toggle 1) and resets the
+       APB domain alone for 4 pclk cycles. A second round does the same with
+       the toggle at 0 and 6 cycles
+     - The first access, a read in the first pclk cycle after the reset,
+       finds ``TBL_SEL`` advanced once per write, the head in RUN, no commit
+       pending, no drop, configuration error or drain in ``STATUS``. One more
+       ``TBL_DATA`` write advances it once. Every frame matches
+     - R5, APB reset alone with an access in the first cycle
+   * - ``top_soft_reset``
+     - N = 128, 8 RX, two Doppler tiles. Soft reset at five points, timed on
+       the AXI traffic: after 60 cube write bursts (the stream is then cut),
+       at tile 0's last read beat, 200 cycles after it, at tile 1's last read
+       beat and at the second angle gather. After each drain the head is
+       started again and one frame is sent into the same slot
+     - ``HEAD_STATE`` back to IDLE, drain done in ``STATUS`` (and cleared by
+       W1C), both slots FREE, no fatal error, no open transaction and no
+       request of the head until it is started again. An aborted frame
+       writes no summary and at most a prefix of its records. Every good frame
+       matches exactly and the cube check sees no stale write. The traffic
+       counters must show at least one reset after tile 0's last read beat
+       and before its first write-back burst
+     - R2, corner case of a head reset with a Doppler tile in flight
+
 Not covered yet
 ---------------
 
 These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), use case 3 (isolation with
-malformed markers, stalled streams, SLVERR and floods), use case 4
-(reconfiguration between frames), use case 5 (interference), head soft reset
-with a Doppler tile in flight (R2), the cube writer's share of write beats at
-peak input (R8), and the use case 2 latency measurement (R10, R11). The memory
+malformed markers, stalled streams, SLVERR and floods), use case 5
+(interference), the cube writer's share of write beats at peak input (R8),
+the use case 2 latency measurement (R10, R11), and the cases from the
+ownership model that need 16 aborts of one slot (epoch wrap). The memory
 model can inject SLVERR and DECERR by address range (``mem_errors`` in a case),
 but no case uses it yet.

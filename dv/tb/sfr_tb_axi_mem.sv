@@ -185,6 +185,28 @@ module sfr_tb_axi_mem
     cube_log = $fopen(path, "w");
   endfunction
 
+  // Forget the cube state of an address range once its head has drained
+  function automatic void forget_cube(input longint unsigned lo, input longint unsigned hi);
+    longint unsigned word;
+    longint unsigned doomed [$];
+    if (cube_state.first(word) != 0) begin
+      do begin
+        if (word >= (lo >> 2) && word < (hi >> 2)) doomed.push_back(word);
+      end while (cube_state.next(word) != 0);
+    end
+    foreach (doomed[i]) cube_state.delete(doomed[i]);
+  endfunction
+
+  // Count the transactions of one head that are still open
+  function automatic int unsigned open_of_head(input logic [HEAD_W-1:0] head);
+    int unsigned open;
+    open = 0;
+    foreach (aw_queue[i]) if (aw_queue[i].id[HEAD_W-1:0] == head) open++;
+    foreach (b_pending[i]) if (b_pending[i].id[HEAD_W-1:0] == head) open++;
+    foreach (r_pending[i]) if (r_pending[i].id[HEAD_W-1:0] == head) open++;
+    return open;
+  endfunction
+
   // Reset the invariant when the interconnect is reset with the core
   function automatic void clear_transactions();
     aw_queue.delete();

@@ -239,6 +239,10 @@ module sfr_tb_sensor
     prepare_range();
     beats_per_rx = n_samples / LANES;
     interval = (rate_msps > 0.0) ? CLOCK_MHZ * LANES / (rate_msps * real'(n_rx)) : 0.0;
+
+    // Start between rising edges. A run that begins in the time slot of a rising edge, right
+    // after the previous run, can see that edge again in its first handshake and lose the beat.
+    @(negedge clk);
     next_time = real'(cycle);
     $display("%t SENSOR %0d: %0d frames of %0d chirps x %0d RX x %0d samples, %0.2f cycles per beat",
              $time, HEAD, n_frames, n_chirps, n_rx, n_samples, interval);

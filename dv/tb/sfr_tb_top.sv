@@ -220,6 +220,7 @@ module sfr_tb_top;
   string sensor_log [NUM_HEADS];
   bit    sensor_go [NUM_HEADS];
   bit    sensor_busy [NUM_HEADS];
+  bit    sensor_stop [NUM_HEADS];
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_sensor
     sfr_tb_sensor #(
@@ -243,6 +244,15 @@ module sfr_tb_top;
         sensor_busy[h] = 1'b0;
       end
     end
+
+    // Cut the running scene short after the current beat
+    initial begin
+      forever begin
+        wait (sensor_stop[h]);
+        sensor_stop[h] = 1'b0;
+        if (sensor_busy[h]) u_sensor.aborted = 1'b1;
+      end
+    end
   end
 
   // Host model of the point rings
@@ -256,14 +266,96 @@ module sfr_tb_top;
   int                    ring_file [NUM_HEADS];
   logic [31:0]           ring_rd [NUM_HEADS];
   logic [31:0]           ring_wr_last [NUM_HEADS];
+  bit                    ring_polling [NUM_HEADS];
   int unsigned           tb_errors;
   int                    dump_file;
+  int                    probe_file;
+  bit                    script_lock;
+  int unsigned           apb_reset_base;
+
+  // AXI handshakes per head, client and channel, for script steps timed on traffic
+  localparam int AXI_KINDS = 4;
+  localparam logic [1:0] AXI_AR = 2'd0;
+  localparam logic [1:0] AXI_R  = 2'd1;
+  localparam logic [1:0] AXI_AW = 2'd2;
+  localparam logic [1:0] AXI_B  = 2'd3;
+
+  longint unsigned axi_count [NUM_HEADS][NUM_CLIENTS][AXI_KINDS];
+  longint unsigned axi_mark_count [NUM_HEADS][NUM_CLIENTS][AXI_KINDS];
+  bit              axi_quiet [NUM_HEADS];
+
+  function automatic void count_axi(input logic [AXI_ID_W-1:0] id, input logic [1:0] kind);
+    axi_count[id[HEAD_W-1:0]][id[AXI_ID_W-1 -: 2]][kind]++;
+  endfunction
+
+  // A drained head issues nothing until it is started again
+  function automatic void check_quiet(input logic [AXI_ID_W-1:0] id, input string channel);
+    if (axi_quiet[id[HEAD_W-1:0]]) begin
+      tb_errors++;
+      $display("%t AXI ERROR: head %0d client %0d issued %s after its drain", $time,
+               id[HEAD_W-1:0], id[AXI_ID_W-1 -: 2], channel);
+    end
+  endfunction
+
+  initial begin
+    foreach (axi_count[h, c, k]) begin
+      axi_count[h][c][k] = 0;
+      axi_mark_count[h][c][k] = 0;
+    end
+    foreach (axi_quiet[h]) axi_quiet[h] = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        count_axi(m_axi_arid, AXI_AR);
+        check_quiet(m_axi_arid, "a read");
+      end
+      if (m_axi_rvalid && m_axi_rready) count_axi(m_axi_rid, AXI_R);
+      if (m_axi_awvalid && m_axi_awready) begin
+        count_axi(m_axi_awid, AXI_AW);
+        check_quiet(m_axi_awid, "a write");
+      end
+      if (m_axi_bvalid && m_axi_bready) count_axi(m_axi_bid, AXI_B);
+    end
+  end
+
+  function automatic longint unsigned axi_since_mark(input logic [HEAD_W-1:0] head,
+                                                     input logic [1:0] client,
+                                                     input logic [1:0] kind);
+    return axi_count[head][client][kind] - axi_mark_count[head][client][kind];
+  endfunction
+
+  // Log one head's traffic since the mark, as the probe file and the run log see it
+  function automatic void probe_axi(input string tag, input int head);
+    string text;
+    text = "";
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      for (int k = 0; k < AXI_KINDS; k++) begin
+        text = {text, $sformatf(" %0d", axi_since_mark(HEAD_W'(head), 2'(c), 2'(k)))};
+      end
+    end
+    $fdisplay(probe_file, "axi %s%s", tag, text);
+    $fflush(probe_file);
+    $display("%t TB: traffic of head %0d at %s (ar r aw b per client):%s", $time, head, tag,
+             text);
+  endfunction
+
+  // Bus lock for script steps, skipped while the script holds the bus for a sequence
+  task automatic script_bus_get();
+    if (!script_lock) u_apb.bus_lock.get(1);
+  endtask
+
+  task automatic script_bus_put();
+    if (!script_lock) u_apb.bus_lock.put(1);
+  endtask
 
   // Read one head's new entries and hand back the read pointer
   task automatic ring_poll(input int head);
     logic [31:0] wr;
     logic [14:0] page;
     page = REG_HEAD_PAGE + 15'(head) * REG_HEAD_PAGE;
+    ring_polling[head] = 1'b1;
     u_apb.bus_lock.get(1);
     u_apb.read(page + REG_RING_WR_PTR, wr, 1'b0);
     u_apb.bus_lock.put(1);
@@ -278,7 +370,10 @@ module sfr_tb_top;
                $time, head, wr, ring_rd[head]);
     end
     ring_wr_last[head] = wr;
-    if (wr == ring_rd[head]) return;
+    if (wr == ring_rd[head]) begin
+      ring_polling[head] = 1'b0;
+      return;
+    end
     while (ring_rd[head] != wr) begin
       logic [127:0] entry;
       logic [31:0] index;
@@ -293,11 +388,13 @@ module sfr_tb_top;
     u_apb.bus_lock.get(1);
     u_apb.write(page + REG_RING_RD_PTR, ring_rd[head], 1'b0);
     u_apb.bus_lock.put(1);
+    ring_polling[head] = 1'b0;
   endtask
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_ring
     initial begin
       ring_active[h] = 1'b0;
+      ring_polling[h] = 1'b0;
       forever begin
         int unsigned generation;
         wait (ring_active[h]);
@@ -344,6 +441,7 @@ module sfr_tb_top;
       longint unsigned a;
       longint unsigned b;
       longint unsigned c;
+      longint unsigned limit_count;
       logic [31:0] data;
       logic [HEAD_W-1:0] hx;
       string text;
@@ -356,21 +454,21 @@ module sfr_tb_top;
       case (op)
         "apb_w", "apb_we": begin
           code = $fscanf(fd, "%h %h", a, b);
-          u_apb.bus_lock.get(1);
+          script_bus_get();
           u_apb.write(15'(a), 32'(b), op == "apb_we");
-          u_apb.bus_lock.put(1);
+          script_bus_put();
         end
         "apb_r": begin
           code = $fscanf(fd, "%h %h %h", a, b, c);
-          u_apb.bus_lock.get(1);
+          script_bus_get();
           u_apb.read_check(15'(a), 32'(b), 32'(c));
-          u_apb.bus_lock.put(1);
+          script_bus_put();
         end
         "apb_re": begin
           code = $fscanf(fd, "%h", a);
-          u_apb.bus_lock.get(1);
+          script_bus_get();
           u_apb.read(15'(a), data, 1'b1);
-          u_apb.bus_lock.put(1);
+          script_bus_put();
         end
         "apb_poll": begin
           longint unsigned limit;
@@ -378,9 +476,9 @@ module sfr_tb_top;
           code = $fscanf(fd, "%h %h %h %d", a, b, c, limit);
           start = cycle;
           do begin
-            u_apb.bus_lock.get(1);
+            script_bus_get();
             u_apb.read(15'(a), data, 1'b0);
-            u_apb.bus_lock.put(1);
+            script_bus_put();
             if ((data & 32'(c)) == (32'(b) & 32'(c))) break;
             repeat (100) @(posedge clk);
           end while (cycle - start < limit);
@@ -466,12 +564,13 @@ module sfr_tb_top;
         "apb_reset": begin
           code = $fscanf(fd, "%d", a);
           $display("%t TB: APB reset for %0d pclk cycles", $time, a);
-          u_apb.bus_lock.get(1);
+          script_bus_get();
           #(211);
           presetn = 1'b0;
           repeat (int'(a)) @(posedge pclk);
           presetn = 1'b1;
-          u_apb.bus_lock.put(1);
+          apb_reset_base = u_apb.access_count;
+          script_bus_put();
         end
         "apb_bg_read": begin
           code = $fscanf(fd, "%h", a);
@@ -495,9 +594,9 @@ module sfr_tb_top;
         end
         "apb_dump": begin
           code = $fscanf(fd, "%h", a);
-          u_apb.bus_lock.get(1);
+          script_bus_get();
           u_apb.read(15'(a), data, 1'b0);
-          u_apb.bus_lock.put(1);
+          script_bus_put();
           $fdisplay(dump_file, "%h %h", 15'(a), data);
           $fflush(dump_file);
         end
@@ -508,6 +607,80 @@ module sfr_tb_top;
         "cube_log": begin
           code = $fscanf(fd, "%s", text);
           u_mem.open_cube_log(text);
+        end
+        "apb_lock": begin
+          u_apb.bus_lock.get(1);
+          script_lock = 1'b1;
+        end
+        "apb_unlock": begin
+          script_lock = 1'b0;
+          u_apb.bus_lock.put(1);
+        end
+        "apb_parity": begin
+          code = $fscanf(fd, "%d", a);
+          script_bus_get();
+          if ((u_apb.access_count - apb_reset_base) % 2 != int'(a)) u_apb.read(15'h000, data, 1'b0);
+          script_bus_put();
+          $display("%t TB: %0d APB accesses since the APB reset", $time,
+                   u_apb.access_count - apb_reset_base);
+        end
+        "apb_probe": begin
+          code = $fscanf(fd, "%s %h", text, a);
+          script_bus_get();
+          u_apb.read(15'(a), data, 1'b0);
+          script_bus_put();
+          $fdisplay(probe_file, "reg %s %h %h", text, 15'(a), data);
+          $fflush(probe_file);
+          $display("%t TB: %s register %h reads %h", $time, text, 15'(a), data);
+        end
+        "apb_w_timed": begin
+          code = $fscanf(fd, "%s %d %h %h", text, c, a, b);
+          script_bus_get();
+          probe_axi({text, "_issue"}, int'(c));
+          u_apb.write(15'(a), 32'(b), 1'b0);
+          probe_axi({text, "_done"}, int'(c));
+          script_bus_put();
+        end
+        "axi_mark": begin
+          foreach (axi_count[h, k, n]) axi_mark_count[h][k][n] = axi_count[h][k][n];
+        end
+        "axi_wait": begin
+          code = $fscanf(fd, "%d %d %d %d", a, b, c, limit_count);
+          while (axi_since_mark(HEAD_W'(a), 2'(b), 2'(c)) < limit_count) @(posedge clk);
+        end
+        "axi_quiet": begin
+          code = $fscanf(fd, "%d %d", a, b);
+          hx = HEAD_W'(a);
+          if (b != 0 && u_mem.open_of_head(hx) != 0) begin
+            tb_errors++;
+            $display("%t AXI ERROR: head %0d has %0d transactions open after its drain", $time,
+                     a, u_mem.open_of_head(hx));
+          end
+          axi_quiet[hx] = (b != 0);
+        end
+        "stream_abort": begin
+          code = $fscanf(fd, "%d", a);
+          hx = HEAD_W'(a);
+          sensor_stop[hx] = 1'b1;
+          wait (!sensor_busy[hx]);
+        end
+        "cube_forget": begin
+          code = $fscanf(fd, "%h %h", a, b);
+          u_mem.forget_cube(a, b);
+        end
+        "ring_next": begin
+          code = $fscanf(fd, "%d %s", a, text);
+          hx = HEAD_W'(a);
+          ring_active[hx] = 1'b0;
+          ring_generation[hx]++;
+          wait (!ring_polling[hx]);
+          ring_poll(int'(a));
+          $display("%t TB: head %0d ring file closed with %0d records and %0d summaries", $time,
+                   a, ring_records[hx], ring_summaries[hx]);
+          if (ring_file[hx] != 0) $fclose(ring_file[hx]);
+          ring_file[hx] = $fopen(text, "w");
+          ring_summaries[hx] = 0;
+          ring_records[hx] = 0;
         end
         "print": begin
           code = $fgets(text, fd);
@@ -526,6 +699,25 @@ module sfr_tb_top;
     $fclose(fd);
   endtask
 
+  // Stream handshakes with their cycle, written only when a trace file is given
+  int stream_trace;
+
+  initial begin
+    string path;
+    if ($value$plusargs("stream_trace=%s", path)) stream_trace = $fopen(path, "w");
+    else stream_trace = 0;
+  end
+
+  always @(posedge clk) begin
+    if (stream_trace != 0) begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (s_axis_tvalid[h] && s_axis_tready[h]) begin
+          $fdisplay(stream_trace, "%0d %0d %h %b", cycle, h, s_axis_tuser[h], s_axis_tlast[h]);
+        end
+      end
+    end
+  end
+
   // Interrupts and cache attributes are checked by the port checker or not at all
   wire unused_ok = &{1'b0, m_axi_awcache, m_axi_awprot, m_axi_arcache, m_axi_arprot, irq_head,
                      irq_safety};
@@ -535,6 +727,8 @@ module sfr_tb_top;
     string script;
     string dump_path;
     tb_errors = 0;
+    script_lock = 1'b0;
+    apb_reset_base = 0;
 
     // Start both resets high so that their assertion is an edge for every flop
     rst_n = 1'b1;
@@ -545,12 +739,15 @@ module sfr_tb_top;
     foreach (sensor_go[h]) begin
       sensor_go[h] = 1'b0;
       sensor_busy[h] = 1'b0;
+      sensor_stop[h] = 1'b0;
       ring_file[h] = 0;
       ring_generation[h] = 0;
       ring_target[h] = 0;
     end
     if ($value$plusargs("dump=%s", dump_path)) dump_file = $fopen(dump_path, "w");
     else dump_file = $fopen("/dev/null", "w");
+    if ($value$plusargs("probe=%s", dump_path)) probe_file = $fopen(dump_path, "w");
+    else probe_file = $fopen("/dev/null", "w");
     if (!$value$plusargs("script=%s", script)) begin
       $display("TB ERROR: no +script given");
       finish_test(1);

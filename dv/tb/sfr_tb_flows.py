@@ -1,0 +1,645 @@
+"""Top-level flows for configuration sets, table banks, the APB reset and head soft resets."""
+
+import copy
+from dataclasses import dataclass, field
+
+from sfr_model.chain import process_frame
+from sfr_model.records import describe
+
+STATE_COMMIT_PENDING = 0x100
+COMMIT_MASK = 0xF1
+TBL_SEL_MASK = 0x3FF7
+DRAIN_DONE = 1 << 9
+# frame dropped, configuration error, drain done, fatal, drain timeout
+STATUS_UNEXPECTED = (1 << 1) | (1 << 2) | (1 << 9) | (1 << 10) | (1 << 11)
+
+AXI_KINDS = ("ar", "r", "aw", "b")
+AXI_CLIENTS = ("cube", "doppler", "angle", "output")
+
+
+def bits(*ranges):
+    mask = 0
+    for high, low in ranges:
+        mask |= ((1 << (high - low + 1)) - 1) << low
+    return mask
+
+
+# stored fields of the pending registers (interface specification, Head page)
+PENDING_MASK = {
+    "GEOMETRY": bits((3, 0), (7, 4), (12, 8), (19, 16), (22, 20)),
+    "TX_BAND_LO": bits((31, 0)),
+    "TX_BAND_HI": bits((15, 0)),
+    "FRONT": bits((0, 0), (1, 1), (7, 4), (31, 16)),
+    "INTF_THRESHOLD": bits((15, 0)),
+    "SCALE_RD": bits((9, 0), (24, 16)),
+    "SCALE_ANGLE": bits((5, 0), (11, 8), (19, 16)),
+    "CFAR": bits((1, 0), (2, 2), (3, 3), (6, 4), (10, 8), (14, 12), (18, 16), (25, 20), (31, 26)),
+    "CFAR_ALPHA": bits((31, 0)),
+    "ANGLE": bits((2, 0), (6, 4)),
+    "POINT_LIMIT": bits((12, 0)),
+    "DEADLINE": bits((31, 0)),
+    "CUBE0_LO": bits((31, 0)),
+    "CUBE0_HI": bits((7, 0)),
+    "CUBE1_LO": bits((31, 0)),
+    "CUBE1_HI": bits((7, 0)),
+}
+
+
+def lowest_bit(mask):
+    return mask & -mask
+
+
+@dataclass
+class Batch:
+    """Frames of one head sent from one scene, and how the check treats them."""
+    head: int
+    name: str
+    frames: int
+    cfg: object
+    ring: str
+    frame_base: int = 0
+    aborted: bool = False
+    alternatives: list = field(default_factory=list)
+
+
+def mixed(base, tables_from, tables):
+    """A copy of a set whose named tables come from another set."""
+    cfg = copy.deepcopy(base)
+    for name in tables:
+        setattr(cfg, name, copy.deepcopy(getattr(tables_from, name)))
+    return cfg
+
+
+def with_settings(base, settings_from, names):
+    cfg = copy.deepcopy(base)
+    for name in names:
+        setattr(cfg, name, getattr(settings_from, name))
+    return cfg
+
+
+class Script:
+    """APB script steps of one head, with register names from the C header."""
+
+    def __init__(self, case, hs):
+        self.case = case
+        self.hs = hs
+        self.h = hs.head
+        self.regs = case.regs
+        self.ops = []
+
+    def addr(self, name, index=None):
+        return self.regs.head(self.h, name, index)
+
+    def sup(self, name):
+        return self.regs.sup(name)
+
+    def add(self, *ops):
+        self.ops.extend(ops)
+
+    def write(self, name, value, refused=False):
+        op = "apb_we" if refused else "apb_w"
+        self.add(f"{op} {self.addr(name):x} {value & 0xFFFFFFFF:x}")
+
+    def expect(self, name, value, mask=0xFFFFFFFF):
+        self.add(f"apb_r {self.addr(name):x} {value & mask:x} {mask:x}")
+
+    def expect_sup(self, name, value, mask=0xFFFFFFFF):
+        self.add(f"apb_r {self.sup(name):x} {value & mask:x} {mask:x}")
+
+    def poll(self, name, value, mask=0xFFFFFFFF, limit=200000):
+        self.add(f"apb_poll {self.addr(name):x} {value:x} {mask:x} {limit}")
+
+    def poll_head_state(self, state, limit=200000):
+        self.add(f"apb_poll {self.sup('HEAD_STATE'):x} {state << (2 * self.h):x} "
+                 f"{3 << (2 * self.h):x} {limit}")
+
+    def probe(self, tag, name):
+        self.add(f"apb_probe {tag} {self.addr(name):x}")
+
+    def enable(self, mask):
+        self.add(f"apb_w {self.sup('HEAD_ENABLE'):x} {mask:x}")
+
+    def ring(self, path, target):
+        hs = self.hs
+        self.add(f"ring {self.h} {hs.ring_base:x} {hs.ring_log2} {self.case.out / path}",
+                 f"ring_start {self.h} {target}")
+
+    def stream(self, name, frames, cfg, targets=None):
+        scene = self.case.out / f"scene_h{self.h}_{name}.txt"
+        scene.write_text(self.hs.scene_text(frames, cfg, targets))
+        self.add(f"stream {self.h} {scene} {self.case.out / f'beats_h{self.h}_{name}.txt'}")
+
+
+# flows
+
+
+def flow_commit_lock(case):
+    """Commit lock: pending registers and TBL_DATA refused from COMMIT to the frame start."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    set_a, set_b, set_c = hs.sets["A"], hs.sets["B"], hs.sets["C"]
+    ring = "ring_h0_all.txt"
+    s.add("print programming set A and committing it with every swap bit",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+
+    # refused while the first commit waits for the head's first frame
+    s.add("print every pending register and TBL_DATA refused while set A is pending")
+    s.expect("COMMIT", 0xF1, COMMIT_MASK)
+    s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+    s.write("TBL_SEL", 2 | (1 << 2))
+    for name, value in hs.pending_values(set_a):
+        s.write(name, value ^ lowest_bit(PENDING_MASK[name]), refused=True)
+    s.write("TBL_DATA", 0x5A5A5A5A, refused=True)
+    s.expect("TBL_SEL", 2 | (1 << 2), TBL_SEL_MASK)
+    for name, value in hs.pending_values(set_a):
+        s.expect(name, value, PENDING_MASK[name])
+
+    # the first frame start takes set A
+    s.add("print starting the head")
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring(ring, 3)
+    s.stream("b0", 1, set_a)
+    s.poll("FRAMES_STARTED", 1)
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    s.expect("COMMIT", 0, COMMIT_MASK)
+
+    # writes are taken again, then set B is committed
+    s.add("print writing and committing set B")
+    for name, value in hs.pending_values(set_b):
+        s.write(name, value)
+    for name, value in hs.pending_values(set_b):
+        s.expect(name, value, PENDING_MASK[name])
+    s.write("TBL_SEL", 2)
+    s.write("TBL_DATA", 0x40000000)
+    s.expect("TBL_SEL", 2 | (1 << 4), TBL_SEL_MASK)
+    s.write("COMMIT", 0x01)
+    s.expect("COMMIT", 0x01, COMMIT_MASK)
+    s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+
+    # set C is refused while B waits, and no frame start can come before the next scene
+    s.add("print set C refused while set B is pending")
+    for name, value in hs.pending_values(set_c):
+        s.write(name, value, refused=True)
+    s.write("TBL_DATA", 0x40000000, refused=True)
+    s.expect("TBL_SEL", 2 | (1 << 4), TBL_SEL_MASK)
+    for name, value in hs.pending_values(set_b):
+        s.expect(name, value, PENDING_MASK[name])
+    s.add(f"stream_wait {hs.head}")
+    s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+
+    # the next frame start takes set B, and set C is then written but never committed
+    s.add("print streaming under set B, then writing set C without a commit")
+    s.stream("b1", 2, set_b)
+    s.poll("FRAMES_STARTED", 2)
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    for name, value in hs.pending_values(set_c):
+        s.write(name, value)
+    for name, value in hs.pending_values(set_c):
+        s.expect(name, value, PENDING_MASK[name])
+    s.write("TBL_DATA", 0x40000000)
+    s.expect("TBL_SEL", 2 | (2 << 4), TBL_SEL_MASK)
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+
+    case.plan = [
+        Batch(hs.head, "b0", 1, set_a, ring, 0, alternatives=[("set B", set_b)]),
+        Batch(hs.head, "b1", 2, set_b, ring, 1,
+              alternatives=[("set A", set_a), ("set C", set_c)]),
+    ]
+    case.frames_started = {hs.head: 3}
+    case.frames_done = {hs.head: 3}
+    return s.ops
+
+
+def flow_table_swap(case):
+    """Per-table swap: a commit without swap bits keeps every bank, a swap bit moves one table."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    set_a, bank0, set_b = hs.sets["A"], hs.sets["T0"], hs.sets["B"]
+    tables = ("range_window", "doppler_window", "calib", "geometry")
+    b_bank0 = mixed(set_b, bank0, tables)
+    b_calib0 = mixed(set_b, bank0, ("calib",))
+    ring = "ring_h0_all.txt"
+
+    s.add("print programming set A into bank 1 and committing every swap",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.expect("TBL_STATE", 0x0F00, 0xFF0F)
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring(ring, 3)
+    s.stream("b0", 1, set_a)
+    s.poll("FRAMES_STARTED", 1)
+
+    # bank 1 is active everywhere, bank 0 is free
+    s.add("print bank 1 active and refusing writes, bank 0 free")
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+    for table in range(4):
+        s.write("TBL_SEL", table | (1 << 2))
+        s.write("TBL_DATA", 0, refused=True)
+        s.expect("TBL_SEL", table | (1 << 2), TBL_SEL_MASK)
+    s.add(*hs.tables(case.regs, 0, bank0))
+    s.expect("TBL_SEL", 3 | (bank0.n_vc << 4), TBL_SEL_MASK)
+
+    # change two settings and commit with no swap bit
+    s.add("print committing a new NCI shift and CFAR threshold with no swap bit")
+    values = dict(hs.pending_values(set_b))
+    for name in ("SCALE_ANGLE", "CFAR_ALPHA"):
+        s.write(name, values[name])
+    s.write("COMMIT", 0x01)
+    s.expect("COMMIT", 0x01, COMMIT_MASK)
+    s.add(f"stream_wait {hs.head}")
+    s.stream("b1", 1, set_b)
+    s.poll("FRAMES_STARTED", 2)
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+
+    # swap the calibration table alone
+    s.add("print committing with the calibration swap bit alone")
+    s.write("COMMIT", 0x41)
+    s.expect("COMMIT", 0x41, COMMIT_MASK)
+    s.add(f"stream_wait {hs.head}")
+    s.stream("b2", 1, b_calib0)
+    s.poll("FRAMES_STARTED", 3)
+    s.expect("TBL_STATE", 0xB40B, 0xBF0F)
+    s.write("TBL_SEL", 2)
+    s.write("TBL_DATA", 0, refused=True)
+    s.expect("TBL_SEL", 2, TBL_SEL_MASK)
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}", "wait 2000")
+
+    # bank 1 calibration is free once no frame uses it
+    s.add("print bank 1 calibration free after the frames")
+    s.expect("TBL_STATE", 0xB40B, 0xFF0F)
+    s.write("TBL_SEL", 2 | (1 << 2))
+    s.write("TBL_DATA", 0)
+    s.expect("TBL_SEL", 2 | (1 << 2) | (1 << 4), TBL_SEL_MASK)
+
+    case.plan = [
+        Batch(hs.head, "b0", 1, set_a, ring, 0,
+              alternatives=[("set A with the bank 0 tables", mixed(set_a, bank0, tables))]),
+        Batch(hs.head, "b1", 1, set_b, ring, 1,
+              alternatives=[("set B with the bank 0 tables", b_bank0), ("set A", set_a)]),
+        Batch(hs.head, "b2", 1, b_calib0, ring, 2,
+              alternatives=[("set B with every bank 1 table", set_b),
+                            ("set B with every bank 0 table", b_bank0)]),
+    ]
+    case.frames_started = {hs.head: 3}
+    case.frames_done = {hs.head: 3}
+    return s.ops
+
+
+def flow_reconfig(case):
+    """Use case 4: one head changes sizes, threshold and calibration between frames."""
+    hs, other = case.heads[0], case.heads[1]
+    s = Script(case, hs)
+    t = Script(case, other)
+    t.ops = s.ops
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    old_frames = case.spec.get("old_frames", 3)
+    new_frames = case.spec.get("new_frames", 3)
+    other_frames = case.spec.get("other_frames", 3)
+    settings = ("nci_shift", "range_alpha", "doppler_alpha")
+
+    s.add("print programming both heads", f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.add(*other.program(case.regs))
+    s.enable((1 << hs.head) | (1 << other.head))
+    s.poll_head_state(1, 20000)
+    t.poll_head_state(1, 20000)
+    s.ring("ring_h0_all.txt", old_frames + new_frames)
+    t.ring("ring_h1_all.txt", other_frames)
+    s.add("print streaming the old set on head 0 and a steady scene on head 1")
+    t.stream("b0", other_frames, other.cfg)
+    s.stream("b0", old_frames, set_a)
+
+    # commit the new set while the last old frame streams
+    s.poll("FRAMES_STARTED", old_frames)
+    s.add("print committing the new set during the last old frame")
+    s.add(*hs.pending(case.regs, set_b))
+    s.add(*hs.tables(case.regs, 0, set_b, which=(0, 2)))
+    s.write("COMMIT", 0x51)
+    s.probe("commit_sent", "STATE")
+    s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+    s.add(f"stream_wait {hs.head}")
+    s.stream("b1", new_frames, set_b)
+    s.poll("FRAMES_STARTED", old_frames + 1)
+    s.probe("switch", "STATE")
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    s.expect("TBL_STATE", 0xA50A, 0xAF0F)
+    s.add(f"stream_wait {hs.head}", f"stream_wait {other.head}", f"ring_wait {hs.head}",
+          f"ring_wait {other.head}")
+
+    old_mixes = [("the old set with the new shift and thresholds", with_settings(set_a, set_b, settings)),
+                 ("the old set with the new calibration", mixed(set_a, set_b, ("calib",)))]
+    new_mixes = [("the new set with the old shift and thresholds", with_settings(set_b, set_a, settings)),
+                 ("the new set with the old calibration", mixed(set_b, set_a, ("calib",)))]
+    case.plan = [
+        Batch(hs.head, "b0", old_frames, set_a, "ring_h0_all.txt", 0, alternatives=old_mixes),
+        Batch(hs.head, "b1", new_frames, set_b, "ring_h0_all.txt", old_frames,
+              alternatives=new_mixes),
+        Batch(other.head, "b0", other_frames, other.cfg, "ring_h1_all.txt", 0),
+    ]
+    case.frames_started = {hs.head: old_frames + new_frames, other.head: other_frames}
+    case.frames_done = dict(case.frames_started)
+    case.plan_checks.append(lambda: check_overlap(case, hs.head))
+    return s.ops
+
+
+def check_overlap(case, head):
+    """The last old frame must still be in flight when the first new frame starts."""
+    probes = read_probes(case)
+    state = probes["reg"].get("switch")
+    if state is None:
+        case.log("  overlap: no STATE probe at the switch")
+        return 1
+    slots = [(state >> 2) & 7, (state >> 5) & 7]
+    case.log(f"  head {head} slots at the first new frame start: {slots[0]} and {slots[1]}")
+    if 0 in slots:
+        case.log("  overlap: the old frame had finished before the new set started, "
+                 "so the scene does not test a switch with a frame in flight")
+        return 1
+    return 0
+
+
+def flow_apb_reset_odd(case):
+    """APB reset alone right after a TBL_DATA write, with both toggle parities."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    frames = case.spec.get("frames", 3)
+    s.add("print programming", f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring("ring_h0_all.txt", frames)
+    s.stream("b0", frames, hs.cfg)
+    s.poll("FRAMES_STARTED", 1)
+
+    # each round ends on a table write, then resets the APB domain with the bus held
+    position = 0
+    for parity, cycles in ((0, 4), (1, 6)):
+        s.add(f"print APB reset after a TBL_DATA write, request toggle {1 - parity}",
+              "apb_lock")
+        if position == 0:
+            s.write("TBL_SEL", 2)
+        s.add(f"apb_parity {parity}")
+        s.write("TBL_DATA", 0x40000000 + position)
+        position += 1
+        s.add(f"apb_reset {cycles}")
+        s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
+        s.expect_sup("HEAD_STATE", 1, 0xFF)
+        s.expect("STATE", 0, STATE_COMMIT_PENDING)
+        s.expect("COMMIT", 0, COMMIT_MASK)
+        s.expect("STATUS", 0, STATUS_UNEXPECTED)
+        s.write("TBL_DATA", 0x40000000 + position)
+        position += 1
+        s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
+        s.add("apb_unlock", f"wait {case.spec.get('round_gap', 4000)}")
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+
+    case.plan = [Batch(hs.head, "b0", frames, hs.cfg, "ring_h0_all.txt", 0)]
+    case.frames_started = {hs.head: frames}
+    case.frames_done = {hs.head: frames}
+    return s.ops
+
+
+def tile_beats(cfg):
+    return cfg.tile_rows * cfg.n_chirps * cfg.num_rx * 4 // 32
+
+
+def flow_soft_reset(case):
+    """Head soft reset at points of a multi-tile frame, each followed by a good frame."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    cfg = hs.cfg
+    points = case.spec["reset_points"]
+    cube_low = hs.cube_base[0]
+    cube_high = hs.cube_base[1] + hs.cube_span
+    case.log(f"{case.name}: {cfg.n // cfg.tile_rows} tiles of {tile_beats(cfg)} read beats")
+
+    s.add("print programming", f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring("ring_h0_start.txt", 1)
+    case.plan = []
+    for i, point in enumerate(points):
+        name = point["name"]
+        client = AXI_CLIENTS.index(point["client"])
+        kind = AXI_KINDS.index(point["kind"])
+        count = point.get("count", 0) + point.get("tiles", 0) * tile_beats(cfg)
+
+        # a frame that the soft reset cuts
+        s.add(f"print soft reset {name}: after {count} {point['client']} {point['kind']} "
+              f"handshakes and {point.get('delay', 0)} cycles")
+        s.add(f"ring_next {hs.head} {case.out / f'ring_h0_a{i}.txt'}", f"ring_start {hs.head} 1000000")
+        s.add("axi_mark")
+        s.stream(f"a{i}", 1, cfg)
+        s.add(f"axi_wait {hs.head} {client} {kind} {count}")
+        if point.get("delay", 0):
+            s.add(f"wait {point['delay']}")
+        s.add(f"apb_w_timed {name} {hs.head} {s.addr('CONTROL'):x} 1")
+        if point.get("cut_stream"):
+            s.add(f"stream_abort {hs.head}")
+
+        # drain, then nothing of the head may move until it is started again
+        s.poll_head_state(0, 100000)
+        s.add(f"axi_quiet {hs.head} 1")
+        s.expect("STATUS", DRAIN_DONE, DRAIN_DONE | (1 << 10) | (1 << 11))
+        s.expect("STATE", 0, 0x1FF)
+        s.expect_sup("SAFETY_STATUS", 0, 0x111 << hs.head)
+        s.write("STATUS", DRAIN_DONE)
+        s.expect("STATUS", 0, DRAIN_DONE)
+        s.add(f"stream_wait {hs.head}", "wait 500")
+        s.add(f"cube_forget {cube_low:x} {cube_high:x}")
+
+        # a good frame in the reused slot
+        s.add(f"ring_next {hs.head} {case.out / f'ring_h0_g{i}.txt'}", f"ring_start {hs.head} 1")
+        s.add(f"axi_quiet {hs.head} 0")
+        s.enable(1 << hs.head)
+        s.poll_head_state(1, 20000)
+        s.stream(f"g{i}", 1, cfg)
+        s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+        case.plan.append(Batch(hs.head, f"a{i}", 1, cfg, f"ring_h0_a{i}.txt", 0, aborted=True))
+        case.plan.append(Batch(hs.head, f"g{i}", 1, cfg, f"ring_h0_g{i}.txt", 0))
+    s.add(f"ring_next {hs.head} {case.out / 'ring_h0_end.txt'}")
+    case.frames_started = {hs.head: 2 * len(points)}
+    case.frames_done = {hs.head: len(points)}
+    case.plan_checks.append(lambda: check_reset_points(case, points))
+    return s.ops
+
+
+def check_reset_points(case, points):
+    """Report where each soft reset landed and require one in the tile write-back window."""
+    probes = read_probes(case)["axi"]
+    cfg = case.heads[0].cfg
+    beats = tile_beats(cfg)
+    errors = 0
+    in_window = 0
+    for point in points:
+        issue = probes.get(f"{point['name']}_issue")
+        done = probes.get(f"{point['name']}_done")
+        if issue is None or done is None:
+            case.log(f"  reset {point['name']}: no traffic probe")
+            errors += 1
+            continue
+        reads_issue = issue[4 * 1 + 1]
+        reads_done = done[4 * 1 + 1]
+        writebacks = done[4 * 1 + 2]
+        gathers = done[4 * 2 + 0]
+        cube_writes = done[4 * 0 + 2]
+        case.log(f"  reset {point['name']}: cube write bursts {cube_writes}, Doppler read beats "
+                 f"{reads_issue}..{reads_done} of {beats} per tile, Doppler write bursts "
+                 f"{writebacks}, angle gathers {gathers}")
+        if reads_issue >= beats and writebacks == 0:
+            in_window += 1
+    if in_window == 0:
+        case.log("  no soft reset landed after a tile's last read beat and before its write-back")
+        errors += 1
+    else:
+        case.log(f"  {in_window} soft resets landed between tile 0's last read beat and its "
+                 f"write-back")
+    return errors
+
+
+# results
+
+
+def read_probes(case):
+    probes = {"reg": {}, "axi": {}}
+    path = case.out / "probes.txt"
+    if not path.exists():
+        return probes
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "reg" and len(fields) == 4:
+            probes["reg"][fields[1]] = int(fields[3], 16)
+        elif fields[0] == "axi" and len(fields) == 2 + 4 * len(AXI_CLIENTS):
+            probes["axi"][fields[1]] = [int(v) for v in fields[2:]]
+        else:
+            raise ValueError(f"unparsed probe line: {line}")
+    return probes
+
+
+def check_plan(case, helpers):
+    """Compare every batch with the model under its own set, and prove the sets differ."""
+    beats_to_frames, read_beats, read_ring, expected_entries, compare_entries = helpers
+    errors = 0
+    expected = {}
+    for batch in case.plan:
+        hs = next(x for x in case.heads if x.head == batch.head)
+        label = f"head {batch.head} {batch.name}"
+        beats_path = case.out / f"beats_h{batch.head}_{batch.name}.txt"
+        if not beats_path.exists():
+            case.log(f"  {label}: no beat log")
+            errors += 1
+            continue
+        frames, rest = beats_to_frames(read_beats(beats_path), batch.cfg)
+        if batch.aborted:
+            errors += check_aborted(case, batch, frames, read_ring(case.out / batch.ring))
+            continue
+        if len(frames) != batch.frames or rest:
+            case.log(f"  {label}: {len(frames)} whole frames logged and {rest} beats left over, "
+                     f"expected {batch.frames} frames")
+            errors += 1
+        results = []
+        for i, (re, im) in enumerate(frames):
+            res = process_frame(re, im, batch.cfg, head=batch.head, frame=batch.frame_base + i)
+            results.append(res)
+            case.log(f"  {label} frame {res.frame}: {len(res.cells)} points, excess {res.excess}")
+        want = expected_entries(results, 1 << hs.ring_log2, True)
+        expected.setdefault(batch.ring, []).extend(want)
+
+        # a frame under another set must give other records, or the check proves nothing
+        for name, alt in batch.alternatives:
+            other = []
+            for i, (re, im) in enumerate(frames):
+                res = process_frame(re, im, alt, head=batch.head, frame=batch.frame_base + i)
+                other.append(res)
+            other_entries = expected_entries(other, 1 << hs.ring_log2, True)
+            differ = sum(1 for a, b in zip(want, other_entries) if a != b) \
+                + abs(len(want) - len(other_entries))
+            if differ == 0:
+                case.log(f"  {label}: {name} gives the same records, so the case cannot tell them apart")
+                errors += 1
+            else:
+                case.log(f"  {label}: {name} gives {len(other_entries)} entries, {differ} "
+                         f"unlike the {len(want)} expected")
+    for ring, want in expected.items():
+        got = read_ring(case.out / ring)
+        errors += compare_entries(ring, got, want)
+    errors += check_plan_counters(case)
+    for check in case.plan_checks:
+        errors += check()
+    return errors
+
+
+def check_aborted(case, batch, frames, got):
+    """An aborted frame writes no summary, and its records are a prefix of the model's."""
+    label = f"head {batch.head} {batch.name}"
+    summaries = [w for w in got if w & 3 == 2]
+    points = [w for w in got if w & 3 == 1]
+    errors = 0
+    if summaries or len(points) != len(got):
+        case.log(f"  {label}: aborted frame wrote {len(summaries)} summaries and "
+                 f"{len(got) - len(points) - len(summaries)} other entries")
+        for word in got:
+            case.log(f"    {describe(word)}")
+        errors += 1
+    if not frames:
+        if points:
+            case.log(f"  {label}: {len(points)} records from a frame cut before its end")
+            errors += 1
+        else:
+            case.log(f"  {label}: frame cut before its end, no records")
+        return errors
+    res = process_frame(frames[0][0], frames[0][1], batch.cfg, head=batch.head,
+                        frame=batch.frame_base)
+    if points != res.records[:len(points)]:
+        case.log(f"  {label}: the aborted frame's records are not a prefix of the model's")
+        for word in points[:8]:
+            case.log(f"    got {describe(word)}")
+        errors += 1
+    else:
+        case.log(f"  {label}: aborted frame wrote {len(points)} of its {len(res.records)} records")
+    return errors
+
+
+def check_plan_counters(case):
+    path = case.out / "registers.txt"
+    if not path.exists():
+        case.log("  no register dump")
+        return 1
+    values = {}
+    for line in path.read_text().splitlines():
+        if line.strip():
+            a, v = line.split()
+            values[int(a, 16)] = int(v, 16)
+    errors = 0
+    for hs in case.heads:
+        for cause in range(7):
+            v = values.get(case.regs.head(hs.head, "DROP_COUNT", cause))
+            if v != 0:
+                case.log(f"  head {hs.head}: DROP_COUNT[{cause}] = {v}, expected 0")
+                errors += 1
+        for name, want in (("FRAMES_STARTED", case.frames_started[hs.head]),
+                           ("FRAMES_DONE", case.frames_done[hs.head])):
+            v = values.get(case.regs.head(hs.head, name))
+            if v != want:
+                case.log(f"  head {hs.head}: {name} = {v}, expected {want}")
+                errors += 1
+    if errors == 0:
+        case.log("  counters: no frame dropped, frames started and done as sent")
+    return errors
+
+
+FLOWS = {
+    "commit_lock": flow_commit_lock,
+    "table_swap": flow_table_swap,
+    "reconfig": flow_reconfig,
+    "apb_reset_odd": flow_apb_reset_odd,
+    "soft_reset": flow_soft_reset,
+}
