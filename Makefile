@@ -12,11 +12,11 @@ BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
 
-.PHONY: all ci lint test elab model synth clean
+.PHONY: all ci lint test elab mutants model synth clean
 
 all: ci
 
-ci: lint test elab
+ci: lint test elab mutants
 
 lint:
 	@echo "lint: verilator full build"
@@ -36,6 +36,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
+
+# Mutants of the units whose own tests pass; see dv/mutants/mutants.tsv
+MUTANT_TESTS ?= unit_fft unit_angle unit_fabric unit_sched
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py --tests $(MUTANT_TESTS) --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
 
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi
