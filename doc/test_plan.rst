@@ -265,8 +265,9 @@ and every ``DROP_COUNT`` to be zero.
        other contents into all four tables of bank 0, a new ``nci_shift`` and
        range threshold committed with no swap bit, one frame. Then a commit
        with the calibration swap bit alone, one frame
-     - ``TBL_STATE`` exact at each step (``0xF00F`` after the first frame
-       start, ``0xB40B`` after the calibration swap). Writes to an active bank
+     - ``TBL_STATE`` exact at each step (``0x0F00`` after the commit, with
+       bank 0 active and busy, ``0xF00F`` after the first frame start,
+       ``0xB40B`` after the calibration swap). Writes to an active bank
        end with PSLVERR and leave ``TBL_SEL``. The second frame matches the new
        settings with the bank 1 tables, the third the bank 0 calibration with
        the bank 1 windows and geometry
@@ -286,8 +287,8 @@ and every ``DROP_COUNT`` to be zero.
        the access count, writes ``TBL_DATA`` (request toggle 1) and resets the
        APB domain alone for 4 pclk cycles. A second round does the same with
        the toggle at 0 and 6 cycles
-     - The first access, a read in the first pclk cycle after the reset,
-       finds ``TBL_SEL`` advanced once per write, the head in RUN, no commit
+     - The first access, a read whose setup phase is driven in the release
+       cycle, finds ``TBL_SEL`` advanced once per write, the head in RUN, no commit
        pending, no drop, configuration error or drain in ``STATUS``. One more
        ``TBL_DATA`` write advances it once. Every frame matches
      - R5, APB reset alone with an access in the first cycle

@@ -22,6 +22,7 @@ module sfr_tb_apb_host
   int unsigned error_count;
   int unsigned access_count;
   int unsigned aborted_count;
+  bit          start_now;
   semaphore    bus_lock;
 
   initial begin
@@ -35,6 +36,7 @@ module sfr_tb_apb_host
     error_count  = 0;
     access_count = 0;
     aborted_count = 0;
+    start_now    = 1'b0;
     bus_lock     = new(1);
   end
 
@@ -43,7 +45,10 @@ module sfr_tb_apb_host
                         input logic [31:0] wdata, output logic [31:0] rdata,
                         output logic slverr, output logic timed_out);
     int waited;
-    @(posedge pclk);
+
+    // An access right after a reset release starts in the release's own cycle
+    if (start_now) start_now = 1'b0;
+    else @(posedge pclk);
     psel    <= 1'b1;
     penable <= 1'b0;
     pwrite  <= write;

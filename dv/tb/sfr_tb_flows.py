@@ -385,7 +385,7 @@ def flow_apb_reset_odd(case):
         s.add(f"apb_parity {parity}")
         s.write("TBL_DATA", 0x40000000 + position)
         position += 1
-        s.add(f"apb_reset {cycles}")
+        s.add(f"apb_reset_first {cycles}")
         s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
         s.expect_sup("HEAD_STATE", 1, 0xFF)
         s.expect("STATE", 0, STATE_COMMIT_PENDING)

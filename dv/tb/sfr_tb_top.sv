@@ -572,6 +572,18 @@ module sfr_tb_top;
           apb_reset_base = u_apb.access_count;
           script_bus_put();
         end
+        "apb_reset_first": begin
+          code = $fscanf(fd, "%d", a);
+          $display("%t TB: APB reset for %0d pclk cycles, then an access at once", $time, a);
+          script_bus_get();
+          #(211);
+          presetn = 1'b0;
+          repeat (int'(a)) @(posedge pclk);
+          presetn = 1'b1;
+          apb_reset_base = u_apb.access_count;
+          u_apb.start_now = 1'b1;
+          script_bus_put();
+        end
         "apb_bg_read": begin
           code = $fscanf(fd, "%h", a);
           fork
