@@ -297,12 +297,17 @@ and every ``DROP_COUNT`` to be zero.
        the AXI traffic: after 60 cube write bursts (the stream is then cut),
        at tile 0's last read beat, 200 cycles after it, at tile 1's last read
        beat and at the second angle gather. After each drain the head is
-       started again and one frame is sent into the same slot
+       started again and one frame is sent into the same slot. After the first
+       two resets, 15 frames are first dropped on a link error in that slot,
+       which brings its epoch back to the value of the cut work (the model's
+       cases of a range job, a response count and a tile held across an
+       abort)
      - ``HEAD_STATE`` back to IDLE, drain done in ``STATUS`` (and cleared by
        W1C), both slots FREE, no fatal error, no open transaction and no
        request of the head until it is started again. An aborted frame
        writes no summary and at most a prefix of its records. Every good frame
-       matches exactly and the cube check sees no stale write. The traffic
+       matches exactly (numbered after the dropped frames), ``DROP_COUNT[3]``
+       is 30 and the cube check sees no stale write. The traffic
        counters must show at least one reset after tile 0's last read beat
        and before its first write-back burst
      - R2, corner case of a head reset with a Doppler tile in flight
@@ -314,7 +319,6 @@ These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), use case 3 (isolation with
 malformed markers, stalled streams, SLVERR and floods), use case 5
 (interference), the cube writer's share of write beats at peak input (R8),
-the use case 2 latency measurement (R10, R11), and the cases from the
-ownership model that need 16 aborts of one slot (epoch wrap). The memory
+and the use case 2 latency measurement (R10, R11). The memory
 model can inject SLVERR and DECERR by address range (``mem_errors`` in a case),
 but no case uses it yet.

@@ -107,12 +107,14 @@ class HeadSetup:
                 spec[key] = changes[key]
         return self.build_config(spec)
 
-    def scene_text(self, frames, cfg=None, targets=None):
+    def scene_text(self, frames, cfg=None, targets=None, link_error_beat=None):
         cfg = cfg or self.cfg
         s = self.spec
+        if link_error_beat is None:
+            link_error_beat = s.get('link_error_beat', -1)
         lines = [
             f"size {cfg.n} {cfg.n_chirps} {cfg.num_rx} {cfg.num_tx} {cfg.bands}",
-            f"frames {frames} {s.get('gap_percent', 0)} {s.get('frame_gap', 200)} {s.get('link_error_beat', -1)}",
+            f"frames {frames} {s.get('gap_percent', 0)} {s.get('frame_gap', 200)} {link_error_beat}",
             f"signal {s.get('rate_msps', 40.0)} {s.get('amplitude', 1000.0)} {s.get('noise', 10.0)}",
             f"grid {1 << cfg.az_log2} {1 << cfg.el_log2}",
         ]

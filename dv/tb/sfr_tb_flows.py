@@ -10,6 +10,7 @@ STATE_COMMIT_PENDING = 0x100
 COMMIT_MASK = 0xF1
 TBL_SEL_MASK = 0x3FF7
 DRAIN_DONE = 1 << 9
+DROP_LINK = 3
 # frame dropped, configuration error, drain done, fatal, drain timeout
 STATUS_UNEXPECTED = (1 << 1) | (1 << 2) | (1 << 9) | (1 << 10) | (1 << 11)
 
@@ -124,9 +125,9 @@ class Script:
         self.add(f"ring {self.h} {hs.ring_base:x} {hs.ring_log2} {self.case.out / path}",
                  f"ring_start {self.h} {target}")
 
-    def stream(self, name, frames, cfg, targets=None):
+    def stream(self, name, frames, cfg, targets=None, link_error_beat=None):
         scene = self.case.out / f"scene_h{self.h}_{name}.txt"
-        scene.write_text(self.hs.scene_text(frames, cfg, targets))
+        scene.write_text(self.hs.scene_text(frames, cfg, targets, link_error_beat))
         self.add(f"stream {self.h} {scene} {self.case.out / f'beats_h{self.h}_{name}.txt'}")
 
 
@@ -424,6 +425,8 @@ def flow_soft_reset(case):
     s.poll_head_state(1, 20000)
     s.ring("ring_h0_start.txt", 1)
     case.plan = []
+    started = 0
+    link_drops = 0
     for i, point in enumerate(points):
         name = point["name"]
         client = AXI_CLIENTS.index(point["client"])
@@ -454,17 +457,31 @@ def flow_soft_reset(case):
         s.add(f"stream_wait {hs.head}", "wait 500")
         s.add(f"cube_forget {cube_low:x} {cube_high:x}")
 
-        # a good frame in the reused slot
+        # frames that ingest drops until the slot's epoch is back where the cut tile had it
         s.add(f"ring_next {hs.head} {case.out / f'ring_h0_g{i}.txt'}", f"ring_start {hs.head} 1")
         s.add(f"axi_quiet {hs.head} 0")
         s.enable(1 << hs.head)
         s.poll_head_state(1, 20000)
+        drops = point.get("drops_after", 0)
+        if drops:
+            s.add(f"print {drops} frames dropped on a link error in slot 0")
+        for k in range(drops):
+            s.stream(f"d{i}_{k}", 1, cfg, link_error_beat=point.get("link_error_beat", 8))
+            s.add(f"apb_poll {s.addr('DROP_COUNT', DROP_LINK):x} {link_drops + k + 1:x} "
+                  f"ffffffff 20000")
+            s.add(f"stream_abort {hs.head}")
+            s.poll("STATE", 0x001, 0x1FF, 20000)
+        link_drops += drops
+
+        # a good frame in the reused slot
         s.stream(f"g{i}", 1, cfg)
         s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
         case.plan.append(Batch(hs.head, f"a{i}", 1, cfg, f"ring_h0_a{i}.txt", 0, aborted=True))
-        case.plan.append(Batch(hs.head, f"g{i}", 1, cfg, f"ring_h0_g{i}.txt", 0))
+        case.plan.append(Batch(hs.head, f"g{i}", 1, cfg, f"ring_h0_g{i}.txt", drops))
+        started += 2 + drops
     s.add(f"ring_next {hs.head} {case.out / 'ring_h0_end.txt'}")
-    case.frames_started = {hs.head: 2 * len(points)}
+    case.frames_started = {hs.head: started}
+    case.drops_expected = {hs.head: {DROP_LINK: link_drops}}
     case.frames_done = {hs.head: len(points)}
     case.plan_checks.append(lambda: check_reset_points(case, points))
     return s.ops
@@ -619,11 +636,13 @@ def check_plan_counters(case):
             a, v = line.split()
             values[int(a, 16)] = int(v, 16)
     errors = 0
+    drops = getattr(case, "drops_expected", {})
     for hs in case.heads:
         for cause in range(7):
+            want = drops.get(hs.head, {}).get(cause, 0)
             v = values.get(case.regs.head(hs.head, "DROP_COUNT", cause))
-            if v != 0:
-                case.log(f"  head {hs.head}: DROP_COUNT[{cause}] = {v}, expected 0")
+            if v != want:
+                case.log(f"  head {hs.head}: DROP_COUNT[{cause}] = {v}, expected {want}")
                 errors += 1
         for name, want in (("FRAMES_STARTED", case.frames_started[hs.head]),
                            ("FRAMES_DONE", case.frames_done[hs.head])):
@@ -632,7 +651,7 @@ def check_plan_counters(case):
                 case.log(f"  head {hs.head}: {name} = {v}, expected {want}")
                 errors += 1
     if errors == 0:
-        case.log("  counters: no frame dropped, frames started and done as sent")
+        case.log("  counters: frames started, done and dropped as sent")
     return errors
 
 
