@@ -21,10 +21,7 @@ RUNS = [
 QUIET_GROWTH_LIMIT = 0.05
 
 # Known failures: listed here with the reason, reported but not counted as failed
-KNOWN_FAILURES = {
-    "quiet_latency": "reserved shares keep the flooding head at its weight, but the quiet "
-                     "head's mean latency still grows by about a quarter under flood",
-}
+KNOWN_FAILURES = {}
 
 
 def run_one(sim, build, name, test, seed, cycles):

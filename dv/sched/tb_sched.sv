@@ -232,6 +232,7 @@ module tb_sched;
   int          drop_permille;        // chance per cycle (x 1/100000) that an open frame is dropped
   int          abort_permille;       // chance per cycle (x 1/100000) of a head abort
   bit          fast_range;           // ingest and range take one cycle per job
+  bit          gap_from_start;       // frame gaps count from the frame start, not its end
   bit          exact_engines;        // engines take exactly the job cost
   int          cells_per_tile;       // detections per tile (upper bound when random)
   int          room_permille;        // chance of a room flag being low
@@ -385,8 +386,17 @@ module tb_sched;
     end
   endtask
 
-  function automatic int rnd(int lo, int hi);
-    return lo + int'($urandom_range(hi - lo, 0));
+  // One xorshift stream per head, so a head's stimulus never depends on another head's traffic
+  int unsigned head_seed [NH];
+
+  function automatic int rnd(int h, int lo, int hi);
+    int unsigned x;
+    x = head_seed[h];
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    head_seed[h] = x;
+    return lo + int'(x % unsigned'(hi - lo + 1));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -505,7 +515,7 @@ module tb_sched;
           j.head = pipe_input_head[p];
           j.slot = pipe_input_slot[p];
           j.epoch = pipe_input_epoch[p];
-          j.out_cycle = cycle + (fast_range ? 2 : rnd(20, 60));
+          j.out_cycle = cycle + (fast_range ? 2 : rnd(j.head, 20, 60));
           pipe_jobs[p].push_back(j);
         end
       end
@@ -525,10 +535,10 @@ module tb_sched;
           if (cube_count[j.head][j.slot] == fr[j.head][j.slot].cc_total) begin
             cube_count[j.head][j.slot] = 0;
             written_pend[j.head][j.slot] = 1'b1;
-            written_at[j.head][j.slot] = cycle + rnd(2, 30);
+            written_at[j.head][j.slot] = cycle + rnd(j.head, 2, 30);
           end
         end
-        if ($urandom_range(99, 0) < 2) begin
+        if (rnd(j.head, 0, 99) < 2) begin
           if (int'(sched_slot_epoch[j.head][j.slot]) == j.epoch && fr[j.head][j.slot].live) begin
             fr[j.head][j.slot].sat_sent = 1'b1;
           end
@@ -619,7 +629,7 @@ module tb_sched;
       tiles_total++;
       dop_busy = 1'b1;
       dop_job  = sched_doppler_job;
-      dop_left = exact_engines ? fr[h][s].tile_cost : rnd(4, 40);
+      dop_left = exact_engines ? fr[h][s].tile_cost : rnd(h, 4, 40);
     end
 
     // Doppler engine work and fence
@@ -635,20 +645,20 @@ module tb_sched;
       dop_left--;
       if (dop_left <= 0) begin
         dop_busy = 1'b0;
-        tail_left[h][s] = rnd(0, 6);
+        tail_left[h][s] = rnd(h, 0, 6);
         if (int'(sched_slot_epoch[h][s]) == int'(dop_job.tag.epoch)
             && sched_slot_state[h][s] == SLOT_TRANSFORMING) begin
           int ncell;
           fence_v_n = 1'b1;
           fence_n = dop_job;
           fr[h][s].fenced++;
-          ncell = (cells_per_tile < 0) ? rnd(0, 2) : cells_per_tile;
+          ncell = (cells_per_tile < 0) ? rnd(h, 0, 2) : cells_per_tile;
           for (int k = 0; k < ncell; k++) begin
             sfr_cell_t c;
             c = '0;
             c.tag = dop_job.tag;
             c.range_bin = RANGE_BIN_W'((int'(dop_job.tile) << fr[h][s].tile_log2)
-                          + rnd(0, (1 << fr[h][s].tile_log2) - 1));
+                          + rnd(h, 0, (1 << fr[h][s].tile_log2) - 1));
             det_q[h].push_back(c);
             cells_total++;
           end
@@ -659,7 +669,7 @@ module tb_sched;
             m.frame_end = 1'b1;
             det_q[h].push_back(m);
           end
-          if ($urandom_range(99, 0) < 3) begin
+          if (rnd(h, 0, 99) < 3) begin
             dsat_v_n = 1'b1;
             dsat_n.tag = dop_job.tag;
             fr[h][s].sat_sent = 1'b1;
@@ -678,7 +688,7 @@ module tb_sched;
       if (det_q[h].size() > 0) begin
         ang_item = det_q[h].pop_front();
         ang_busy = 1'b1;
-        ang_left = exact_engines ? (ang_item.frame_end ? 16 : 200) : rnd(2, 12);
+        ang_left = exact_engines ? (ang_item.frame_end ? 16 : 200) : rnd(h, 2, 12);
       end else begin
         fail($sformatf("angle pop of head %0d from an empty queue", h));
       end
@@ -699,7 +709,7 @@ module tb_sched;
           fdone_n = ang_item.tag;
           if (int'(sched_slot_epoch[h][s]) == int'(ang_item.tag.epoch)) begin
             fr[h][s].marker_sent = 1'b1;
-            summary_left[h][s] = rnd(1, 40) + ((deadline_cfg[h] > 0) ? rnd(0, 60) : 0);
+            summary_left[h][s] = rnd(h, 1, 40) + ((deadline_cfg[h] > 0) ? rnd(h, 0, 60) : 0);
             summary_epoch[h][s] = int'(ang_item.tag.epoch);
           end
         end
@@ -731,9 +741,21 @@ module tb_sched;
 
     // Ingest: frame starts, channel-chirps, frame end and drops
     for (int h = 0; h < NH; h++) begin
+      int start_draw;
+      int drop_draw;
+      int abort_draw;
       if (!ctrl_head_run[h]) begin
         continue;
       end
+
+      // Draw every cycle, so a head's stream never depends on its own timing
+      start_draw = rnd(h, 0, 99);
+      drop_draw  = rnd(h, 0, 99999);
+      abort_draw = rnd(h, 0, 99999);
+      if (gap_from_start && ing_gap[h] > 0 && ing_open[h]) begin
+        ing_gap[h]--;
+      end
+
       if (sched_head_purge[h]) begin
         cc_q[h].delete();
         ing_open[h] = 1'b0;
@@ -742,7 +764,7 @@ module tb_sched;
       if (!ing_open[h]) begin
         if (ing_gap[h] > 0) begin
           ing_gap[h]--;
-        end else if (int'($urandom_range(99, 0)) < frame_prob[h]) begin
+        end else if (start_draw < frame_prob[h]) begin
           start_n[h] = 1'b1;
           frame_count[h]++;
           if (sched_ingest_slot_free[h] && !abort_q[h]) begin
@@ -767,7 +789,7 @@ module tb_sched;
             ing_total[h] = fr[h][s].cc_total;
             ing_timer[h] = 0;
           end
-          ing_gap[h] = rnd(0, frame_gap_max[h]);
+          ing_gap[h] = rnd(h, 0, frame_gap_max[h]);
         end
       end else begin
         if (ing_timer[h] > 0) begin
@@ -778,7 +800,7 @@ module tb_sched;
           c.epoch = ing_epoch[h];
           cc_q[h].push_back(c);
           ing_made[h]++;
-          ing_timer[h] = fast_range ? 0 : rnd(8, (1 << geom_range[h]) / 4 + 8);
+          ing_timer[h] = fast_range ? 0 : rnd(h, 8, (1 << geom_range[h]) / 4 + 8);
           if (ing_made[h] == ing_total[h]) begin
             end_n[h] = 1'b1;
             ing_open[h] = 1'b0;
@@ -786,7 +808,7 @@ module tb_sched;
             if ($test$plusargs("debug")) $display("dbg %0d end h%0d s%0d frame %0d", cycle, h, ing_slot[h], fr[h][ing_slot[h]].frame_no);
           end
         end
-        if (ing_open[h] && (int'($urandom_range(99999, 0)) < drop_permille)) begin
+        if (ing_open[h] && (drop_draw < drop_permille)) begin
           drop_n[h] = 1'b1;
           ing_open[h] = 1'b0;
           for (int k = cc_q[h].size() - 1; k >= 0; k--) begin
@@ -799,7 +821,7 @@ module tb_sched;
 
       // Head abort at a random point
       if (!sched_head_purge[h] && !abort_q[h]
-          && (int'($urandom_range(99999, 0)) < abort_permille)) begin
+          && (abort_draw < abort_permille)) begin
         abort_n[h] = 1'b1;
         aborts++;
       end
@@ -872,9 +894,9 @@ module tb_sched;
       bit cube_r;
       bit line_r;
       bit out_r;
-      cube_r = int'($urandom_range(999, 0)) >= room_permille;
-      line_r = int'($urandom_range(999, 0)) >= room_permille;
-      out_r  = int'($urandom_range(999, 0)) >= room_permille;
+      cube_r = rnd(h, 0, 999) >= room_permille;
+      line_r = rnd(h, 0, 999) >= room_permille;
+      out_r  = rnd(h, 0, 999) >= room_permille;
       n_cube_sched_room[h] = cube_r;
       n_detect_sched_line_room[h] = line_r;
       n_output_sched_room[h] = out_r;
@@ -971,6 +993,9 @@ module tb_sched;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles_max)) cycles_max = 200000;
     void'($urandom(seed));
+    for (int h = 0; h < NH; h++) begin
+      head_seed[h] = (seed + 1) * 32'h9e37_79b9 + 32'(h) * 32'h85eb_ca6b + 1;
+    end
     errors = 0;
     checks = 0;
     cycle  = 0;
@@ -987,6 +1012,7 @@ module tb_sched;
     drop_permille  = 2;
     abort_permille = 2;
     fast_range     = 1'b1;
+    gap_from_start = 1'b0;
     exact_engines  = 1'b0;
     cells_per_tile = -1;
     room_permille  = 150;
@@ -1037,6 +1063,7 @@ module tb_sched;
       geom_chirp[1] = 5;
       geom_rx[1]    = 16;
       if (test_name == "quiet_flood") frame_prob[1] = 100;
+      gap_from_start = 1'b1;
       drop_permille  = 0;
       abort_permille = 0;
       exact_engines  = 1'b1;

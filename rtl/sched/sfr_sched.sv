@@ -248,7 +248,7 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE_LOG2 (12),
+    .BASE      (4096 + 2),
     .RESERVED  (1'b1)
   ) u_doppler_dwrr (
     .clk           (clk),
@@ -295,7 +295,7 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE_LOG2 (8),
+    .BASE      (ANGLE_CELL_COST + 2),
     .RESERVED  (1'b1)
   ) u_angle_dwrr (
     .clk           (clk),

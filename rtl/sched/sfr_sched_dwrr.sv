@@ -1,4 +1,4 @@
-// Deficit-weighted round robin for one engine class
+// Weighted round robin for one engine class
 
 module sfr_sched_dwrr
   import sfr_pkg::*;
@@ -6,7 +6,7 @@ module sfr_sched_dwrr
   parameter int NUM_HEADS = NUM_HEADS_MAX,
   parameter int COST_W    = 16,
   parameter int DEFICIT_W = 24,
-  parameter int BASE_LOG2 = 12,
+  parameter int BASE      = 4096,
   parameter bit RESERVED  = 1'b1,
   localparam int TURN_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1
 ) (
@@ -24,49 +24,135 @@ module sfr_sched_dwrr
   output logic [COST_W-1:0]                   grant_cost_q
 );
 
+  // A dispatch holds the engine for two cycles beyond its cost: the decision and the valid
+  localparam int DISPATCH_CYCLES = 2;
+
   logic [TURN_W-1:0]                   turn_q;
   logic [TURN_W-1:0]                   turn_next;
-  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_q;
-  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_next;
-  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] quantum;
+  logic [NUM_HEADS-1:0][7:0]           weight_s1;
+  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] product_s2;
+  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] quantum_s3;
   logic                                decide;
   logic                                grant;
   logic                                advance;
-  logic [DEFICIT_W-1:0]                turn_deficit;
   logic [DEFICIT_W-1:0]                turn_cost;
   logic                                turn_enable;
   logic                                turn_ready;
 
   // Quantum per head, a zero weight counts as one
-  always_comb begin
-    for (int h = 0; h < NUM_HEADS; h++) begin
-      if (weight[h] == 8'd0) begin
-        quantum[h] = DEFICIT_W'(1) << BASE_LOG2;
-      end else begin
-        quantum[h] = DEFICIT_W'(weight[h]) << BASE_LOG2;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_s1  <= '0;
+      product_s2 <= '0;
+      quantum_s3 <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        weight_s1[h]  <= (weight[h] == 8'd0) ? 8'd1 : weight[h];
+        product_s2[h] <= DEFICIT_W'(weight_s1[h]) * DEFICIT_W'(BASE);
+        quantum_s3[h] <= product_s2[h];
       end
     end
   end
 
-  assign turn_deficit = deficit_q[turn_q];
-  assign turn_cost    = DEFICIT_W'(job_cost[turn_q]);
-  assign turn_enable  = head_enable[turn_q];
-  assign turn_ready   = job_ready[turn_q];
+  assign turn_cost   = DEFICIT_W'(job_cost[turn_q]);
+  assign turn_enable = head_enable[turn_q];
+  assign turn_ready  = job_ready[turn_q];
 
   // No decision while a grant is on the output, so grants are at least two cycles apart
   assign decide = !grant_valid_q;
 
-  // Turn decision
+  // Next head in the round
   always_comb begin
-    grant        = 1'b0;
-    advance      = 1'b0;
-    deficit_next = deficit_q;
-    if (decide) begin
+    if (turn_q == TURN_W'(NUM_HEADS - 1)) begin
+      turn_next = '0;
+    end else begin
+      turn_next = turn_q + 1'b1;
+    end
+  end
+
+  if (RESERVED) begin : g_timed
+    localparam int ROOM_W = DEFICIT_W + 1;
+
+    // Time left in the turn, and the same less the dispatch cycles as a signed copy
+    logic [DEFICIT_W-1:0]     turn_left_q;
+    logic [DEFICIT_W-1:0]     turn_left_next;
+    logic signed [ROOM_W-1:0] turn_room_q;
+    logic signed [ROOM_W-1:0] turn_room_next;
+    logic signed [ROOM_W-1:0] room_after;
+    logic signed [ROOM_W-1:0] room_reload;
+    logic                     turn_fits;
+    logic                     turn_solo;
+    logic                     turn_over;
+
+    // Compare against the room so the dispatch cycles need no adder in the path
+    assign room_after  = turn_room_q - ROOM_W'(turn_cost);
+    assign turn_fits   = !room_after[ROOM_W-1];
+    assign turn_solo   = (head_enable == (NUM_HEADS'(1) << turn_q));
+
+    // Turn timer
+    always_comb begin
+      grant          = 1'b0;
+      turn_over      = 1'b0;
+      turn_left_next = turn_left_q;
+      turn_room_next = turn_room_q;
       if (!turn_enable) begin
-        deficit_next[turn_q] = '0;
-        advance              = 1'b1;
-      end else if (turn_ready) begin
-        if (turn_deficit >= turn_cost) begin
+        turn_over = 1'b1;
+      end else if (decide && engine_ready) begin
+        if (turn_ready && (turn_fits || turn_solo)) begin
+          grant          = 1'b1;
+          turn_left_next = DEFICIT_W'(room_after);
+          turn_room_next = room_after - ROOM_W'(DISPATCH_CYCLES);
+          turn_over      = !turn_fits || (turn_room_q == ROOM_W'(turn_cost));
+        end else begin
+          // Idle time is charged to the turn, so a quiet head still uses its full share
+          turn_left_next = turn_left_q - 1'b1;
+          turn_room_next = turn_room_q - 1'b1;
+          turn_over      = (turn_left_q <= DEFICIT_W'(1));
+        end
+      end
+
+      // A lone head starts its next turn at once instead of passing the others
+      advance     = 1'b0;
+      room_reload = '0;
+      if (turn_over) begin
+        if (turn_enable && turn_solo) begin
+          turn_left_next = quantum_s3[turn_q];
+          room_reload    = ROOM_W'(quantum_s3[turn_q]);
+        end else begin
+          advance        = 1'b1;
+          turn_left_next = quantum_s3[turn_next];
+          room_reload    = ROOM_W'(quantum_s3[turn_next]);
+        end
+        turn_room_next = room_reload - ROOM_W'(DISPATCH_CYCLES);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        turn_left_q <= '0;
+        turn_room_q <= -ROOM_W'(DISPATCH_CYCLES);
+      end else begin
+        turn_left_q <= turn_left_next;
+        turn_room_q <= turn_room_next;
+      end
+    end
+  end else begin : g_deficit
+    logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_q;
+    logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_next;
+    logic [DEFICIT_W-1:0]                turn_deficit;
+
+    assign turn_deficit = deficit_q[turn_q];
+
+    // Work-conserving turn: a head without a job is passed at once
+    always_comb begin
+      grant        = 1'b0;
+      advance      = 1'b0;
+      deficit_next = deficit_q;
+      if (decide) begin
+        if (!turn_enable || !turn_ready) begin
+          deficit_next[turn_q] = '0;
+          advance              = 1'b1;
+        end else if (turn_deficit >= turn_cost) begin
           if (engine_ready) begin
             grant                = 1'b1;
             deficit_next[turn_q] = turn_deficit - turn_cost;
@@ -74,31 +160,21 @@ module sfr_sched_dwrr
         end else begin
           advance = 1'b1;
         end
-      end else if (!RESERVED) begin
-        deficit_next[turn_q] = '0;
-        advance              = 1'b1;
-      end else if (engine_ready) begin
-        // Burn the idle share one cycle at a time instead of lending it
-        if (turn_deficit <= DEFICIT_W'(1)) begin
-          deficit_next[turn_q] = '0;
-          advance              = 1'b1;
+      end
+      if (advance) begin
+        if (head_enable[turn_next]) begin
+          deficit_next[turn_next] = deficit_q[turn_next] + quantum_s3[turn_next];
         end else begin
-          deficit_next[turn_q] = turn_deficit - 1'b1;
+          deficit_next[turn_next] = '0;
         end
       end
     end
 
-    turn_next = turn_q;
-    if (advance) begin
-      if (turn_q == TURN_W'(NUM_HEADS - 1)) begin
-        turn_next = '0;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deficit_q <= '0;
       end else begin
-        turn_next = turn_q + 1'b1;
-      end
-      if (head_enable[turn_next]) begin
-        deficit_next[turn_next] = deficit_q[turn_next] + quantum[turn_next];
-      end else begin
-        deficit_next[turn_next] = '0;
+        deficit_q <= deficit_next;
       end
     end
   end
@@ -106,14 +182,12 @@ module sfr_sched_dwrr
   assign decide_grant = grant;
   assign decide_head  = turn_q;
 
-  // Round state
+  // Round position
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      turn_q    <= '0;
-      deficit_q <= '0;
-    end else begin
-      turn_q    <= turn_next;
-      deficit_q <= deficit_next;
+      turn_q <= '0;
+    end else if (advance) begin
+      turn_q <= turn_next;
     end
   end
 

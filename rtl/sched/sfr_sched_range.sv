@@ -58,7 +58,7 @@ module sfr_sched_range
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE_LOG2 (8),
+    .BASE      (256),
     .RESERVED  (1'b0)
   ) u_dwrr (
     .clk           (clk),
