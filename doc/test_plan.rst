@@ -267,10 +267,13 @@ and every ``DROP_COUNT`` to be zero.
        with the calibration swap bit alone, one frame
      - ``TBL_STATE`` exact at each step (``0x0F00`` after the commit, with
        bank 0 active and busy, ``0xF00F`` after the first frame start,
-       ``0xB40B`` after the calibration swap). Writes to an active bank
-       end with PSLVERR and leave ``TBL_SEL``. The second frame matches the new
-       settings with the bank 1 tables, the third the bank 0 calibration with
-       the bank 1 windows and geometry
+       ``0xF40B`` right after the calibration swap, while the previous frame
+       still uses bank 1, and ``0xB40B`` once it is done). Writes to an active
+       bank, and to bank 1 calibration while the previous frame is in flight
+       (its slot is checked after the write), end with PSLVERR and leave
+       ``TBL_SEL``. Bank 1 calibration takes writes again after the frames.
+       The second frame matches the new settings with the bank 1 tables, the
+       third the bank 0 calibration with the bank 1 windows and geometry
      - Per-table swap
    * - ``top_reconfig``
      - Use case 4. Head 0 runs two frames at N = 64, and during the second one

@@ -263,7 +263,14 @@ def flow_table_swap(case):
     s.add(f"stream_wait {hs.head}")
     s.stream("b2", 1, b_calib0)
     s.poll("FRAMES_STARTED", 3)
-    s.expect("TBL_STATE", 0xB40B, 0xBF0F)
+
+    # bank 1 calibration is no longer active but still used by the frame before
+    s.add("print bank 1 calibration busy while the previous frame is in flight")
+    s.expect("TBL_STATE", 0xF40B, 0xFF0F)
+    s.write("TBL_SEL", 2 | (1 << 2))
+    s.write("TBL_DATA", 0, refused=True)
+    s.expect("TBL_SEL", 2 | (1 << 2), TBL_SEL_MASK)
+    s.probe("after_busy_write", "STATE")
     s.write("TBL_SEL", 2)
     s.write("TBL_DATA", 0, refused=True)
     s.expect("TBL_SEL", 2, TBL_SEL_MASK)
@@ -287,7 +294,22 @@ def flow_table_swap(case):
     ]
     case.frames_started = {hs.head: 3}
     case.frames_done = {hs.head: 3}
+    case.plan_checks.append(lambda: check_in_flight(case, hs.head))
     return s.ops
+
+
+def check_in_flight(case, head):
+    """The refused write to bank 1 needs the frame before the swap still in flight after it."""
+    state = read_probes(case)["reg"].get("after_busy_write")
+    if state is None:
+        case.log("  in flight: no STATE probe after the write to the bank in use")
+        return 1
+    slots = [(state >> 2) & 7, (state >> 5) & 7]
+    case.log(f"  head {head} slots after the write to the bank in use: {slots[0]} and {slots[1]}")
+    if 0 in slots:
+        case.log("  in flight: a slot was free after the write, so the bank may have been free")
+        return 1
+    return 0
 
 
 def flow_reconfig(case):
