@@ -281,7 +281,8 @@ and every ``DROP_COUNT`` to be zero.
        window and calibration in bank 0, swap bits for those two tables). Two
        frames follow at once. Head 1 runs a steady scene throughout
      - The old frames match the old set and the new frames the new set,
-       neither matches a mix of old and new settings or calibration, and the
+       neither matches a mix of old and new settings, calibration or (for the
+       old frames) range window, and the
        last old frame still holds its slot when the first new frame starts.
        Head 1 matches exactly. ``TBL_STATE`` shows the two swapped tables
      - Use case 4

@@ -354,7 +354,8 @@ def flow_reconfig(case):
           f"ring_wait {other.head}")
 
     old_mixes = [("the old set with the new shift and thresholds", with_settings(set_a, set_b, settings)),
-                 ("the old set with the new calibration", mixed(set_a, set_b, ("calib",)))]
+                 ("the old set with the new calibration", mixed(set_a, set_b, ("calib",))),
+                 ("the old set with the new range window", mixed(set_a, set_b, ("range_window",)))]
     new_mixes = [("the new set with the old shift and thresholds", with_settings(set_b, set_a, settings)),
                  ("the new set with the old calibration", mixed(set_b, set_a, ("calib",)))]
     case.plan = [
