@@ -282,8 +282,8 @@ and every ``DROP_COUNT`` to be zero.
        frames follow at once. Head 1 runs a steady scene throughout
      - The old frames match the old set and the new frames the new set,
        neither matches a mix of old and new settings, calibration or (for the
-       old frames) range window, and the
-       last old frame still holds its slot when the first new frame starts.
+       old frames) range window, and the last old frame still holds its slot
+       when the first new frame starts.
        Head 1 matches exactly. ``TBL_STATE`` shows the two swapped tables
      - Use case 4
    * - ``top_apb_reset_odd``
