@@ -36,7 +36,7 @@ run() {
       failed=$((failed + 1))
     fi
   else
-    if grep -q 'error(s) found' "$build/$name.log" && grep -q "$expect" "$build/$name.log"; then
+    if grep -q 'error(s) found' "$build/$name.log" && grep -Eq "$expect" "$build/$name.log"; then
       echo "model $name: PASS (counterexample found as expected: $expect)"
     else
       echo "model $name: FAIL (expected the counterexample '$expect', exit $status, see $build/$name.log)"
@@ -57,8 +57,9 @@ variant() {
 
 run slots "$src_dir/slots.m" none
 
+# Either stale-job symptom can be reached first, depending on the search order
 variant no_engine_drain DRAIN_WAITS_DOPPLER CHECK_STALE_JOBS
-run no_engine_drain "$build/no_engine_drain.m" "tile read before its range data was acknowledged"
+run no_engine_drain "$build/no_engine_drain.m" "tile read before its range data was acknowledged|write-back into a region without range data"
 variant outstanding_only DRAIN_WAITS_ENGINES CHECK_STALE_JOBS
 run outstanding_only "$build/outstanding_only.m" "written for a slot that is not filling"
 variant marker_unfenced MARKER_NEEDS_FENCE
