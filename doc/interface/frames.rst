@@ -88,19 +88,33 @@ No work of a draining head is dispatched.
 Shares
 ~~~~~~
 
-The Doppler and angle engines each have one deficit-weighted round robin over
-the heads. The round visits the heads in order 0 to 3. When a head's turn
-starts, its deficit grows by its quantum, ``max(weight, 1) x base``. A job is
-dispatched while the head has an admitted job and a deficit of at least the
-job's cost, and the cost is subtracted. The turn ends when the head's next job
-costs more than its deficit (the rest is kept for its next turn).
+The Doppler and angle engines each have one weighted round robin over the
+heads, with every share reserved. The round visits the heads in order 0 to 3.
+Every enabled, running head that is not draining gets one turn per round, and
+the turn lasts exactly the head's quantum, ``max(weight, 1) x base``, in engine
+time. A head that is disabled, stopped or draining has no turn, and the round
+passes it in one cycle.
 
-Shares are reserved. When an enabled, running head has no admitted job at its
-turn, the engine is held for it, and its deficit falls by one in every cycle
-the engine is idle, until a job arrives or the deficit is spent. A flooding
-head therefore never takes more than its weight, and the share left by a quiet
-head is not lent to the others. A head that is disabled, stopped or draining is
-skipped and its deficit cleared.
+Engine time is counted by a timer that is loaded with the quantum when the
+turn starts. A dispatched job is charged its cost plus two cycles (the
+decision cycle and the cycle in which the dispatch is on the output). Every
+cycle in which the engine is ready and the head dispatches nothing is charged
+one, whether the head has no admitted job or its job does not fit. Cycles in
+which the engine is not ready are not charged. The turn ends in the cycle in
+which the timer reaches zero, and the next head's turn starts in the cycle
+after.
+
+A job is dispatched in a turn only if its charge fits in the time left.
+Otherwise the head idles to the end of its turn, and its unused time is never
+carried into a later turn or lent to another head. A job that keeps the engine
+busy longer than its charge delays the later turns by the excess but never
+changes their length. A flooding head therefore never takes more than its
+quantum per round, and the turns of the other heads start at the same cycles
+whatever its load, up to the overruns of its jobs.
+
+When exactly one head is enabled, it dispatches whenever it has an admitted
+job and the engine is ready. A job that does not fit is dispatched anyway, and
+a new turn of the same head starts in the next cycle without charging it.
 
 .. list-table::
    :header-rows: 1
@@ -113,14 +127,22 @@ skipped and its deficit cleared.
      - 256
    * - Doppler engine
      - ``R_t x N_c x N_rx / 4``
-     - 4096
+     - 4098
    * - Angle engine
      - 200 per cell, 16 per frame-end marker
-     - 256
+     - 202
 
-The range round robin uses the range weights but is work-conserving: a head
-without an admitted channel-chirp is skipped at once. It guarantees each head
-its minimum share and is not held to a share target.
+The Doppler and angle base quanta are the largest job cost plus the two
+dispatch cycles, so a turn of weight ``w`` holds exactly ``w`` full tiles or
+``w`` cells. Note that a smaller job leaves the rest of its turn idle when the
+next job does not fit.
+
+The range round robin uses the range weights but is work-conserving. A head
+without an admitted channel-chirp is passed at once with its deficit cleared.
+Otherwise its deficit grows by its quantum when its turn starts, each dispatch
+subtracts the job's cost, and the turn ends when the next job costs more than
+the deficit (the rest is kept for its next turn). It guarantees each head its
+minimum share and is not held to a share target.
 
 Deadlines
 ~~~~~~~~~
