@@ -123,9 +123,10 @@ reads "planned" names a test that is not yet in ``make test``.
        takes every second tile from a quiet head that would otherwise have
        the engine alone, and the quiet head's latency grows by over 50%.
      - serious
-     - Each enabled head's Doppler and angle share is reserved. At a turn
-       with no eligible job the engine waits for that head instead of lending
-       its time. The use case 2 budget already assumes quarter shares.
+     - Each enabled head's Doppler and angle share is reserved as a turn of
+       fixed length, worked or idle. A job is dispatched only when its charge
+       fits in the rest of the turn, and nothing is lent to another head. The
+       use case 2 budget already assumes quarter shares.
      - Scheduler testbench flood test
    * - C3
      - Settings written between a commit and the frame start that takes it

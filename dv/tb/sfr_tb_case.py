@@ -374,7 +374,12 @@ class Case:
             # waits only for those the case says fit
             ops += ["print host drains the ring"] + self.ring_ops(0, self.spec.get("drain_summaries", frames))
             ops += [f"ring_wait {hs.head}" for hs in self.heads]
-            ops += ["print streaming later frames"] + self.ring_ops(1, later) + self.stream_ops(1, later)
+            # Keep the host's ring pointers: the ring has already been read past batch 0
+            ops += ["print streaming later frames"]
+            for hs in self.heads:
+                ops += [f"ring_next {hs.head} {self.out / f'ring_h{hs.head}_b1.txt'}",
+                        f"ring_start {hs.head} {later}"]
+            ops += self.stream_ops(1, later)
             ops += [f"stream_wait {hs.head}" for hs in self.heads]
             ops += [f"ring_wait {hs.head}" for hs in self.heads]
             self.batches = [(0, frames, False), (1, later, True)]

@@ -260,7 +260,7 @@ module sfr_ctrl_head
     end
     for (int b = 0; b < 2; b++) begin
       for (int t = 0; t < NUM_TABLES; t++) begin
-        bank_busy[b][t] = active_valid_q && (active_bank[t] == b[0]);
+        bank_busy[b][t] = (active_bank[t] == b[0]);
         for (int s = 0; s < NUM_SLOTS; s++) begin
           if (sched_slot_state[s] != SLOT_FREE && slot_bank[t][s] == b[0]) begin
             bank_busy[b][t] = 1'b1;

@@ -53,11 +53,58 @@ FFT (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`).
 
 ## Features
 
-This section lists only what runs in `make test`.
+Only what runs in `make test` or `make model` is listed here.
+
+- Four heads of 128-bit AXI4-Stream input with per-head stream checks (marker
+  order, chirp length and count, link error, stall timeout, buffer overflow),
+  whole-frame drops counted per cause, and DC removal. TREADY is never low out
+  of reset.
+- Two range pipelines on one radix-2² multipath delay-feedback FFT core of
+  four lanes, 64 to 1,024 points at run time, back-to-back jobs of any sizes,
+  window tables with two banks, per-stage scaling and sticky saturation flags.
+- Cube writer with two chirp buffers per head, digit-reversed to natural
+  order, segment writes per tile with `R_t` capped at `N`, and write-response
+  counting per frame slot.
+- Doppler engine: tile reads, column FFTs of 32 to 512 points, band powers,
+  empty-band search for the DDMA shift, NCI rows and in-place VC write-back
+  with a per-tile fence.
+- Detection: per-head NCI line buffers, CA-CFAR along range (window sliding
+  inward at the edges) and Doppler (circular), AND of both or one alone,
+  per-head cell queues with the point limit.
+- Angle engine: fenced gathers, calibration and geometry tables, azimuth and
+  elevation FFTs, peaks refined by parabolic interpolation with a pipelined
+  divider.
+- Point output: 16-byte records two per beat, per-head rings with one entry
+  kept for each frame's summary, write pointer moved after write responses.
+- Scheduler: two frame slots per head with epochs and snapshots, range
+  dispatch with the input-only lock, deficit-weighted round robins for the
+  Doppler and angle engines with reserved shares, deadline monitors,
+  engine-time counters, abort and drain that wait for every unit's busy bits.
+- Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
+  and 32 writes outstanding, beat-counting write arbitration with 80% for the
+  cube writer, per-head address firewall, error attribution by ID.
+- Control: APB4 bridge across clock domains with a toggle handshake that
+  survives a reset of either domain alone, supervisor and head register pages,
+  pending sets committed at frame start with per-table bank swaps and a
+  configuration check, head error domains, interrupts, and a C header
+  (`sw/sfr_regs.h`).
+- Reference model in NumPy and SciPy, bit-accurate with a floating-point twin,
+  and a top-level testbench with transceiver models, an AXI memory that checks
+  the two-phase cube invariant, an APB host and a ring host.
 
 ## Measured results
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
+| Range FFT SQNR, near-full-scale tone at 1,024 points, through the cube | 66 dB | 67.0 dB | `make test` (top_range_sqnr_1024) |
+| FFT core SQNR, full-scale tone on a bin at 1,024 points | 66 dB | 92.9 dB | `make test` (unit_fft) |
+| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.015 bin | `make test` (top_angle_accuracy) |
+| Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
+| Cube writer's share of write beats while backlogged | 80% | 81.6% | `make test` (unit_fabric) |
+| Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
+| Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
+| Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
+| Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 
 ## Known issues
+
