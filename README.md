@@ -108,3 +108,65 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Known issues
 
+Features not built yet:
+
+- Token buckets (stream and job) are not built. Their registers are stored
+  and the fabric's and scheduler's gates are always open, so review finding R1
+  has no fix or test yet.
+- Interference detection and tapered zeroing are not built (a taper of one
+  sits in their place). The configuration check refuses `intf_enable`, and use
+  case 5 is not tested.
+- Order-statistic CFAR is not built. The configuration check refuses
+  `range_os` and `doppler_os`.
+- SECDED is not built. The RAM wrapper's error ports are tied off and
+  `ECC_STATUS` reads zero.
+- The coverage and formal targets (SymbiYosys proofs of the scheduler's
+  progress bound and the firewall) are not built. `make pnr` has not been run.
+
+Tests not written yet:
+
+- Use case 2 (four heads, latency and shares over ten frames), use case 3
+  (isolation under malformed markers, a stalled stream, SLVERR and a flood),
+  the four-head peak-rate write stress of R8, and the top-level latency
+  measurements of R10 and R11.
+- Three cases found by the ownership model (a frame-end marker before the
+  last fence, a second frame during the first frame's last writes, both slots
+  written) have no top-level test of their own.
+- Point output has no unit test. Its purge, stale-epoch and error-response
+  paths are exercised only as far as the top-level tests reach them.
+- The Doppler engine's 4,096 cycles per full tile was measured only in a
+  bench that is not committed, so no make target measures it.
+- Only 9 of the 30 mutants (those of units with their own testbenches) run in
+  CI.
+
+Weaknesses found by the unit designers and testbenches:
+
+- The cube writer issues up to 16 bursts that were already queued after its
+  slot's epoch changes. Memory ownership holds, because the slot stays busy
+  until they complete, but the microarchitecture's tag rule says no further
+  requests.
+- A head whose chirps arrive faster than one per range-pipeline latency
+  overflows the cube writer's chirp buffers, and the first chirp of each frame
+  waits for the previous frame's range output. At 40 Msps per channel this
+  does not happen. At 100 Msps per channel with four channels a frame was
+  dropped for overflow.
+- With 1 to 3 receive channels and many transmitters the VC write-back runs
+  below four samples per cycle (about 15,100 cycles for a full tile at
+  `N_rx = 1`, `N_c = 128`, `B = 8`, 7 transmitters).
+- The tile height follows 16,384 samples per tile in every build, so a build
+  with a smaller `TILE_SIZE` is wrong for settings whose tiles do not fit.
+- While a firewall error completion is pending, the fabric grants no new
+  request in that direction, and each client's requests are served in order.
+  The effect on other heads' latency is not measured.
+- Two virtual channels that land in the same grid lane cost the angle engine
+  one extra cycle. A geometry where every pair does so would bring a 192-VC
+  cell near the 200-cycle target (reasoned, not measured).
+- Detection's RAMs are sized for four heads whatever `NUM_HEADS` is, and its
+  line buffers total about 1.18 Mbit against the architecture's 0.96 Mbit.
+- The FFT twiddle ROMs are full tables without symmetry folding.
+- Engine-time counters add each job's cost at dispatch instead of counting
+  engine cycles.
+- The memory model accepts a gather beat that mixes VC data with range data
+  not yet overwritten, and it does not check the tile fence itself.
+- `rtl/ingest/sfr_ingest_head.sv` has about 850 lines, past the 600-line
+  guideline. The RTL has not been run through Verible.
