@@ -6,7 +6,8 @@ in it and were given only the requirements and the architecture. They worked
 concrete cases through it and reported the faults they could show. A second
 review of the plan added the cases C1 to C5. This table keeps each finding,
 the fix carried in the design and the test or run that covers it. A cell that
-reads "planned" names a test that is not yet in ``make test``.
+names a test in ``make test`` or the run that covers it, and says so where
+none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -37,14 +38,16 @@ reads "planned" names a test that is not yet in ``make test``.
      - Jobs carry slot and epoch, an abort advances the epoch and stale
        results are discarded. A slot leaves ABORTING only when every unit's
        busy bit of the slot and the fabric's outstanding count are clear.
-     - Murphi model (``make model``), scheduler testbench, planned top-level
-       head reset with a tile in flight
+     - ``make model`` (slot model and its variant without the engine drain),
+       ``unit_sched``, ``top_soft_reset`` (soft resets swept across a frame,
+       two of them between a tile's last read and its write-back)
    * - R3
      - At ``N = 64``, ``N_c = 32`` and one or four RX the tile height exceeds
        ``N``, so chirp segments land outside the cube buffer.
      - serious
      - ``R_t`` is capped at ``N``.
-     - Top-level test at the smallest sizes
+     - ``top_smallest_sizes`` (64-point range, 32-point Doppler, one and
+       four RX)
    * - R4
      - A host that stops reading its ring makes the summary drop, both slots
        wait for the summary's response, and the head loses every later frame.
@@ -52,7 +55,7 @@ reads "planned" names a test that is not yet in ``make test``.
      - The slot frees when its last gather has returned, independent of the
        ring. One ring entry is kept for each frame's summary, and a dropped
        summary is counted.
-     - Top-level ring full and drain test
+     - ``top_ring_full``
    * - R5
      - A reset of one clock domain alone leaves the APB toggle handshake out
        of step, and at reset exit the core replays the last write or runs an
@@ -61,22 +64,21 @@ reads "planned" names a test that is not yet in ``make test``.
      - Each side takes its toggle reference from the other side's
        synchronized toggle at reset exit and ignores the other side while it
        is in reset.
-     - Top-level reset tests of each domain alone with an access in the
-       first cycle after reset
+     - ``top_core_reset``, ``top_apb_reset``, ``top_apb_reset_odd``
    * - R6
      - The DDMA shift ``s*`` stays inside the Doppler engine, so a target at
        unfolded bin 150 is reported at bin 22.
      - serious
      - ``s*`` travels with every NCI value through detection, the cell queue
        and the angle engine into the record.
-     - Use case 1 with targets in every band
+     - ``top_uc1_long_range``, ``top_smallest_sizes``
    * - R7
      - The in-place VC write-back writes every cube address twice per frame,
        so an address-level write-once check fails on every frame.
      - serious
      - The invariant holds in two phases per tile, told apart by the client
        in the AXI ID.
-     - The memory model's invariant checker in every top-level test
+     - The memory model's two-phase checker in every top-level test
    * - R8
      - Four heads at peak input need 24.1 bytes per cycle of the write
        channel while Doppler write-back adds up to 14. With burst-counting
@@ -85,21 +87,23 @@ reads "planned" names a test that is not yet in ``make test``.
      - The write arbiter counts beats and guarantees the cube writer 80% of
        write beats while it has segments ready. The other clients hold at
        most 8 of the 32 write slots.
-     - Fabric testbench share measurement; planned four-head stress test
+     - ``unit_fabric`` (81.6% of write beats while backlogged). The
+       four-head peak-rate stress test is not written
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
      - serious
      - A head's range lock covers only its job's input. The next job follows
        into the same pipeline directly.
-     - Top-level test at ``N = 64``, 16 RX and full rate
+     - ``top_full_rate_n64``
    * - R10
      - A work-conserving DWRR cannot hold every head within 5% of its weight
        when the heads are not all backlogged.
      - serious
      - Shares are measured as engine time while the heads are backlogged,
        with backlog-gated counters.
-     - Scheduler testbench share measurement; planned use case 2 test
+     - ``unit_sched`` share measurements. The use case 2 test is not
+       written
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000
@@ -107,7 +111,8 @@ reads "planned" names a test that is not yet in ``make test``.
      - minor
      - Angle engine target of at most 200 cycles per cell at ``N_az = 64``
        with 8 occupied rows.
-     - Angle engine throughput bench; planned use case 2 latency test
+     - ``unit_angle`` (128 cycles per cell). The use case 2 latency test is
+       not written
    * - C1
      - A head abort reports the drain while a Doppler tile of the head is
        still in the engine with nothing outstanding on AXI. The slot is
@@ -116,8 +121,7 @@ reads "planned" names a test that is not yet in ``make test``.
      - Same mechanism as R2. The head's drain completes only when every slot
        of the head is FREE, which needs every busy bit clear. Epochs advance
        on abort and are never reset by it.
-     - Murphi model, scheduler testbench; planned top-level soft reset with a
-       tile in flight
+     - ``make model``, ``unit_sched``, ``top_soft_reset``
    * - C2
      - With staggered frames and lending of idle engine time, a flooding head
        takes every second tile from a quiet head that would otherwise have
@@ -127,22 +131,22 @@ reads "planned" names a test that is not yet in ``make test``.
        fixed length, worked or idle. A job is dispatched only when its charge
        fits in the rest of the turn, and nothing is lent to another head. The
        use case 2 budget already assumes quarter shares.
-     - Scheduler testbench flood test
+     - ``unit_sched`` (quiet head's latency +0.0% under another head's
+       flood)
    * - C3
      - Settings written between a commit and the frame start that takes it
        mix into the frame, so a frame runs with half of the next set.
      - serious
      - While a commit is pending, writes to the pending registers and the
        table data register are refused with PSLVERR.
-     - planned: top-level test writing during a pending commit
+     - ``top_commit_lock``
    * - C4
      - A commit that changes only registers also swaps every table bank, so
        the frame picks up an old or unwritten table.
      - serious
      - One swap bit per table in the commit. Only the named tables change
        bank, and each slot's snapshot records the banks it uses.
-     - planned: top-level test committing registers alone after a table
-       swap
+     - ``top_table_swap``, ``top_reconfig``
    * - C5
      - An APB reset clears the request toggle. The core can see the toggle
        change before it sees the reset and executes the last access again.
@@ -151,4 +155,7 @@ reads "planned" names a test that is not yet in ``make test``.
        toggle takes two more synchronizer stages than the reset level. After
        a core reset the core side reports itself ready only after it has
        taken its reference.
-     - planned: top-level APB reset test after an odd number of accesses
+     - ``top_apb_reset_odd`` (APB reset with the request toggle at 1 and at
+       0, access in the release cycle). Simulation gives both synchronizers
+       equal delay, so the ordering of the two paths is shown by their stage
+       counts, not by the test
