@@ -976,3 +976,188 @@ Limits
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
 * The RAMs are sized for ``NUM_HEADS_MAX`` heads whatever ``NUM_HEADS`` is.
+
+Synthesis
+---------
+
+``make synth`` maps each unit and the full build to the ASAP7 standard cells
+of the OpenROAD flow and times the netlists with OpenSTA against the 2.35 ns
+core clock. It is run by hand before layout and is not part of CI. The target
+exits with an error if any run misses timing or cannot finish, and it prints
+the reason in the table.
+
+Method
+~~~~~~
+
+The run measures the committed ``HEAD``. It unpacks ``git archive HEAD rtl``
+into ``build/synth/src`` so that edits in your work tree are not picked up,
+and it records the commit in ``build/synth/commit.txt``. Each unit is
+elaborated by ``read_slang`` at the full-build parameters (``sfr_fft`` with
+``MAX_LOG2`` of 10) and flattened.
+
+.. list-table:: Synthesis and timing settings
+   :header-rows: 1
+
+   * - Item
+     - Setting
+   * - Cells
+     - ASAP7 RVT NLDM libraries of the slow corner (SS, 0.63 V, 100 C) that
+       the platform's ``config.mk`` names, with its ``dont_use`` list
+   * - Mapping
+     - ``synth -booth`` with the flow's Kogge-Stone carry map, ``dfflibmap``,
+       then ``abc -D 2350`` against the Liberty files
+   * - Clocks
+     - ``clk`` 2,350 ps, ``pclk`` 10,000 ps, asynchronous to each other
+   * - Ports
+     - Input and output delays of 30 % of the period of the port's clock,
+       ``BUFx2`` drive, 3.898 fF load
+   * - Resets
+     - ``rst_n`` and ``presetn`` are false paths and recovery and removal
+       checks are off, because the reset tree is buffered only in layout
+   * - Wires
+     - No wire load and no placement, with ideal clocks
+
+Every ``sfr_ram_1r1w`` is replaced by the stub ``syn/sfr_ram_1r1w_stub.sv``
+and each instance is turned into its own black box after elaboration. The
+stub does not carry the ``(* blackbox *)`` attribute, because ``read_slang``
+then keeps a single module with the default widths and the hierarchy pass
+cuts the ports of every other instance. The run fails if it sees such a
+resized port. For timing, each black box gets a Liberty cell that is written
+at run time into ``build/synth/<unit>/rams.lib``. Its outputs are launched by
+``clk`` with zero delay and a 20 ps slew, and its inputs are captured by
+``clk`` with zero setup and a 1 fF load. Paths therefore start and end at the
+RAM pins as they would at flip-flops. The access time and setup time of a
+real macro are not included, so paths into and out of the RAMs are
+optimistic by those amounts. The wrapper's output register is inside the
+black box.
+
+Arrays that are not behind the RAM wrapper become flip-flops. Each run lists
+them in ``build/synth/<unit>/memories.txt``. Note that the layout flow refuses
+a memory over 4,096 bits, so every array in that list above this size must
+move behind the wrapper or be written as registers before ``make pnr`` can
+take the unit.
+
+Outputs
+~~~~~~~
+
+.. list-table:: Files in ``build/synth/<unit>``
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``stat.txt``
+     - Cell counts and area
+   * - ``timing.txt``
+     - Worst negative slack and total negative slack in ps
+   * - ``worst_paths.txt``
+     - The ten worst endpoints, one line each
+   * - ``paths.txt``
+     - The ten worst paths in full
+   * - ``drv.txt``
+     - Slew, capacitance and fanout violations
+   * - ``memories.txt``
+     - Arrays mapped to flip-flops
+   * - ``ram_names.txt``
+     - Black box names and the RAM instances they stand for
+
+To time the netlists of the last run again without synthesis, run
+``python3 syn/run_synth.py --sta-only``.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make synth`` (synthesis at commit
+``d86d113``) and timed again with ``--sta-only`` after the RAM name handling
+was fixed. ``sfr_ctrl`` was measured separately at commit ``503e561``,
+because its submodules were not yet in the file list at ``d86d113``. Area
+excludes the RAM black boxes. Total negative slack was zero in every unit
+that finished.
+
+.. list-table:: Synthesis results at 2,350 ps, slow corner (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um\ :sup:`2`)
+     - Worst slack (ps)
+     - Result
+   * - ``sfr_fft``
+     - 150,425
+     - 21,645
+     - 745
+     - pass
+   * - ``sfr_range``
+     - 325,691
+     - 47,671
+     - 748
+     - pass
+   * - ``sfr_ingest``
+     - 95,574
+     - 14,401
+     - 130
+     - pass
+   * - ``sfr_cube_writer``
+     - 63,903
+     - 9,230
+     - 457
+     - pass
+   * - ``sfr_doppler``
+     - 282,720
+     - 40,387
+     - 350
+     - pass
+   * - ``sfr_detect``
+     - not finished
+     -
+     -
+     -
+   * - ``sfr_angle``
+     - 253,617
+     - 37,158
+     - 681
+     - pass
+   * - ``sfr_output``
+     - 14,743
+     - 2,196
+     - 441
+     - pass
+   * - ``sfr_fabric``
+     - 20,587
+     - 2,910
+     - 518
+     - pass
+   * - ``sfr_sched``
+     - 29,673
+     - 4,073
+     - 562
+     - pass
+   * - ``sfr_ctrl``
+     - 52,834
+     - 7,724
+     - 573
+     - pass
+   * - ``sfr_top``
+     - not run
+     -
+     -
+     -
+
+The synthesis of ``sfr_detect`` had not left its Liberty mapping step after
+more than 25 minutes when these figures were taken, so it has no result yet. The full
+build ``sfr_top`` was not run. Its units alone took about 55 minutes of
+synthesis on two shared cores, well past the 20 minutes allowed for it, so
+only the per-unit figures stand.
+
+No unit misses the clock at this stage. The tightest unit is ``sfr_ingest``
+(130 ps), on the path from the ``sched_range_dispatch`` input to the per-head
+buffer write pointer ``buf_wr_q``. The worst ``sfr_doppler`` paths run from
+``u_writer.ctx_q`` through about 20 gates to the ``doppler_fabric_req``
+output, which is not registered at the unit boundary. These margins exclude
+RAM access time, wires and the reset tree, so they must be read as estimates
+of logic depth only. Slew violations in ``drv.txt`` come from unbuffered
+reset nets and high-fanout nets that the layout flow repairs.
+
+Flip-flop arrays in two units exceed the flow's 4,096-bit memory limit and
+must be resolved before layout: the four ``g_head[*].u_head.meta_q`` arrays of
+``sfr_ingest`` (64 x 71) and ``u_writer.u_beats.mem_q`` of ``sfr_doppler``
+(32 x 266).
