@@ -47,6 +47,8 @@ def apply(copy, row):
 
 
 def run_one(row, build):
+    if row["test"].startswith("waived"):
+        return row, "waived", row["test"][len("waived: "):]
     copy = pathlib.Path(build) / row["id"]
     copy_repo(copy)
     problem = apply(copy, row)
@@ -84,13 +86,13 @@ def main():
     for row in rows:
         print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}', "
               f"test {row['test']}", flush=True)
-    counts = {"killed": 0, "survived": 0, "not run": 0}
+    counts = {"killed": 0, "survived": 0, "not run": 0, "waived": 0}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome, detail in pool.map(lambda r: run_one(r, args.build), rows):
             counts[outcome] += 1
             print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['not run']} not run")
+          f"{counts['not run']} not run, {counts['waived']} waived")
     print(f"{counts['killed']} passed, {counts['survived'] + counts['not run']} failed")
     return 0 if counts["survived"] == 0 and counts["not run"] == 0 else 1
 

@@ -678,10 +678,66 @@ def check_plan_counters(case):
     return errors
 
 
+def flow_registers(case):
+    """Supervisor and head register map: reset values, read-back, refusals, then one frame."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    regs = case.regs
+    frames = case.spec.get("frames", 1)
+    build = case.spec["build_word"]
+
+    def sup_r(name, index, value, mask=0xFFFFFFFF):
+        s.add(f"apb_r {regs.sup(name, index):x} {value & mask:x} {mask:x}")
+
+    def sup_w(name, index, value, refused=False):
+        op = "apb_we" if refused else "apb_w"
+        s.add(f"{op} {regs.sup(name, index):x} {value & 0xFFFFFFFF:x}")
+
+    s.add("print supervisor page")
+    s.expect_sup("ID", 0x53465201)
+    s.expect_sup("BUILD", build)
+    for h in range(4):
+        sup_r("WEIGHT", h, 0x00010101)
+    sup_w("WEIGHT", 2, 0x00030201)
+    sup_r("WEIGHT", 2, 0x00030201)
+    sup_w("WIN_BASE_LO", 3, 0x12345000)
+    sup_w("WIN_SIZE_HI", 3, 0x1AB)
+    sup_r("WIN_BASE_LO", 3, 0x12345000)
+    sup_r("WIN_SIZE_HI", 3, 0xAB)
+    s.add(f"apb_re {regs.sup('ID') + 0x1F0:x}", "apb_re 5000")
+
+    s.add("print head page and enables")
+    s.add(*hs.program(regs))
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.expect_sup("HEAD_ENABLE", 1 << hs.head, 0xF)
+    sup_w("WIN_BASE_LO", hs.head, 0, refused=True)
+    s.add(f"apb_we {regs.head(1, 'RING_SIZE'):x} 5")
+    s.add(f"apb_w {regs.head(1, 'RING_SIZE'):x} 7")
+    s.add(f"apb_r {regs.head(1, 'RING_SIZE'):x} 7 1f")
+    # head 2 has no set, so its enable is refused and reported
+    s.enable((1 << hs.head) | (1 << 2))
+    s.expect_sup("HEAD_STATE", 1 << (2 * hs.head), 0xFF)
+    s.expect_sup("SAFETY_STATUS", 1 << 10, 1 << 10)
+    s.add(f"apb_w {regs.sup('SAFETY_STATUS'):x} {1 << 10:x}")
+    s.expect_sup("SAFETY_STATUS", 0, 1 << 10)
+
+    s.add("print one frame with changed weights")
+    s.ring("ring_h0_all.txt", frames)
+    s.stream("b0", frames, hs.cfg)
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+
+    case.plan = [Batch(hs.head, "b0", frames, hs.cfg, "ring_h0_all.txt", 0)]
+    case.frames_started = {hs.head: frames}
+    case.frames_done = {hs.head: frames}
+    return s.ops
+
+
 FLOWS = {
     "commit_lock": flow_commit_lock,
     "table_swap": flow_table_swap,
     "reconfig": flow_reconfig,
     "apb_reset_odd": flow_apb_reset_odd,
     "soft_reset": flow_soft_reset,
+    "registers": flow_registers,
 }
