@@ -37,11 +37,9 @@ elab:
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
 
-# Mutants of the units whose own tests pass; see dv/mutants/mutants.tsv
-MUTANT_TESTS ?= unit_fft unit_angle unit_fabric unit_sched
-
+# Every mutant of dv/mutants/mutants.tsv against its test
 mutants:
-	@$(PYTHON) dv/mutants/run.py --tests $(MUTANT_TESTS) --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
+	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
 
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi

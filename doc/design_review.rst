@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part
-in it and were given only the requirements and the architecture. They worked
-concrete cases through it and reported the faults they could show. A second
-review of the plan added the cases C1 to C5. This table keeps each finding,
-the fix carried in the design and the test or run that covers it. A cell that
-names a test in ``make test`` or the run that covers it, and says so where
+Before design work the architecture was reviewed by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and its budgets. A second review of the plan added
+the cases C1 to C5. This table keeps each finding, the fix carried in the
+design, and the test in ``make test`` or the run that covers it, or says that
 none exists yet.
 
 .. list-table::

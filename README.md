@@ -104,7 +104,16 @@ Only what runs in `make test` or `make model` is listed here.
 | Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
+| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, 1 waived (M01, reason in the table) | `make mutants` |
+
+`make synth` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,350 ps) was run
+unit by unit on an earlier commit than the one described here. Every unit it
+finished met the clock, with the least slack in ingest (+130 ps) and the
+Doppler engine (+350 ps). These figures leave out RAM access times, wiring and
+the reset tree, so they are estimates of logic depth only. Detection did not
+finish synthesis and the whole top was not synthesized.
 
 ## Known issues
 
@@ -122,6 +131,10 @@ Features not built yet:
   `ECC_STATUS` reads zero.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
+- Timing is not closed. `make synth` did not finish detection, did not run
+  the whole top, and times RAM pins as flip-flops. Two arrays outside the RAM
+  wrapper exceed the 4,096 bits the layout flow accepts as flip-flops
+  (ingest's channel-chirp metadata and the Doppler write-back beat queue).
 
 Tests not written yet:
 
@@ -134,12 +147,11 @@ Tests not written yet:
   written) have no top-level test of their own.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
-- The Doppler engine's 4,096 cycles per full tile was measured only in a
-  bench that is not committed, so no make target measures it.
-- Only 9 of the 30 mutants (those of units with their own testbenches) run in
-  CI.
+- The Doppler engine's tile time is measured as the mean spacing of tile
+  fences, which carries the memory model's response jitter. Single spacings
+  reach 4,337 cycles.
 
-Weaknesses found by the unit designers and testbenches:
+Known weaknesses of the design:
 
 - The cube writer issues up to 16 bursts that were already queued after its
   slot's epoch changes. Memory ownership holds, because the slot stays busy
