@@ -22,7 +22,7 @@ lint:
 	@echo "lint: verilator full build"
 	@$(VERILATOR_LINT) $(BUILD_FULL)
 	@echo "lint: verilator reduced build"
-	@$(VERILATOR_LINT) $(BUILD_REDUCED)
+	@$(VERILATOR_LINT) syn/lint_reduced.vlt $(BUILD_REDUCED)
 	@echo "lint: slang full build"
 	@slang --quiet -f $(FILELIST) --top $(TOP)
 	@echo "lint: slang reduced build"
