@@ -86,7 +86,7 @@ the frame and counts nothing.
 A dropped frame loses its slot (the slot is aborted and its epoch advances).
 Complete channel-chirps of the frame that are still buffered are discarded,
 except one already offered for dispatch, which is described under
-`Ordering`_. Channel-chirps of the frame that have already entered a range
+"Ordering" below. Channel-chirps of the frame that have already entered a range
 pipeline are finished and then discarded by their stale epoch.
 
 A head soft reset, a fatal error or a disable purges the head. The open frame
