@@ -316,13 +316,82 @@ and every ``DROP_COUNT`` to be zero.
        and before its first write-back burst
      - R2, corner case of a head reset with a Doppler tile in flight
 
+Isolation
+~~~~~~~~~
+
+The tests below follow use case 3 of the requirements at the smallest sizes.
+Head 0 runs the one-receiver scene of ``top_smallest_sizes`` and head 1, the
+faulted head, its four-receiver scene. The transceiver can put one fault into a
+frame at a beat index counted from the frame start: a flipped chirp start, a
+chirp cut short (TLAST on that beat and the rest of the channel-chirp left
+out), a link error flag, or a silent stream of a given length before the beat.
+The rest of a faulted frame is still sent. Head 1's frames are sent one at a
+time, each after the previous one's summary or drop, and the memory's cube
+check is released for head 1's cube buffers once both of its slots are FREE
+after a drop, because a dropped frame's range writes are never read and the
+next frame writes them again. Head 0's records must equal the
+model's exactly, its ``STATUS`` must show no drop, fatal error or drain, its
+``SAFETY_STATUS`` bits must stay clear, and ``DROP_COUNT``, ``FRAMES_STARTED``
+and ``FRAMES_DONE`` of both heads must equal the frames sent, dropped and
+written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_isolation_markers``
+     - Head 0 streams 9 frames. Head 1 sends 7 frames, one by one: good, a
+       chirp start at chirp 3 RX 2, good, a chirp cut after beat 9 of chirp 5
+       RX 3, good, a link error flag at chirp 10, good
+     - After each faulted frame ``DROP_COUNT`` holds exactly the causes so
+       far (0 marker, 1 chirp length, 3 link error) and ``STATUS`` shows the
+       drop. Head 1's good frames match the model under their frame numbers
+       (1, 3 and 5 are missing), and its faulted frames write nothing to the
+       ring
+     - Use case 3, malformed markers
+   * - ``top_isolation_stall``
+     - ``stall_timeout`` 64 (1,024 cycles) on head 1. Head 0 streams 5
+       frames. Head 1 sends a good frame, a frame with a pause of 900 cycles,
+       a frame that stops for 3,000 cycles at chirp 7 and then continues, and
+       a good frame
+     - The paused frame is kept and matches the model. The stopped frame is
+       dropped with cause 4 alone. Head 1's last frame matches
+     - Use case 3, stalled stream
+   * - ``top_isolation_slverr``
+     - The memory answers SLVERR for 4 KB inside head 1's cube buffer 0.
+       Head 0 streams 4 frames, head 1 sends one frame into the faulty range.
+       Software then soft-resets head 1, removes the error range, starts head
+       1 again and sends one frame
+     - Head 1 reaches HALTED with both slots FREE, its fatal bit in
+       ``SAFETY_STATUS`` and fatal and drain-done bits in ``STATUS``, no open
+       transaction and no request until it is started again. The soft reset
+       brings it to IDLE. The faulted frame writes no summary and at most a
+       prefix of its records. The frame after the restart (frame 0 again)
+       matches the model
+     - Use case 3, SLVERR on a head's cube
+   * - ``top_isolation_flood``
+     - Head 0 streams 2 frames alone (head 1 disabled). Then head 1 is
+       started and streams one beat per cycle back to back, with a ring that
+       the host never reads, and head 0 streams 2 more frames
+     - Head 0's 4 frames match the model. Head 0's latency from its frame end
+       beat to the write of its summary record is printed for each frame,
+       with the growth of the worst frame during the flood. The growth is
+       measured only and is not a pass condition, because the reserved turns
+       of the Doppler and angle round robins make it depend on where the
+       flood's turns fall. Head 1's counters are printed, and every frame
+       start in its beat log must be either accepted (``FRAMES_STARTED``) or
+       refused for want of a slot (``DROP_COUNT[6]``)
+     - Use case 3, flood, latency measurement
+
 Not covered yet
 ---------------
 
 These are not written yet and are listed in the README's known issues:
-use case 2 (four heads, latency and shares), use case 3 (isolation with
-malformed markers, stalled streams, SLVERR and floods), use case 5
-(interference), the cube writer's share of write beats at peak input (R8),
-and the use case 2 latency measurement (R10, R11). The memory
-model can inject SLVERR and DECERR by address range (``mem_errors`` in a case),
-but no case uses it yet.
+use case 2 (four heads, latency and shares), the use case 3 latency limit
+of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
+and with a firewall violation, use case 5 (interference), the cube writer's
+share of write beats at peak input (R8), and the use case 2 latency
+measurement (R10, R11).

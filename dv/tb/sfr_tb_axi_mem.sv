@@ -104,6 +104,7 @@ module sfr_tb_axi_mem
   bit              allow_rewrite;
   bit              check_cube;
   int              cube_log;
+  int              summary_log;
   longint unsigned cycle;
   longint unsigned seq_counter;
   int unsigned     error_count;
@@ -125,6 +126,7 @@ module sfr_tb_axi_mem
     check_cube = !$test$plusargs("mem_no_cube_check");
     if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
     cube_log = 0;
+    summary_log = 0;
     error_count = 0;
     write_bursts = 0;
     read_bursts = 0;
@@ -158,6 +160,15 @@ module sfr_tb_axi_mem
     range.hi = hi;
     range.resp = resp;
     err_ranges.push_back(range);
+  endfunction
+
+  function automatic void clear_error_ranges();
+    err_ranges.delete();
+  endfunction
+
+  // Log the time of every summary record written to a ring
+  function automatic void open_summary_log(input int fd);
+    summary_log = fd;
   endfunction
 
   function automatic logic [1:0] response_for(input logic [AXI_ADDR_W-1:0] addr,
@@ -236,6 +247,14 @@ module sfr_tb_axi_mem
     end
     if (cube_log != 0 && client == CLIENT_CUBE) begin
       $fdisplay(cube_log, "%h %h %h", key << 5, beat.strb, beat.data);
+    end
+    if (summary_log != 0 && client == CLIENT_OUTPUT) begin
+      for (int half = 0; half < 2; half++) begin
+        if (beat.strb[16*half] && beat.data[128*half +: 2] == REC_SUMMARY) begin
+          $fdisplay(summary_log, "summary %0d %0d %0t", cmd.id[HEAD_W-1:0],
+                    beat.data[128*half + 8 +: 16], $time);
+        end
+      end
     end
     for (int w = 0; w < WORDS_PER_BEAT; w++) begin
       logic [3:0] strobes;

@@ -19,9 +19,11 @@ from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
+from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
+FLOWS = {**FLOWS, **ISOLATION_FLOWS}
 
 
 def log(message):
@@ -107,14 +109,20 @@ class HeadSetup:
                 spec[key] = changes[key]
         return self.build_config(spec)
 
-    def scene_text(self, frames, cfg=None, targets=None, link_error_beat=None):
+    def scene_text(self, frames, cfg=None, targets=None, link_error_beat=None, fault=None,
+                   stream=None):
+        """Scene file of the transceiver. A fault is (frame, kind, beat, value), and stream
+        overrides the head's pacing keys (rate_msps, gap_percent, frame_gap)."""
         cfg = cfg or self.cfg
-        s = self.spec
+        s = dict(self.spec)
+        s.update(stream or {})
         if link_error_beat is None:
             link_error_beat = s.get('link_error_beat', -1)
+        fault = fault or (-1, 0, -1, 0)
         lines = [
             f"size {cfg.n} {cfg.n_chirps} {cfg.num_rx} {cfg.num_tx} {cfg.bands}",
             f"frames {frames} {s.get('gap_percent', 0)} {s.get('frame_gap', 200)} {link_error_beat}",
+            f"fault {fault[0]} {fault[1]} {fault[2]} {fault[3]}",
             f"signal {s.get('rate_msps', 40.0)} {s.get('amplitude', 1000.0)} {s.get('noise', 10.0)}",
             f"grid {1 << cfg.az_log2} {1 << cfg.el_log2}",
         ]
@@ -157,7 +165,7 @@ class HeadSetup:
              | (cfg.num_tx << 16) | (cfg.band_log2 << 20)),
             ("TX_BAND_LO", band_lo),
             ("TX_BAND_HI", band_hi),
-            ("FRONT", (cfg.dc_enable & 1) | (0x2000 << 16)),
+            ("FRONT", (cfg.dc_enable & 1) | (self.spec.get("stall_timeout", 0x2000) << 16)),
             ("INTF_THRESHOLD", 0),
             ("SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16)),
             ("SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16)),
@@ -430,7 +438,8 @@ class Case:
                 f"+max_cycles={self.spec.get('max_cycles', 2000000)}",
                 f"+mem_ready_pct={mem.get('ready_pct', 70)}",
                 f"+mem_lat_min={mem.get('lat_min', 10)}", f"+mem_lat_max={mem.get('lat_max', 80)}",
-                f"+mem_seed={self.seed}", "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}"]
+                f"+mem_seed={self.seed}", "+verilator+rand+reset+2", f"+verilator+seed+{self.seed}",
+                f"+latency_log={self.out / 'latency.txt'}"]
         if self.flow == "core_reset":
             args.append("+mem_allow_rewrite")
         log(f"{self.name}: simulating ({' '.join(args[1:])})")

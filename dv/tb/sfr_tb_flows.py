@@ -660,7 +660,11 @@ def check_plan_counters(case):
             values[int(a, 16)] = int(v, 16)
     errors = 0
     drops = getattr(case, "drops_expected", {})
+    unchecked = getattr(case, "unchecked_heads", set())
     for hs in case.heads:
+        if hs.head in unchecked:
+            case.log(f"  head {hs.head}: counters not checked, the case leaves them open")
+            continue
         for cause in range(7):
             want = drops.get(hs.head, {}).get(cause, 0)
             v = values.get(case.regs.head(hs.head, "DROP_COUNT", cause))

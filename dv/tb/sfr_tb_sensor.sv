@@ -35,6 +35,10 @@ module sfr_tb_sensor
   int  gap_percent;
   int  frame_gap;
   int  link_error_beat;
+  int  fault_frame;
+  int  fault_kind;
+  int  fault_beat;
+  int  fault_value;
   real rate_msps;
   real amplitude;
   real noise_rms;
@@ -48,6 +52,13 @@ module sfr_tb_sensor
   real tgt_az [MAX_TARGETS];
   real tgt_el [MAX_TARGETS];
   real tgt_amp [MAX_TARGETS];
+
+  // Stream faults of one frame, by beat index inside the frame
+  localparam int FAULT_NONE        = 0;
+  localparam int FAULT_CHIRP_START = 1;
+  localparam int FAULT_SHORT_CHIRP = 2;
+  localparam int FAULT_LINK_ERROR  = 3;
+  localparam int FAULT_STALL       = 4;
 
   // Per-chirp synthesis state
   real range_re [MAX_TARGETS][MAX_SAMPLES];
@@ -120,6 +131,8 @@ module sfr_tb_sensor
     fields += code;
     code = $fscanf(fd, "%s %d %d %d %d", key, n_frames, gap_percent, frame_gap, link_error_beat);
     fields += code;
+    code = $fscanf(fd, "%s %d %d %d %d", key, fault_frame, fault_kind, fault_beat, fault_value);
+    fields += code;
     code = $fscanf(fd, "%s %f %f %f", key, rate_msps, amplitude, noise_rms);
     fields += code;
     code = $fscanf(fd, "%s %d %d", key, n_az, n_el);
@@ -141,7 +154,7 @@ module sfr_tb_sensor
     end
     code = $fscanf(fd, "%s", key);
     $fclose(fd);
-    expected = 6 + 5 + 4 + 3 + 4 * n_tx + 3 * n_rx + 2 + 6 * n_targets;
+    expected = 6 + 5 + 5 + 4 + 3 + 4 * n_tx + 3 * n_rx + 2 + 6 * n_targets;
     if (key != "end" || fields != expected || n_targets > MAX_TARGETS
         || n_samples > MAX_SAMPLES) begin
       $display("SENSOR %0d ERROR: malformed scene %s (last token %s)", HEAD, path, key);
@@ -250,18 +263,43 @@ module sfr_tb_sensor
       for (int chirp = 0; chirp < n_chirps && !aborted; chirp++) begin
         prepare_chirp(chirp);
         for (int rx = 0; rx < n_rx && !aborted; rx++) begin
-          for (int beat = 0; beat < beats_per_rx && !aborted; beat++) begin
+          bit cut;
+          cut = 1'b0;
+          for (int beat = 0; beat < beats_per_rx && !aborted && !cut; beat++) begin
             logic [3:0] user;
             logic last;
             logic [127:0] data;
             int index;
+            bit faulty;
             data = make_beat(rx, beat * LANES);
             index = (chirp * n_rx + rx) * beats_per_rx + beat;
+            faulty = (fault_kind != FAULT_NONE && frame == fault_frame && index == fault_beat);
             user[0] = (chirp == 0 && rx == 0 && beat == 0);
             user[1] = (rx == 0 && beat == 0);
             user[2] = (chirp == n_chirps - 1 && rx == n_rx - 1 && beat == beats_per_rx - 1);
             user[3] = (frame == 0 && index == link_error_beat);
             last = (rx == n_rx - 1 && beat == beats_per_rx - 1);
+
+            // apply the scene's fault: a flipped chirp start, a chirp cut short after this
+            // beat, a link error flag, or a silent stream before this beat
+            if (faulty) begin
+              $display("%t SENSOR %0d: fault %0d at beat %0d of frame %0d", $time, HEAD,
+                       fault_kind, index, frame);
+              case (fault_kind)
+                FAULT_CHIRP_START: user[1] = !user[1];
+                FAULT_SHORT_CHIRP: begin
+                  last = 1'b1;
+                  cut = 1'b1;
+                end
+                FAULT_LINK_ERROR: user[3] = 1'b1;
+                FAULT_STALL: begin
+                  tvalid <= 1'b0;
+                  repeat (fault_value) @(posedge clk);
+                  next_time = real'(cycle);
+                end
+                default: ;
+              endcase
+            end
 
             // pace to the sample rate and add random idle cycles
             while (real'(cycle) < next_time) begin

@@ -418,6 +418,7 @@ module sfr_tb_top;
     foreach (ring_file[h]) begin
       if (ring_file[h] != 0) $fclose(ring_file[h]);
     end
+    if (latency_log != 0) $fclose(latency_log);
     $display("TB: %0d cycles, APB errors %0d, memory errors %0d, testbench errors %0d",
              cycle, u_apb.error_count, u_mem.error_count, tb_errors);
     $display("TB: write bursts %0d, read bursts %0d", u_mem.write_bursts, u_mem.read_bursts);
@@ -616,6 +617,9 @@ module sfr_tb_top;
           code = $fscanf(fd, "%h %h %d", a, b, c);
           u_mem.add_error_range(a, b, 2'(c));
         end
+        "mem_error_clear": begin
+          u_mem.clear_error_ranges();
+        end
         "cube_log": begin
           code = $fscanf(fd, "%s", text);
           u_mem.open_cube_log(text);
@@ -725,6 +729,28 @@ module sfr_tb_top;
       for (int h = 0; h < NUM_HEADS; h++) begin
         if (s_axis_tvalid[h] && s_axis_tready[h]) begin
           $fdisplay(stream_trace, "%0d %0d %h %b", cycle, h, s_axis_tuser[h], s_axis_tlast[h]);
+        end
+      end
+    end
+  end
+
+  // Frame end beats and ring summaries with their time, written only when a file is given
+  int latency_log;
+
+  initial begin
+    string path;
+    if ($value$plusargs("latency_log=%s", path)) latency_log = $fopen(path, "w");
+    else latency_log = 0;
+    // Hand the file over after the memory's own initial block has cleared its handle
+    #(1);
+    u_mem.open_summary_log(latency_log);
+  end
+
+  always @(posedge clk) begin
+    if (latency_log != 0 && rst_n) begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (s_axis_tvalid[h] && s_axis_tready[h] && s_axis_tuser[h][2]) begin
+          $fdisplay(latency_log, "end %0d %0t", h, $time);
         end
       end
     end
