@@ -66,6 +66,8 @@ def run_one(row, build):
     (copy / "mutant.log").write_text(result.stdout + result.stderr)
     if result.returncode == 0:
         return row, "survived", ""
+    if "FAIL tb_build" in result.stdout:
+        return row, "not run", "testbench does not build"
     if "timed out after" in result.stdout:
         return row, "not run", "wall-clock time-out"
     return row, "killed", ""
