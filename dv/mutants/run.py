@@ -37,7 +37,11 @@ def apply(copy, row):
     text = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(text) or row["line_text"] not in text[number]:
-        return "line gone"
+        # The line may have moved with edits above it; it is gone only if not found once
+        matches = [i for i, line in enumerate(text) if line.strip() == row["line_text"]]
+        if len(matches) != 1:
+            return "line gone"
+        number = matches[0]
     code, sep, comment = text[number].partition("//")
     if row["old"] not in code:
         return "line gone"
