@@ -103,6 +103,8 @@ module sfr_tb_axi_mem
   int unsigned     latency_max;
   bit              allow_rewrite;
   bit              check_cube;
+  longint unsigned ignore_lo [$];
+  longint unsigned ignore_hi [$];
   int              cube_log;
   int              summary_log;
   longint unsigned cycle;
@@ -196,6 +198,19 @@ module sfr_tb_axi_mem
     cube_log = $fopen(path, "w");
   endfunction
 
+  // Leave an address range out of the cube checks, for a head whose frames are dropped
+  function automatic void ignore_cube(input longint unsigned lo, input longint unsigned hi);
+    ignore_lo.push_back(lo >> 2);
+    ignore_hi.push_back(hi >> 2);
+  endfunction
+
+  function automatic bit ignored(input longint unsigned word);
+    foreach (ignore_lo[i]) begin
+      if (word >= ignore_lo[i] && word < ignore_hi[i]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Forget the cube state of an address range once its head has drained
   function automatic void forget_cube(input longint unsigned lo, input longint unsigned hi);
     longint unsigned word;
@@ -264,7 +279,8 @@ module sfr_tb_axi_mem
       if (strobes != 4'h0 && strobes != 4'hf) begin
         fail($sformatf("client %0d writes part of a sample at %h", client, word << 2));
       end
-      if (strobes != 4'h0 && check_cube && (client == CLIENT_CUBE || client == CLIENT_DOPPLER)) begin
+      if (strobes != 4'h0 && check_cube && !ignored(word)
+          && (client == CLIENT_CUBE || client == CLIENT_DOPPLER)) begin
         byte unsigned state;
         state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
         if (client == CLIENT_CUBE) begin
@@ -293,6 +309,7 @@ module sfr_tb_axi_mem
     for (int i = 0; i < BURST_BEATS_MAX * WORDS_PER_BEAT; i++) begin
       longint unsigned word;
       word = pend.first_key * WORDS_PER_BEAT + longint'(i);
+      if (ignored(word)) continue;
       if (pend.strobes[i / WORDS_PER_BEAT][4 * (i % WORDS_PER_BEAT)] && cube_state.exists(word)) begin
         if (pend.client == CLIENT_CUBE && cube_state[word] == CUBE_RANGE_WRITTEN) begin
           cube_state[word] = CUBE_RANGE_ACKED;
@@ -314,6 +331,7 @@ module sfr_tb_axi_mem
       int vc_words;
       int stale_words;
       key = (longint'(cmd.addr) >> 5) + longint'(beat);
+      if (ignored(key * WORDS_PER_BEAT)) continue;
       vc_words = 0;
       stale_words = 0;
       for (int w = 0; w < WORDS_PER_BEAT; w++) begin
@@ -346,6 +364,7 @@ module sfr_tb_axi_mem
     for (int w = 0; w < WORDS_PER_BEAT; w++) begin
       longint unsigned word;
       word = key * WORDS_PER_BEAT + longint'(w);
+      if (ignored(word)) continue;
       if (cube_state.exists(word) && cube_state[word] == CUBE_RANGE_ACKED) begin
         cube_state[word] = CUBE_RANGE_READ;
       end

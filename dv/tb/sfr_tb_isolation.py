@@ -200,6 +200,8 @@ def flow_isolation_flood(case):
     t.add("print faulty head flooding with its ring never read")
     t.enable((1 << good.head) | (1 << faulty.head))
     t.poll_head_state(HEAD_RUN, 20000)
+    # the flooding head's dropped frames leave unread range data that later frames rewrite
+    t.add(f"cube_ignore {faulty.cube_base[0]:x} {faulty.cube_base[1] + faulty.cube_span:x}")
     scene = case.out / f"scene_h{faulty.head}_flood.txt"
     scene.write_text(faulty.scene_text(case.spec.get("flood_frames", 60), faulty.cfg, stream=flood))
     t.add(f"stream {faulty.head} {scene} {case.out / f'beats_h{faulty.head}_flood.txt'}")

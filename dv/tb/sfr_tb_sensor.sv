@@ -316,8 +316,12 @@ module sfr_tb_sensor
         end
       end
       if (!aborted) begin
-        tvalid <= 1'b0;
-        repeat (frame_gap) @(posedge clk);
+        // A TVALID drop and the next frame's first beat in one time step lose
+        // that beat in Verilator, so TVALID drops only for a real gap
+        if (frame_gap > 0) begin
+          tvalid <= 1'b0;
+          repeat (frame_gap) @(posedge clk);
+        end
         next_time = real'(cycle);
       end
     end

@@ -684,6 +684,10 @@ module sfr_tb_top;
           code = $fscanf(fd, "%h %h", a, b);
           u_mem.forget_cube(a, b);
         end
+        "cube_ignore": begin
+          code = $fscanf(fd, "%h %h", a, b);
+          u_mem.ignore_cube(a, b);
+        end
         "ring_next": begin
           code = $fscanf(fd, "%d %s", a, text);
           hx = HEAD_W'(a);
