@@ -82,7 +82,7 @@ module sfr_doppler_rate_checker
     if (measured_q != 0) begin
       $display("Doppler engine: %0d cycles per full tile on average over %0d tiles, %0d at most (target %0d)",
                total_q / measured_q, measured_q, worst_q, FULL_TILE_CYCLES);
-      if (total_q > longint'(FULL_TILE_CYCLES) * measured_q) begin
+      if (total_q > longint'(FULL_TILE_CYCLES) * measured_q && !$test$plusargs("tile_rate_unchecked")) begin
         $error("Doppler engine above %0d cycles per full tile", FULL_TILE_CYCLES);
       end
     end

@@ -118,12 +118,14 @@ module sfr_tb_axi_mem
   int unsigned w_beat_index;
   int          b_pick;
   int          r_pick;
+  int          doppler_b_extra;
 
   initial begin
     int seed;
     if (!$value$plusargs("mem_ready_pct=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("mem_lat_min=%d", latency_min)) latency_min = 10;
     if (!$value$plusargs("mem_lat_max=%d", latency_max)) latency_max = 80;
+    if (!$value$plusargs("mem_doppler_b_extra=%d", doppler_b_extra)) doppler_b_extra = 0;
     allow_rewrite = $test$plusargs("mem_allow_rewrite");
     check_cube = !$test$plusargs("mem_no_cube_check");
     if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
@@ -456,7 +458,9 @@ module sfr_tb_axi_mem
           bresp_t pend;
           pend.id = cmd.id;
           pend.resp = resp;
-          pend.due = cycle + latency();
+          // Slow write responses of the Doppler engine alone make its tiles' write-backs overlap
+          pend.due = cycle + latency()
+                   + ((cmd.id[AXI_ID_W-1 -: 2] == CLIENT_DOPPLER) ? longint'(doppler_b_extra) : 0);
           pend.seq = seq_counter;
           pend.first_key = longint'(cmd.addr) >> 5;
           pend.client = cmd.id[AXI_ID_W-1 -: 2];

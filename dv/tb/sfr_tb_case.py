@@ -442,6 +442,11 @@ class Case:
                 f"+latency_log={self.out / 'latency.txt'}"]
         if self.flow == "core_reset":
             args.append("+mem_allow_rewrite")
+        # a memory slower than the engine makes the tile rate a memory figure
+        if self.spec.get("tile_rate_unchecked"):
+            args.append("+tile_rate_unchecked")
+        if self.spec.get("mem", {}).get("doppler_b_extra"):
+            args.append(f"+mem_doppler_b_extra={self.spec['mem']['doppler_b_extra']}")
         log(f"{self.name}: simulating ({' '.join(args[1:])})")
         start = time.time()
         with open(self.out / "sim.log", "w") as sim_log:

@@ -24,6 +24,7 @@ module sfr_cube_wqueue
   // Fabric client port
   output logic                    cube_fabric_req_valid,
   input  logic                    cube_fabric_req_ready,
+  input  logic                    req_allow,
   output sfr_mem_req_t            cube_fabric_req,
   output logic                    cube_fabric_wdat_valid,
   input  logic                    cube_fabric_wdat_ready,
@@ -54,14 +55,15 @@ module sfr_cube_wqueue
     .in_ready  (req_in_ready),
     .in_data   (req),
     .out_valid (req_valid),
-    .out_ready (cube_fabric_req_ready),
+    .out_ready (cube_fabric_req_ready && req_allow),
     .out_data  (req_head),
     .count     (req_count)
   );
 
-  assign cube_fabric_req_valid = req_valid;
+  // A request waits while its head's response-order queue is full
+  assign cube_fabric_req_valid = req_valid && req_allow;
   assign cube_fabric_req       = req_head.req;
-  assign req_accept            = req_valid && cube_fabric_req_ready;
+  assign req_accept            = req_valid && req_allow && cube_fabric_req_ready;
   assign req_accepted          = req_head;
 
   // Write data in a RAM with a small prefetch queue in front of the port

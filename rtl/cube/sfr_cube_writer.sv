@@ -167,6 +167,7 @@ module sfr_cube_writer
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_space;
   logic [$clog2(REQ_DEPTH+1)-1:0]   req_space;
   logic                            req_accept;
+  logic [NUM_HEADS-1:0]            order_in_ready;
   sfr_cube_req_t                   req_accepted;
 
   sfr_cube_reader #(
@@ -209,6 +210,7 @@ module sfr_cube_writer
     .req_space              (req_space),
     .cube_fabric_req_valid  (cube_fabric_req_valid),
     .cube_fabric_req_ready  (cube_fabric_req_ready),
+    .req_allow              (order_in_ready[req_accepted.req.tag.head]),
     .cube_fabric_req        (cube_fabric_req),
     .cube_fabric_wdat_valid (cube_fabric_wdat_valid),
     .cube_fabric_wdat_ready (cube_fabric_wdat_ready),
@@ -218,7 +220,6 @@ module sfr_cube_writer
   );
 
   // Slot of every outstanding burst, per head in issue order
-  logic [NUM_HEADS-1:0]         order_in_ready;
   logic [NUM_HEADS-1:0]         order_valid;
   logic [NUM_HEADS-1:0]         order_slot;
   logic [NUM_HEADS-1:0][OUTST_W-1:0] order_count;

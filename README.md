@@ -138,10 +138,16 @@ Features not built yet:
 
 Tests not written yet:
 
-- Use case 2 (four heads, latency and shares over ten frames), use case 3
-  (isolation under malformed markers, a stalled stream, SLVERR and a flood),
-  the four-head peak-rate write stress of R8, and the top-level latency
-  measurements of R10 and R11.
+- Use case 2 (four heads, latency and shares over ten frames), the four-head
+  peak-rate write stress of R8, and the top-level latency measurements of R10
+  and R11. Use case 3 is tested with two heads for malformed markers, a
+  stalled stream, SLVERR on a cube and a flooding head. DECERR, a firewall
+  violation and more than two heads are not.
+- The other head's latency under a fault is measured only in the flood test,
+  against a run with the flooding head disabled: +52% (3,351 against 2,202
+  cycles from frame end to summary). That comparison also changes the
+  scheduler from one enabled head to reserved turns for two, so it does not
+  isolate the fault's effect. No fair reference run exists yet.
 - Three cases found by the ownership model (a frame-end marker before the
   last fence, a second frame during the first frame's last writes, both slots
   written) have no top-level test of their own.
