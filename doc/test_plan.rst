@@ -296,6 +296,22 @@ and every ``DROP_COUNT`` to be zero.
        pending, no drop, configuration error or drain in ``STATUS``. One more
        ``TBL_DATA`` write advances it once. Every frame matches
      - R5, APB reset alone with an access in the first cycle
+   * - ``top_registers``
+     - Reads and writes of the supervisor page (identification, build word,
+       weights, windows), an unmapped offset and a missing head page, a
+       window write to a running head, ring size writes to an idle head, an
+       enable refused for a head with no set, then one frame
+     - Reset values and read-back exact, PSLVERR exactly where the register
+       map says, ``SAFETY_STATUS`` reports the refused enable and clears by
+       W1C, the frame matches
+     - Register map
+   * - ``top_slow_memory``
+     - N = 64, 16 RX, two tiles per frame, with the Doppler engine's write
+       responses delayed by 1,500 more cycles, so responses of two tiles of
+       one head are outstanding together
+     - Every record matches the model, the two-phase cube check holds
+       (gathers only after the right tile's write-back responses)
+     - Per-tile fences under overlapping write-backs
    * - ``top_soft_reset``
      - N = 128, 8 RX, two Doppler tiles. Soft reset at five points, timed on
        the AXI traffic: after 60 cube write bursts (the stream is then cut),

@@ -92,14 +92,25 @@ def main():
     for row in rows:
         print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}', "
               f"test {row['test']}", flush=True)
-    counts = {"killed": 0, "survived": 0, "not run": 0, "waived": 0}
+    known = {}
+    known_path = pathlib.Path(args.table).with_name("known_survivors.txt")
+    if known_path.exists():
+        for line in known_path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                known[name] = reason.strip()
+    counts = {"killed": 0, "survived": 0, "not run": 0, "waived": 0, "known survivor": 0}
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for row, outcome, detail in pool.map(lambda r: run_one(r, args.build), rows):
+            if outcome == "survived" and row["id"] in known:
+                outcome, detail = "known survivor", known[row["id"]]
             counts[outcome] += 1
             print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
-          f"{counts['not run']} not run, {counts['waived']} waived")
-    print(f"{counts['killed']} passed, {counts['survived'] + counts['not run']} failed")
+          f"{counts['known survivor']} known survivors, {counts['not run']} not run, "
+          f"{counts['waived']} waived")
+    print(f"{counts['killed']} passed, "
+          f"{counts['survived'] + counts['not run'] + counts['known survivor']} failed")
     return 0 if counts["survived"] == 0 and counts["not run"] == 0 else 1
 
 

@@ -106,7 +106,7 @@ Only what runs in `make test` or `make model` is listed here.
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, 1 waived (M01, reason in the table) | `make mutants` |
+| Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
 
 `make synth` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,350 ps) was run
 unit by unit on an earlier commit than the one described here. Every unit it
@@ -156,6 +156,12 @@ Tests not written yet:
 - The Doppler engine's tile time is measured as the mean spacing of tile
   fences, which carries the memory model's response jitter. Single spacings
   reach 4,337 cycles.
+
+- Mutant M27 (the order in which the Doppler engine's write-back contexts of
+  one head take write responses) survives every test, including one with
+  overlapping write-backs. It may be equivalent, which is not proved. It is
+  listed in `dv/mutants/known_survivors.txt` and does not fail
+  `make mutants`.
 
 Known weaknesses of the design:
 
