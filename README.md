@@ -194,3 +194,5 @@ Known weaknesses of the design:
   not yet overwritten, and it does not check the tile fence itself.
 - `rtl/ingest/sfr_ingest_head.sv` has about 850 lines, past the 600-line
   guideline. The RTL has not been run through Verible.
+- The fabric testbench and the top-level testbench each have their own AXI
+  memory model, both named `sfr_tb_axi_mem`, and they are not merged yet.
