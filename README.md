@@ -42,11 +42,13 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab` | The CI checks. `.ci/run` installs the Python packages and runs this |
+| `make ci` | The CI checks: lint, test, elab and mutants. `.ci/run` installs the Python packages and runs this |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build |
 | `make test` | Unit and top-level testbenches, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
+| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
+| `make synth` | Yosys and OpenSTA per unit on ASAP7 at 2,350 ps (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
 FFT (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`).
