@@ -78,18 +78,6 @@ module sfr_angle_azimuth
     logic [AZ_W-1:0]        index;
   } candidate_t;
 
-  // Find the lowest set row
-  function automatic logic [ROW_W-1:0] first_row_of(input logic [EL_FFT_MAX-1:0] rows);
-    logic [ROW_W-1:0] row;
-    row = '0;
-    for (int index = EL_FFT_MAX - 1; index >= 0; index--) begin
-      if (rows[index]) begin
-        row = ROW_W'(index);
-      end
-    end
-    return row;
-  endfunction
-
   // Larger power wins, the lower bin on a tie
   function automatic logic better(input candidate_t challenger, input candidate_t holder);
     return (challenger.power > holder.power)
@@ -120,8 +108,8 @@ module sfr_angle_azimuth
   logic [ROW_W-1:0]             next_row;
 
   assign grid_has_rows  = place_azimuth_grid.rows != '0;
-  assign grid_first_row = first_row_of(place_azimuth_grid.rows);
-  assign next_row       = first_row_of(rows_left_q);
+  assign grid_first_row = sfr_angle_first_row(place_azimuth_grid.rows);
+  assign next_row       = sfr_angle_first_row(rows_left_q);
   assign row_done       = cur_valid_q && (beat_q == beat_last_q);
   assign cell_done      = row_done && (rows_left_q == '0);
   assign load           = (!cur_valid_q || cell_done) && place_azimuth_valid && top_azimuth_credit

@@ -89,18 +89,6 @@ module sfr_angle_elevation
     logic [EL_W-1:0]        index;
   } candidate_t;
 
-  // Find the lowest set row
-  function automatic logic [ROW_W-1:0] first_row_of(input logic [EL_FFT_MAX-1:0] rows);
-    logic [ROW_W-1:0] row;
-    row = '0;
-    for (int index = EL_FFT_MAX - 1; index >= 0; index--) begin
-      if (rows[index]) begin
-        row = ROW_W'(index);
-      end
-    end
-    return row;
-  endfunction
-
   // Larger power wins, the lower bin on a tie, an empty lane never
   function automatic logic better(input candidate_t challenger, input candidate_t holder);
     if (!challenger.valid) begin
@@ -157,7 +145,7 @@ module sfr_angle_elevation
   assign elevation_azimuth_ready = take;
   assign feed      = (state_q == EL_FEED);
   assign feed_last = feed && (beat_q == beat_last_q);
-  assign next_row  = first_row_of(rows_left_q);
+  assign next_row  = sfr_angle_first_row(rows_left_q);
 
   assign size_mask       = AZ_W'((1 << job_q.item.az_log2) - 1);
   assign position_center = sfr_angle_bitrev(job_q.peak, job_q.item.az_log2);

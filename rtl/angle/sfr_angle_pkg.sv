@@ -126,4 +126,16 @@ package sfr_angle_pkg;
     return reversed >> (3'(AZ_W) - size_log2);
   endfunction
 
+  // Find the lowest set row
+  function automatic logic [ROW_W-1:0] sfr_angle_first_row(input logic [EL_FFT_MAX-1:0] rows);
+    logic [ROW_W-1:0] row;
+    row = '0;
+    for (int index = EL_FFT_MAX - 1; index >= 0; index--) begin
+      if (rows[index]) begin
+        row = ROW_W'(index);
+      end
+    end
+    return row;
+  endfunction
+
 endpackage
