@@ -155,9 +155,89 @@ DC removal
 
 For each channel-chirp, ``dc = (S + N/2) >> log2(N)`` where ``S`` is the sum of
 its ``N`` samples, separately for I and Q. When ``dc_enable`` is clear, ``dc``
-is zero. The sample entering the range window is ``y = sat_16(x - dc)``.
-Interference zeroing, once enabled, multiplies ``y`` by a taper in the same
-place.
+is zero. The DC-free sample is ``y = sat_16(x - dc)``, and the sample
+entering the range window is ``z = sat_16(rnd(y * w, 15))``, where ``w`` is
+the interference weight of the next section (32768, exactly one, for every
+sample when ``intf_enable`` is clear). The DC estimate is taken over all
+``N`` samples, disturbed ones included, and a zeroed sample enters the window
+as 0, not as ``-dc``.
+
+Interference zeroing
+~~~~~~~~~~~~~~~~~~~~
+
+A foreign chirp that crosses the beat band shows up in every receive channel
+as a short burst of samples far above the channel's usual level. Ingest finds
+the burst in each channel-chirp on the way in, and on the way out to the range
+pipeline it zeroes the burst, widened by a guard, with a raised-cosine taper
+on both edges. Detection, level and carry are kept per head and per receive
+channel. The settings are those of the frame's snapshot: ``intf_enable``,
+``intf_threshold`` (UQ8.8), ``intf_guard`` (samples), ``intf_taper_log2``
+(``k``) and ``intf_wide`` (UQ0.8).
+
+Level
+  Each receive channel ``r`` of a head has a level ``L[r]`` and a valid bit.
+  Whenever the last beat of a channel-chirp of channel ``r`` passes the checks
+  of "Sensor stream", ``L[r]`` becomes that channel-chirp's mean magnitude
+  ``(M + N/2) >> log2(N)`` (``M`` is the sum of ``|I| + |Q|`` over its ``N``
+  samples) and the bit is set. This happens in every accepted frame, whether
+  ``intf_enable`` is set or not and whether the frame is dropped later. The
+  levels and valid bits are cleared while the head is not in RUN and during a
+  purge, so they carry over from one frame to the next, and the first
+  channel-chirp of each channel after the head starts has no level.
+
+Detection
+  A channel-chirp of channel ``r`` uses the level as it stood before its own
+  update, that is the mean magnitude of the most recent earlier channel-chirp
+  of channel ``r``, which for chirp 0 comes from an earlier frame. Its
+  threshold is ``T = min((L[r] * intf_threshold) >> 8, 65536)``, and sample
+  ``n`` is flagged when ``a(n) = |I(n)| + |Q(n)| > T``, computed on the raw
+  input sample (``|-32768|`` is 32768). Nothing is flagged when
+  ``intf_enable`` is clear or the channel has no valid level.
+
+Own span
+  If any sample is flagged, let ``F`` and ``P`` be the first and last flagged
+  sample. The own span is ``[S, E] = [F - intf_guard, P + intf_guard]``
+  clipped to ``[0, N-1]``. Every sample between ``F`` and ``P`` lies in the
+  span, so two bursts in one channel-chirp are zeroed together with the gap
+  between them.
+
+Carry across the chirp boundary
+  The channel-chirp's carry-out is ``P + intf_guard - (N - 1)`` when that is
+  positive and a sample is flagged, and 0 otherwise. The carry-in of chirp
+  ``c`` of channel ``r`` is the carry-out of chirp ``c - 1`` of channel ``r``
+  in the same frame, and 0 for chirp 0. A carry-in ``C > 0`` adds the carry
+  span ``[0, C - 1]``. The guard is never carried backwards, because the
+  previous channel-chirp may already be in a range pipeline when the next one
+  arrives. A burst that crosses the end of chirp ``c`` is therefore zeroed at
+  the end of chirp ``c`` by its own detection, with the taper on the span's
+  left edge, and at the start of chirp ``c + 1`` by that chirp's own
+  detection and by the carry, with the taper on the right edge.
+
+Weight
+  With ``K = 2^k``, the distance ``d(n)`` of sample ``n`` is the smaller of
+  ``max(S - n, n - E, 0)`` for the own span and ``max(n - C + 1, 0)`` for the
+  carry span, taking only the spans that exist. The weight is
+
+  .. code-block:: text
+
+     w(n) = 32768                 if no span exists or d(n) >= K
+     w(n) = R[d(n) * 2^(6-k)]     otherwise
+     R[j] = floor(16384 * (1 - cos(pi * j / 64)) + 0.5),   j = 0 .. 63
+
+  So the span itself gets weight 0 and the ``K - 1`` samples on each side of
+  it rise along a raised cosine. ``k = 0`` zeroes the span with no taper. The
+  table ``R`` is a constant ROM in the design (``R[32] = 16384``,
+  ``R[63] = 32748``).
+
+Wide burst
+  A channel-chirp is wide when it has an own span and
+  ``(E - S + 1) * 256 > intf_wide * N``. The carry span is not counted.
+  Every wide channel-chirp of an accepted frame whose last beat passes the
+  checks sets ``STATUS`` bit 13 and increments ``INTF_WIDE``, and the frame
+  summary's ``intf_wide`` field counts the wide channel-chirps of its frame.
+
+The floating-point twin applies the same spans, found on the same integer
+input samples, and multiplies ``y`` by ``w(n) / 32768``.
 
 Range window
 ~~~~~~~~~~~~
@@ -442,7 +522,10 @@ Records are 128 bits, little-endian, field bit positions as below.
    * - 53
      - deadline
      - The frame missed its deadline before the summary was built
-   * - 127:54
+   * - 67:54
+     - intf_wide
+     - Wide channel-chirps of the frame (see `Interference zeroing`_)
+   * - 127:68
      - reserved
      - Zero
 
@@ -487,7 +570,8 @@ The check refuses a set unless all of these hold:
   enabled, ``D' >= 2 (doppler_guard + T_d) + 1``.
 * ``(2 (range_guard + T_r) + 1 + R_t) x D' <= 8192`` (line buffer cells).
 * ``range_os`` and ``doppler_os`` are clear (order-statistic CFAR is not
-  built), and ``intf_enable`` is clear (interference mitigation is not built).
+  built).
+* ``intf_taper_log2 <= 6`` when ``intf_enable`` is set.
 * ``4 <= az_log2 <= 6``, ``el_log2 <= 4``, ``point_limit <= POINTS_NUM``.
 * Both cube buffers are 4 KB aligned, inside the head's window and do not
   overlap each other or the ring.

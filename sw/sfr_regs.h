@@ -69,6 +69,9 @@
 #define SFR_FRONT_INTF_ENABLE        (1u << 1)
 #define SFR_FRONT_TAPER_LOG2(v)      (((uint32_t)(v) & 0xFu) << 4)
 #define SFR_FRONT_STALL_TIMEOUT(v)   (((uint32_t)(v) & 0xFFFFu) << 16)
+#define SFR_INTF_THRESHOLD_VALUE(threshold, guard, wide) \
+  (((uint32_t)(threshold) & 0xFFFFu) | (((uint32_t)(guard) & 0xFFu) << 16) | \
+   (((uint32_t)(wide) & 0xFFu) << 24))
 #define SFR_SCALE_RD_VALUE(range_scale, doppler_scale) \
   (((uint32_t)(range_scale) & 0x3FFu) | (((uint32_t)(doppler_scale) & 0x1FFu) << 16))
 #define SFR_SCALE_ANGLE_VALUE(az_scale, el_scale, nci_shift) \
@@ -103,6 +106,7 @@
 #define SFR_POINT_EXCESS             0x090u
 #define SFR_DEADLINE_MISSES          0x094u
 #define SFR_CONFIG_ERRORS            0x098u
+#define SFR_INTF_WIDE                0x09Cu
 #define SFR_RANGE_TIME               0x0A0u
 #define SFR_DOPPLER_TIME             0x0A4u
 #define SFR_DOPPLER_BACKLOG_TIME     0x0A8u
@@ -137,6 +141,7 @@
 #define SFR_ST_FATAL                 (1u << 10)
 #define SFR_ST_DRAIN_TIMEOUT         (1u << 11)
 #define SFR_ST_SUMMARY_DROP          (1u << 12)
+#define SFR_ST_INTF_WIDE             (1u << 13)
 
 #define SFR_DROP_MARKER              0u
 #define SFR_DROP_LENGTH              1u

@@ -143,12 +143,13 @@ complete with PSLVERR while ``COMMIT`` is pending.
    * - ``0x00C``
      - ``FRONT``
      - RW
-     - [0] ``dc_enable``, [1] ``intf_enable``, [7:4] ``intf_taper_log2``,
-       [31:16] ``stall_timeout`` in units of 16 cycles
+     - [0] ``dc_enable``, [1] ``intf_enable``, [7:4] ``intf_taper_log2``
+       (0 to 6), [31:16] ``stall_timeout`` in units of 16 cycles
    * - ``0x010``
      - ``INTF_THRESHOLD``
      - RW
-     - [15:0] ``intf_threshold``
+     - [15:0] ``intf_threshold`` (UQ8.8), [23:16] ``intf_guard`` in
+       samples, [31:24] ``intf_wide`` (UQ0.8 of a channel-chirp)
    * - ``0x014``
      - ``SCALE_RD``
      - RW
@@ -270,6 +271,10 @@ complete with PSLVERR while ``COMMIT`` is pending.
      - ``CONFIG_ERRORS``
      - RO
      - Refused commits
+   * - ``0x09C``
+     - ``INTF_WIDE``
+     - RO
+     - Wide interference spans (channel-chirps)
    * - ``0x0A0``
      - ``RANGE_TIME``
      - RO
@@ -360,6 +365,8 @@ is IDLE or HALTED. ``RING_RD_PTR`` can be written at any time.
      - Drain timeout
    * - 12
      - Summary dropped on a full ring
+   * - 13
+     - Wide interference span in a channel-chirp
 
 Tables
 ~~~~~~

@@ -103,11 +103,10 @@ pipelines and the cube writer are shared, a head whose chirps arrive much
 faster than the specification's 40 Msps per receive channel can overflow even
 when the other heads are idle.
 
-For each channel-chirp ingest computes the DC estimate of "DC removal" and the
-mean magnitude ``(M + N/2) >> log2(N)``, where ``M`` is the sum of
-``|I| + |Q|`` over its ``N`` samples. The mean magnitude is kept for
-interference detection and has no effect in this version. Interference
-zeroing multiplies every sample by a taper of exactly one.
+For each channel-chirp ingest computes the DC estimate of "DC removal", the
+mean magnitude that becomes its channel's interference level, and the spans
+of "Interference zeroing". The DC estimate and the spans are applied when the
+channel-chirp is read out towards the range pipeline.
 
 Range window table
 ~~~~~~~~~~~~~~~~~~
