@@ -158,6 +158,8 @@ package sfr_pkg;
     logic                        intf_enable;
     logic [15:0]                 intf_threshold;
     logic [3:0]                  intf_taper_log2;
+    logic [7:0]                  intf_guard;
+    logic [7:0]                  intf_wide;
 
     // FFT scaling, one shift bit per stage
     logic [9:0]                  range_scale;
@@ -304,7 +306,8 @@ package sfr_pkg;
 
   // Frame summary record as written to the ring (16 bytes)
   typedef struct packed {
-    logic [127:70]           reserved;
+    logic [127:68]           reserved;
+    logic [13:0]             intf_wide;
     logic                    flag_deadline;
     logic                    flag_ring_drop;
     logic                    flag_truncated;
@@ -391,6 +394,7 @@ package sfr_pkg;
     logic                          firewall;
     logic                          drain_done;
     logic                          drain_timeout;
+    logic                          intf_wide;
   } sfr_head_evt_t;
 
   // Derived frame geometry

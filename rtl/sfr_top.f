@@ -13,7 +13,11 @@ rtl/sched/sfr_sched_range.sv
 rtl/sched/sfr_sched_stats.sv
 rtl/sched/sfr_sched.sv
 rtl/ingest/sfr_ingest_pkg.sv
+rtl/ingest/sfr_ingest_frame.sv
+rtl/ingest/sfr_ingest_accum.sv
+rtl/ingest/sfr_ingest_meta.sv
 rtl/ingest/sfr_ingest_head.sv
+rtl/ingest/sfr_ingest_taper_rom.sv
 rtl/ingest/sfr_ingest_pipe.sv
 rtl/ingest/sfr_ingest.sv
 rtl/fft/sfr_fft_pkg.sv

@@ -106,6 +106,7 @@ module sfr_top
   logic [NUM_HEADS-1:0]                          ingest_sched_frame_end;
   logic [NUM_HEADS-1:0]                          ingest_sched_frame_drop;
   sfr_head_evt_t [NUM_HEADS-1:0]                 ingest_ctrl_evt;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][13:0]     ingest_slot_wide;
 
   // Range dispatch
   logic [NUM_HEADS-1:0]                          ingest_sched_cc_ready;
@@ -355,7 +356,8 @@ module sfr_top
     .sched_range_dispatch      (sched_range_dispatch),
     .ingest_range_valid        (ingest_range_valid),
     .ingest_range_beat         (ingest_range_beat),
-    .ingest_ctrl_evt           (ingest_ctrl_evt)
+    .ingest_ctrl_evt           (ingest_ctrl_evt),
+    .ingest_slot_wide          (ingest_slot_wide)
   );
 
   sfr_range #(
@@ -508,6 +510,7 @@ module sfr_top
     .sched_slot_epoch           (sched_slot_epoch),
     .sched_slot_sat             (sched_slot_sat),
     .sched_slot_late            (sched_slot_late),
+    .ingest_slot_wide           (ingest_slot_wide),
     .sched_head_purge           (sched_head_purge),
     .sched_detect_pop_valid     (sched_detect_pop_valid),
     .sched_detect_pop_head      (sched_detect_pop_head),

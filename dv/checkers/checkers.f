@@ -15,6 +15,8 @@ dv/checkers/sfr_fabric_checker.sv
 dv/checkers/sfr_fft_checker.sv
 dv/checkers/sfr_ingest_checker.sv
 dv/checkers/sfr_ingest_head_checker.sv
+dv/checkers/sfr_ingest_meta_checker.sv
+dv/checkers/sfr_ingest_accum_checker.sv
 dv/checkers/sfr_ingest_pipe_checker.sv
 dv/checkers/sfr_output_checker.sv
 dv/checkers/sfr_range_pipe_checker.sv

@@ -2,13 +2,16 @@
 
 module sfr_ingest_pipe_checker
   import sfr_pkg::*;
+  import sfr_ingest_pkg::*;
 (
   input logic          clk,
   input logic          rst_n,
   input logic          job_valid,
   input logic          next_valid,
   input logic          range_valid,
-  input sfr_range_in_t range_beat
+  input sfr_range_in_t range_beat,
+  input logic          taper_valid,
+  input logic [LANES-1:0][TAPER_W-1:0] taper
 );
 
   logic in_job_q;
@@ -32,6 +35,12 @@ module sfr_ingest_pipe_checker
   a_job_starts_first : assert property (@(posedge clk) disable iff (!rst_n)
     range_valid && !in_job_q |-> range_beat.first);
 
+  // An interference weight never exceeds one
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_taper_at_most_one : assert property (@(posedge clk) disable iff (!rst_n)
+      taper_valid |-> (taper[lane] <= TAPER_W'(32768)));
+  end
+
 endmodule
 
 bind sfr_ingest_pipe sfr_ingest_pipe_checker u_sfr_ingest_pipe_checker (
@@ -40,5 +49,7 @@ bind sfr_ingest_pipe sfr_ingest_pipe_checker u_sfr_ingest_pipe_checker (
   .job_valid   (job_valid),
   .next_valid  (next_valid_q),
   .range_valid (ingest_range_valid),
-  .range_beat  (ingest_range_beat)
+  .range_beat  (ingest_range_beat),
+  .taper_valid (valid_q[4]),
+  .taper       (taper_s4)
 );

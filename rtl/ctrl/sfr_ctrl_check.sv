@@ -112,7 +112,8 @@ module sfr_ctrl_check
 
       line_ok_s1 <= ((24'(line_rows) << dprime_log2) <= 24'(LINE_CELLS));
 
-      misc_ok_s1 <= !cfg.range_os && !cfg.doppler_os && !cfg.intf_enable
+      misc_ok_s1 <= !cfg.range_os && !cfg.doppler_os
+                 && (!cfg.intf_enable || (cfg.intf_taper_log2 <= 4'd6))
                  && (cfg.az_log2 >= 3'd4) && (cfg.az_log2 <= 3'd6) && (cfg.el_log2 <= 3'd4)
                  && (int'(cfg.point_limit) <= POINTS_NUM)
                  && (cfg.stall_timeout != '0);

@@ -95,7 +95,7 @@ module sfr_ctrl_head
   localparam logic [11:0] OFS_TBL_STATE   = 12'h0E8;
 
   localparam int NUM_PENDING  = 16;
-  localparam int NUM_COUNTERS = 7;
+  localparam int NUM_COUNTERS = 8;
   localparam int NUM_TABLES   = 4;
 
   // Status bits
@@ -112,7 +112,8 @@ module sfr_ctrl_head
   localparam int ST_FATAL         = 10;
   localparam int ST_DRAIN_TIMEOUT = 11;
   localparam int ST_SUMMARY_DROP  = 12;
-  localparam int STATUS_W         = 13;
+  localparam int ST_INTF_WIDE     = 13;
+  localparam int STATUS_W         = 14;
 
   // Pending set, active set and commit
   logic [NUM_PENDING-1:0][31:0]          pending_q;
@@ -199,6 +200,8 @@ module sfr_ctrl_head
     pending_cfg.intf_taper_log2    = pending_q[3][7:4];
     pending_cfg.stall_timeout      = pending_q[3][31:16];
     pending_cfg.intf_threshold     = pending_q[4][15:0];
+    pending_cfg.intf_guard         = pending_q[4][23:16];
+    pending_cfg.intf_wide          = pending_q[4][31:24];
     pending_cfg.range_scale        = pending_q[5][9:0];
     pending_cfg.doppler_scale      = pending_q[5][24:16];
     pending_cfg.az_scale           = pending_q[6][5:0];
@@ -457,6 +460,7 @@ module sfr_ctrl_head
     status_set[ST_FATAL]         = fatal_event;
     status_set[ST_DRAIN_TIMEOUT] = unit_evt.drain_timeout;
     status_set[ST_SUMMARY_DROP]  = unit_evt.summary_drop;
+    status_set[ST_INTF_WIDE]     = unit_evt.intf_wide;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -486,7 +490,7 @@ module sfr_ctrl_head
   end
 
   // Event counters
-  assign counter_inc = {config_error, unit_evt.deadline_miss, unit_evt.point_excess,
+  assign counter_inc = {unit_evt.intf_wide, config_error, unit_evt.deadline_miss, unit_evt.point_excess,
                         unit_evt.summary_drop, unit_evt.ring_drop, unit_evt.frame_done,
                         unit_evt.frame_start};
 

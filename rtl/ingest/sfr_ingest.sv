@@ -35,7 +35,8 @@ module sfr_ingest
   input  sfr_range_dispatch_t                                  sched_range_dispatch,
   output logic        [1:0]                                    ingest_range_valid,
   output sfr_range_in_t [1:0]                                  ingest_range_beat,
-  output sfr_head_evt_t [NUM_HEADS-1:0]                        ingest_ctrl_evt
+  output sfr_head_evt_t [NUM_HEADS-1:0]                        ingest_ctrl_evt,
+  output logic        [NUM_HEADS-1:0][NUM_SLOTS-1:0][INTF_WIDE_W-1:0] ingest_slot_wide
 );
 
   localparam int NUM_PIPES = 2;
@@ -43,12 +44,16 @@ module sfr_ingest
   // Snapshot fields used on egress
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][9:0] snap_scale_q;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]      snap_bank_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][GUARD_W-1:0]      snap_guard_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][TAPER_LOG2_W-1:0] snap_taper_q;
 
   always_ff @(posedge clk) begin
     for (int head = 0; head < NUM_HEADS; head++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         snap_scale_q[head][slot] <= sched_snap[head][slot].range_scale;
         snap_bank_q[head][slot]  <= sched_snap[head][slot].bank_range_win;
+        snap_guard_q[head][slot] <= sched_snap[head][slot].intf_guard;
+        snap_taper_q[head][slot] <= TAPER_LOG2_W'(sched_snap[head][slot].intf_taper_log2);
       end
     end
   end
@@ -69,6 +74,7 @@ module sfr_ingest
   logic [NUM_HEADS-1:0][LANES-1:0][WINDOW_W-1:0] head_win_data;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]           head_busy;
   logic [NUM_HEADS-1:0]                          head_tbl_wr;
+  logic [NUM_HEADS-1:0]                          head_intf_wide;
 
   // Per-pipe wiring
   logic [NUM_PIPES-1:0]                          pipe_job_valid;
@@ -99,6 +105,9 @@ module sfr_ingest
     dispatch_job.hdr.range_log2 = cc.range_log2;
     dispatch_job.hdr.scale      = snap_scale_q[dispatch_head][cc.tag.slot];
     dispatch_job.dc             = cc.dc;
+    dispatch_job.span           = cc.span;
+    dispatch_job.guard          = snap_guard_q[dispatch_head][cc.tag.slot];
+    dispatch_job.taper_log2     = snap_taper_q[dispatch_head][cc.tag.slot];
     dispatch_job.bank           = snap_bank_q[dispatch_head][cc.tag.slot];
     dispatch_job.last_beat      = 8'((9'd1 << (cc.range_log2 - 4'd2)) - 9'd1);
 
@@ -184,7 +193,9 @@ module sfr_ingest
       .egress_head_win_index   (head_win_index[head]),
       .head_egress_rd_data     (head_rd_data[head]),
       .head_egress_win_data    (head_win_data[head]),
-      .head_sched_busy         (head_busy[head])
+      .head_sched_busy         (head_busy[head]),
+      .head_ctrl_intf_wide     (head_intf_wide[head]),
+      .head_output_slot_wide   (ingest_slot_wide[head])
     );
   end
 
@@ -225,10 +236,11 @@ module sfr_ingest
       ingest_ctrl_evt[head].frame_start = head_frame_accept[head];
       ingest_ctrl_evt[head].frame_end   = head_frame_end[head];
       ingest_ctrl_evt[head].drop        = head_drop[head];
+      ingest_ctrl_evt[head].intf_wide   = head_intf_wide[head];
     end
   end
 
   logic unused_ok;
-  assign unused_ok = ^{ctrl_tbl_wr.data[31:WINDOW_W], sched_snap, cc.magnitude};
+  assign unused_ok = ^{ctrl_tbl_wr.data[31:WINDOW_W], sched_snap};
 
 endmodule

@@ -32,16 +32,19 @@ module sfr_ingest_pipe
 
   localparam int STAGES    = 7;
   localparam int PRODUCT_W = SAMPLE_W + 18;
-  localparam logic [16:0] TAPER_ONE = 17'd32768;
   localparam logic signed [PRODUCT_W-1:0] ROUND_HALF  = PRODUCT_W'(16384);
   localparam logic signed [PRODUCT_W-1:0] PRODUCT_MAX = PRODUCT_W'(32767);
   localparam logic signed [PRODUCT_W-1:0] PRODUCT_MIN = -PRODUCT_W'(32768);
 
+  localparam int DIST_W    = 12;
+  localparam logic [DIST_W-1:0] DIST_FAR = DIST_W'(2047);
+
   typedef struct packed {
-    sfr_range_hdr_t hdr;
-    sfr_cplx16_t    dc;
-    logic           first;
-    logic           last;
+    sfr_range_hdr_t              hdr;
+    sfr_cplx16_t                 dc;
+    logic [TAPER_LOG2_W-1:0]     taper_log2;
+    logic                        first;
+    logic                        last;
   } sfr_pipe_ctl_t;
 
   // Job queue of two: the job being read and the one that follows it
@@ -138,10 +141,11 @@ module sfr_ingest_pipe
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      ctl_q[1].hdr   <= cur_q.hdr;
-      ctl_q[1].dc    <= cur_q.dc;
-      ctl_q[1].first <= (beat_q == '0);
-      ctl_q[1].last  <= issue_last;
+      ctl_q[1].hdr        <= cur_q.hdr;
+      ctl_q[1].dc         <= cur_q.dc;
+      ctl_q[1].taper_log2 <= cur_q.taper_log2;
+      ctl_q[1].first      <= (beat_q == '0);
+      ctl_q[1].last       <= issue_last;
     end
     for (int stage = 2; stage <= STAGES; stage++) begin
       if (valid_q[stage-1]) begin
@@ -186,20 +190,84 @@ module sfr_ingest_pipe
     end
   end
 
-  // Interference taper, one until zeroing is built
-  logic [16:0]                                taper_s4;
+  // Distances of each lane's sample to the own span and the carry span
+  logic        [LANES-1:0][DIST_W-1:0] left_s1;
+  logic        [LANES-1:0][DIST_W-1:0] right_s1;
+  logic        [LANES-1:0][DIST_W-1:0] carry_s1;
+  logic        [LANES-1:0][DIST_W-2:0] own_s2;
+  logic        [LANES-1:0][DIST_W-2:0] after_carry_s2;
+  logic        [LANES-1:0]             far_s3;
+  logic        [LANES-1:0][TAPER_ADDR_W-1:0] taper_addr_s3;
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [DIST_W-1:0] index;
+        index = DIST_W'({beat_q, 2'(lane)});
+        if (cur_q.span.any) begin
+          left_s1[lane]  <= DIST_W'(cur_q.span.first) - DIST_W'(cur_q.guard) - index;
+          right_s1[lane] <= index - DIST_W'(cur_q.span.last) - DIST_W'(cur_q.guard);
+        end else begin
+          left_s1[lane]  <= DIST_FAR;
+          right_s1[lane] <= DIST_FAR;
+        end
+        if (cur_q.span.carry != '0) begin
+          carry_s1[lane] <= index - DIST_W'(cur_q.span.carry) + DIST_W'(1);
+        end else begin
+          carry_s1[lane] <= DIST_FAR;
+        end
+      end
+    end
+  end
+
+  // Clamp each distance at zero inside its span
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic signed [DIST_W-1:0] own;
+        own = ($signed(left_s1[lane]) > $signed(right_s1[lane])) ? left_s1[lane] : right_s1[lane];
+        own_s2[lane]         <= own[DIST_W-1] ? '0 : own[DIST_W-2:0];
+        after_carry_s2[lane] <= carry_s1[lane][DIST_W-1] ? '0 : carry_s1[lane][DIST_W-2:0];
+      end
+    end
+  end
+
+  // Take the nearer span and scale the distance to the table
+  always_ff @(posedge clk) begin
+    if (valid_q[2]) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [DIST_W-2:0] distance;
+        distance = (own_s2[lane] < after_carry_s2[lane]) ? own_s2[lane] : after_carry_s2[lane];
+        far_s3[lane]        <= (distance >> ctl_q[2].taper_log2) != '0;
+        taper_addr_s3[lane] <= TAPER_ADDR_W'(distance << (3'(TAPER_LOG2_MAX) - ctl_q[2].taper_log2));
+      end
+    end
+  end
+
+  // Look up the raised-cosine weight
+  logic [LANES-1:0][TAPER_W-1:0] taper_s4;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_taper
+    sfr_ingest_taper_rom u_taper (
+      .clk      (clk),
+      .enable   (valid_q[3]),
+      .one      (far_s3[lane]),
+      .addr     (taper_addr_s3[lane]),
+      .weight_q (taper_s4[lane])
+    );
+  end
+
+  // Apply the interference weight
   logic signed [LANES-1:0][1:0][PRODUCT_W-1:0] product_s5;
   logic signed [LANES-1:0][1:0][PRODUCT_W-1:0] product_s6;
   logic        [LANES-1:0][WINDOW_W-1:0]       window_s5;
   logic        [LANES-1:0][WINDOW_W-1:0]       window_s6;
 
-  assign taper_s4 = TAPER_ONE;
-
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        product_s5[lane][0] <= data_s4[lane].re * $signed({1'b0, taper_s4});
-        product_s5[lane][1] <= data_s4[lane].im * $signed({1'b0, taper_s4});
+        product_s5[lane][0] <= data_s4[lane].re * $signed({1'b0, taper_s4[lane]});
+        product_s5[lane][1] <= data_s4[lane].im * $signed({1'b0, taper_s4[lane]});
       end
       window_s5 <= window_s4;
     end

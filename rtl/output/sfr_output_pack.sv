@@ -14,6 +14,7 @@ module sfr_output_pack
   input  logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0][EPOCH_W-1:0] sched_slot_epoch,
   input  logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         sched_slot_sat,
   input  logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         sched_slot_late,
+  input  logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0][13:0]   ingest_slot_wide,
   input  logic          [NUM_HEADS-1:0]                        sched_head_purge,
 
   output logic                                                 pack_stage_read,
@@ -173,6 +174,7 @@ module sfr_output_pack
     summary.flag_truncated = (entry.excess != '0);
     summary.flag_ring_drop = (dropped_q[head_q] != '0);
     summary.flag_deadline  = sched_slot_late[head_q][entry.tag.slot];
+    summary.intf_wide      = ingest_slot_wide[head_q][entry.tag.slot];
   end
 
   // Decide what the entry under the read port becomes
