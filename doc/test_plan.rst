@@ -166,6 +166,18 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        chain, every target found with its shift, CFAR edge windows, SNR code,
        parabola, record packing
      - Model correctness
+   * - ``unit_ingest``
+     - ``sfr_ingest`` alone with one head: five cases of noise and a tone with
+       foreign-chirp bursts, inside a chirp, across a chirp boundary, ending
+       exactly on it and wider than a third of the chirp, at N = 64, 128 and
+       256 with 1 to 4 RX, beats back to back or paced, taper lengths 1 to
+       64, and mitigation off
+     - Every range beat equals the sample computed in the test script from
+       "DC removal" and "Interference zeroing", and the wide-span events and
+       the last frame's summary count equal the script's. A case with
+       mitigation on and a taper fails if it reaches no carry-in, carry-only
+       span, clipped span or tapered sample
+     - Interference zeroing, the burst across a chirp boundary
    * - ``top_smallest_sizes``
      - Two heads at once at N = 64 and N_c = 32, one with 1 RX and B = 8, one
        with 4 RX and range-only CFAR, 2 frames each

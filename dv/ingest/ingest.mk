@@ -1,0 +1,34 @@
+# Ingest interference testbench
+
+BUILD ?= build/ingest
+SIM   := $(BUILD)/sim/Vtb_ingest
+SRCS  := rtl/sfr_pkg.sv \
+         rtl/common/sfr_ram_1r1w.sv \
+         rtl/ingest/sfr_ingest_pkg.sv \
+         rtl/ingest/sfr_ingest_frame.sv \
+         rtl/ingest/sfr_ingest_accum.sv \
+         rtl/ingest/sfr_ingest_meta.sv \
+         rtl/ingest/sfr_ingest_head.sv \
+         rtl/ingest/sfr_ingest_taper_rom.sv \
+         rtl/ingest/sfr_ingest_pipe.sv \
+         rtl/ingest/sfr_ingest.sv \
+         dv/checkers/sfr_ingest_checker.sv \
+         dv/checkers/sfr_ingest_head_checker.sv \
+         dv/checkers/sfr_ingest_meta_checker.sv \
+         dv/checkers/sfr_ingest_accum_checker.sv \
+         dv/checkers/sfr_ingest_pipe_checker.sv \
+         dv/ingest/tb_ingest.sv
+
+.PHONY: test build
+
+build: $(SIM)
+
+$(SIM): $(SRCS) dv/ingest/ingest.mk
+	@echo "ingest: building testbench"
+	@mkdir -p $(BUILD)/sim
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  -Mdir $(BUILD)/sim --top-module tb_ingest -o Vtb_ingest syn/lint.vlt $(SRCS) \
+	  > $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
+
+test: $(SIM)
+	@python3 dv/ingest/run_ingest.py --sim $(SIM) --build $(BUILD)

@@ -1,0 +1,274 @@
+#!/usr/bin/env python3
+"""Run directed interference cases through ingest and compare every range beat.
+
+The expected samples are computed here from the interface specification
+("DC removal" and "Interference zeroing"), not from the design.
+"""
+
+import argparse
+import math
+import random
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# name, seed, N log2, chirps log2, RX, frames, DC, intf, threshold, guard, taper log2, wide, gap
+CASES = [
+    ("one_rx_back_to_back", 1, 6, 5, 1, 2, 0, 1, 768, 5, 3, 64, 0),
+    ("four_rx_paced", 2, 7, 5, 4, 2, 1, 1, 1024, 20, 6, 40, 3),
+    ("hard_zero_no_guard", 3, 6, 5, 2, 1, 1, 1, 640, 0, 0, 10, 1),
+    ("long_guard_wide", 4, 8, 5, 2, 1, 0, 1, 900, 60, 5, 30, 0),
+    ("mitigation_off", 5, 6, 5, 3, 1, 1, 0, 768, 5, 3, 64, 1),
+]
+
+
+def sat16(v):
+    return max(-32768, min(32767, v))
+
+
+def taper_table():
+    return [math.floor(16384.0 * (1.0 - math.cos(math.pi * j / 64)) + 0.5) for j in range(64)]
+
+
+def make_frames(rng, n, chirps, num_rx, frames):
+    """Noise and a tone in every channel, with bursts placed as a foreign chirp would."""
+    out = []
+    for _ in range(frames):
+        frame = []
+        # burst positions in chirp time, the same for every channel
+        bursts = {}
+        for c in range(chirps):
+            kind = rng.random()
+            if kind < 0.35:
+                start = rng.randrange(0, n - 4)
+                bursts.setdefault(c, []).append((start, min(n, start + rng.randrange(2, 12))))
+            elif kind < 0.5:
+                # across the boundary into the next chirp
+                length = rng.randrange(2, 8)
+                bursts.setdefault(c, []).append((n - length, n))
+                if c + 1 < chirps:
+                    bursts.setdefault(c + 1, []).append((0, rng.randrange(0, 6)))
+            elif kind < 0.55:
+                # ends exactly on the boundary, so only the carry reaches the next chirp
+                bursts.setdefault(c, []).append((n - 3, n))
+            elif kind < 0.6:
+                # a wide burst
+                start = rng.randrange(0, n // 2)
+                bursts.setdefault(c, []).append((start, start + n // 3))
+        for c in range(chirps):
+            chirp = []
+            for r in range(num_rx):
+                samples = []
+                for i in range(n):
+                    phase = 2 * math.pi * (0.11 * i + 0.3 * r + 0.05 * c)
+                    re_v = int(round(900 * math.cos(phase) + rng.gauss(0, 150))) + 40
+                    im_v = int(round(900 * math.sin(phase) + rng.gauss(0, 150))) - 25
+                    for start, end in bursts.get(c, []):
+                        if start <= i < end:
+                            re_v = rng.choice([-1, 1]) * rng.randrange(15000, 32768)
+                            im_v = rng.choice([-1, 1]) * rng.randrange(15000, 32768)
+                    samples.append((sat16(re_v), sat16(im_v)))
+                chirp.append(samples)
+            frame.append(chirp)
+        out.append(frame)
+    # one full-scale negative sample, whose magnitude is 32768 per part
+    out[0][1][0][5] = (-32768, -32768)
+    return out
+
+
+def beat_lines(frames, n, num_rx, rng, gap):
+    lines = []
+    per = n // 4
+    for frame in frames:
+        chirps = len(frame)
+        frame_start = len(lines)
+        for c in range(chirps):
+            for r in range(num_rx):
+                for b in range(per):
+                    user = 0
+                    if c == 0 and r == 0 and b == 0:
+                        user |= 1
+                    if r == 0 and b == 0:
+                        user |= 2
+                    last = int(r == num_rx - 1 and b == per - 1)
+                    if last and c == chirps - 1:
+                        user |= 4
+                    data = 0
+                    for lane in range(4):
+                        re_v, im_v = frame[c][r][4 * b + lane]
+                        data |= ((re_v & 0xFFFF) | ((im_v & 0xFFFF) << 16)) << (32 * lane)
+                    idle = rng.randrange(0, gap + 1) if gap else 0
+                    lines.append(f"{user:x} {last:x} {data:032x} {idle}")
+        # pause before every frame
+        head, _, _ = lines[frame_start].rpartition(" ")
+        lines[frame_start] = f"{head} 50"
+    return lines
+
+
+def expected(frames, n, num_rx, dc_enable, intf, threshold, guard, k, wide):
+    """Range beats and wide counts of the interface specification, frame after frame."""
+    log2n = n.bit_length() - 1
+    table = taper_table()
+    level = [None] * 16
+    beats = []
+    cover = {"carry": 0, "carry_only": 0, "clipped_end": 0, "clipped_start": 0, "partial": 0}
+    wide_total = 0
+    wide_last_frame = 0
+    for frame in frames:
+        carry = [0] * 16
+        wide_frame = 0
+        for c, chirp in enumerate(frame):
+            for r in range(num_rx):
+                x = chirp[r]
+                mags = [abs(a) + abs(b) for a, b in x]
+                mean = (sum(mags) + n // 2) >> log2n
+                if dc_enable:
+                    dc_re = (sum(a for a, _ in x) + n // 2) >> log2n
+                    dc_im = (sum(b for _, b in x) + n // 2) >> log2n
+                else:
+                    dc_re = dc_im = 0
+                flagged = []
+                if intf and level[r] is not None:
+                    t = min((level[r] * threshold) >> 8, 65536)
+                    flagged = [i for i in range(n) if mags[i] > t]
+                spans = []
+                carry_in = carry[r] if c > 0 else 0
+                if flagged:
+                    first, last = flagged[0], flagged[-1]
+                    s = max(first - guard, 0)
+                    e = min(last + guard, n - 1)
+                    spans.append((s, e))
+                    carry[r] = max(last + guard - (n - 1), 0)
+                    if (e - s + 1) * 256 > wide * n:
+                        wide_frame += 1
+                else:
+                    carry[r] = 0
+                if carry_in > 0:
+                    spans.append((0, carry_in - 1))
+                    cover["carry"] += 1
+                    cover["carry_only"] += int(not flagged)
+                if flagged:
+                    cover["clipped_end"] += int(flagged[-1] + guard > n - 1)
+                    cover["clipped_start"] += int(flagged[0] - guard < 0)
+                level[r] = mean
+                out = []
+                for i in range(n):
+                    w = 32768
+                    if spans:
+                        d = min(max(s - i, i - e, 0) for s, e in spans)
+                        if d < (1 << k):
+                            w = table[d << (6 - k)]
+                            cover["partial"] += int(w != 0)
+                    y_re = sat16(x[i][0] - dc_re)
+                    y_im = sat16(x[i][1] - dc_im)
+                    z_re = sat16((y_re * w + (1 << 14)) >> 15)
+                    z_im = sat16((y_im * w + (1 << 14)) >> 15)
+                    out.append((z_re, z_im))
+                for b in range(n // 4):
+                    beats.append((c, r, out[4 * b:4 * b + 4]))
+        wide_total += wide_frame
+        wide_last_frame = wide_frame
+    return beats, wide_total, wide_last_frame, cover
+
+
+def run_case(sim, build, case):
+    (name, seed, log2n, chirp_log2, num_rx, nframes, dc, intf, thr, guard, k, wide, gap) = case
+    n = 1 << log2n
+    chirps = 1 << chirp_log2
+    rng = random.Random(seed)
+    frames = make_frames(rng, n, chirps, num_rx, nframes)
+    beat_path = build / f"{name}_beats.txt"
+    out_path = build / f"{name}_out.txt"
+    lines = beat_lines(frames, n, num_rx, rng, gap)
+    beat_path.write_text("\n".join(lines) + "\n")
+    cmd = [str(sim), f"+range_log2={log2n}", f"+chirp_log2={chirp_log2}", f"+num_rx={num_rx}",
+           f"+dc_enable={dc}", f"+intf_enable={intf}", f"+threshold={thr}", f"+guard={guard}",
+           f"+taper_log2={k}", f"+wide={wide}", f"+beats={beat_path}", f"+out={out_path}",
+           "+cycles=2000000", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    print(f"ingest: running {name}", flush=True)
+    try:
+        result = subprocess.run(cmd, capture_output=True, text=True, timeout=300)
+        output = result.stdout + result.stderr
+    except subprocess.TimeoutExpired:
+        output = "timeout\n"
+    (build / f"{name}.log").write_text(output)
+    errors = 0
+    if "error" in output or "Assertion failed" in output or "watchdog" in output:
+        for line in output.splitlines():
+            if "error" in line or "Assertion" in line or "watchdog" in line:
+                print(f"  {line}")
+        errors += 1
+    match = re.search(r"result beats (\d+) wide_events (\d+) slot_wide (\d+) (\d+) accepts (\d+)",
+                      output)
+    if match is None:
+        print(f"ingest: {name} FAIL (no result line)")
+        return False
+    want_beats, want_wide, want_last, cover = expected(frames, n, num_rx, dc, intf, thr, guard,
+                                                       k, wide)
+    got = []
+    for line in out_path.read_text().splitlines():
+        fields = line.split()
+        bits = int(fields[3], 16)
+        lanes = []
+        for lane in range(4):
+            word = (bits >> (32 * lane)) & 0xFFFFFFFF
+            re_v, im_v = word & 0xFFFF, word >> 16
+            lanes.append((re_v - 65536 if re_v >= 32768 else re_v,
+                          im_v - 65536 if im_v >= 32768 else im_v))
+        got.append((int(fields[1]), int(fields[2]), lanes))
+    if len(got) != len(want_beats):
+        print(f"  {len(got)} beats out, expected {len(want_beats)}")
+        errors += 1
+    mismatches = 0
+    zeroed = 0
+    for index, (g, w) in enumerate(zip(got, want_beats)):
+        zeroed += sum(1 for s in w[2] if s == (0, 0))
+        if g != w:
+            if mismatches < 5:
+                print(f"  beat {index} (chirp {w[0]} rx {w[1]}): got {g[2]}, expected {w[2]}")
+            mismatches += 1
+    if mismatches:
+        print(f"  {mismatches} beats differ")
+        errors += 1
+    slot_wide = int(match.group(3)) + int(match.group(4))
+    accepts = int(match.group(5))
+    last_slot_wide = int(match.group(3)) if accepts % 2 == 1 else int(match.group(4))
+    if int(match.group(2)) != want_wide:
+        print(f"  {match.group(2)} wide events, expected {want_wide}")
+        errors += 1
+    if last_slot_wide != want_last:
+        print(f"  last frame's wide count {last_slot_wide}, expected {want_last}")
+        errors += 1
+    print(f"  {len(got)} beats, {zeroed} zeroed samples expected, {want_wide} wide "
+          f"channel-chirps (slot counts sum {slot_wide})")
+    print("  channel-chirps with a carry-in {carry} ({carry_only} with no own span), spans clipped "
+          "at the end {clipped_end} and at the start {clipped_start}, tapered samples "
+          "{partial}".format(**cover))
+    if intf and k > 0 and min(cover.values()) == 0:
+        print("  the case does not reach every span kind")
+        errors += 1
+    ok = errors == 0
+    print(f"ingest: {name} {'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--build", required=True)
+    args = parser.parse_args()
+    build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    for case in CASES:
+        if run_case(Path(args.sim), build, case):
+            passed += 1
+        else:
+            failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
