@@ -102,6 +102,81 @@ drop queued work of the head that has not started (ingest buffers, cell
 queues, record staging) and hold no new work of the head. Work already in an
 engine finishes and is discarded by its stale epoch.
 
+Ingest
+------
+
+Each head of ``sfr_ingest`` is one ``sfr_ingest_head``, and the two egress
+pipes ``sfr_ingest_pipe`` read the heads' buffers for the two range
+pipelines. A head is split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``sfr_ingest_head``
+     - Input registers, buffer pointers and rollback, data buffer and range
+       window RAMs, busy vector
+   * - ``sfr_ingest_frame``
+     - Marker checks, frame decisions, beat position, stall timer, the
+       frame's settings
+   * - ``sfr_ingest_accum``
+     - DC and magnitude sums, receive-channel levels, interference detection,
+       carry and wide-span count
+   * - ``sfr_ingest_meta``
+     - Channel-chirp metadata FIFO in ``sfr_ram_1r1w`` with a head register
+
+Beats are registered twice before the checks. The second stage holds the
+beat's sums and the magnitude ``|I| + |Q|`` of each lane, and a beat that
+passes the checks is written to the buffer and accumulated in the same cycle.
+
+Metadata FIFO
+~~~~~~~~~~~~~
+
+The 64 entries of a head's metadata FIFO are held in the RAM wrapper with a
+read latency of two. The entry at the read pointer is copied into a head
+register, which is what the scheduler is offered and what a dispatch reads. A
+push into an empty FIFO is written through into the head register. After a
+pop that leaves entries behind, the next entry is read from the RAM and the
+head is invalid for two cycles, during which ``cc_ready`` is low. A rollback
+or purge that leaves the FIFO empty cancels the read. The rollback and purge
+rules themselves are unchanged, and an offered head is never removed.
+
+Interference detection
+~~~~~~~~~~~~~~~~~~~~~~
+
+A channel-chirp's threshold comes from its receive channel's level, which the
+previous channel-chirp of that channel writes in its push cycle. With one
+receive channel that write can land one cycle after the next channel-chirp's
+first beat, so the level is read when beat 1 is taken. The product with
+``intf_threshold`` takes two stages, and the threshold is ready three cycles
+after beat 1. Beats 0 to 3 are held and compared together with beat 4, which
+is taken at least three cycles after beat 1, and every later beat is compared
+in the cycle it is taken. The first and last flagged sample are therefore
+complete when the channel-chirp is pushed, and they travel in the metadata
+entry with the carry-in of the channel. Three stages after the push widen the
+span by the guard, write the channel's carry-out and compare the span with the
+wide fraction. A frame accept clears the carries and cancels a carry still in
+these stages, because it belongs to the previous frame.
+
+The egress pipe turns the span into a weight per lane alongside the buffer
+read: the signed distances to the own span and the carry span in the issue
+cycle, the clamp at zero next, the nearer span and its table address after
+that, and the registered ROM ``sfr_ingest_taper_rom`` in the stage where the
+DC-free sample is ready. The weight multiplies the sample in the two multiply
+stages that were already there.
+
+Verification
+~~~~~~~~~~~~
+
+Ingest's own bench ``dv/ingest`` (``unit_ingest``) drives one head of
+``sfr_ingest`` from a beat file, dispatches each channel-chirp to pipe 0 as the
+scheduler's input lock does, and logs every range beat. The script computes
+the expected samples from the specification alone. Bound checkers
+(``dv/checkers/sfr_ingest_*_checker.sv``) cover the metadata head register,
+the threshold's readiness at beat 4, the span order, the carry bound and the
+weight bound.
+
 Range FFT
 ---------
 
@@ -1157,7 +1232,8 @@ RAM access time, wires and the reset tree, so they must be read as estimates
 of logic depth only. Slew violations in ``drv.txt`` come from unbuffered
 reset nets and high-fanout nets that the layout flow repairs.
 
-Flip-flop arrays in two units exceed the flow's 4,096-bit memory limit and
-must be resolved before layout: the four ``g_head[*].u_head.meta_q`` arrays of
-``sfr_ingest`` (64 x 71) and ``u_writer.u_beats.mem_q`` of ``sfr_doppler``
-(32 x 266).
+Flip-flop arrays in two units exceeded the flow's 4,096-bit memory limit in
+that run: the four ``g_head[*].u_head.meta_q`` arrays of ``sfr_ingest``
+(64 x 71) and ``u_writer.u_beats.mem_q`` of ``sfr_doppler`` (32 x 266).
+Ingest's metadata has since moved into the RAM wrapper (see "Metadata FIFO"),
+and these figures were not taken again.

@@ -61,6 +61,10 @@ Only what runs in `make test` or `make model` is listed here.
   order, chirp length and count, link error, stall timeout, buffer overflow),
   whole-frame drops counted per cause, and DC removal. TREADY is never low out
   of reset.
+- Interference detection per head and receive channel against the previous
+  chirp's mean magnitude times a programmable factor, with a guard, a carry
+  across the chirp boundary, raised-cosine tapers from a constant ROM, and a
+  count of wide spans in `STATUS`, `INTF_WIDE` and the frame summary.
 - Two range pipelines on one radix-2² multipath delay-feedback FFT core of
   four lanes, 64 to 1,024 points at run time, back-to-back jobs of any sizes,
   window tables with two banks, per-stage scaling and sticky saturation flags.
@@ -124,9 +128,10 @@ Features not built yet:
 - Token buckets (stream and job) are not built. Their registers are stored
   and the fabric's and scheduler's gates are always open, so review finding R1
   has no fix or test yet.
-- Interference detection and tapered zeroing are not built (a taper of one
-  sits in their place). The configuration check refuses `intf_enable`, and use
-  case 5 is not tested.
+- Interference detection and tapered zeroing are built and checked sample by
+  sample in `unit_ingest`, but the reference model does not yet apply them
+  and use case 5 (noise floor within 3 dB of the clean scene) is not tested at
+  the top level.
 - Order-statistic CFAR is not built. The configuration check refuses
   `range_os` and `doppler_os`.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
@@ -134,9 +139,9 @@ Features not built yet:
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed. `make synth` did not finish detection, did not run
-  the whole top, and times RAM pins as flip-flops. Two arrays outside the RAM
-  wrapper exceed the 4,096 bits the layout flow accepts as flip-flops
-  (ingest's channel-chirp metadata and the Doppler write-back beat queue).
+  the whole top, and times RAM pins as flip-flops. The Doppler write-back beat
+  queue is an array outside the RAM wrapper that exceeds the 4,096 bits the
+  layout flow accepts as flip-flops.
 
 Tests not written yet:
 
