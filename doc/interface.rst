@@ -155,8 +155,8 @@ DC removal
 
 For each channel-chirp, ``dc = (S + N/2) >> log2(N)`` where ``S`` is the sum of
 its ``N`` samples, separately for I and Q. When ``dc_enable`` is clear, ``dc``
-is zero. The DC-free sample is ``y = sat_16(x - dc)``, and the sample
-entering the range window is ``z = sat_16(rnd(y * w, 15))``, where ``w`` is
+is zero. The DC-free sample is ``u = sat_16(x - dc)``, and the sample
+entering the range window is ``y = sat_16(rnd(u * g, 15))``, where ``g`` is
 the interference weight of the next section (32768, exactly one, for every
 sample when ``intf_enable`` is clear). The DC estimate is taken over all
 ``N`` samples, disturbed ones included, and a zeroed sample enters the window
@@ -220,8 +220,8 @@ Weight
 
   .. code-block:: text
 
-     w(n) = 32768                 if no span exists or d(n) >= K
-     w(n) = R[d(n) * 2^(6-k)]     otherwise
+     g(n) = 32768                 if no span exists or d(n) >= K
+     g(n) = R[d(n) * 2^(6-k)]     otherwise
      R[j] = floor(16384 * (1 - cos(pi * j / 64)) + 0.5),   j = 0 .. 63
 
   So the span itself gets weight 0 and the ``K - 1`` samples on each side of
@@ -237,7 +237,7 @@ Wide burst
   summary's ``intf_wide`` field counts the wide channel-chirps of its frame.
 
 The floating-point twin applies the same spans, found on the same integer
-input samples, and multiplies ``y`` by ``w(n) / 32768``.
+input samples, and multiplies ``u`` by ``g(n) / 32768``.
 
 Range window
 ~~~~~~~~~~~~
