@@ -1235,5 +1235,12 @@ reset nets and high-fanout nets that the layout flow repairs.
 Flip-flop arrays in two units exceeded the flow's 4,096-bit memory limit in
 that run: the four ``g_head[*].u_head.meta_q`` arrays of ``sfr_ingest``
 (64 x 71) and ``u_writer.u_beats.mem_q`` of ``sfr_doppler`` (32 x 266).
-Ingest's metadata has since moved into the RAM wrapper (see "Metadata FIFO"),
-and these figures were not taken again.
+Ingest's metadata has since moved into the RAM wrapper (see "Metadata FIFO").
+
+``sfr_ingest`` alone was synthesized again (``make synth`` with
+``--units sfr_ingest``) after interference zeroing was added and the metadata
+moved: 92,001 cells, 12,664 um\ :sup:`2`, worst slack +198 ps, on the same
+path from ``sched_range_dispatch`` through the metadata pop and the rollback
+target to the beat counter of the marker checker. Its only remaining arrays
+are the eight taper ROMs of 64 x 15 bits. The other units were not run
+again.

@@ -119,7 +119,9 @@ unit by unit on an earlier commit than the one described here. Every unit it
 finished met the clock, with the least slack in ingest (+130 ps) and the
 Doppler engine (+350 ps). These figures leave out RAM access times, wiring and
 the reset tree, so they are estimates of logic depth only. Detection did not
-finish synthesis and the whole top was not synthesized.
+finish synthesis and the whole top was not synthesized. Ingest alone was
+synthesized again after interference zeroing was added and its metadata moved
+into the RAM wrapper: +198 ps at 92,001 cells.
 
 ## Known issues
 
