@@ -167,11 +167,11 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        parabola, record packing
      - Model correctness
    * - ``unit_ingest``
-     - ``sfr_ingest`` alone with one head: five cases of noise and a tone with
-       foreign-chirp bursts, inside a chirp, across a chirp boundary, ending
-       exactly on it and wider than a third of the chirp, at N = 64, 128 and
-       256 with 1 to 4 RX, beats back to back or paced, taper lengths 1 to
-       64, and mitigation off
+     - ``sfr_ingest`` alone with one head: seven cases of noise and a tone
+       with foreign-chirp bursts, inside a chirp, across a chirp boundary,
+       ending exactly on it and wider than a third of the chirp, at N = 64 to
+       1,024 with 1 to 4 RX, beats back to back or paced, taper lengths 1 to
+       64, guards 0 to 255, a saturated threshold, and mitigation off
      - Every range beat equals the sample computed in the test script from
        "DC removal" and "Interference zeroing", and the wide-span events and
        the last frame's summary count equal the script's. A case with

@@ -13,13 +13,16 @@ import subprocess
 import sys
 from pathlib import Path
 
-# name, seed, N log2, chirps log2, RX, frames, DC, intf, threshold, guard, taper log2, wide, gap
+# name, seed, N log2, chirps log2, RX, frames, DC, intf, threshold, guard, taper log2, wide, gap,
+# and whether the case must reach every kind of span
 CASES = [
-    ("one_rx_back_to_back", 1, 6, 5, 1, 2, 0, 1, 768, 5, 3, 64, 0),
-    ("four_rx_paced", 2, 7, 5, 4, 2, 1, 1, 1024, 20, 6, 40, 3),
-    ("hard_zero_no_guard", 3, 6, 5, 2, 1, 1, 1, 640, 0, 0, 10, 1),
-    ("long_guard_wide", 4, 8, 5, 2, 1, 0, 1, 900, 60, 5, 30, 0),
-    ("mitigation_off", 5, 6, 5, 3, 1, 1, 0, 768, 5, 3, 64, 1),
+    ("one_rx_back_to_back", 1, 6, 5, 1, 2, 0, 1, 768, 5, 3, 64, 0, True),
+    ("four_rx_paced", 2, 7, 5, 4, 2, 1, 1, 1024, 20, 6, 40, 3, True),
+    ("hard_zero_no_guard", 3, 6, 5, 2, 1, 1, 1, 640, 0, 0, 10, 1, False),
+    ("long_guard_wide", 4, 8, 5, 2, 1, 0, 1, 900, 60, 5, 30, 0, True),
+    ("largest_n_full_guard", 6, 10, 5, 1, 1, 1, 1, 700, 255, 6, 0, 2, True),
+    ("threshold_saturated", 7, 6, 5, 2, 1, 0, 1, 65535, 3, 2, 128, 0, False),
+    ("mitigation_off", 5, 6, 5, 3, 1, 1, 0, 768, 5, 3, 64, 1, False),
 ]
 
 
@@ -173,7 +176,8 @@ def expected(frames, n, num_rx, dc_enable, intf, threshold, guard, k, wide):
 
 
 def run_case(sim, build, case):
-    (name, seed, log2n, chirp_log2, num_rx, nframes, dc, intf, thr, guard, k, wide, gap) = case
+    (name, seed, log2n, chirp_log2, num_rx, nframes, dc, intf, thr, guard, k, wide, gap,
+     must_cover) = case
     n = 1 << log2n
     chirps = 1 << chirp_log2
     rng = random.Random(seed)
@@ -245,7 +249,7 @@ def run_case(sim, build, case):
     print("  channel-chirps with a carry-in {carry} ({carry_only} with no own span), spans clipped "
           "at the end {clipped_end} and at the start {clipped_start}, tapered samples "
           "{partial}".format(**cover))
-    if intf and k > 0 and min(cover.values()) == 0:
+    if must_cover and min(cover.values()) == 0:
         print("  the case does not reach every span kind")
         errors += 1
     ok = errors == 0
