@@ -30,6 +30,7 @@ def test_list(build):
     tests = [
         ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
+        ("model_interference", [sys.executable, "model/tests/test_interference.py"], 300),
     ]
     for unit in ("fft", "angle", "fabric", "sched"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",

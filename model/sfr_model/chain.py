@@ -5,6 +5,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from .fft import fft_fixed_parts, fft_float, rnd, sat, sat_flag, to_natural
+from .ingest import WEIGHT_ONE, interference
 from .records import pack_point, pack_summary
 
 NCI_MAX = (1 << 32) - 1
@@ -40,6 +41,8 @@ class FrameResult:
     doppler_out: tuple = None
     shift: np.ndarray = None
     nci: np.ndarray = None
+    interference: object = None
+    intf_wide: int = 0
 
 
 def log_code(x):
@@ -65,8 +68,11 @@ def cmul_exact(ar, ai, br, bi):
 # range processing
 
 
-def range_stage(sample_re, sample_im, cfg):
-    """Samples (N_c, N_rx, N) to the cube X (N_c, N_rx, N) in bin order."""
+def range_stage(sample_re, sample_im, cfg, weight=None):
+    """Samples (N_c, N_rx, N) to the cube X (N_c, N_rx, N) in bin order.
+
+    weight is the interference weight of every sample (one where it is None).
+    """
     n = cfg.n
     log2n = cfg.range_log2
 
@@ -79,6 +85,11 @@ def range_stage(sample_re, sample_im, cfg):
         dc_im = np.zeros_like(dc_re)
     y_re = sat(sample_re - dc_re, 16)
     y_im = sat(sample_im - dc_im, 16)
+
+    # zero interference with its taper
+    if weight is not None:
+        y_re = sat(rnd(y_re * weight, 15), 16)
+        y_im = sat(rnd(y_im * weight, 15), 16)
 
     # window
     w = cfg.range_window_array()
@@ -304,9 +315,15 @@ def angle_of_cell(vc_re, vc_im, cfg):
 # whole frame
 
 
-def process_frame(sample_re, sample_im, cfg, head=0, frame=0):
-    """One frame (N_c, N_rx, N) of 16-bit samples to records and summary."""
-    x_re, x_im, sat_range = range_stage(sample_re, sample_im, cfg)
+def process_frame(sample_re, sample_im, cfg, head=0, frame=0, ingest=None):
+    """One frame (N_c, N_rx, N) of 16-bit samples to records and summary.
+
+    ingest is the head's IngestState, carried from frame to frame. Without one
+    the frame is taken as the first after the head started.
+    """
+    intf = interference(sample_re, sample_im, cfg, ingest)
+    x_re, x_im, sat_range = range_stage(sample_re, sample_im, cfg,
+                                        intf.weight if cfg.intf_enable else None)
     d_re, d_im, sat_doppler = doppler_stage(x_re, x_im, cfg)
     shift, nci = ddma_stage(d_re, d_im, cfg)
     det, noise = cfar(nci, cfg)
@@ -335,24 +352,32 @@ def process_frame(sample_re, sample_im, cfg, head=0, frame=0):
     result = FrameResult(frame=frame, head=head, cells=cells, excess=excess,
                          sat_range=sat_range, sat_doppler=sat_doppler,
                          sat_angle=sat_angle, cube=(x_re, x_im),
-                         doppler_out=(d_re, d_im), shift=shift, nci=nci)
+                         doppler_out=(d_re, d_im), shift=shift, nci=nci,
+                         interference=intf, intf_wide=intf.wide_count)
     result.records = [pack_point(head, frame, c) for c in cells]
     result.summary = pack_summary(head, frame, points_written=len(cells),
                                   points_dropped=excess,
                                   saturated=bool(sat_range or sat_doppler or sat_angle),
-                                  truncated=excess > 0, ring_drop=False, deadline=False)
+                                  truncated=excess > 0, ring_drop=False, deadline=False,
+                                  intf_wide=result.intf_wide)
     return result
 
 
 # floating-point twin
 
 
-def float_frame(sample_re, sample_im, cfg):
-    """The same chain without rounding or saturation. Returns X_rx(k) (N, N_rx, N_c) and shift."""
+def float_frame(sample_re, sample_im, cfg, weight=None):
+    """The same chain without rounding or saturation. Returns X_rx(k) (N, N_rx, N_c) and shift.
+
+    weight holds the interference weights that the bit-accurate chain found on
+    the same samples (one where it is None).
+    """
     n = cfg.n
     x = sample_re.astype(np.float64) + 1j * sample_im.astype(np.float64)
     if cfg.dc_enable:
         x = x - x.mean(axis=-1, keepdims=True)
+    if weight is not None:
+        x = x * (weight / float(WEIGHT_ONE))
     w = cfg.range_window_array() / 2048.0
     y = to_natural(fft_float(x * w, cfg.range_scale), cfg.range_log2) / 16.0
     col = np.transpose(y, (2, 1, 0))

@@ -17,6 +17,11 @@ class HeadConfig:
     tx_band: list = field(default_factory=lambda: [0, 1, 2])
 
     dc_enable: int = 1
+    intf_enable: int = 0
+    intf_threshold: int = 4 * 256
+    intf_guard: int = 0
+    intf_taper_log2: int = 0
+    intf_wide: int = 0
     range_scale: int = 0x3FF
     doppler_scale: int = 0x1FF
     az_scale: int = 0x3F

@@ -13,7 +13,7 @@ SUMMARY_FIELDS = (
     ("type", 0, 2), ("head", 2, 2), ("reserved_low", 4, 4), ("frame", 8, 16),
     ("points_written", 24, 13), ("points_dropped", 37, 13), ("saturated", 50, 1),
     ("truncated", 51, 1), ("ring_drop", 52, 1), ("deadline", 53, 1),
-    ("reserved", 54, 74),
+    ("intf_wide", 54, 14), ("reserved", 68, 60),
 )
 
 
@@ -43,12 +43,12 @@ def pack_point(head, frame, cell):
 
 
 def pack_summary(head, frame, points_written, points_dropped, saturated,
-                 truncated, ring_drop, deadline):
+                 truncated, ring_drop, deadline, intf_wide=0):
     return _pack(SUMMARY_FIELDS, {
         "type": REC_SUMMARY, "head": head, "frame": frame & 0xFFFF,
         "points_written": points_written, "points_dropped": min(points_dropped, 8191),
         "saturated": int(saturated), "truncated": int(truncated),
-        "ring_drop": int(ring_drop), "deadline": int(deadline),
+        "ring_drop": int(ring_drop), "deadline": int(deadline), "intf_wide": intf_wide,
     })
 
 
@@ -59,5 +59,6 @@ def describe(word):
                 "power={power} snr={snr} frame={frame}").format(**f)
     if f["type"] == REC_SUMMARY:
         return ("summary frame={frame} written={points_written} dropped={points_dropped} "
-                "sat={saturated} trunc={truncated} ringdrop={ring_drop} deadline={deadline}").format(**f)
+                "sat={saturated} trunc={truncated} ringdrop={ring_drop} deadline={deadline} "
+                "wide={intf_wide}").format(**f)
     return f"unknown {word:032x}"

@@ -34,3 +34,43 @@ def synthesize(cfg, targets, rx_pos, tx_pos, amplitude, noise_rms, seed=1):
     re = np.clip(np.floor(x.real + 0.5), -32768, 32767).astype(np.int64)
     im = np.clip(np.floor(x.imag + 0.5), -32768, 32767).astype(np.int64)
     return re, im
+
+
+def band_gain(freq, passband=0.4):
+    """Receiver anti-alias response at a beat frequency in cycles per sample."""
+    f = np.abs(freq)
+    roll = 0.5 + 0.5 * np.cos(np.pi * (f - passband) / (0.5 - passband))
+    return np.where(f <= passband, 1.0, np.where(f < 0.5, roll, 0.0))
+
+
+def foreign_chirps(cfg, trains, rx_pos):
+    """Beat of foreign FMCW chirps against ours, complex (N_c, N_rx, N).
+
+    The chirps of a frame are taken as back to back in sample time t = c N + n.
+    A train is a dict with time (sample time of the first zero-beat crossing),
+    period (samples between crossings), count, sweep (beat frequency change in
+    cycles per sample per sample, the difference of the two chirp slopes over
+    the sample rate squared), amp (LSB), az (grid bins) and phase (radians).
+    """
+    n, nc, nrx = cfg.n, cfg.n_chirps, cfg.num_rx
+    n_az = 1 << cfg.az_log2
+    t = (np.arange(nc)[:, None] * n + np.arange(n)[None, :]).astype(np.float64)
+    x = np.zeros((nc, nrx, n), dtype=np.complex128)
+    for train in trains:
+        period = float(train.get("period", 1e12))
+        count = int(train.get("count", 1))
+        k = np.clip(np.floor((t - train["time"]) / period + 0.5), 0, count - 1)
+        dt = t - (train["time"] + k * period)
+        sweep = float(train["sweep"])
+        burst = (train["amp"] * band_gain(sweep * dt)
+                 * np.exp(1j * (np.pi * sweep * dt * dt + train.get("phase", 0.0))))
+        for rx in range(nrx):
+            spatial = np.exp(2j * np.pi * train.get("az", 0.0) * rx_pos[rx][0] / n_az)
+            x[:, rx, :] += spatial * burst
+    return x
+
+
+def quantize(x):
+    re = np.clip(np.floor(x.real + 0.5), -32768, 32767).astype(np.int64)
+    im = np.clip(np.floor(x.imag + 0.5), -32768, 32767).astype(np.int64)
+    return re, im
