@@ -24,8 +24,14 @@ interface specification:
   code, calibration, grid placement, azimuth and elevation FFTs, peaks and
   parabolic interpolation. ``float_frame`` and ``float_angle`` are its
   floating-point twin.
+* ``ingest.py`` finds interference spans and their weights as "Interference
+  zeroing" gives them: channel levels kept from frame to frame in an
+  ``IngestState``, threshold, guard, carry across the chirp boundary, taper
+  ROM and wide count. ``process_frame`` takes the head's state and applies the
+  weights before the range window, and ``float_frame`` takes the same weights.
 * ``records.py`` packs and decodes the 128-bit records.
-* ``scene.py`` synthesizes point targets in Python, for the model's own tests.
+* ``scene.py`` synthesizes point targets and foreign chirps in Python, for the
+  model's own tests.
 
 The model decides a few points that the specification leaves open. You should
 read them as the model's reading, to be confirmed by the specification:
@@ -54,7 +60,9 @@ Verilator (``--binary --timing --assert``). It contains:
   to 16-bit I/Q and driven with the markers of "Sensor stream", paced at the
   scene's sample rate per receive channel (40 Msps gives one beat every
   ``42.5 / N_rx`` cycles) with optional random idle cycles. Every accepted beat
-  is logged.
+  is logged. A scene can fix the noise seed, so that several heads or scenes
+  get exactly the same noise, and can add trains of foreign FMCW chirps (see
+  `Interference`_).
 * An AXI memory (``sfr_tb_axi_mem``), sparse by 32-byte beat, with random
   ready on AW, W and AR, random response latency, write responses and read
   data reordered and interleaved across IDs (in order within an ID), and
@@ -402,12 +410,88 @@ written.
        refused for want of a slot (``DROP_COUNT[6]``)
      - Use case 3, flood, latency measurement
 
+Interference
+~~~~~~~~~~~~
+
+The transceiver adds the beat of a foreign FMCW chirp against ours. While the
+two chirps' frequencies are close the beat sweeps through the band at a rate
+``sweep`` (cycles per sample per sample, the difference of the two slopes
+over the sample rate squared), so the burst in the samples is
+``amp g(f) exp(j (pi sweep dt^2 + phase + 2 pi az col / N_az))`` with
+``f = sweep dt`` and ``dt`` the time from the zero-beat crossing. The
+receiver's anti-alias response ``g`` is one up to 0.4 cycles per sample and
+falls along a raised cosine to zero at 0.5. A train repeats the crossing
+``count`` times with a ``period`` in samples, so a foreign radar with another
+chirp period hits a different place of every chirp. Time runs over the
+frame's samples as if its chirps were back to back, so a crossing near a
+chirp's end runs on into the next chirp. ``model/sfr_model/scene.py`` holds
+the same synthesis in Python.
+
+The noise floor of use case 5 is the median range-spectrum power
+``|X[r]|^2`` over the target-free range bins of every chirp and receive
+channel of the frames, measured on the range data that the design writes to
+the cube. A bin is target-free when it is more than 4 bins from every target
+and is not bin 0, which DC removal empties. The range data is observable at
+the AXI port, while NCI values are not, and every range sample is also
+compared with the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``model_interference``
+     - Random bursts and settings (guard 0 to 79, taper ``k`` 0 to 6, any
+       threshold and wide fraction), directed bursts at the chirp boundary,
+       the first chirps after a start, a capped threshold, and the use case 5
+       scene synthesized in Python
+     - The vectorized model equals a literal transcription of "Interference
+       zeroing" (weights and wide count), taper ROM values, carry and both
+       tapers at a boundary, levels carried across frames and kept with
+       mitigation off, the summary field, the float twin with the same
+       weights (43 dB SQNR against the fixed chain), and on the Python scene
+       the floor with mitigation within 3 dB of clean and 10 dB above it
+       without
+     - Model correctness
+   * - ``top_interference``
+     - Use case 5. Heads 0 to 2 get the same scene (N = 256, N_c = 32, 4 RX,
+       3 TX, three targets, the same noise seed), 2 frames each at once.
+       Head 0 is clean, heads 1 and 2 get a foreign chirp train that crosses
+       the band every 279 samples (sweep 1/40, amplitude 6,000). Heads 0 and
+       2 have mitigation on (threshold 4.0, guard 6, ``k`` = 3, wide 45/256),
+       head 1 has it off and is otherwise the same. The memory is ready 90%
+       of cycles with 10 to 60 cycles of latency, because at 70% the Doppler
+       engine's tile rate checker fails with three heads streaming (see the
+       README's known issues)
+     - Records and summaries of all three heads exact, every range sample in
+       the cube equal to the model's, ``STATUS`` bit 13 and ``INTF_WIDE`` as
+       modelled. Heads 1 and 2 got identical samples and head 0 differs from
+       them only during the foreign chirps, and the model flags nothing on
+       head 0. Pass condition: head 2's noise floor within 3.0 dB of head
+       0's, every target reported by head 2 in every frame, and head 1's floor
+       at least 10 dB above head 0's, which shows that the mitigation made the
+       difference. The three floors are printed
+     - Use case 5
+   * - ``top_interference_boundary``
+     - N = 128, N_c = 32, 4 RX, mitigation on (threshold 3.0, guard 5,
+       ``k`` = 4, wide 128/256), 2 frames. One foreign train crosses the band
+       4 samples before the end of every third chirp and runs 8 samples into
+       the next chirp, a slow one covers about 100 samples of three chirps
+     - Records, summaries and every range sample exact, ``STATUS`` bit 13 and
+       ``INTF_WIDE`` as modelled, every target reported. The model must see
+       spans that reach a chirp's end, carry spans, wide spans and a span in
+       chirp 0 of the second frame (level from the frame before), or the case
+       fails
+     - Corner case of a burst spanning a chirp boundary, wide count
+
 Not covered yet
 ---------------
 
 These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), the use case 3 latency limit
 of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
-and with a firewall violation, use case 5 (interference), the cube writer's
+and with a firewall violation, the cube writer's
 share of write beats at peak input (R8), and the use case 2 latency
 measurement (R10, R11).

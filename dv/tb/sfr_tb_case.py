@@ -20,10 +20,11 @@ from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
+from sfr_tb_interference import INTERFERENCE_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
-FLOWS = {**FLOWS, **ISOLATION_FLOWS}
+FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS}
 
 
 def log(message):
@@ -134,6 +135,12 @@ class HeadSetup:
         lines.append(f"targets {len(targets)}")
         for t in targets:
             lines.append(f"t {t['range']} {t['doppler']} {t.get('az', 0.0)} {t.get('el', 0.0)} {t.get('amp', 1.0)}")
+        if "noise_seed" in s:
+            lines.append(f"seed {s['noise_seed']}")
+        for f in s.get("foreign", []):
+            lines.append(f"foreign {f.get('frame', -1)} {f['time']} {f.get('period', 1e12)} "
+                         f"{f.get('count', 1)} {f['sweep']} {f['amp']} {f.get('az', 0.0)} "
+                         f"{f.get('phase', 0.0)}")
         lines.append("end")
         return "\n".join(lines) + "\n"
 
@@ -165,8 +172,10 @@ class HeadSetup:
              | (cfg.num_tx << 16) | (cfg.band_log2 << 20)),
             ("TX_BAND_LO", band_lo),
             ("TX_BAND_HI", band_hi),
-            ("FRONT", (cfg.dc_enable & 1) | (self.spec.get("stall_timeout", 0x2000) << 16)),
-            ("INTF_THRESHOLD", 0),
+            ("FRONT", (cfg.dc_enable & 1) | ((cfg.intf_enable & 1) << 1)
+             | ((cfg.intf_taper_log2 & 0xF) << 4) | (self.spec.get("stall_timeout", 0x2000) << 16)),
+            ("INTF_THRESHOLD", (cfg.intf_threshold & 0xFFFF) | ((cfg.intf_guard & 0xFF) << 16)
+             | ((cfg.intf_wide & 0xFF) << 24)),
             ("SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16)),
             ("SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16)),
             ("CFAR", cfg.cfar_dims | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
@@ -184,7 +193,8 @@ class HeadSetup:
     def pending(self, regs, cfg=None):
         ops = []
         for name, value in self.pending_values(cfg):
-            if name == "INTF_THRESHOLD":
+            # INTF_THRESHOLD resets to zero and is written only when a set uses it
+            if name == "INTF_THRESHOLD" and value == 0:
                 continue
             ops += regs.write_head(self.head, name, value)
         return ops
@@ -267,7 +277,8 @@ def expected_entries(results, ring_size, host_reads):
         summary = pack_summary(res.head, res.frame, points_written=written,
                                points_dropped=res.excess + dropped,
                                saturated=bool(res.sat_range or res.sat_doppler or res.sat_angle),
-                               truncated=res.excess > 0, ring_drop=dropped > 0, deadline=False)
+                               truncated=res.excess > 0, ring_drop=dropped > 0, deadline=False,
+                               intf_wide=res.intf_wide)
         if host_reads or ring_size - used >= 1:
             entries.append(summary)
             used += 1

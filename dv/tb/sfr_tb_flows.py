@@ -31,7 +31,7 @@ PENDING_MASK = {
     "TX_BAND_LO": bits((31, 0)),
     "TX_BAND_HI": bits((15, 0)),
     "FRONT": bits((0, 0), (1, 1), (7, 4), (31, 16)),
-    "INTF_THRESHOLD": bits((15, 0)),
+    "INTF_THRESHOLD": bits((31, 0)),
     "SCALE_RD": bits((9, 0), (24, 16)),
     "SCALE_ANGLE": bits((5, 0), (11, 8), (19, 16)),
     "CFAR": bits((1, 0), (2, 2), (3, 3), (6, 4), (10, 8), (14, 12), (18, 16), (25, 20), (31, 26)),

@@ -20,6 +20,8 @@ module sfr_tb_sensor
   localparam real CLOCK_MHZ = 425.0;
   localparam real TWO_PI    = 6.283185307179586;
   localparam int  MAX_TARGETS = 16;
+  localparam int  MAX_TRAINS  = 4;
+  localparam real PASSBAND    = 0.4;
   localparam int  MAX_SAMPLES = RANGE_FFT_MAX;
 
   // Scene
@@ -53,6 +55,18 @@ module sfr_tb_sensor
   real tgt_el [MAX_TARGETS];
   real tgt_amp [MAX_TARGETS];
 
+  // Foreign chirp trains and the noise seed, both optional
+  int  n_trains;
+  int  noise_seed;
+  int  train_frame [MAX_TRAINS];
+  real train_time [MAX_TRAINS];
+  real train_period [MAX_TRAINS];
+  int  train_count [MAX_TRAINS];
+  real train_sweep [MAX_TRAINS];
+  real train_amp [MAX_TRAINS];
+  real train_az [MAX_TRAINS];
+  real train_phase [MAX_TRAINS];
+
   // Stream faults of one frame, by beat index inside the frame
   localparam int FAULT_NONE        = 0;
   localparam int FAULT_CHIRP_START = 1;
@@ -72,6 +86,7 @@ module sfr_tb_sensor
   int              log_file;
   real             spare_normal;
   bit              spare_valid;
+  longint unsigned seed_state;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -85,9 +100,23 @@ module sfr_tb_sensor
     spare_valid = 1'b0;
   end
 
-  // Draw a uniform value in (0, 1]
+  // Draw 32 bits from the scene's own generator (splitmix64)
+  function automatic int unsigned seeded_bits();
+    longint unsigned mixed;
+    seed_state += 64'h9e3779b97f4a7c15;
+    mixed = seed_state;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hbf58476d1ce4e5b9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94d049bb133111eb;
+    mixed = mixed ^ (mixed >> 31);
+    return mixed[63:32];
+  endfunction
+
+  // Draw a uniform value in (0, 1]. A scene seed uses a generator of its own, so the
+  // testbench's other random streams stay as they are.
   function automatic real uniform();
-    return (real'($urandom) + 1.0) / 4294967296.0;
+    int unsigned bits;
+    bits = (noise_seed >= 0) ? seeded_bits() : $urandom;
+    return (real'(bits) + 1.0) / 4294967296.0;
   endfunction
 
   // Draw a standard normal value (Box-Muller)
@@ -152,9 +181,30 @@ module sfr_tb_sensor
                      tgt_el[k], tgt_amp[k]);
       fields += code;
     end
-    code = $fscanf(fd, "%s", key);
-    $fclose(fd);
     expected = 6 + 5 + 5 + 4 + 3 + 4 * n_tx + 3 * n_rx + 2 + 6 * n_targets;
+
+    // read the optional seed and foreign chirp lines up to the end line
+    n_trains = 0;
+    noise_seed = -1;
+    code = $fscanf(fd, "%s", key);
+    while (code == 1 && key != "end") begin
+      if (key == "seed") begin
+        code = $fscanf(fd, "%d", noise_seed);
+        expected += 1;
+      end else if (key == "foreign" && n_trains < MAX_TRAINS) begin
+        code = $fscanf(fd, "%d %f %f %d %f %f %f %f", train_frame[n_trains],
+                       train_time[n_trains], train_period[n_trains], train_count[n_trains],
+                       train_sweep[n_trains], train_amp[n_trains], train_az[n_trains],
+                       train_phase[n_trains]);
+        expected += 8;
+        n_trains++;
+      end else begin
+        code = 0;
+      end
+      fields += code;
+      code = $fscanf(fd, "%s", key);
+    end
+    $fclose(fd);
     if (key != "end" || fields != expected || n_targets > MAX_TARGETS
         || n_samples > MAX_SAMPLES) begin
       $display("SENSOR %0d ERROR: malformed scene %s (last token %s)", HEAD, path, key);
@@ -198,7 +248,40 @@ module sfr_tb_sensor
     end
   endfunction
 
-  function automatic logic [127:0] make_beat(input int rx, input int first_sample);
+  // Receiver anti-alias response at a beat frequency in cycles per sample
+  function automatic real band_gain(input real freq);
+    real f;
+    f = (freq < 0.0) ? -freq : freq;
+    if (f <= PASSBAND) return 1.0;
+    if (f >= 0.5) return 0.0;
+    return 0.5 + 0.5 * $cos(TWO_PI * 0.5 * (f - PASSBAND) / (0.5 - PASSBAND));
+  endfunction
+
+  // Add the beat of the foreign chirps against ours at frame sample time t. The chirps of a
+  // frame are taken as back to back, so a crossing at a chirp's end runs on into the next.
+  function automatic void add_foreign(input int frame, input int rx, input real t,
+                                      inout real sum_re, inout real sum_im);
+    for (int i = 0; i < n_trains; i++) begin
+      real k;
+      real dt;
+      real gain;
+      real phase;
+      if (train_frame[i] >= 0 && train_frame[i] != frame) continue;
+      k = $floor((t - train_time[i]) / train_period[i] + 0.5);
+      if (k < 0.0) k = 0.0;
+      if (k > real'(train_count[i] - 1)) k = real'(train_count[i] - 1);
+      dt = t - (train_time[i] + k * train_period[i]);
+      gain = band_gain(train_sweep[i] * dt);
+      if (gain == 0.0) continue;
+      phase = TWO_PI * 0.5 * train_sweep[i] * dt * dt + train_phase[i]
+              + TWO_PI * train_az[i] * real'(rx_col[rx]) / real'(n_az);
+      sum_re += train_amp[i] * gain * $cos(phase);
+      sum_im += train_amp[i] * gain * $sin(phase);
+    end
+  endfunction
+
+  function automatic logic [127:0] make_beat(input int frame, input int chirp, input int rx,
+                                             input int first_sample);
     logic [127:0] beat;
     for (int lane = 0; lane < LANES; lane++) begin
       real sum_re;
@@ -211,6 +294,7 @@ module sfr_tb_sensor
         sum_re += coef_re[k][rx] * range_re[k][n] - coef_im[k][rx] * range_im[k][n];
         sum_im += coef_re[k][rx] * range_im[k][n] + coef_im[k][rx] * range_re[k][n];
       end
+      if (n_trains > 0) add_foreign(frame, rx, real'(chirp * n_samples + n), sum_re, sum_im);
       if (noise_rms > 0.0) begin
         sum_re += noise_rms * normal();
         sum_im += noise_rms * normal();
@@ -249,6 +333,12 @@ module sfr_tb_sensor
     if (!ok) return;
     log_file = $fopen(log_path, "w");
     aborted = 1'b0;
+
+    // a scene seed makes the noise repeat exactly from scene to scene and head to head
+    if (noise_seed >= 0) begin
+      seed_state = 64'(noise_seed);
+      spare_valid = 1'b0;
+    end
     prepare_range();
     beats_per_rx = n_samples / LANES;
     interval = (rate_msps > 0.0) ? CLOCK_MHZ * LANES / (rate_msps * real'(n_rx)) : 0.0;
@@ -271,7 +361,7 @@ module sfr_tb_sensor
             logic [127:0] data;
             int index;
             bit faulty;
-            data = make_beat(rx, beat * LANES);
+            data = make_beat(frame, chirp, rx, beat * LANES);
             index = (chirp * n_rx + rx) * beats_per_rx + beat;
             faulty = (fault_kind != FAULT_NONE && frame == fault_frame && index == fault_beat);
             user[0] = (chirp == 0 && rx == 0 && beat == 0);

@@ -125,8 +125,10 @@ Features not built yet:
   and the fabric's and scheduler's gates are always open, so review finding R1
   has no fix or test yet.
 - Interference detection and tapered zeroing are not built (a taper of one
-  sits in their place). The configuration check refuses `intf_enable`, and use
-  case 5 is not tested.
+  sits in their place). The configuration check refuses `intf_enable`, so the
+  use case 5 tests `top_interference` and `top_interference_boundary` fail and
+  are listed in `dv/tests/known_failures.txt`. The model and the transceiver's
+  foreign chirps are in place (`model_interference` passes).
 - Order-statistic CFAR is not built. The configuration check refuses
   `range_os` and `doppler_os`.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
@@ -189,6 +191,11 @@ Known weaknesses of the design:
   cell near the 200-cycle target (reasoned, not measured).
 - Detection's RAMs are sized for four heads whatever `NUM_HEADS` is, and its
   line buffers total about 1.18 Mbit against the architecture's 0.96 Mbit.
+- With three heads streaming (4 RX at 40 Msps each) while their Doppler tiles
+  run, the Doppler engine took 4,183 cycles per full tile on average over 10
+  tiles (target 4,096, at most 4,969) with the memory ready 70% of cycles and
+  10 to 80 cycles of latency, and its rate checker failed. With 90% and 10 to
+  60 cycles it took 4,054. `top_interference` runs with the faster memory.
 - The FFT twiddle ROMs are full tables without symmetry folding.
 - Engine-time counters add each job's cost at dispatch instead of counting
   engine cycles.
