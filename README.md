@@ -110,6 +110,7 @@ Only what runs in `make test` or `make model` is listed here.
 | Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
+| Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.1 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
@@ -128,10 +129,6 @@ Features not built yet:
 - Token buckets (stream and job) are not built. Their registers are stored
   and the fabric's and scheduler's gates are always open, so review finding R1
   has no fix or test yet.
-- Interference detection and tapered zeroing are built and checked sample by
-  sample in `unit_ingest`. The reference model applies them, and
-  `top_interference` and `top_interference_boundary` test use case 5 at the
-  top level.
 - Order-statistic CFAR is not built. The configuration check refuses
   `range_os` and `doppler_os`.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
@@ -195,10 +192,16 @@ Known weaknesses of the design:
 - Detection's RAMs are sized for four heads whatever `NUM_HEADS` is, and its
   line buffers total about 1.18 Mbit against the architecture's 0.96 Mbit.
 - With three heads streaming (4 RX at 40 Msps each) while their Doppler tiles
-  run, the Doppler engine took 4,183 cycles per full tile on average over 10
-  tiles (target 4,096, at most 4,969) with the memory ready 70% of cycles and
+  run, the Doppler engine took 4,197 cycles per full tile on average over 10
+  tiles (target 4,096, at most 4,959) with the memory ready 70% of cycles and
   10 to 80 cycles of latency, and its rate checker failed. With 90% and 10 to
-  60 cycles it took 4,054. `top_interference` runs with the faster memory.
+  60 cycles it took 4,056. `top_interference` runs with the faster memory.
+- Interference detection takes its threshold from the level of the channel's
+  previous channel-chirp, disturbed samples included, as the specification
+  gives it. A channel-chirp that follows a wide burst therefore has a high
+  threshold and can miss a burst of its own. In `top_interference_boundary`
+  a burst at the end of the chirp after a wide one is left in place (the
+  design and the model agree on it).
 - The FFT twiddle ROMs are full tables without symmetry folding.
 - Engine-time counters add each job's cost at dispatch instead of counting
   engine cycles.
