@@ -30,6 +30,7 @@ def test_list(build):
     tests = [
         ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
+        ("model_interference", [sys.executable, "model/tests/test_interference.py"], 300),
     ]
     for unit in ("fft", "angle", "fabric", "sched", "ingest"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
@@ -38,7 +39,7 @@ def test_list(build):
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
-                 "slow_memory"):
+                 "slow_memory", "interference", "interference_boundary"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 
