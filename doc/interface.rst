@@ -44,7 +44,7 @@ parameters.
      - Transmit channels per head
    * - ``TILE_SIZE``
      - 16384
-     - Samples per Doppler tile
+     - Samples per Doppler tile, a power of two of at least 4096
    * - ``POINTS_NUM``
      - 4096
      - Point records per head and frame
@@ -323,8 +323,11 @@ cube buffers and one point ring inside it. Cube buffer ``s`` starts at
 of 4 bytes (I in the low half).
 
 The cube is cut into Doppler tiles of ``R_t`` consecutive range bins, where
-``R_t`` is the largest power of two with ``R_t x N_c x N_rx <= 16384``, capped
-at ``N``. Tile ``j`` starts at ``cube_base + j x R_t x N_c x N_rx x 4``. In the
+``R_t`` is the largest power of two with ``R_t x N_c x N_rx <= TILE_SIZE``,
+capped at ``N``. The configuration check refuses settings whose tile cannot
+hold one range bin (``N_c x N_rx > TILE_SIZE``), which never happens in the
+full build. Because ``TILE_SIZE`` is at least 4096, every tile starts on a
+512-byte boundary. Tile ``j`` starts at ``cube_base + j x R_t x N_c x N_rx x 4``. In the
 first phase of a frame a tile holds range samples ordered by chirp, range bin
 and receive channel:
 
@@ -485,6 +488,7 @@ The check refuses a set unless all of these hold:
 * ``range_train_log2 <= 4`` and ``doppler_train_log2 <= 4``. When range CFAR
   is enabled, ``N >= 2 (range_guard + T_r) + 1``. When Doppler CFAR is
   enabled, ``D' >= 2 (doppler_guard + T_d) + 1``.
+* ``N_c x N_rx <= TILE_SIZE`` (a tile holds at least one range bin).
 * ``(2 (range_guard + T_r) + 1 + R_t) x D' <= 8192`` (line buffer cells).
 * ``range_os`` and ``doppler_os`` are clear (order-statistic CFAR is not
   built), and ``intf_enable`` is clear (interference mitigation is not built).

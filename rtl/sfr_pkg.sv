@@ -402,13 +402,15 @@ package sfr_pkg;
     return 4'd4;
   endfunction
 
-  // Return log2 of the tile height R_t, capped at the range size
+  // Return log2 of the tile height R_t, capped at the range size. The
+  // configuration check refuses settings whose tile cannot hold one range bin.
   /* verilator lint_off UNUSEDSIGNAL */
   // Callers pass the whole settings set; only the geometry fields are read
-  function automatic logic [3:0] sfr_tile_log2(input sfr_cfg_t cfg);
-    logic [4:0] limit;
-    limit = 5'd14 - 5'(cfg.chirp_log2) - 5'(sfr_clog2_rx(cfg.num_rx));
-    if (limit > 5'(cfg.range_log2)) return cfg.range_log2;
+  function automatic logic [3:0] sfr_tile_log2(input sfr_cfg_t cfg, input int tile_size_log2);
+    logic signed [6:0] limit;
+    limit = 7'(tile_size_log2) - 7'(cfg.chirp_log2) - 7'(sfr_clog2_rx(cfg.num_rx));
+    if (limit < 7'sd0) return '0;
+    if (limit > 7'(cfg.range_log2)) return cfg.range_log2;
     return limit[3:0];
   endfunction
 

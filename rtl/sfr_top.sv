@@ -215,7 +215,8 @@ module sfr_top
     .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
     .RX_NUM           (RX_NUM),
     .TX_NUM           (TX_NUM),
-    .POINTS_NUM       (POINTS_NUM)
+    .POINTS_NUM       (POINTS_NUM),
+    .TILE_SIZE        (TILE_SIZE)
   ) u_ctrl (
     .clk                (clk),
     .rst_n              (core_rst_n),
@@ -257,7 +258,8 @@ module sfr_top
   );
 
   sfr_sched #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
   ) u_sched (
     .clk                          (clk),
     .rst_n                        (core_rst_n),
@@ -378,7 +380,8 @@ module sfr_top
   sfr_cube_writer #(
     .NUM_HEADS      (NUM_HEADS),
     .RANGE_FFT_SIZE (RANGE_FFT_SIZE),
-    .RX_NUM         (RX_NUM)
+    .RX_NUM         (RX_NUM),
+    .TILE_SIZE      (TILE_SIZE)
   ) u_cube_writer (
     .clk                      (clk),
     .rst_n                    (core_rst_n),
@@ -443,7 +446,8 @@ module sfr_top
 
   sfr_detect #(
     .NUM_HEADS  (NUM_HEADS),
-    .POINTS_NUM (POINTS_NUM)
+    .POINTS_NUM (POINTS_NUM),
+    .TILE_SIZE  (TILE_SIZE)
   ) u_detect (
     .clk                     (clk),
     .rst_n                   (core_rst_n),
@@ -467,7 +471,8 @@ module sfr_top
   );
 
   sfr_angle #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
   ) u_angle (
     .clk                          (clk),
     .rst_n                        (core_rst_n),

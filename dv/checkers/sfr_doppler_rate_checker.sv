@@ -3,7 +3,8 @@
 module sfr_doppler_rate_checker
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int NUM_HEADS = NUM_HEADS_MAX,
+  parameter int TILE_SIZE = TILE_SAMPLES
 ) (
   input logic                                            clk,
   input logic                                            rst_n,
@@ -15,7 +16,8 @@ module sfr_doppler_rate_checker
   input logic [NUM_HEADS-1:0]                            sched_head_purge
 );
 
-  localparam int FULL_TILE_CYCLES = TILE_SAMPLES / LANES;
+  localparam int FULL_TILE_CYCLES = TILE_SIZE / LANES;
+  localparam int TILE_LOG2        = $clog2(TILE_SIZE);
 
   longint unsigned cycle_q;
   longint unsigned last_fence_q;
@@ -31,7 +33,7 @@ module sfr_doppler_rate_checker
 
   // Return whether a job's tile holds the full tile size
   function automatic logic full_tile(input sfr_cfg_t cfg);
-    return ((32'(cfg.num_rx) << (sfr_tile_log2(cfg) + cfg.chirp_log2)) == 32'(TILE_SAMPLES));
+    return ((32'(cfg.num_rx) << (sfr_tile_log2(cfg, TILE_LOG2) + cfg.chirp_log2)) == 32'(TILE_SIZE));
   endfunction
 
   // A tile is measured when it was accepted before the previous fence, so the
@@ -91,7 +93,8 @@ module sfr_doppler_rate_checker
 endmodule
 
 bind sfr_doppler sfr_doppler_rate_checker #(
-  .NUM_HEADS (NUM_HEADS)
+  .NUM_HEADS (NUM_HEADS),
+  .TILE_SIZE (TILE_SIZE)
 ) u_sfr_doppler_rate_checker (
   .clk                       (clk),
   .rst_n                     (rst_n),

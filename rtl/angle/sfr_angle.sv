@@ -4,7 +4,8 @@ module sfr_angle
   import sfr_pkg::*;
   import sfr_angle_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int NUM_HEADS = NUM_HEADS_MAX,
+  parameter int TILE_SIZE = TILE_SAMPLES
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -87,7 +88,8 @@ module sfr_angle
   logic [AXI_DATA_W-1:0]        gather_place_rd_odd;
 
   sfr_angle_gather #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
   ) u_gather (
     .clk                        (clk),
     .rst_n                      (rst_n),

@@ -4,7 +4,8 @@ module sfr_angle_gather
   import sfr_pkg::*;
   import sfr_angle_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int NUM_HEADS = NUM_HEADS_MAX,
+  parameter int TILE_SIZE = TILE_SAMPLES
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -141,7 +142,7 @@ module sfr_angle_gather
     shape_cfg.chirp_log2 = chirp_log2_q;
     shape_cfg.num_rx     = num_rx_q;
     shape_cfg.band_log2  = band_log2_q;
-    tile_log2            = sfr_tile_log2(shape_cfg);
+    tile_log2            = sfr_tile_log2(shape_cfg, $clog2(TILE_SIZE));
     dprime_log2          = sfr_dprime_log2(shape_cfg);
   end
 

@@ -8,7 +8,8 @@ module sfr_ctrl
   parameter int DOPPLER_FFT_SIZE = DOPPLER_FFT_MAX,
   parameter int RX_NUM           = RX_MAX,
   parameter int TX_NUM           = TX_MAX,
-  parameter int POINTS_NUM       = POINTS_MAX
+  parameter int POINTS_NUM       = POINTS_MAX,
+  parameter int TILE_SIZE        = TILE_SAMPLES
 ) (
   input  logic                                               clk,
   input  logic                                               rst_n,
@@ -360,6 +361,7 @@ module sfr_ctrl
       .RX_NUM           (RX_NUM),
       .TX_NUM           (TX_NUM),
       .POINTS_NUM       (POINTS_NUM),
+      .TILE_SIZE        (TILE_SIZE),
       .HEAD             (h)
     ) u_head (
       .clk                 (clk),

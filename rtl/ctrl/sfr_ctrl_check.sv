@@ -7,7 +7,8 @@ module sfr_ctrl_check
   parameter int DOPPLER_LOG2_MAX = 9,
   parameter int RX_NUM           = RX_MAX,
   parameter int TX_NUM           = TX_MAX,
-  parameter int POINTS_NUM       = POINTS_MAX
+  parameter int POINTS_NUM       = POINTS_MAX,
+  parameter int TILE_SIZE        = TILE_SAMPLES
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -19,7 +20,8 @@ module sfr_ctrl_check
   output logic                  cfg_ok
 );
 
-  localparam int SPAN_W = AXI_ADDR_W + 1;
+  localparam int SPAN_W    = AXI_ADDR_W + 1;
+  localparam int TILE_LOG2 = $clog2(TILE_SIZE);
 
   logic [4:0]        bands;
   logic [5:0]        range_train;
@@ -47,7 +49,7 @@ module sfr_ctrl_check
   assign range_train   = 6'd1 << cfg.range_train_log2;
   assign doppler_train = 6'd1 << cfg.doppler_train_log2;
   assign dprime_log2   = sfr_dprime_log2(cfg);
-  assign tile_log2     = sfr_tile_log2(cfg);
+  assign tile_log2     = sfr_tile_log2(cfg, TILE_LOG2);
   assign range_span    = 13'({6'(cfg.range_guard) + range_train, 1'b1});
   assign doppler_span  = 13'({6'(cfg.doppler_guard) + doppler_train, 1'b1});
   assign line_rows     = 12'(range_span) + (12'd1 << tile_log2);
@@ -99,7 +101,8 @@ module sfr_ctrl_check
                      && (cfg.band_log2 >= 3'd1) && (cfg.band_log2 <= 3'd4)
                      && (cfg.num_tx >= 4'd1) && (int'(cfg.num_tx) <= TX_NUM)
                      && (5'(cfg.num_tx) < bands)
-                     && ((9'(cfg.num_rx) << cfg.band_log2) >= 9'd8);
+                     && ((9'(cfg.num_rx) << cfg.band_log2) >= 9'd8)
+                     && (5'(cfg.chirp_log2) + 5'(sfr_clog2_rx(cfg.num_rx)) <= 5'(TILE_LOG2));
 
       bands_ok_s1 <= bands_distinct(cfg.tx_band, cfg.num_tx, bands);
 

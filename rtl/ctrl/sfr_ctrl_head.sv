@@ -8,6 +8,7 @@ module sfr_ctrl_head
   parameter int RX_NUM           = RX_MAX,
   parameter int TX_NUM           = TX_MAX,
   parameter int POINTS_NUM       = POINTS_MAX,
+  parameter int TILE_SIZE        = TILE_SAMPLES,
   parameter int HEAD             = 0
 ) (
   input  logic                             clk,
@@ -232,7 +233,8 @@ module sfr_ctrl_head
     .DOPPLER_LOG2_MAX (DOPPLER_LOG2_MAX),
     .RX_NUM           (RX_NUM),
     .TX_NUM           (TX_NUM),
-    .POINTS_NUM       (POINTS_NUM)
+    .POINTS_NUM       (POINTS_NUM),
+    .TILE_SIZE        (TILE_SIZE)
   ) u_check (
     .clk            (clk),
     .rst_n          (rst_n),

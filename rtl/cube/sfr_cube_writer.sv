@@ -6,7 +6,8 @@ module sfr_cube_writer
 #(
   parameter int NUM_HEADS      = NUM_HEADS_MAX,
   parameter int RANGE_FFT_SIZE = RANGE_FFT_MAX,
-  parameter int RX_NUM         = RX_MAX
+  parameter int RX_NUM         = RX_MAX,
+  parameter int TILE_SIZE      = TILE_SAMPLES
 ) (
   input  logic                                                   clk,
   input  logic                                                   rst_n,
@@ -48,7 +49,7 @@ module sfr_cube_writer
         logic [3:0] tile_log2;
         logic [4:0] num_rx;
         cfg       = sched_snap[head][slot];
-        tile_log2 = sfr_tile_log2(cfg);
+        tile_log2 = sfr_tile_log2(cfg, $clog2(TILE_SIZE));
         num_rx    = (cfg.num_rx == '0) ? 5'd1 : cfg.num_rx;
         geom_q[head][slot].range_log2  <= cfg.range_log2;
         geom_q[head][slot].num_rx      <= num_rx;

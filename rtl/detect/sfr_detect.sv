@@ -5,7 +5,8 @@ module sfr_detect
   import sfr_detect_pkg::*;
 #(
   parameter int NUM_HEADS  = NUM_HEADS_MAX,
-  parameter int POINTS_NUM = POINTS_MAX
+  parameter int POINTS_NUM = POINTS_MAX,
+  parameter int TILE_SIZE  = TILE_SAMPLES
 ) (
   input  logic                                                 clk,
   input  logic                                                 rst_n,
@@ -73,7 +74,8 @@ module sfr_detect
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_line
     sfr_detect_line #(
-      .HEAD (HEAD_W'(h))
+      .HEAD      (HEAD_W'(h)),
+      .TILE_SIZE (TILE_SIZE)
     ) u_line (
       .clk                       (clk),
       .rst_n                     (rst_n),

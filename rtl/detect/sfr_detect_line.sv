@@ -4,7 +4,8 @@ module sfr_detect_line
   import sfr_pkg::*;
   import sfr_detect_pkg::*;
 #(
-  parameter logic [HEAD_W-1:0] HEAD = '0
+  parameter logic [HEAD_W-1:0] HEAD = '0,
+  parameter int TILE_SIZE           = TILE_SAMPLES
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
@@ -92,7 +93,7 @@ module sfr_detect_line
     logic [3:0]  tile_log2;
     p.dprime_log2        = sfr_dprime_log2(cfg);
     p.word_log2          = (p.dprime_log2 > 4'd3) ? 3'(p.dprime_log2 - 4'd3) : 3'd0;
-    tile_log2            = sfr_tile_log2(cfg);
+    tile_log2            = sfr_tile_log2(cfg, $clog2(TILE_SIZE));
     p.tile_row_log2      = tile_log2;
     p.tile_word_log2     = tile_log2 + 4'(p.word_log2);
     p.last_row           = ROW_W'((1 << cfg.range_log2) - 1);

@@ -248,7 +248,7 @@ module sfr_doppler
     logic [3:0]           tile_log2;
     logic [2:0]           rx_log2;
     tile      = setup_tile[1];
-    tile_log2 = sfr_tile_log2(setup_cfg_s1);
+    tile_log2 = sfr_tile_log2(setup_cfg_s1, $clog2(TILE_SIZE));
     rx_log2   = 3'(sfr_clog2_rx(setup_cfg_s1.num_rx));
     for (int band = 0; band < BANDS_MAX; band++) begin
       occupied[band] = (band >= (1 << setup_cfg_s1.band_log2));

@@ -3,7 +3,8 @@
 module sfr_sched
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int NUM_HEADS = NUM_HEADS_MAX,
+  parameter int TILE_SIZE = TILE_SAMPLES
 ) (
   input  logic                                                     clk,
   input  logic                                                     rst_n,
@@ -162,7 +163,8 @@ module sfr_sched
   // Head contexts
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
     sfr_sched_head #(
-      .HEAD (HEAD_W'(h))
+      .HEAD      (HEAD_W'(h)),
+      .TILE_SIZE (TILE_SIZE)
     ) u_head (
       .clk                  (clk),
       .rst_n                (rst_n),

@@ -4,7 +4,8 @@ module sfr_sched_head
   import sfr_pkg::*;
 #(
   parameter logic [HEAD_W-1:0] HEAD = '0,
-  parameter int DRAIN_TIMEOUT_LOG2  = 20
+  parameter int DRAIN_TIMEOUT_LOG2  = 20,
+  parameter int TILE_SIZE           = TILE_SAMPLES
 ) (
   input  logic                                    clk,
   input  logic                                    rst_n,
@@ -255,10 +256,10 @@ module sfr_sched_head
       range_cost_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        tile_log2_q[s]  <= sfr_tile_log2(snap_q[s]);
-        tiles_log2_q[s] <= snap_q[s].range_log2 - sfr_tile_log2(snap_q[s]);
+        tile_log2_q[s]  <= sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE));
+        tiles_log2_q[s] <= snap_q[s].range_log2 - sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE));
         tile_cost_q[s]  <= 16'((32'(snap_q[s].num_rx)
-                           << (sfr_tile_log2(snap_q[s]) + snap_q[s].chirp_log2)) >> 2);
+                           << (sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE)) + snap_q[s].chirp_log2)) >> 2);
         cc_total_q[s]   <= CC_CNT_W'(32'(snap_q[s].num_rx) << snap_q[s].chirp_log2);
         range_cost_q[s] <= 16'((32'd1 << snap_q[s].range_log2) >> 2);
       end
