@@ -58,7 +58,7 @@ module sfr_cube_writer
         geom_q[head][slot].seg_samples <= CUBE_OFFSET_W'(num_rx) << tile_log2;
         geom_q[head][slot].seg_last    <= TILE_IDX_W'((11'd1 << (cfg.range_log2 - tile_log2))
                                                       - 11'd1);
-        geom_q[head][slot].tile_stride <= 18'(num_rx) << (tile_log2 + cfg.chirp_log2 + 4'd2);
+        geom_q[head][slot].tile_stride <= 18'(num_rx) << (5'(tile_log2) + 5'(cfg.chirp_log2) + 5'd2);
         geom_q[head][slot].cube_base   <= cfg.cube_base[slot];
       end
     end
