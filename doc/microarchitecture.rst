@@ -593,7 +593,7 @@ has a free entry, because the transform itself cannot stop.
      - Size (full build)
      - Space per range bin
      - Released by
-   * - Spectrum ring, 8 RAMs
+   * - Spectrum ring, 16 RAMs
      - ``TILE_SIZE`` samples
      - ``2^ceil(log2 N_rx) x N_c`` samples
      - VC extraction, after its last read of the bin
@@ -610,11 +610,13 @@ has a free entry, because the transform itself cannot stop.
      - One entry
      - VC extraction
 
-In the spectrum ring, lane ``k`` of output beat ``t`` of channel ``rx`` is
-placed so that the four lanes of a beat use four different RAMs and the RX
-of one spectrum position use different RAMs as well. With
-``N_rx > 4`` the RAM is ``(rx + k) mod 8``. With ``N_rx <= 4`` it is
-``4 (t mod 2) + (rx + k) mod 4``.
+The spectrum ring has 16 banks. A sample of spectrum bin ``q`` and channel
+``rx`` goes to bank ``h(q) + g(rx)`` modulo 16, where ``h(q)`` is the top four
+bits of ``q``. Its word is the range bin's base plus
+``rx x N_c / 16 + (q mod N_c / 16)``. The four lanes of a column beat hold
+bins a quarter of the spectrum apart, so they always land in four different
+banks. ``g(rx)`` is ``rx``, except in pair mode (below), where channels from
+``16 / B`` upwards move up by eight banks.
 
 Shift search and NCI
 ~~~~~~~~~~~~~~~~~~~~
@@ -638,18 +640,82 @@ also written to the shift ring for the write-back.
 VC write-back
 ~~~~~~~~~~~~~
 
-The extraction walks each range bin in the order ``d'``, TX, and groups of up
-to eight RX, and reads one spectrum position of up to eight RX per cycle.
-With ``N_rx`` of 8 or 16 it so produces a full beat per cycle, and with other
-channel counts it produces ``N_rx`` or ``N_rx - 8`` samples per cycle. A
-packer joins the samples into 32-byte beats in address order. The VC region
-of every tile starts on a beat boundary, so only the last beat of a tile can
-be partial, and it is written with the strobes of its whole samples.
+The extraction walks each range bin in the order ``d'``, TX and RX and reads
+up to eight VC samples of one ``d'`` per cycle, one per bank. A step covers
+whole transmitters of the cell, or one group of up to eight RX when
+``N_rx`` is 4 or more. All bands of one ``d'`` have different ``h(q)``, so the
+transmitters of a step never meet in one bank except in pair mode.
 
-The writer issues the region as 16-beat bursts from the tile start, the last
-one shorter, and issues a burst only when all of its beats are in the
-32-entry beat queue. Bursts never cross 4 KB because the tile start is
-512-byte aligned. Reads and writes share the request port. The two take
+.. list-table:: Extraction steps
+   :header-rows: 1
+
+   * - ``N_rx``
+     - ``B``
+     - Transmitters per step
+     - Worst steps per ``d'``
+     - Transform cycles per ``d'`` (``N_rx x B / 4``)
+   * - 1
+     - 8, 16
+     - 8
+     - 1, 2
+     - 2, 4
+   * - 2
+     - 4, 8
+     - 4
+     - 1, 2
+     - 2, 4
+   * - 2
+     - 16
+     - 2, pair mode
+     - 8
+     - 8
+   * - 3
+     - 4
+     - 2
+     - 2
+     - 3
+   * - 3
+     - 8
+     - 2, pair mode
+     - 5
+     - 6
+   * - 3
+     - 16
+     - 1
+     - 12
+     - 12
+   * - 4 to 8
+     - any
+     - 1
+     - ``N_tx``
+     - ``N_rx x B / 4``
+   * - 9 to 16
+     - any
+     - 1, two RX groups
+     - ``2 N_tx``
+     - ``N_rx x B / 4``
+
+In pair mode two transmitters whose bands are ``B / 2`` apart would meet in
+one bank, so such a pair is split over two steps. Because at most two bands
+share a class, a split step is always followed by a full one, and 12
+transmitters take at most 8 steps. The split flags are computed once per tile
+from the band table, and the rotation by ``s*`` does not change them. With
+these steps the extraction of a range bin never takes longer than its
+transform, so every legal configuration writes back at four samples per
+cycle. A packer joins the samples into 32-byte beats in address order. The VC
+region of every tile starts on a beat boundary, so only the last beat of a
+tile can be partial, and it is written with the strobes of its whole samples.
+
+The beats wait in a beat queue of 64 beats, a RAM behind the wrapper with a
+four-beat prefetch queue in front of the writer. The extraction holds a
+credit for every beat it can still push. The writer issues the region as
+16-beat bursts from the tile start, the last one shorter, and issues a burst
+only when all of its beats are in the beat queue. Bursts never cross 4 KB
+because the tile start is 512-byte aligned. The queue holds four bursts
+because the configurations whose extraction exactly matches the transform
+(``N_rx = 2`` or 3 with ``B = 16``) lose every cycle in which the extraction
+waits for a credit, and a queue of two bursts filled while the memory held
+back write data. Reads and writes share the request port. The two take
 turns when both are waiting, and a request that has been offered is held
 until the fabric takes it. Write responses are matched to tiles by head in
 issue order. When every burst of a tile has its response, the engine pulses
@@ -730,7 +796,7 @@ Storage
      - Bits
    * - Tile buffers, 2 x 32 RAMs of 512 x 32
      - 1,048,576
-   * - Spectrum ring, 8 RAMs of 2,048 x 32
+   * - Spectrum ring, 16 RAMs of 1,024 x 32
      - 524,288
    * - Band power ring, 4 RAMs of 512 x 36
      - 73,728
@@ -741,20 +807,8 @@ Storage
    * - Shift ring, 1,024 x 4
      - 4,096
 
-The NCI queue (32 cells), the beat queue (32 beats of 266 bits) and the bin
+The NCI queue (32 cells), the beat queue's prefetch (4 beats) and the bin
 table (64 entries of 13 bits) are flip-flops.
-
-Limits
-~~~~~~
-
-* With ``N_rx`` of 1, 2 or 3 the extraction makes fewer than four VC samples
-  per cycle. Tiles with many transmitters then take longer than their
-  transform time. For example ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
-  seven transmitters need about 14,300 cycles per full tile instead of 4,096.
-* The tile height comes from ``sfr_tile_log2``, which assumes 16,384 samples
-  per tile. A build with a smaller ``TILE_SIZE`` is only correct for
-  settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
-  this.
 
 Detection
 ---------
@@ -815,6 +869,8 @@ is enough for this rule. While a row waits for its window, at most
 
 Rows and windows
 ~~~~~~~~~~~~~~~~
+   * - Beat queue, 64 x 266
+     - 17,024
 
 Rows of a head are tested in order. With ``H = G_r + T_r``, the range window
 of row ``r`` is ``[lo(r), r-G-1]`` and ``[r+G+1, hi(r)]``, where

@@ -222,9 +222,23 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        request channel, 40 to 400 cycles of latency and 40% random stream gaps
      - Records exact, no drop
      - R7 (cube invariant under reordering), backpressure
+   * - ``top_doppler_rate_1rx``, ``_2rx``, ``_3rx``, ``_3rx_pairs``,
+       ``_16rx``
+     - One frame of eight full-height tiles at 1 RX with 7 TX and B = 8
+       (N_c = 128), 2 RX with 12 TX and B = 16, 3 RX with 12 TX and B = 16,
+       3 RX with 7 TX and B = 8, and 16 RX with 12 TX and B = 16. The 2 RX
+       and 3 RX/B = 8 band tables split as many extraction steps as the
+       pair rule allows
+     - The Doppler rate checker measures at least six full-height tiles, and
+       their fence spacings add up to at most their transform time
+       (``R_t x N_rx x N_c / 4`` cycles each). Records exact
+     - Doppler engine at four samples per cycle
 
-Every top-level test runs with random memory latency, backpressure on every
-request channel, reordering across IDs and the cube invariant checker.
+Every top-level test except the Doppler rate tests runs with random memory
+latency, backpressure on every request channel, reordering across IDs and the
+cube invariant checker. The rate tests keep the checker and reordering but use
+a fixed latency of 60 cycles and no backpressure, so that the fence spacing
+measures the engine rather than the memory's response jitter.
 
 Configuration sets and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -38,7 +38,8 @@ def test_list(build):
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
-                 "slow_memory"):
+                 "slow_memory", "doppler_rate_1rx", "doppler_rate_2rx", "doppler_rate_3rx",
+                 "doppler_rate_3rx_pairs", "doppler_rate_16rx"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 

@@ -39,6 +39,7 @@ rtl/doppler/sfr_doppler_colout.sv
 rtl/doppler/sfr_doppler_xbuf.sv
 rtl/doppler/sfr_doppler_search.sv
 rtl/doppler/sfr_doppler_vcgen.sv
+rtl/doppler/sfr_doppler_beatq.sv
 rtl/doppler/sfr_doppler_writer.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect_pkg.sv

@@ -4,7 +4,7 @@ module sfr_doppler_checker
   import sfr_pkg::*;
 #(
   parameter int NUM_HEADS   = NUM_HEADS_MAX,
-  parameter int XRING_DEPTH = TILE_SAMPLES / SAMPLES_PER_BEAT,
+  parameter int XRING_DEPTH = TILE_SAMPLES / 16,
   parameter int PRING_DEPTH = DOPPLER_FFT_MAX,
   parameter int SRING_DEPTH = 2 * DOPPLER_FFT_MAX
 ) (

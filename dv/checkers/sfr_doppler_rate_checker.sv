@@ -16,8 +16,7 @@ module sfr_doppler_rate_checker
   input logic [NUM_HEADS-1:0]                            sched_head_purge
 );
 
-  localparam int FULL_TILE_CYCLES = TILE_SIZE / LANES;
-  localparam int TILE_LOG2        = $clog2(TILE_SIZE);
+  localparam int TILE_LOG2 = $clog2(TILE_SIZE);
 
   longint unsigned cycle_q;
   longint unsigned last_fence_q;
@@ -26,14 +25,23 @@ module sfr_doppler_rate_checker
   int unsigned     measured_q;
   longint unsigned worst_q;
   longint unsigned total_q;
+  longint unsigned budget_q;
+  longint unsigned worst_excess_q;
+  int unsigned     minimum;
   logic            full_q;
   logic            backlog_q;
   logic            purged_q;
   logic            measure;
 
-  // Return whether a job's tile holds the full tile size
+  // Return whether a job's tile has the full height the tile size allows
   function automatic logic full_tile(input sfr_cfg_t cfg);
-    return ((32'(cfg.num_rx) << (sfr_tile_log2(cfg, TILE_LOG2) + cfg.chirp_log2)) == 32'(TILE_SIZE));
+    return ((32'(1) << (sfr_tile_log2(cfg, TILE_LOG2) + cfg.chirp_log2 + sfr_clog2_rx(cfg.num_rx)))
+            == 32'(TILE_SIZE));
+  endfunction
+
+  // Return the transform time of a tile at four samples per cycle
+  function automatic longint unsigned tile_cycles(input sfr_cfg_t cfg);
+    return longint'(cfg.num_rx) << (sfr_tile_log2(cfg, TILE_LOG2) + cfg.chirp_log2 - 2);
   endfunction
 
   // A tile is measured when it was accepted before the previous fence, so the
@@ -51,6 +59,8 @@ module sfr_doppler_rate_checker
       measured_q   <= 0;
       worst_q      <= 0;
       total_q      <= 0;
+      budget_q     <= 0;
+      worst_excess_q <= 0;
       full_q       <= 1'b0;
       backlog_q    <= 1'b0;
       purged_q     <= 1'b0;
@@ -68,10 +78,16 @@ module sfr_doppler_rate_checker
         full_q       <= full_tile(sched_snap[doppler_sched_fence.tag.head][doppler_sched_fence.tag.slot]);
         backlog_q    <= (accepted_q + (sched_doppler_valid ? 1 : 0)) > fenced_q + 1;
         if (measure) begin
+          longint unsigned budget;
+          budget     = tile_cycles(sched_snap[doppler_sched_fence.tag.head][doppler_sched_fence.tag.slot]);
           measured_q <= measured_q + 1;
           total_q    <= total_q + (cycle_q - last_fence_q);
+          budget_q   <= budget_q + budget;
           if (cycle_q - last_fence_q > worst_q) begin
             worst_q <= cycle_q - last_fence_q;
+          end
+          if (cycle_q - last_fence_q > budget + worst_excess_q) begin
+            worst_excess_q <= cycle_q - last_fence_q - budget;
           end
         end
       end
@@ -79,14 +95,21 @@ module sfr_doppler_rate_checker
   end
 
   // Fence spacing carries the memory's response jitter, so the budget applies
-  // to the mean over the measured tiles
+  // to the sum over the measured tiles. A run that asks for a minimum count
+  // fails when fewer tiles were measured.
   final begin
+    if (!$value$plusargs("tile_rate_min=%d", minimum)) begin
+      minimum = 0;
+    end
     if (measured_q != 0) begin
-      $display("Doppler engine: %0d cycles per full tile on average over %0d tiles, %0d at most (target %0d)",
-               total_q / measured_q, measured_q, worst_q, FULL_TILE_CYCLES);
-      if (total_q > longint'(FULL_TILE_CYCLES) * measured_q && !$test$plusargs("tile_rate_unchecked")) begin
-        $error("Doppler engine above %0d cycles per full tile", FULL_TILE_CYCLES);
+      $display("Doppler engine: %0d cycles over %0d full-height tiles against %0d at four samples per cycle, %0d at most per tile, worst tile %0d cycles over its own",
+               total_q, measured_q, budget_q, worst_q, worst_excess_q);
+      if (total_q > budget_q && !$test$plusargs("tile_rate_unchecked")) begin
+        $error("Doppler engine below four samples per cycle over its full-height tiles");
       end
+    end
+    if (measured_q < minimum) begin
+      $error("Doppler engine: %0d full-height tiles measured, at least %0d required", measured_q, minimum);
     end
   end
 

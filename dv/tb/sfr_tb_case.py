@@ -445,6 +445,8 @@ class Case:
         # a memory slower than the engine makes the tile rate a memory figure
         if self.spec.get("tile_rate_unchecked"):
             args.append("+tile_rate_unchecked")
+        if self.spec.get("tile_rate_min"):
+            args.append(f"+tile_rate_min={self.spec['tile_rate_min']}")
         if self.spec.get("mem", {}).get("doppler_b_extra"):
             args.append(f"+mem_doppler_b_extra={self.spec['mem']['doppler_b_extra']}")
         log(f"{self.name}: simulating ({' '.join(args[1:])})")

@@ -40,13 +40,13 @@ module sfr_doppler
 );
 
   localparam int FFT_LOG2     = $clog2(DOPPLER_FFT_SIZE);
-  localparam int XRING_DEPTH  = TILE_SIZE / SAMPLES_PER_BEAT;
+  localparam int XRING_DEPTH  = TILE_SIZE / XRING_BANKS;
   localparam int XRING_ADDR_W = $clog2(XRING_DEPTH);
   localparam int PRING_DEPTH  = DOPPLER_FFT_SIZE;
   localparam int PRING_ADDR_W = $clog2(PRING_DEPTH);
   localparam int SRING_DEPTH  = 2 * DOPPLER_FFT_SIZE;
   localparam int SRING_ADDR_W = $clog2(SRING_DEPTH);
-  localparam int WFIFO_DEPTH  = 32;
+  localparam int WFIFO_DEPTH  = 64;
   localparam int WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1);
   localparam int SETUP_STAGES = 6;
 
@@ -149,8 +149,9 @@ module sfr_doppler
   logic                         colout_xbuf_valid;
   logic [XRING_ADDR_W-1:0]      colout_xbuf_base;
   logic [3:0]                   colout_xbuf_rx;
+  logic [XRING_BANK_W-1:0]      colout_xbuf_rx_bank;
   logic [TPOS_W-1:0]            colout_xbuf_beat;
-  logic [2:0]                   colout_xbuf_rx_log2;
+  logic [3:0]                   colout_xbuf_chirp_log2;
   sfr_cplx16_t [LANES-1:0]      colout_xbuf_data;
   logic                         colout_pring_valid;
   logic [PRING_ADDR_W-1:0]      colout_pring_addr;
@@ -160,13 +161,10 @@ module sfr_doppler
   logic                         sring_rd_valid;
   logic [SRING_ADDR_W-1:0]      sring_rd_addr;
   logic [BAND_W-1:0]            sring_rd_data;
-  logic                         xbuf_rd_valid;
-  logic [XRING_ADDR_W-1:0]      xbuf_rd_base;
-  logic                         xbuf_rd_group;
-  logic [TPOS_W-1:0]            xbuf_rd_beat;
-  logic [1:0]                   xbuf_rd_lane;
-  logic [2:0]                   xbuf_rd_rx_log2;
-  sfr_cplx16_t [SAMPLES_PER_BEAT-1:0] xbuf_rd_data;
+  logic [VC_LANES-1:0]          xbuf_rd_valid;
+  logic [VC_LANES-1:0][XRING_BANK_W-1:0] xbuf_rd_bank;
+  logic [VC_LANES-1:0][XRING_ADDR_W-1:0] xbuf_rd_addr;
+  sfr_cplx16_t [VC_LANES-1:0]   xbuf_rd_data;
   logic                         vcgen_beat_valid;
   sfr_dop_beat_t                vcgen_beat;
   logic [WFIFO_COUNT_W-1:0]     wfifo_count;
@@ -213,6 +211,20 @@ module sfr_doppler
   end
 
   assign doppler_sched_ready = ready_q;
+
+  // Return the transmitters per extraction step, so that the write-back of a
+  // range bin never takes longer than its transform
+  function automatic logic [3:0] vc_take(input logic [4:0] num_rx, input logic [2:0] band_log2);
+    if (num_rx == 5'd1) return 4'd8;
+    if (num_rx == 5'd2) return (band_log2 == 3'd4) ? 4'd2 : 4'd4;
+    if (num_rx == 5'd3) return (band_log2 == 3'd4) ? 4'd1 : 4'd2;
+    return 4'd1;
+  endfunction
+
+  // Return whether two transmitters B / 2 bands apart must take separate steps
+  function automatic logic vc_pair(input logic [4:0] num_rx, input logic [2:0] band_log2);
+    return ((num_rx == 5'd2) && (band_log2 == 3'd4)) || ((num_rx == 5'd3) && (band_log2 == 3'd3));
+  endfunction
 
   // Derive the tile settings from the slot snapshot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -267,6 +279,13 @@ module sfr_doppler
     tile.tile_log2     = tile_log2;
     tile.row_log2      = 3'(tile_log2 + 4'(rx_log2) - 4'd3);
     tile.empty         = ~occupied;
+    tile.vc_take       = vc_take(setup_cfg_s1.num_rx, setup_cfg_s1.band_log2);
+    tile.vc_pair       = vc_pair(setup_cfg_s1.num_rx, setup_cfg_s1.band_log2);
+    for (int tx = 0; tx < TX_MAX; tx++) begin
+      tile.vc_split[tx] = (tx + 1 < TX_MAX)
+                       && ((setup_cfg_s1.tx_band[tx] ^ setup_cfg_s1.tx_band[(tx + 1) % TX_MAX])
+                           == BAND_W'((1 << setup_cfg_s1.band_log2) >> 1));
+    end
     tile.tx_band       = setup_cfg_s1.tx_band;
     tile.doppler_scale = setup_cfg_s1.doppler_scale;
     tile.nci_shift     = setup_cfg_s1.nci_shift;
@@ -565,28 +584,29 @@ module sfr_doppler
     .XRING_ADDR_W     (XRING_ADDR_W),
     .PRING_ADDR_W     (PRING_ADDR_W)
   ) u_colout (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .fft_out_valid       (fft_out_valid),
-    .fft_out_first       (fft_out_first),
-    .fft_out_last        (fft_out_last),
-    .fft_out_data        (fft_out_data),
-    .fft_out_sat         (fft_out_sat),
-    .bin_table           (bin_table_q),
-    .ctx_abandon         (ctx_abandon_q),
-    .ctx_tile            (ctx_tile_q),
-    .colout_xbuf_valid   (colout_xbuf_valid),
-    .colout_xbuf_base    (colout_xbuf_base),
-    .colout_xbuf_rx      (colout_xbuf_rx),
-    .colout_xbuf_beat    (colout_xbuf_beat),
-    .colout_xbuf_rx_log2 (colout_xbuf_rx_log2),
-    .colout_xbuf_data    (colout_xbuf_data),
-    .colout_pring_valid  (colout_pring_valid),
-    .colout_pring_addr   (colout_pring_addr),
-    .colout_pring_data   (colout_pring_data),
-    .colout_bin_done     (colout_bin_done),
-    .colout_sat_valid    (doppler_sat_valid),
-    .colout_sat          (doppler_sat)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .fft_out_valid          (fft_out_valid),
+    .fft_out_first          (fft_out_first),
+    .fft_out_last           (fft_out_last),
+    .fft_out_data           (fft_out_data),
+    .fft_out_sat            (fft_out_sat),
+    .bin_table              (bin_table_q),
+    .ctx_abandon            (ctx_abandon_q),
+    .ctx_tile               (ctx_tile_q),
+    .colout_xbuf_valid      (colout_xbuf_valid),
+    .colout_xbuf_base       (colout_xbuf_base),
+    .colout_xbuf_rx         (colout_xbuf_rx),
+    .colout_xbuf_rx_bank    (colout_xbuf_rx_bank),
+    .colout_xbuf_beat       (colout_xbuf_beat),
+    .colout_xbuf_chirp_log2 (colout_xbuf_chirp_log2),
+    .colout_xbuf_data       (colout_xbuf_data),
+    .colout_pring_valid     (colout_pring_valid),
+    .colout_pring_addr      (colout_pring_addr),
+    .colout_pring_data      (colout_pring_data),
+    .colout_bin_done        (colout_bin_done),
+    .colout_sat_valid       (doppler_sat_valid),
+    .colout_sat             (doppler_sat)
   );
 
   sfr_doppler_xbuf #(
@@ -596,17 +616,15 @@ module sfr_doppler
     .rst_n      (rst_n),
     .wr_valid   (colout_xbuf_valid),
     .wr_base    (colout_xbuf_base),
-    .wr_rx      (colout_xbuf_rx),
-    .wr_beat    (colout_xbuf_beat),
-    .wr_rx_log2 (colout_xbuf_rx_log2),
-    .wr_data    (colout_xbuf_data),
-    .rd_valid   (xbuf_rd_valid),
-    .rd_base    (xbuf_rd_base),
-    .rd_group   (xbuf_rd_group),
-    .rd_beat    (xbuf_rd_beat),
-    .rd_lane    (xbuf_rd_lane),
-    .rd_rx_log2 (xbuf_rd_rx_log2),
-    .rd_data    (xbuf_rd_data)
+    .wr_rx         (colout_xbuf_rx),
+    .wr_rx_bank    (colout_xbuf_rx_bank),
+    .wr_beat       (colout_xbuf_beat),
+    .wr_chirp_log2 (colout_xbuf_chirp_log2),
+    .wr_data       (colout_xbuf_data),
+    .rd_valid      (xbuf_rd_valid),
+    .rd_bank       (xbuf_rd_bank),
+    .rd_addr       (xbuf_rd_addr),
+    .rd_data       (xbuf_rd_data)
   );
 
   sfr_doppler_search #(
@@ -650,11 +668,8 @@ module sfr_doppler
     .sring_rd_addr       (sring_rd_addr),
     .sring_rd_data       (sring_rd_data),
     .xbuf_rd_valid       (xbuf_rd_valid),
-    .xbuf_rd_base        (xbuf_rd_base),
-    .xbuf_rd_group       (xbuf_rd_group),
-    .xbuf_rd_beat        (xbuf_rd_beat),
-    .xbuf_rd_lane        (xbuf_rd_lane),
-    .xbuf_rd_rx_log2     (xbuf_rd_rx_log2),
+    .xbuf_rd_bank        (xbuf_rd_bank),
+    .xbuf_rd_addr        (xbuf_rd_addr),
     .xbuf_rd_data        (xbuf_rd_data),
     .vcgen_beat_valid    (vcgen_beat_valid),
     .vcgen_beat          (vcgen_beat),

@@ -28,8 +28,9 @@ module sfr_doppler_colout
   output logic                                    colout_xbuf_valid,
   output logic [XRING_ADDR_W-1:0]                 colout_xbuf_base,
   output logic [3:0]                              colout_xbuf_rx,
+  output logic [XRING_BANK_W-1:0]                 colout_xbuf_rx_bank,
   output logic [TPOS_W-1:0]                       colout_xbuf_beat,
-  output logic [2:0]                              colout_xbuf_rx_log2,
+  output logic [3:0]                              colout_xbuf_chirp_log2,
   output sfr_cplx16_t [LANES-1:0]                 colout_xbuf_data,
 
   // Band power ring write port
@@ -73,7 +74,8 @@ module sfr_doppler_colout
   logic [CTX_W-1:0]                 ctx_s1;
   logic [TPOS_W-1:0]                beat_s1;
   logic [3:0]                       rx_s1;
-  logic [2:0]                       rx_log2_s1;
+  logic [XRING_BANK_W-1:0]          rx_bank_s1;
+  logic [3:0]                       chirp_log2_s1;
   logic [XRING_ADDR_W-1:0]          xring_base_s1;
   logic [PRING_ADDR_W-1:0]          pring_base_s1;
   logic                             last_s1;
@@ -119,7 +121,7 @@ module sfr_doppler_colout
       end
       if (bin_end) begin
         seq_q       <= seq_q + 1'b1;
-        xring_ptr_q <= xring_ptr_q + (XRING_ADDR_W'(1) << (4'(tile.rx_log2) + tile.chirp_log2 - 4'd3));
+        xring_ptr_q <= xring_ptr_q + (XRING_ADDR_W'(1) << (4'(tile.rx_log2) + tile.chirp_log2 - 4'd4));
         pring_ptr_q <= pring_ptr_q + (PRING_ADDR_W'(1) << (tile.chirp_log2 - 4'd2));
       end
     end
@@ -163,7 +165,8 @@ module sfr_doppler_colout
       ctx_s1        <= bin.ctx;
       beat_s1       <= beat;
       rx_s1         <= rx_q[3:0];
-      rx_log2_s1    <= tile.rx_log2;
+      rx_bank_s1    <= sfr_dop_rx_bank(rx_q[3:0], tile.vc_pair, tile.band_log2);
+      chirp_log2_s1 <= tile.chirp_log2;
       xring_base_s1 <= xring_ptr_q;
       pring_base_s1 <= pring_ptr_q;
       last_s1       <= fft_out_last;
@@ -185,8 +188,9 @@ module sfr_doppler_colout
   assign colout_xbuf_valid   = valid_s1;
   assign colout_xbuf_base    = xring_base_s1;
   assign colout_xbuf_rx      = rx_s1;
-  assign colout_xbuf_beat    = beat_s1;
-  assign colout_xbuf_rx_log2 = rx_log2_s1;
+  assign colout_xbuf_rx_bank    = rx_bank_s1;
+  assign colout_xbuf_beat       = beat_s1;
+  assign colout_xbuf_chirp_log2 = chirp_log2_s1;
   assign colout_xbuf_data    = spectrum_s1;
 
   // Carry the column position to the accumulator

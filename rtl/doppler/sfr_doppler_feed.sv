@@ -6,7 +6,7 @@ module sfr_doppler_feed
 #(
   parameter int NUM_HEADS        = NUM_HEADS_MAX,
   parameter int DOPPLER_FFT_SIZE = DOPPLER_FFT_MAX,
-  parameter int XRING_DEPTH      = TILE_SAMPLES / SAMPLES_PER_BEAT,
+  parameter int XRING_DEPTH      = TILE_SAMPLES / XRING_BANKS,
   parameter int PRING_DEPTH      = DOPPLER_FFT_MAX,
   parameter int SRING_DEPTH      = 2 * DOPPLER_FFT_MAX,
   localparam int FFT_LOG2        = $clog2(DOPPLER_FFT_SIZE)
@@ -139,7 +139,7 @@ module sfr_doppler_feed
   assign tile_end   = bin_end && (row_q == row_last);
 
   // Ring space for one more bin
-  assign xring_need = USED_W'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd3);
+  assign xring_need = USED_W'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd4);
   assign pring_need = USED_W'(1) << (tile_q.chirp_log2 - 4'd2);
   assign sring_need = USED_W'(1) << tile_q.dprime_log2;
   assign space_ok   = (xring_used_q + xring_need <= USED_W'(XRING_DEPTH))

@@ -19,6 +19,11 @@ package sfr_doppler_pkg;
   localparam int PSUM_W    = 36;
   localparam int METRIC_W  = 40;
 
+  // Spectrum ring banks and VC extraction lanes
+  localparam int XRING_BANKS   = 16;
+  localparam int XRING_BANK_W  = 4;
+  localparam int VC_LANES      = SAMPLES_PER_BEAT;
+
   // Settings of one tile, derived from the slot snapshot at acceptance
   typedef struct packed {
     sfr_tag_t                      tag;
@@ -34,6 +39,9 @@ package sfr_doppler_pkg;
     logic [3:0]                    tile_log2;
     logic [2:0]                    row_log2;
     logic [BANDS_MAX-1:0]          empty;
+    logic [3:0]                    vc_take;
+    logic                          vc_pair;
+    logic [TX_MAX-1:0]             vc_split;
     logic [TX_MAX-1:0][BAND_W-1:0] tx_band;
     logic [8:0]                    doppler_scale;
     logic [3:0]                    nci_shift;
@@ -65,6 +73,20 @@ package sfr_doppler_pkg;
     logic             tile_last;
     sfr_nci_t         nci;
   } sfr_dop_cell_t;
+
+  // Return the bank offset of a receive channel in the spectrum ring. In pair
+  // mode the channels from 16 / B upwards move up by 8 banks, so two bands
+  // collide only when they are B / 2 apart.
+  function automatic logic [XRING_BANK_W-1:0] sfr_dop_rx_bank(input logic [3:0] rx,
+                                                             input logic       pair,
+                                                             input logic [2:0] band_log2);
+    logic [4:0] spacing;
+    spacing = 5'd16 >> band_log2;
+    if (pair && (5'(rx) >= spacing)) begin
+      return XRING_BANK_W'(5'(rx) + 5'd8 - spacing);
+    end
+    return rx;
+  endfunction
 
   // Reverse the low bits of a position
   function automatic logic [8:0] sfr_dop_bitrev(input logic [8:0] value, input logic [3:0] width);

@@ -4,7 +4,7 @@ module sfr_doppler_vcgen
   import sfr_pkg::*;
   import sfr_doppler_pkg::*;
 #(
-  parameter int  XRING_DEPTH  = TILE_SAMPLES / SAMPLES_PER_BEAT,
+  parameter int  XRING_DEPTH  = TILE_SAMPLES / XRING_BANKS,
   parameter int  SRING_DEPTH  = 2 * DOPPLER_FFT_MAX,
   parameter int  WFIFO_DEPTH  = 32,
   localparam int XRING_ADDR_W = $clog2(XRING_DEPTH),
@@ -26,13 +26,10 @@ module sfr_doppler_vcgen
   input  logic [BAND_W-1:0]                   sring_rd_data,
 
   // Spectrum ring read port
-  output logic                                xbuf_rd_valid,
-  output logic [XRING_ADDR_W-1:0]             xbuf_rd_base,
-  output logic                                xbuf_rd_group,
-  output logic [TPOS_W-1:0]                   xbuf_rd_beat,
-  output logic [1:0]                          xbuf_rd_lane,
-  output logic [2:0]                          xbuf_rd_rx_log2,
-  input  sfr_cplx16_t [SAMPLES_PER_BEAT-1:0]  xbuf_rd_data,
+  output logic [VC_LANES-1:0]                   xbuf_rd_valid,
+  output logic [VC_LANES-1:0][XRING_BANK_W-1:0] xbuf_rd_bank,
+  output logic [VC_LANES-1:0][XRING_ADDR_W-1:0] xbuf_rd_addr,
+  input  sfr_cplx16_t [VC_LANES-1:0]            xbuf_rd_data,
 
   // Write-back beats
   output logic                                vcgen_beat_valid,
@@ -61,7 +58,7 @@ module sfr_doppler_vcgen
     logic                    flush;
     logic [CTX_W-1:0]        ctx;
     logic [DPRIME_W-1:0]     dprime;
-    logic [BAND_W-1:0]       band;
+    logic [TX_W-1:0]         tx;
     logic                    group;
     logic [3:0]              count;
     logic [XRING_ADDR_W-1:0] xring_base;
@@ -101,11 +98,21 @@ module sfr_doppler_vcgen
   logic                       load;
   step_t                      step;
 
+  logic                       wide;
+  logic [3:0]                 tx_remaining;
+  logic [3:0]                 tx_take;
+  logic [3:0]                 step_count;
+
   step_t [STAGES:1]           stage_step;
   logic [STAGES:1]            stage_valid;
-  logic [TPOS_W-1:0]          beat_s3;
-  logic [1:0]                 lane_s3;
-  logic [2:0]                 rx_log2_s3;
+
+  // Read lanes
+  logic [VC_LANES-1:0]                      lane_valid_s2;
+  logic [VC_LANES-1:0][BAND_W-1:0]          lane_band_s2;
+  logic [VC_LANES-1:0][3:0]                 lane_rx_s2;
+  logic [VC_LANES-1:0]                      lane_valid_s3;
+  logic [VC_LANES-1:0][XRING_BANK_W-1:0]    lane_bank_s3;
+  logic [VC_LANES-1:0][XRING_ADDR_W-1:0]    lane_addr_s3;
 
   // Packer
   sfr_cplx16_t [SAMPLES_PER_BEAT-1:0] pack_q;
@@ -119,8 +126,30 @@ module sfr_doppler_vcgen
   assign next_tile   = ctx_tile[next_bin.ctx];
   assign abandon     = ctx_abandon[ctx_q];
   assign credit_ok   = (32'(inflight_q) + 32'(wfifo_count)) < WFIFO_DEPTH;
+  assign wide        = (tile_q.num_rx > 5'd3);
   assign group_last  = group_q || (tile_q.rx_log2 < 3'd4) || (tile_q.num_rx <= 5'd8);
-  assign tx_last     = (tx_q == tile_q.num_tx - 4'd1);
+
+  // Take as many transmitters as the tile allows, one less where two of them
+  // would meet in one bank
+  always_comb begin
+    tx_remaining = tile_q.num_tx - tx_q;
+    tx_take      = (tx_remaining < tile_q.vc_take) ? tx_remaining : tile_q.vc_take;
+    if (tile_q.vc_pair && (tx_take >= 4'd2) && tile_q.vc_split[tx_q]) begin
+      tx_take = 4'd1;
+    end
+    if (wide) begin
+      step_count = group_q ? 4'(tile_q.num_rx - 5'd8)
+                 : ((tile_q.num_rx > 5'd8) ? 4'd8 : 4'(tile_q.num_rx));
+    end else if (tile_q.num_rx == 5'd1) begin
+      step_count = tx_take;
+    end else if (tile_q.num_rx == 5'd2) begin
+      step_count = tx_take << 1;
+    end else begin
+      step_count = tx_take + (tx_take << 1);
+    end
+  end
+
+  assign tx_last     = (tx_take == tx_remaining);
   assign dprime_last = (dprime_q == DPRIME_W'((1 << tile_q.dprime_log2) - 1));
   assign step_issue  = (state_q == VC_RUN) && !abandon && credit_ok;
   assign flush_issue = (state_q == VC_FLUSH) && credit_ok;
@@ -149,7 +178,7 @@ module sfr_doppler_vcgen
         ctx_q        <= next_bin.ctx;
         bin_last_q   <= next_bin.bin_last;
         xring_next_q <= xring_next_q
-                      + (XRING_ADDR_W'(1) << (4'(next_tile.rx_log2) + next_tile.chirp_log2 - 4'd3));
+                      + (XRING_ADDR_W'(1) << (4'(next_tile.rx_log2) + next_tile.chirp_log2 - 4'd4));
         sring_next_q <= sring_next_q + (SRING_ADDR_W'(1) << next_tile.dprime_log2);
         dprime_q     <= '0;
         tx_q         <= '0;
@@ -161,7 +190,7 @@ module sfr_doppler_vcgen
       end else if (step_issue) begin
         group_q <= group_last ? 1'b0 : 1'b1;
         if (group_last) begin
-          tx_q <= tx_last ? '0 : tx_q + 1'b1;
+          tx_q <= tx_last ? '0 : tx_q + tx_take;
           if (tx_last) begin
             dprime_q <= dprime_q + 1'b1;
           end
@@ -179,7 +208,7 @@ module sfr_doppler_vcgen
   end
 
   assign xring_release_valid = bin_finish;
-  assign xring_release       = 13'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd3);
+  assign xring_release       = 13'(1) << (4'(tile_q.rx_log2) + tile_q.chirp_log2 - 4'd4);
   assign sring_release_valid = bin_finish;
   assign sring_release       = 13'(1) << tile_q.dprime_log2;
   assign bin_release_valid   = bin_finish;
@@ -190,10 +219,9 @@ module sfr_doppler_vcgen
     step.flush      = flush_issue;
     step.ctx        = ctx_q;
     step.dprime     = dprime_q;
-    step.band       = tile_q.tx_band[tx_q];
+    step.tx         = tx_q;
     step.group      = group_q;
-    step.count      = group_q ? 4'(tile_q.num_rx - 5'd8)
-                    : ((tile_q.num_rx > 5'd8) ? 4'd8 : 4'(tile_q.num_rx));
+    step.count      = step_count;
     step.xring_base = xring_base_q;
   end
 
@@ -214,32 +242,65 @@ module sfr_doppler_vcgen
     stage_step <= {stage_step[STAGES-1:1], step};
   end
 
-  // Rotated band of the transmitter and its position in the spectrum
+  // Transmitter and channel of every lane
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the band and size fields of the tile are used
+  // Only the geometry and band fields of the tile are used
   always_ff @(posedge clk) begin
     sfr_dop_tile_t tile;
-    logic [3:0]    band_mask;
-    logic [3:0]    band;
-    logic [8:0]    spectrum_bin;
-    logic [8:0]    position;
-    tile         = ctx_tile[stage_step[2].ctx];
-    band_mask    = 4'((1 << tile.band_log2) - 1);
-    band         = (stage_step[2].band + sring_rd_data) & band_mask;
-    spectrum_bin = 9'(stage_step[2].dprime) | (9'(band) << tile.dprime_log2);
-    position     = sfr_dop_bitrev(spectrum_bin, tile.chirp_log2);
-    beat_s3      <= TPOS_W'(position >> 2);
-    lane_s3      <= position[1:0];
-    rx_log2_s3   <= tile.rx_log2;
+    tile = ctx_tile[stage_step[1].ctx];
+    for (int lane = 0; lane < VC_LANES; lane++) begin
+      logic [3:0] tx_offset;
+      logic [3:0] rx;
+      logic [4:0] tx_index;
+      if (tile.num_rx > 5'd3) begin
+        tx_offset = '0;
+        rx        = {stage_step[1].group, 3'(lane)};
+      end else if (tile.num_rx == 5'd1) begin
+        tx_offset = 4'(lane);
+        rx        = '0;
+      end else if (tile.num_rx == 5'd2) begin
+        tx_offset = 4'(lane >> 1);
+        rx        = 4'(lane & 1);
+      end else begin
+        tx_offset = (lane >= 3) ? 4'd1 : 4'd0;
+        rx        = (lane >= 3) ? 4'(lane - 3) : 4'(lane);
+      end
+      tx_index            = 5'(stage_step[1].tx) + 5'(tx_offset);
+      lane_valid_s2[lane] <= !stage_step[1].flush && (4'(lane) < stage_step[1].count);
+      lane_band_s2[lane]  <= (32'(tx_index) < TX_MAX) ? tile.tx_band[tx_index] : '0;
+      lane_rx_s2[lane]    <= rx;
+    end
+  end
+
+  // Rotated band of every lane and its bank and word in the spectrum ring
+  always_ff @(posedge clk) begin
+    sfr_dop_tile_t     tile;
+    logic [3:0]        band_mask;
+    logic [3:0]        low_shift;
+    logic [DPRIME_W-1:0] low_dprime;
+    logic [3:0]        high_dprime;
+    tile        = ctx_tile[stage_step[2].ctx];
+    band_mask   = 4'((1 << tile.band_log2) - 1);
+    low_shift   = tile.chirp_log2 - 4'd4;
+    low_dprime  = stage_step[2].dprime & DPRIME_W'((1 << low_shift) - 1);
+    high_dprime = 4'(stage_step[2].dprime >> low_shift);
+    for (int lane = 0; lane < VC_LANES; lane++) begin
+      logic [3:0] band;
+      logic [3:0] sixteenth;
+      band                = (lane_band_s2[lane] + sring_rd_data) & band_mask;
+      sixteenth           = (band << (3'd4 - tile.band_log2)) | high_dprime;
+      lane_valid_s3[lane] <= lane_valid_s2[lane];
+      lane_bank_s3[lane]  <= sixteenth + sfr_dop_rx_bank(lane_rx_s2[lane], tile.vc_pair, tile.band_log2);
+      lane_addr_s3[lane]  <= stage_step[2].xring_base
+                          + (XRING_ADDR_W'(lane_rx_s2[lane]) << low_shift)
+                          + XRING_ADDR_W'(low_dprime);
+    end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign xbuf_rd_valid   = stage_valid[3] && !stage_step[3].flush;
-  assign xbuf_rd_base    = stage_step[3].xring_base;
-  assign xbuf_rd_group   = stage_step[3].group;
-  assign xbuf_rd_beat    = beat_s3;
-  assign xbuf_rd_lane    = lane_s3;
-  assign xbuf_rd_rx_log2 = rx_log2_s3;
+  assign xbuf_rd_valid = lane_valid_s3 & {VC_LANES{stage_valid[3]}};
+  assign xbuf_rd_bank  = lane_bank_s3;
+  assign xbuf_rd_addr  = lane_addr_s3;
 
   // Pack channels into full beats, flush the rest at the end of a tile
   always_ff @(posedge clk or negedge rst_n) begin
@@ -300,6 +361,6 @@ module sfr_doppler_vcgen
   assign vc_done_ctx      = done_ctx_q;
 
   logic unused_ok;
-  assign unused_ok = ^{stage_step[STAGES], stage_step[5:4], stage_step[1]};
+  assign unused_ok = ^{stage_step[STAGES], stage_step[5:3]};
 
 endmodule

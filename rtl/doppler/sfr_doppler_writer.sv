@@ -143,13 +143,11 @@ module sfr_doppler_writer
   );
 
   // Beat queue, the extraction holds credits for every beat it can still push
-  sfr_fifo #(
-    .T     (sfr_dop_beat_t),
+  sfr_doppler_beatq #(
     .DEPTH (WFIFO_DEPTH)
   ) u_beats (
     .clk       (clk),
     .rst_n     (rst_n),
-    .flush     (1'b0),
     .in_valid  (vcgen_beat_valid),
     .in_ready  (fifo_in_ready),
     .in_data   (vcgen_beat),

@@ -69,7 +69,8 @@ Only what runs in `make test` or `make model` is listed here.
   counting per frame slot.
 - Doppler engine: tile reads, column FFTs of 32 to 512 points, band powers,
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
-  with a per-tile fence.
+  with a per-tile fence, at four samples per cycle for every legal number of
+  receive channels, transmitters and bands.
 - Detection: per-head NCI line buffers, CA-CFAR along range (window sliding
   inward at the edges) and Doppler (circular), AND of both or one alone,
   per-head cell queues with the point limit.
@@ -106,7 +107,8 @@ Only what runs in `make test` or `make model` is listed here.
 | Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
-| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,090 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each after the first, fixed-latency memory) | transform time, 4 samples per cycle | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
 
@@ -155,9 +157,9 @@ Tests not written yet:
   written) have no top-level test of their own.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
-- The Doppler engine's tile time is measured as the mean spacing of tile
-  fences, which carries the memory model's response jitter. Single spacings
-  reach 4,337 cycles.
+- The Doppler engine's tile time is measured as the spacing of tile fences,
+  which carries the memory model's response jitter. In top_uc1_long_range
+  single spacings reach 4,156 cycles.
 
 - Mutant M27 (the order in which the Doppler engine's write-back contexts of
   one head take write responses) survives every test, including one with
