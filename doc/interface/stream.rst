@@ -178,9 +178,10 @@ Ordering
    * - A channel-chirp with a stale epoch reaching the cube writer
      - Its beats are discarded and no cube address is written
    * - Epoch change while bursts of the frame are queued
-     - No further bursts are formed. Bursts whose data is already in the
-       write queue (at most 16 requests) are still issued and their
-       responses counted
+     - No further bursts are formed, and no queued burst of the slot is
+       offered to AXI after the change. A burst already offered in the cycle
+       of the change is held until it is accepted and counts as issued.
+       Queued bursts are retired unissued with their data
    * - A beat shared by two segments
      - Written by two bursts with disjoint strobes, in the order in which
        their chirps are written

@@ -22,6 +22,10 @@ module sfr_cube_writer_checker
   input logic                  req_accept,
   input logic [HEAD_W-1:0]     accept_head,
   input logic [8:0]            granted,
+  input logic                  head_stale,
+  input logic                  head_offered,
+  input logic                  retire,
+  input logic                  discard_busy,
   input logic                  written_valid
 );
 
@@ -40,6 +44,21 @@ module sfr_cube_writer_checker
   // Data is offered only for accepted bursts
   a_wdat_granted : assert property (@(posedge clk) disable iff (!rst_n)
     wdat_valid |-> (granted != '0));
+
+  // A burst is first offered only while its slot's epoch is live, so a burst
+  // queued for a slot that went stale is never issued
+  a_req_live : assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !head_offered |-> !head_stale);
+
+  // A retired burst was never offered, and no data is offered while its beats are discarded
+  a_retire_unissued : assert property (@(posedge clk) disable iff (!rst_n)
+    retire |-> !req_valid && !head_offered && head_stale && (granted == '0));
+
+  a_discard_quiet : assert property (@(posedge clk) disable iff (!rst_n)
+    discard_busy |-> !wdat_valid && !req_valid);
+
+  c_retire : cover property (@(posedge clk) disable iff (!rst_n)
+    retire);
 
   // Every response belongs to an outstanding burst of its head
   a_resp_known : assert property (@(posedge clk) disable iff (!rst_n)
@@ -77,5 +96,9 @@ bind sfr_cube_writer sfr_cube_writer_checker #(
   .req_accept     (req_accept),
   .accept_head    (req_accepted.req.tag.head),
   .granted        (u_wqueue.granted_q),
+  .head_stale     (req_stale),
+  .head_offered   (u_wqueue.offered_q),
+  .retire         (req_retire),
+  .discard_busy   (discard_busy),
   .written_valid  (cube_sched_written_valid)
 );

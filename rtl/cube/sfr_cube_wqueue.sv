@@ -25,20 +25,30 @@ module sfr_cube_wqueue
   output logic                    cube_fabric_req_valid,
   input  logic                    cube_fabric_req_ready,
   input  logic                    req_allow,
+  input  logic                    req_stale,
   output sfr_mem_req_t            cube_fabric_req,
   output logic                    cube_fabric_wdat_valid,
   input  logic                    cube_fabric_wdat_ready,
   output sfr_mem_wdat_t           cube_fabric_wdat,
 
-  // Accepted request
+  // Accepted or retired request at the queue head
   output logic                    req_accept,
-  output sfr_cube_req_t           req_accepted
+  output logic                    req_retire,
+  output sfr_cube_req_t           req_accepted,
+  output logic                    discard_busy,
+  output sfr_tag_t                discard_tag
 );
 
   localparam int PREFETCH_DEPTH = 4;
   localparam int WDAT_W         = $bits(sfr_mem_wdat_t);
 
   // Requests wait here until the fabric takes them
+  logic                    offered_q;
+  logic [4:0]              discard_q;
+  sfr_tag_t                discard_tag_q;
+  logic                    offer;
+  logic                    retire;
+  logic [8:0]              granted_q;
   logic                    req_in_ready;
   logic                    req_valid;
   sfr_cube_req_t           req_head;
@@ -55,16 +65,31 @@ module sfr_cube_wqueue
     .in_ready  (req_in_ready),
     .in_data   (req),
     .out_valid (req_valid),
-    .out_ready (cube_fabric_req_ready && req_allow),
+    .out_ready (req_accept || retire),
     .out_data  (req_head),
     .count     (req_count)
   );
 
+  // Requests and their data leave in order. A request whose slot went stale
+  // before it was offered is retired unissued once the data of every earlier
+  // burst has left, and its beats are then discarded from the queue head.
+  assign offer  = req_valid && req_allow && (discard_q == '0) && (offered_q || !req_stale);
+  assign retire = req_valid && !offered_q && req_stale && (granted_q == '0) && (discard_q == '0);
+
   // A request waits while its head's response-order queue is full
-  assign cube_fabric_req_valid = req_valid && req_allow;
+  assign cube_fabric_req_valid = offer;
   assign cube_fabric_req       = req_head.req;
-  assign req_accept            = req_valid && req_allow && cube_fabric_req_ready;
+  assign req_accept            = offer && cube_fabric_req_ready;
+  assign req_retire            = retire;
   assign req_accepted          = req_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= offer && !cube_fabric_req_ready;
+    end
+  end
 
   // Write data in a RAM with a small prefetch queue in front of the port
   logic [QUEUE_PTR_W-1:0]  wr_ptr_q;
@@ -78,8 +103,8 @@ module sfr_cube_wqueue
   sfr_mem_wdat_t           prefetch_head;
   logic [2:0]              prefetch_count;
   logic                    wdat_pop;
+  logic                    discard_pop;
   logic [1:0]              ram_ecc_status;
-  logic [8:0]              granted_q;
 
   assign read_issue = (stored_q != '0)
                    && ((32'(prefetch_count) + 32'(read_pipe_q[0]) + 32'(read_pipe_q[1]))
@@ -141,7 +166,7 @@ module sfr_cube_wqueue
     .in_ready  (prefetch_in_ready),
     .in_data   (sfr_mem_wdat_t'(read_data)),
     .out_valid (prefetch_valid),
-    .out_ready (wdat_pop),
+    .out_ready (wdat_pop || discard_pop),
     .out_data  (prefetch_head),
     .count     (prefetch_count)
   );
@@ -159,6 +184,24 @@ module sfr_cube_wqueue
   assign cube_fabric_wdat_valid = prefetch_valid && (granted_q != '0);
   assign cube_fabric_wdat       = prefetch_head;
   assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
+
+  // Discard the beats of a retired request
+  assign discard_pop = prefetch_valid && (discard_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q     <= '0;
+      discard_tag_q <= '0;
+    end else if (retire) begin
+      discard_q     <= 5'(req_head.req.len) + 5'd1;
+      discard_tag_q <= req_head.req.tag;
+    end else if (discard_pop) begin
+      discard_q <= discard_q - 5'd1;
+    end
+  end
+
+  assign discard_busy = (discard_q != '0);
+  assign discard_tag  = discard_tag_q;
 
   logic unused_ok;
   assign unused_ok = ^{ram_ecc_status, prefetch_in_ready, req_in_ready};

@@ -168,8 +168,20 @@ module sfr_cube_writer
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_space;
   logic [$clog2(REQ_DEPTH+1)-1:0]   req_space;
   logic                            req_accept;
+  logic                            req_retire;
+  logic                            req_stale;
   logic [NUM_HEADS-1:0]            order_in_ready;
   sfr_cube_req_t                   req_accepted;
+  logic                            discard_busy;
+  sfr_tag_t                        discard_tag;
+
+  // Slot of the request at the queue head changed its epoch or is purged
+  always_comb begin
+    int head;
+    head      = (int'(req_accepted.req.tag.head) < NUM_HEADS) ? int'(req_accepted.req.tag.head) : 0;
+    req_stale = sched_head_purge[head]
+             || (sched_slot_epoch[head][req_accepted.req.tag.slot] != req_accepted.req.tag.epoch);
+  end
 
   sfr_cube_reader #(
     .NUM_HEADS   (NUM_HEADS),
@@ -212,12 +224,16 @@ module sfr_cube_writer
     .cube_fabric_req_valid  (cube_fabric_req_valid),
     .cube_fabric_req_ready  (cube_fabric_req_ready),
     .req_allow              (order_in_ready[req_accepted.req.tag.head]),
+    .req_stale              (req_stale),
     .cube_fabric_req        (cube_fabric_req),
     .cube_fabric_wdat_valid (cube_fabric_wdat_valid),
     .cube_fabric_wdat_ready (cube_fabric_wdat_ready),
     .cube_fabric_wdat       (cube_fabric_wdat),
     .req_accept             (req_accept),
-    .req_accepted           (req_accepted)
+    .req_retire             (req_retire),
+    .req_accepted           (req_accepted),
+    .discard_busy           (discard_busy),
+    .discard_tag            (discard_tag)
   );
 
   // Slot of every outstanding burst, per head in issue order
@@ -287,15 +303,18 @@ module sfr_cube_writer
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           logic pushed;
           logic accepted;
+          logic retired;
           logic responded;
           pushed    = req_push && (req.req.tag.head == HEAD_W'(head))
                    && (req.req.tag.slot == 1'(slot));
           accepted  = req_accept && (req_accepted.req.tag.head == HEAD_W'(head))
                    && (req_accepted.req.tag.slot == 1'(slot));
+          retired   = req_retire && (req_accepted.req.tag.head == HEAD_W'(head))
+                   && (req_accepted.req.tag.slot == 1'(slot));
           responded = order_pop[head] && order_valid[head] && (order_slot[head] == 1'(slot));
 
           queued_q[head][slot]      <= queued_q[head][slot] + PENDING_W'(pushed)
-                                     - PENDING_W'(accepted);
+                                     - PENDING_W'(accepted) - PENDING_W'(retired);
           outstanding_q[head][slot] <= outstanding_q[head][slot] + OUTST_W'(accepted)
                                      - OUTST_W'(responded);
 
@@ -342,6 +361,8 @@ module sfr_cube_writer
                                       || (outstanding_q[head][slot] != '0)
                                       || (req_push && (req.req.tag.head == HEAD_W'(head))
                                           && (req.req.tag.slot == 1'(slot)))
+                                      || (discard_busy && (discard_tag.head == HEAD_W'(head))
+                                          && (discard_tag.slot == 1'(slot)))
                                       || complete[head][slot];
         end
       end
@@ -350,6 +371,6 @@ module sfr_cube_writer
 
   logic unused_ok;
   assign unused_ok = ^{order_in_ready, order_count, head_conflict, fabric_cube_bresp.err,
-                       sched_range_dispatch.pipe};
+                       sched_range_dispatch.pipe, discard_tag.epoch};
 
 endmodule
