@@ -486,6 +486,81 @@ The tests do not cover read data with ``err`` set, a full input queue, or
 ``NUM_HEADS`` below 4, and they measure throughput only with geometries
 whose channel pairs never share a grid lane.
 
+Cube writer
+-----------
+
+The cube writer (``sfr_cube_writer``) collects each head's range output in
+that head's chirp buffer memory, puts it in natural order and writes one
+segment per Doppler tile into the slot's cube buffer, as the interface
+specification describes.
+
+.. list-table:: Blocks
+   :header-rows: 1
+
+   * - Module
+     - Work
+   * - ``sfr_cube_head``
+     - Chirp buffer slots of one head, their states, the admission room flag
+       and the head's busy bits
+   * - ``sfr_cube_segment``
+     - Segment and burst generation of one head, oldest complete chirp first
+   * - ``sfr_cube_reader``
+     - Reads each burst's samples out of the chirp buffer and forms beats
+       with strobes
+   * - ``sfr_cube_wqueue``
+     - Write data queue (RAM), request queue, retirement of stale requests
+
+Chirp buffer slots
+~~~~~~~~~~~~~~~~~~
+
+Each head has eight RAMs of ``RANGE_FFT_SIZE x RX_NUM / 4`` words, room for
+two of the largest chirps. The memory is cut into four slots of a quarter
+each. A chirp that fits in one slot (``N x N_rx <= RANGE_FFT_SIZE x RX_NUM /
+2``) uses slot ``c mod 4``. A larger chirp is wide and uses slots
+``2 (c mod 2)`` and ``2 (c mod 2) + 1``. Because ``N_c`` is a multiple of 4,
+the slot sequence runs on across frame boundaries. A new frame after a dropped
+one restarts at slot 0, and the dropped frame's buffers are stale and are
+freed first.
+
+The head counts the slots reserved by chirps whose first channel-chirp has
+been dispatched but has not yet reached the cube writer. It learns the chirp
+boundaries from the dispatches themselves: a dispatch starts a new chirp when
+its tag differs from the previous one or the previous chirp has had all its
+``N_rx`` channel-chirps. The room flag is high when the open chirp of a live
+frame has channel-chirps left, or when the slots held and reserved leave two
+free. Slots are freed in chirp order because the generator always takes the
+oldest complete buffer, so a count is enough to guarantee that the chirp's
+own slot is free when its output arrives. A head can therefore hold three
+small chirps or two wide ones, and a frame's first chirp is admitted like any
+other.
+
+Write queue and stale requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst is requested once all of its beats are in the 64-beat write data
+queue. Requests wait in a 16-entry queue, oldest first over all heads. The
+request at the head of the queue is offered to the fabric only while its
+slot's epoch is live and the head is not purged. A request whose slot went
+stale before it was offered is retired instead, once the data of every
+earlier request has left. Retiring counts it off the slot's queued requests
+for the drain, and its beats are then discarded from the front of the data
+queue, up to 16 cycles in which the writer offers no request and no data. A
+request that was already offered when the epoch changed is held until it is
+accepted, as the fabric requires, and is counted as issued.
+
+.. list-table:: RAM bits of the full build
+   :header-rows: 1
+
+   * - Storage
+     - Bits
+   * - Chirp buffers, 4 heads x 8 RAMs of 4,096 x 32
+     - 4,194,304
+   * - Write data queue, 64 x 289
+     - 18,496
+
+The request queue (16 entries) and the response-order queues (32 entries of
+one bit per head) are flip-flops.
+
 Doppler engine
 --------------
 
@@ -806,6 +881,8 @@ Storage
      - 65,536
    * - Shift ring, 1,024 x 4
      - 4,096
+   * - Beat queue, 64 x 266
+     - 17,024
 
 The NCI queue (32 cells), the beat queue's prefetch (4 beats) and the bin
 table (64 entries of 13 bits) are flip-flops.
@@ -869,8 +946,6 @@ is enough for this rule. While a row waits for its window, at most
 
 Rows and windows
 ~~~~~~~~~~~~~~~~
-   * - Beat queue, 64 x 266
-     - 17,024
 
 Rows of a head are tested in order. With ``H = G_r + T_r``, the range window
 of row ``r`` is ``[lo(r), r-G-1]`` and ``[r+G+1, hi(r)]``, where

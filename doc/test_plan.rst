@@ -233,6 +233,15 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        their fence spacings add up to at most their transform time
        (``R_t x N_rx x N_c / 4`` cycles each). Records exact
      - Doppler engine at four samples per cycle
+   * - ``top_fast_chirps``
+     - One head at N = 64, N_c = 32 and 4 RX at 100 Msps per channel, four
+       frames 20 cycles apart, so every chirp is shorter than the
+       range-pipeline latency
+     - No frame dropped, every frame started, records exact. The chirp
+       buffer checker asserts that no live channel-chirp finds its buffer
+       taken
+     - Chirp buffer slots reserved at dispatch, a frame's first chirp
+       admitted without waiting for the previous frame's output
 
 Every top-level test except the Doppler rate tests runs with random memory
 latency, backpressure on every request channel, reordering across IDs and the

@@ -39,7 +39,7 @@ def test_list(build):
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
                  "slow_memory", "doppler_rate_1rx", "doppler_rate_2rx", "doppler_rate_3rx",
-                 "doppler_rate_3rx_pairs", "doppler_rate_16rx"):
+                 "doppler_rate_3rx_pairs", "doppler_rate_16rx", "fast_chirps"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 

@@ -136,13 +136,29 @@ response, the frame's slot becomes WRITTEN. SLVERR and DECERR responses count
 as responses here, and the error itself is handled as a fatal error of the
 head (see `Errors`_).
 
-Each head has two chirp buffers of ``N x N_rx`` samples, used by even and odd
-chirps. A channel-chirp is admitted to a range pipeline only when its output
-is sure to find room in them, counting the channel-chirps already in the
-pipelines. The first channel-chirp of a frame is admitted only when no
-channel-chirp of the head is left in a range pipeline and the even chirp
-buffer is free, and the rest of the frame follows once that first one has
-reached the cube writer.
+Each head's chirp buffer memory holds ``2 x RANGE_FFT_SIZE x RX_NUM``
+samples in four slots. A chirp of at most ``RANGE_FFT_SIZE x RX_NUM / 2``
+samples takes one slot, and a larger chirp takes two. A chirp reserves its
+slots when its first channel-chirp is admitted to a range pipeline and frees
+them when its last segment has been read into the write queue. A channel-chirp
+that starts a chirp is admitted only while two slots are neither held nor
+reserved, and the rest of its chirp follows without a check. A head therefore
+holds at most three chirps of one slot or two of two slots. The first chirp
+of a frame is admitted in the same way and does not wait for the previous
+frame's range output.
+
+The shortest chirp this specification allows is ``N`` samples per channel at
+40 Msps, ``T = N / 40 MHz``, which is 680 cycles of ``clk`` at ``N = 64``.
+A chirp holds its slots for about ``T (1 - 1 / N_rx) + L + N / 4 + W``
+cycles, where ``L`` is the range-pipeline latency (298 cycles in the full
+build) and ``W`` the time to read the chirp's segments into the write queue.
+``W`` stays below ``T`` even when four heads chirp at 16 RX and 40 Msps,
+because their cube data then takes 75% of the write channel. The input is
+lossless while that holding time is at most the number of chirps a head may
+hold times ``T``: 1,594 against 2,040 cycles at ``N = 64`` with three chirps,
+and 20,994 against 21,760 cycles at ``N = 1024`` with 16 RX and two chirps.
+Chirps shorter than ``T`` can overflow the channel-chirp buffer, which drops
+the frame with cause 5.
 
 Ordering
 ~~~~~~~~

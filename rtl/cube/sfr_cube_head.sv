@@ -23,23 +23,24 @@ module sfr_cube_head
   input  logic [NUM_SLOTS-1:0][EPOCH_W-1:0]         slot_epoch,
   input  logic                                      purge,
   input  logic                                      dispatch,
+  input  sfr_tag_t                                  dispatch_tag,
 
   // Segment generator
-  output logic [1:0]                                buffer_ready,
-  output logic                                      buffer_oldest,
-  output logic [1:0]                                buffer_stale,
-  output sfr_tag_t [1:0]                            buffer_tag,
-  output logic [1:0][CHIRP_W-1:0]                   buffer_chirp,
+  output logic [CUBE_SLOTS-1:0]                     buffer_ready,
+  output logic [CUBE_SLOT_W-1:0]                    buffer_oldest,
+  output logic [CUBE_SLOTS-1:0]                     buffer_stale,
+  output sfr_tag_t [CUBE_SLOTS-1:0]                 buffer_tag,
+  output logic [CUBE_SLOTS-1:0][CHIRP_W-1:0]        buffer_chirp,
   input  logic                                      gen_take,
-  input  logic                                      gen_buffer,
+  input  logic [CUBE_SLOT_W-1:0]                    gen_buffer,
   input  logic                                      gen_done,
   input  logic                                      gen_active,
 
   // Reader
   input  logic                                      burst_start,
-  input  logic                                      burst_start_buffer,
+  input  logic [CUBE_SLOT_W-1:0]                    burst_start_buffer,
   input  logic                                      burst_end,
-  input  logic                                      burst_end_buffer,
+  input  logic [CUBE_SLOT_W-1:0]                    burst_end_buffer,
   input  logic                                      rd_en,
   input  logic [BANK_ADDR_W-1:0]                    rd_addr,
   output logic [CUBE_BANKS-1:0][CUBE_SAMPLE_W-1:0]  rd_data,
@@ -51,7 +52,7 @@ module sfr_cube_head
 
   localparam int STAGES     = 6;
   localparam int PENDING_W  = 8;
-  localparam int INFLIGHT_W = 7;
+  localparam int RESERVED_W = 3;
 
   typedef enum logic [1:0] {
     BUF_FREE = 2'd0,
@@ -62,27 +63,28 @@ module sfr_cube_head
   typedef struct packed {
     sfr_tag_t             tag;
     logic [CHIRP_W-1:0]   chirp;
-    logic                 buffer;
+    logic [CUBE_SLOT_W-1:0] buffer;
     logic                 complete;
     logic [RX_W-1:0]      rx;
   } sfr_write_ctl_t;
 
-  // Buffer state
-  sfr_buf_state_e [1:0]            state_q;
-  sfr_tag_t       [1:0]            owner_q;
-  logic           [1:0][CHIRP_W-1:0] chirp_q;
-  logic           [1:0][4:0]       received_q;
-  logic           [1:0][4:0]       num_rx_q;
-  logic           [1:0]            taken_q;
-  logic           [1:0]            generated_q;
-  logic           [1:0][PENDING_W-1:0] pending_q;
-  logic                            oldest_q;
+  // Buffer state, one per slot; a wide chirp's buffer also holds the next slot
+  sfr_buf_state_e [CUBE_SLOTS-1:0]              state_q;
+  sfr_tag_t       [CUBE_SLOTS-1:0]              owner_q;
+  logic           [CUBE_SLOTS-1:0][CHIRP_W-1:0] chirp_q;
+  logic           [CUBE_SLOTS-1:0][4:0]         received_q;
+  logic           [CUBE_SLOTS-1:0]              wide_q;
+  logic           [CUBE_SLOTS-1:0]              taken_q;
+  logic           [CUBE_SLOTS-1:0]              generated_q;
+  logic           [CUBE_SLOTS-1:0][PENDING_W-1:0] pending_q;
+  logic [CUBE_SLOTS-1:0][CUBE_SLOTS-1:0]        older_q;
+  logic           [CUBE_SLOTS-1:0]              slot_used;
 
   // Input stage
   logic                            valid_s1;
   sfr_range_out_t                  beat_s1;
   logic                            stale_s1;
-  logic                            buffer_s1;
+  logic [CUBE_SLOT_W-1:0]          buffer_s1;
   logic                            write_cc_q;
   logic                            cc_write_s1;
   logic                            allocate_s1;
@@ -105,7 +107,17 @@ module sfr_cube_head
 
   assign geom_s1   = geom[beat_s1.hdr.tag.slot];
   assign stale_s1  = purge || (beat_s1.hdr.tag.epoch != slot_epoch[beat_s1.hdr.tag.slot]);
-  assign buffer_s1 = beat_s1.hdr.chirp[0];
+  assign buffer_s1 = geom_s1.wide ? {beat_s1.hdr.chirp[0], 1'b0} : beat_s1.hdr.chirp[1:0];
+
+  // Slots held by a buffer
+  always_comb begin
+    for (int slot = 0; slot < CUBE_SLOTS; slot++) begin
+      slot_used[slot] = (state_q[slot] != BUF_FREE);
+      if ((slot % 2 == 1) && (state_q[slot-1] != BUF_FREE) && wide_q[slot-1]) begin
+        slot_used[slot] = 1'b1;
+      end
+    end
+  end
 
   // Place a channel-chirp in its chirp's buffer
   always_comb begin
@@ -113,7 +125,8 @@ module sfr_cube_head
     cc_write_s1 = write_cc_q;
     if (beat_s1.first) begin
       if (beat_s1.hdr.rx == '0) begin
-        allocate_s1 = !stale_s1 && (state_q[buffer_s1] == BUF_FREE);
+        allocate_s1 = !stale_s1 && !slot_used[buffer_s1]
+                   && !(geom_s1.wide && slot_used[buffer_s1 | CUBE_SLOT_W'(1)]);
         cc_write_s1 = allocate_s1;
       end else begin
         cc_write_s1 = !stale_s1 && (state_q[buffer_s1] == BUF_FILL)
@@ -239,7 +252,8 @@ module sfr_cube_head
       for (int lane = 0; lane < LANES; lane++) begin
         if (valid_q[5]
             && (3'(address_s5[lane][2:0] + 3'({lane[0], lane[1], 1'b0})) == 3'(bank))) begin
-          bank_wr_addr_s6[bank] <= {ctl_q[5].buffer, ROW_W'(address_s5[lane] >> 3)};
+          bank_wr_addr_s6[bank] <= (BANK_ADDR_W'(ctl_q[5].buffer) << (ROW_W - 1))
+                                 + BANK_ADDR_W'(ROW_W'(address_s5[lane] >> 3));
           bank_wr_data_s6[bank] <= data_q[5][lane];
         end
       end
@@ -270,9 +284,9 @@ module sfr_cube_head
   end
 
   // Buffer states
-  logic [1:0] stale;
-  logic [1:0] release_buffer;
-  logic       complete_s6;
+  logic [CUBE_SLOTS-1:0] stale;
+  logic [CUBE_SLOTS-1:0] release_buffer;
+  logic                  complete_s6;
 
   assign complete_s6 = valid_q[STAGES] && ctl_q[STAGES].complete
                     && (state_q[ctl_q[STAGES].buffer] == BUF_FILL)
@@ -280,13 +294,14 @@ module sfr_cube_head
                     && (chirp_q[ctl_q[STAGES].buffer] == ctl_q[STAGES].chirp);
 
   always_comb begin
-    for (int buffer = 0; buffer < 2; buffer++) begin
+    for (int buffer = 0; buffer < CUBE_SLOTS; buffer++) begin
       stale[buffer] = (state_q[buffer] != BUF_FREE)
                    && (purge || (owner_q[buffer].epoch != slot_epoch[owner_q[buffer].slot]));
       release_buffer[buffer] = (state_q[buffer] == BUF_FILL) && stale[buffer];
       if ((state_q[buffer] == BUF_SEND) && (generated_q[buffer] || stale[buffer])
-          && (pending_q[buffer] == '0) && !(gen_active && (gen_buffer == 1'(buffer)))
-          && !(gen_take && (gen_buffer == 1'(buffer)))) begin
+          && (pending_q[buffer] == '0)
+          && !(gen_active && (gen_buffer == CUBE_SLOT_W'(buffer)))
+          && !(gen_take && (gen_buffer == CUBE_SLOT_W'(buffer)))) begin
         release_buffer[buffer] = 1'b1;
       end
     end
@@ -294,133 +309,144 @@ module sfr_cube_head
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= {BUF_FREE, BUF_FREE};
+      state_q     <= {CUBE_SLOTS{BUF_FREE}};
       owner_q     <= '0;
       chirp_q     <= '0;
       received_q  <= '0;
-      num_rx_q    <= '0;
+      wide_q      <= '0;
       taken_q     <= '0;
       generated_q <= '0;
       pending_q   <= '0;
-      oldest_q    <= 1'b0;
+      older_q     <= '0;
     end else begin
-      for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int buffer = 0; buffer < CUBE_SLOTS; buffer++) begin
         if (release_buffer[buffer]) begin
           state_q[buffer] <= BUF_FREE;
-        end else if (valid_s1 && allocate_s1 && (buffer_s1 == 1'(buffer))) begin
+        end else if (valid_s1 && allocate_s1 && (buffer_s1 == CUBE_SLOT_W'(buffer))) begin
           state_q[buffer]     <= BUF_FILL;
           owner_q[buffer]     <= beat_s1.hdr.tag;
           chirp_q[buffer]     <= beat_s1.hdr.chirp;
-          num_rx_q[buffer]    <= geom_s1.num_rx;
+          wide_q[buffer]      <= geom_s1.wide;
           received_q[buffer]  <= '0;
           taken_q[buffer]     <= 1'b0;
           generated_q[buffer] <= 1'b0;
-        end else if (complete_s6 && (ctl_q[STAGES].buffer == 1'(buffer))) begin
+        end else if (complete_s6 && (ctl_q[STAGES].buffer == CUBE_SLOT_W'(buffer))) begin
           state_q[buffer] <= BUF_SEND;
-          if ((state_q[~buffer] != BUF_SEND) || taken_q[~buffer]) begin
-            oldest_q <= 1'(buffer);
+
+          // Every other complete buffer is older than this one
+          for (int other = 0; other < CUBE_SLOTS; other++) begin
+            older_q[other][buffer] <= (other != buffer);
+            older_q[buffer][other] <= 1'b0;
           end
         end
 
         // Channel-chirps received into the buffer
-        if (valid_s1 && cc_write_s1 && beat_s1.last && (buffer_s1 == 1'(buffer))) begin
+        if (valid_s1 && cc_write_s1 && beat_s1.last && (buffer_s1 == CUBE_SLOT_W'(buffer))) begin
           received_q[buffer] <= (allocate_s1 ? 5'd0 : received_q[buffer]) + 5'd1;
         end
 
-        if (gen_take && (gen_buffer == 1'(buffer))) begin
+        if (gen_take && (gen_buffer == CUBE_SLOT_W'(buffer))) begin
           taken_q[buffer] <= 1'b1;
         end
-        if (gen_done && (gen_buffer == 1'(buffer))) begin
+        if (gen_done && (gen_buffer == CUBE_SLOT_W'(buffer))) begin
           generated_q[buffer] <= 1'b1;
         end
 
         // Bursts handed to the reader and not yet read out
         pending_q[buffer] <= pending_q[buffer]
-                           + PENDING_W'(burst_start && (burst_start_buffer == 1'(buffer)))
-                           - PENDING_W'(burst_end && (burst_end_buffer == 1'(buffer)));
+                           + PENDING_W'(burst_start && (burst_start_buffer == CUBE_SLOT_W'(buffer)))
+                           - PENDING_W'(burst_end && (burst_end_buffer == CUBE_SLOT_W'(buffer)));
       end
     end
   end
 
+  // Offer the oldest complete buffer to the generator
   always_comb begin
-    for (int buffer = 0; buffer < 2; buffer++) begin
+    buffer_oldest = '0;
+    for (int buffer = 0; buffer < CUBE_SLOTS; buffer++) begin
+      logic younger;
+      younger = 1'b0;
       buffer_ready[buffer] = (state_q[buffer] == BUF_SEND) && !taken_q[buffer] && !stale[buffer];
       buffer_tag[buffer]   = owner_q[buffer];
       buffer_chirp[buffer] = chirp_q[buffer];
+      for (int other = 0; other < CUBE_SLOTS; other++) begin
+        if ((state_q[other] == BUF_SEND) && !taken_q[other] && !stale[other]
+            && older_q[other][buffer]) begin
+          younger = 1'b1;
+        end
+      end
+      if (buffer_ready[buffer] && !younger) begin
+        buffer_oldest = CUBE_SLOT_W'(buffer);
+      end
     end
   end
 
-  assign buffer_oldest = oldest_q;
-  assign buffer_stale  = stale;
+  assign buffer_stale = stale;
 
-  // Channel-chirps dispatched and not yet arrived
-  logic [INFLIGHT_W-1:0] inflight_q;
+  // Chirps dispatched whose first channel-chirp has not arrived, counted in
+  // slots; a chirp reserves its slots from its first dispatch so that chirps
+  // need not wait for range output before the next is admitted
+  logic                  disp_valid_q;
+  sfr_tag_t              disp_tag_q;
+  logic [4:0]            disp_rx_q;
+  logic [RESERVED_W-1:0] reserved_q;
+  logic                  disp_new_chirp;
+  logic [RESERVED_W-1:0] disp_slots;
+  logic [RESERVED_W-1:0] arrive_slots;
   logic                  arrival_s1;
+  logic [RESERVED_W-1:0] used_slots;
+  logic                  disp_live;
 
-  assign arrival_s1 = valid_s1 && beat_s1.last;
+  assign disp_new_chirp = !disp_valid_q || (disp_tag_q != dispatch_tag) || (disp_rx_q == '0);
+  assign disp_slots     = geom[dispatch_tag.slot].wide ? RESERVED_W'(2) : RESERVED_W'(1);
+  assign arrival_s1     = valid_s1 && beat_s1.first && (beat_s1.hdr.rx == '0);
+  assign arrive_slots   = geom_s1.wide ? RESERVED_W'(2) : RESERVED_W'(1);
+
+  always_comb begin
+    used_slots = '0;
+    for (int slot = 0; slot < CUBE_SLOTS; slot++) begin
+      used_slots = used_slots + RESERVED_W'(slot_used[slot]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q <= '0;
+      disp_valid_q <= 1'b0;
+      disp_tag_q   <= '0;
+      disp_rx_q    <= '0;
+      reserved_q   <= '0;
     end else if (purge) begin
-      inflight_q <= '0;
+      disp_valid_q <= 1'b0;
+      disp_rx_q    <= '0;
+      reserved_q   <= '0;
     end else begin
-      inflight_q <= inflight_q + INFLIGHT_W'(dispatch)
-                  - INFLIGHT_W'(arrival_s1 && (inflight_q != '0));
+      if (dispatch) begin
+        logic [4:0] rx;
+        rx           = disp_new_chirp ? 5'd0 : disp_rx_q;
+        disp_valid_q <= 1'b1;
+        disp_tag_q   <= dispatch_tag;
+        disp_rx_q    <= (rx + 5'd1 >= geom[dispatch_tag.slot].num_rx) ? 5'd0 : rx + 5'd1;
+      end
+      reserved_q <= reserved_q + ((dispatch && disp_new_chirp) ? disp_slots : '0)
+                  - ((arrival_s1 && (reserved_q != '0)) ? arrive_slots : '0);
     end
   end
 
-  // Frontier: the last channel-chirp that arrived for a live frame
-  logic                  front_valid_q;
-  sfr_tag_t              front_tag_q;
-  logic [RX_W-1:0]       front_rx_q;
-  logic [4:0]            front_num_rx_q;
-  logic                  front_chirp_last_q;
-  logic                  front_parity_q;
-  logic                  front_stale;
+  // The next channel-chirp continues the open chirp only while its frame is live
+  assign disp_live = disp_valid_q && (disp_rx_q != '0)
+                  && (disp_tag_q.epoch == slot_epoch[disp_tag_q.slot]);
 
-  assign front_stale = purge || (front_tag_q.epoch != slot_epoch[front_tag_q.slot]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      front_valid_q      <= 1'b0;
-      front_tag_q        <= '0;
-      front_rx_q         <= '0;
-      front_num_rx_q     <= 5'd1;
-      front_chirp_last_q <= 1'b0;
-      front_parity_q     <= 1'b0;
-    end else if (arrival_s1 && cc_write_s1) begin
-      front_valid_q      <= 1'b1;
-      front_tag_q        <= beat_s1.hdr.tag;
-      front_rx_q         <= beat_s1.hdr.rx;
-      front_num_rx_q     <= geom_s1.num_rx;
-      front_chirp_last_q <= (beat_s1.hdr.chirp == geom_s1.chirp_last);
-      front_parity_q     <= buffer_s1;
-    end else if (front_stale) begin
-      front_valid_q <= 1'b0;
-    end
-  end
-
-  // Room for one more dispatch, counting the channel-chirps in flight
-  logic       room_q;
-  logic [7:0] position;
-
-  assign position = 8'(front_rx_q) + 8'd1 + 8'(inflight_q);
+  // Room for one more dispatch: a new chirp may need two slots
+  logic room_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= 1'b0;
     end else if (purge || dispatch) begin
       room_q <= 1'b0;
-    end else if (!front_valid_q) begin
-      room_q <= (inflight_q == '0) && (state_q[0] == BUF_FREE);
-    end else if (position < 8'(front_num_rx_q)) begin
-      room_q <= 1'b1;
-    end else if (front_chirp_last_q) begin
-      room_q <= (position == 8'(front_num_rx_q)) && (state_q[0] == BUF_FREE);
     end else begin
-      room_q <= (position < 8'({front_num_rx_q, 1'b0}))
-             && (state_q[~front_parity_q] == BUF_FREE);
+      room_q <= disp_live
+             || (32'(used_slots) + 32'(reserved_q) + 2 <= CUBE_SLOTS);
     end
   end
 
@@ -433,7 +459,7 @@ module sfr_cube_head
     end else begin
       logic [NUM_SLOTS-1:0] busy;
       busy = '0;
-      for (int buffer = 0; buffer < 2; buffer++) begin
+      for (int buffer = 0; buffer < CUBE_SLOTS; buffer++) begin
         if ((state_q[buffer] != BUF_FREE) && !release_buffer[buffer]) begin
           busy[owner_q[buffer].slot] = 1'b1;
         end
@@ -457,7 +483,7 @@ module sfr_cube_head
   end
 
   logic unused_ok;
-  assign unused_ok = ^{bank_ecc_status, num_rx_q, beat_s1.hdr.range_log2, beat_s1.hdr.scale,
-                       ctl_q[STAGES].rx, geom_s1, front_tag_q.head};
+  assign unused_ok = ^{bank_ecc_status, beat_s1.hdr.range_log2, beat_s1.hdr.scale,
+                       ctl_q[STAGES].rx, geom_s1, disp_tag_q.head};
 
 endmodule

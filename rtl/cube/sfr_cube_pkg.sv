@@ -8,10 +8,15 @@ package sfr_cube_pkg;
   localparam int CUBE_OFFSET_W   = 16;
   localparam int CUBE_QUARTER_W  = 14;
 
+  // Chirp buffer slots of a head; a chirp larger than one slot takes two
+  localparam int CUBE_SLOTS      = 4;
+  localparam int CUBE_SLOT_W     = 2;
+
   // Frame geometry of one slot, taken from its snapshot
   typedef struct packed {
     logic [3:0]                 range_log2;
     logic [4:0]                 num_rx;
+    logic                       wide;
     logic [CHIRP_W-1:0]         chirp_last;
     logic [CUBE_QUARTER_W-1:0]  quarter;
     logic [CUBE_OFFSET_W-1:0]   seg_samples;
@@ -23,7 +28,7 @@ package sfr_cube_pkg;
   // One burst of a segment, from the head's generator to the reader
   typedef struct packed {
     sfr_tag_t                    tag;
-    logic                        buffer;
+    logic [CUBE_SLOT_W-1:0]      buffer;
     logic                        chirp_last;
     logic [AXI_ADDR_W-6:0]       beat_addr;
     logic [3:0]                  len;

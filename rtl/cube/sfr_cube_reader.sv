@@ -17,9 +17,9 @@ module sfr_cube_reader
   output logic            [NUM_HEADS-1:0]                       burst_ready,
   input  sfr_cube_burst_t [NUM_HEADS-1:0]                       burst,
   output logic            [NUM_HEADS-1:0]                       burst_start,
-  output logic                                                  burst_start_buffer,
+  output logic            [CUBE_SLOT_W-1:0]                     burst_start_buffer,
   output logic            [NUM_HEADS-1:0]                       burst_end,
-  output logic                                                  burst_end_buffer,
+  output logic            [CUBE_SLOT_W-1:0]                     burst_end_buffer,
 
   // Chirp buffer read port
   output logic            [NUM_HEADS-1:0]                       rd_en,
@@ -41,7 +41,7 @@ module sfr_cube_reader
 
   typedef struct packed {
     logic [HEAD_W-1:0]                head;
-    logic                             buffer;
+    logic [CUBE_SLOT_W-1:0]           buffer;
     logic                             emit;
     logic                             last;
     logic [2:0]                       rotate;
@@ -178,7 +178,8 @@ module sfr_cube_reader
     end
   end
 
-  assign rd_addr = {cur_q.buffer, ROW_W'(block)};
+  // A slot is half a chirp-sized region, so a wide chirp starts on an even slot
+  assign rd_addr = (BANK_ADDR_W'(cur_q.buffer) << (ROW_W - 1)) + BANK_ADDR_W'(ROW_W'(block));
 
   // Control alongside the two-cycle read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -230,7 +231,7 @@ module sfr_cube_reader
   sfr_cube_req_t req_s4;
   logic          end_s4;
   logic [HEAD_W-1:0] end_head_s4;
-  logic          end_buffer_s4;
+  logic [CUBE_SLOT_W-1:0] end_buffer_s4;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

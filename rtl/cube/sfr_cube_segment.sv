@@ -8,14 +8,14 @@ module sfr_cube_segment
   input  logic                            rst_n,
 
   // Chirp buffers of the head
-  input  logic [1:0]                      buffer_ready,
-  input  logic                            buffer_oldest,
-  input  logic [1:0]                      buffer_stale,
-  input  sfr_tag_t [1:0]                  buffer_tag,
-  input  logic [1:0][CHIRP_W-1:0]         buffer_chirp,
+  input  logic [CUBE_SLOTS-1:0]                buffer_ready,
+  input  logic [CUBE_SLOT_W-1:0]               buffer_oldest,
+  input  logic [CUBE_SLOTS-1:0]                buffer_stale,
+  input  sfr_tag_t [CUBE_SLOTS-1:0]            buffer_tag,
+  input  logic [CUBE_SLOTS-1:0][CHIRP_W-1:0]   buffer_chirp,
   input  sfr_cube_geom_t [NUM_SLOTS-1:0]  geom,
   output logic                            gen_take,
-  output logic                            gen_buffer,
+  output logic [CUBE_SLOT_W-1:0]          gen_buffer,
   output logic                            gen_done,
   output logic                            gen_active,
 
@@ -37,7 +37,7 @@ module sfr_cube_segment
   } sfr_gen_state_e;
 
   sfr_gen_state_e            state_q;
-  logic                      buffer_q;
+  logic [CUBE_SLOT_W-1:0]    buffer_q;
   sfr_tag_t                  tag_q;
   logic [CHIRP_W-1:0]        chirp_q;
   sfr_cube_geom_t            geom_q;
@@ -52,7 +52,7 @@ module sfr_cube_segment
   logic signed [CUBE_OFFSET_W-1:0] first_sample_q;
 
   logic                      pick;
-  logic                      pick_buffer;
+  logic [CUBE_SLOT_W-1:0]    pick_buffer;
   logic                      stale;
   logic [7:0]                remaining;
   logic [7:0]                to_boundary;
@@ -63,7 +63,7 @@ module sfr_cube_segment
 
   // Oldest complete buffer first
   always_comb begin
-    pick_buffer = buffer_ready[1] && (!buffer_ready[0] || buffer_oldest);
+    pick_buffer = buffer_oldest;
     pick        = (state_q == GEN_IDLE) && (buffer_ready != '0);
   end
 
@@ -182,6 +182,6 @@ module sfr_cube_segment
   assign gen_active = (state_q != GEN_IDLE);
 
   logic unused_ok;
-  assign unused_ok = ^{geom_q.range_log2, geom_q.num_rx, geom_q.chirp_last};
+  assign unused_ok = ^{geom_q.range_log2, geom_q.num_rx, geom_q.wide, geom_q.chirp_last};
 
 endmodule

@@ -53,6 +53,7 @@ module sfr_cube_writer
         num_rx    = (cfg.num_rx == '0) ? 5'd1 : cfg.num_rx;
         geom_q[head][slot].range_log2  <= cfg.range_log2;
         geom_q[head][slot].num_rx      <= num_rx;
+        geom_q[head][slot].wide        <= ((32'(num_rx) << cfg.range_log2) > (BUFFER_ROWS * CUBE_BANKS / 2));
         geom_q[head][slot].chirp_last  <= CHIRP_W'((10'd1 << cfg.chirp_log2) - 10'd1);
         geom_q[head][slot].quarter     <= CUBE_QUARTER_W'(num_rx) << (cfg.range_log2 - 4'd2);
         geom_q[head][slot].seg_samples <= CUBE_OFFSET_W'(num_rx) << tile_log2;
@@ -85,22 +86,22 @@ module sfr_cube_writer
   end
 
   // Heads and their generators
-  logic            [NUM_HEADS-1:0][1:0]              buffer_ready;
-  logic            [NUM_HEADS-1:0]                   buffer_oldest;
-  logic            [NUM_HEADS-1:0][1:0]              buffer_stale;
-  sfr_tag_t        [NUM_HEADS-1:0][1:0]              buffer_tag;
-  logic            [NUM_HEADS-1:0][1:0][CHIRP_W-1:0] buffer_chirp;
+  logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_ready;
+  logic            [NUM_HEADS-1:0][CUBE_SLOT_W-1:0]  buffer_oldest;
+  logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_stale;
+  sfr_tag_t        [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_tag;
+  logic [NUM_HEADS-1:0][CUBE_SLOTS-1:0][CHIRP_W-1:0] buffer_chirp;
   logic            [NUM_HEADS-1:0]                   gen_take;
-  logic            [NUM_HEADS-1:0]                   gen_buffer;
+  logic            [NUM_HEADS-1:0][CUBE_SLOT_W-1:0]  gen_buffer;
   logic            [NUM_HEADS-1:0]                   gen_done;
   logic            [NUM_HEADS-1:0]                   gen_active;
   logic            [NUM_HEADS-1:0]                   burst_valid;
   logic            [NUM_HEADS-1:0]                   burst_ready;
   sfr_cube_burst_t [NUM_HEADS-1:0]                   burst;
   logic            [NUM_HEADS-1:0]                   burst_start;
-  logic                                              burst_start_buffer;
+  logic            [CUBE_SLOT_W-1:0]                 burst_start_buffer;
   logic            [NUM_HEADS-1:0]                   burst_end;
-  logic                                              burst_end_buffer;
+  logic            [CUBE_SLOT_W-1:0]                 burst_end_buffer;
   logic            [NUM_HEADS-1:0]                   rd_en;
   logic            [BANK_ADDR_W-1:0]                 rd_addr;
   logic [NUM_HEADS-1:0][CUBE_BANKS-1:0][CUBE_SAMPLE_W-1:0] rd_data;
@@ -120,6 +121,7 @@ module sfr_cube_writer
       .slot_epoch         (sched_slot_epoch[head]),
       .purge              (sched_head_purge[head]),
       .dispatch           (head_dispatch[head]),
+      .dispatch_tag       (sched_range_dispatch.tag),
       .buffer_ready       (buffer_ready[head]),
       .buffer_oldest      (buffer_oldest[head]),
       .buffer_stale       (buffer_stale[head]),

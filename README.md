@@ -64,9 +64,12 @@ Only what runs in `make test` or `make model` is listed here.
 - Two range pipelines on one radix-2² multipath delay-feedback FFT core of
   four lanes, 64 to 1,024 points at run time, back-to-back jobs of any sizes,
   window tables with two banks, per-stage scaling and sticky saturation flags.
-- Cube writer with two chirp buffers per head, digit-reversed to natural
-  order, segment writes per tile with `R_t` capped at `N`, and write-response
-  counting per frame slot.
+- Cube writer with four chirp buffer slots per head (three chirps of up to
+  half the largest size or two larger ones), admission by slots reserved at
+  dispatch so that a frame's first chirp does not wait for the previous
+  frame's output, digit-reversed to natural order, segment writes per tile
+  with `R_t` from `TILE_SIZE` capped at `N`, write-response counting per frame
+  slot, and queued bursts of a stale slot retired without being issued.
 - Doppler engine: tile reads, column FFTs of 32 to 512 points, band powers,
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
   with a per-tile fence, at four samples per cycle for every legal number of
@@ -169,20 +172,19 @@ Tests not written yet:
 
 Known weaknesses of the design:
 
-- The cube writer issues up to 16 bursts that were already queued after its
-  slot's epoch changes. Memory ownership holds, because the slot stays busy
-  until they complete, but the microarchitecture's tag rule says no further
-  requests.
-- A head whose chirps arrive faster than one per range-pipeline latency
-  overflows the cube writer's chirp buffers, and the first chirp of each frame
-  waits for the previous frame's range output. At 40 Msps per channel this
-  does not happen. At 100 Msps per channel with four channels a frame was
-  dropped for overflow.
-- With 1 to 3 receive channels and many transmitters the VC write-back runs
-  below four samples per cycle (about 15,100 cycles for a full tile at
-  `N_rx = 1`, `N_c = 128`, `B = 8`, 7 transmitters).
-- The tile height follows 16,384 samples per tile in every build, so a build
-  with a smaller `TILE_SIZE` is wrong for settings whose tiles do not fit.
+- The chirp buffers are sized for the specification's fastest chirps
+  (40 Msps per channel) by a calculation that assumes the write channel
+  serves each head's segments within one chirp time. The four-head peak-rate
+  stress test that would measure this is not written.
+- The Doppler rate tests measure fence spacing with a fixed-latency memory
+  without backpressure. With the random memory of the other tests (70% ready,
+  10 to 100 cycles) the 16 RX case came out 28,682 cycles over 7 tiles
+  against 28,672, because the last write response of a tile moves with the
+  memory's latency. Configurations whose extraction exactly matches the
+  transform (`N_rx` of 2 or 3 with `B = 16`) have no slack, so a memory that
+  holds back write data for long stretches slows their tiles.
+- The reference model and the angle-case generator still assume 16,384
+  samples per tile, so no test runs a build with a smaller `TILE_SIZE`.
 - While a firewall error completion is pending, the fabric grants no new
   request in that direction, and each client's requests are served in order.
   The effect on other heads' latency is not measured.
