@@ -42,7 +42,9 @@ module sfr_doppler_checker
   input logic                                beat_push,
   input logic                                beat_fifo_ready,
   input logic                                burst_push,
-  input logic                                burst_fifo_ready
+  input logic                                burst_fifo_ready,
+  input logic [7:0]                          vc_read_valid,
+  input logic [7:0][3:0]                     vc_read_bank
 );
 
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
@@ -127,6 +129,26 @@ module sfr_doppler_checker
   a_idle_not_busy : assert property (@(posedge clk) disable iff (!rst_n)
     ctx_valid == '0 |-> doppler_sched_busy == '0);
 
+  // The lanes of one extraction step read eight different spectrum ring banks
+  logic vc_bank_clash;
+
+  always_comb begin
+    vc_bank_clash = 1'b0;
+    for (int lane = 0; lane < 8; lane++) begin
+      for (int other = lane + 1; other < 8; other++) begin
+        if (vc_read_valid[lane] && vc_read_valid[other] && (vc_read_bank[lane] == vc_read_bank[other])) begin
+          vc_bank_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_vc_banks_distinct : assert property (@(posedge clk) disable iff (!rst_n)
+    !vc_bank_clash);
+
+  c_vc_eight_lanes : cover property (@(posedge clk) disable iff (!rst_n)
+    vc_read_valid == '1);
+
   a_ready_needs_context : assert property (@(posedge clk) disable iff (!rst_n)
     ctx_valid == '1 |-> !doppler_sched_ready);
 
@@ -174,5 +196,7 @@ bind sfr_doppler sfr_doppler_checker #(
   .beat_push                  (u_writer.vcgen_beat_valid),
   .beat_fifo_ready            (u_writer.fifo_in_ready),
   .burst_push                 (u_writer.req_fire),
-  .burst_fifo_ready           (u_writer.bursts_in_ready)
+  .burst_fifo_ready           (u_writer.bursts_in_ready),
+  .vc_read_valid              (xbuf_rd_valid),
+  .vc_read_bank               (xbuf_rd_bank)
 );

@@ -107,10 +107,10 @@ module sfr_doppler_vcgen
   logic [STAGES:1]            stage_valid;
 
   // Read lanes
-  logic [VC_LANES-1:0]                      lane_valid_s2;
+  logic [VC_LANES-1:0]                      lane_used_s2;
   logic [VC_LANES-1:0][BAND_W-1:0]          lane_band_s2;
   logic [VC_LANES-1:0][3:0]                 lane_rx_s2;
-  logic [VC_LANES-1:0]                      lane_valid_s3;
+  logic [VC_LANES-1:0]                      lane_used_s3;
   logic [VC_LANES-1:0][XRING_BANK_W-1:0]    lane_bank_s3;
   logic [VC_LANES-1:0][XRING_ADDR_W-1:0]    lane_addr_s3;
 
@@ -266,7 +266,7 @@ module sfr_doppler_vcgen
         rx        = (lane >= 3) ? 4'(lane - 3) : 4'(lane);
       end
       tx_index            = 5'(stage_step[1].tx) + 5'(tx_offset);
-      lane_valid_s2[lane] <= !stage_step[1].flush && (4'(lane) < stage_step[1].count);
+      lane_used_s2[lane]  <= !stage_step[1].flush && (4'(lane) < stage_step[1].count);
       lane_band_s2[lane]  <= (32'(tx_index) < TX_MAX) ? tile.tx_band[tx_index] : '0;
       lane_rx_s2[lane]    <= rx;
     end
@@ -289,7 +289,7 @@ module sfr_doppler_vcgen
       logic [3:0] sixteenth;
       band                = (lane_band_s2[lane] + sring_rd_data) & band_mask;
       sixteenth           = (band << (3'd4 - tile.band_log2)) | high_dprime;
-      lane_valid_s3[lane] <= lane_valid_s2[lane];
+      lane_used_s3[lane]  <= lane_used_s2[lane];
       lane_bank_s3[lane]  <= sixteenth + sfr_dop_rx_bank(lane_rx_s2[lane], tile.vc_pair, tile.band_log2);
       lane_addr_s3[lane]  <= stage_step[2].xring_base
                           + (XRING_ADDR_W'(lane_rx_s2[lane]) << low_shift)
@@ -298,7 +298,7 @@ module sfr_doppler_vcgen
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign xbuf_rd_valid = lane_valid_s3 & {VC_LANES{stage_valid[3]}};
+  assign xbuf_rd_valid = lane_used_s3 & {VC_LANES{stage_valid[3]}};
   assign xbuf_rd_bank  = lane_bank_s3;
   assign xbuf_rd_addr  = lane_addr_s3;
 
