@@ -155,10 +155,10 @@ build) and ``W`` the time to read the chirp's segments into the write queue.
 ``W`` stays below ``T`` even when four heads chirp at 16 RX and 40 Msps,
 because their cube data then takes 75% of the write channel. The input is
 lossless while that holding time is at most the number of chirps a head may
-hold times ``T``: 1,594 against 2,040 cycles at ``N = 64`` with three chirps,
-and 20,994 against 21,760 cycles at ``N = 1024`` with 16 RX and two chirps.
-Chirps shorter than ``T`` can overflow the channel-chirp buffer, which drops
-the frame with cause 5.
+hold times ``T``. With ``W = T`` this is 1,632 against 2,040 cycles at
+``N = 64`` with three chirps, and 21,634 against 21,760 cycles at
+``N = 1024`` with 16 RX and two chirps. Chirps shorter than ``T`` can
+overflow the channel-chirp buffer, which drops the frame with cause 5.
 
 Ordering
 ~~~~~~~~
