@@ -139,9 +139,9 @@ Features not built yet:
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed. `make synth` did not finish detection, did not run
-  the whole top, and times RAM pins as flip-flops. Two arrays outside the RAM
-  wrapper exceed the 4,096 bits the layout flow accepts as flip-flops
-  (ingest's channel-chirp metadata and the Doppler write-back beat queue).
+  the whole top, and times RAM pins as flip-flops. Ingest's channel-chirp
+  metadata sits outside the RAM wrapper and exceeds the 4,096 bits the layout
+  flow accepts as flip-flops.
 
 Tests not written yet:
 
