@@ -216,7 +216,8 @@ module sfr_top
     .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
     .RX_NUM           (RX_NUM),
     .TX_NUM           (TX_NUM),
-    .POINTS_NUM       (POINTS_NUM)
+    .POINTS_NUM       (POINTS_NUM),
+    .TILE_SIZE        (TILE_SIZE)
   ) u_ctrl (
     .clk                (clk),
     .rst_n              (core_rst_n),
@@ -258,7 +259,8 @@ module sfr_top
   );
 
   sfr_sched #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
   ) u_sched (
     .clk                          (clk),
     .rst_n                        (core_rst_n),
@@ -380,7 +382,8 @@ module sfr_top
   sfr_cube_writer #(
     .NUM_HEADS      (NUM_HEADS),
     .RANGE_FFT_SIZE (RANGE_FFT_SIZE),
-    .RX_NUM         (RX_NUM)
+    .RX_NUM         (RX_NUM),
+    .TILE_SIZE      (TILE_SIZE)
   ) u_cube_writer (
     .clk                      (clk),
     .rst_n                    (core_rst_n),
@@ -445,7 +448,8 @@ module sfr_top
 
   sfr_detect #(
     .NUM_HEADS  (NUM_HEADS),
-    .POINTS_NUM (POINTS_NUM)
+    .POINTS_NUM (POINTS_NUM),
+    .TILE_SIZE  (TILE_SIZE)
   ) u_detect (
     .clk                     (clk),
     .rst_n                   (core_rst_n),
@@ -469,7 +473,8 @@ module sfr_top
   );
 
   sfr_angle #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
   ) u_angle (
     .clk                          (clk),
     .rst_n                        (core_rst_n),

@@ -6,7 +6,8 @@ module sfr_cube_writer
 #(
   parameter int NUM_HEADS      = NUM_HEADS_MAX,
   parameter int RANGE_FFT_SIZE = RANGE_FFT_MAX,
-  parameter int RX_NUM         = RX_MAX
+  parameter int RX_NUM         = RX_MAX,
+  parameter int TILE_SIZE      = TILE_SAMPLES
 ) (
   input  logic                                                   clk,
   input  logic                                                   rst_n,
@@ -48,16 +49,17 @@ module sfr_cube_writer
         logic [3:0] tile_log2;
         logic [4:0] num_rx;
         cfg       = sched_snap[head][slot];
-        tile_log2 = sfr_tile_log2(cfg);
+        tile_log2 = sfr_tile_log2(cfg, $clog2(TILE_SIZE));
         num_rx    = (cfg.num_rx == '0) ? 5'd1 : cfg.num_rx;
         geom_q[head][slot].range_log2  <= cfg.range_log2;
         geom_q[head][slot].num_rx      <= num_rx;
+        geom_q[head][slot].wide        <= ((32'(num_rx) << cfg.range_log2) > (BUFFER_ROWS * CUBE_BANKS / 2));
         geom_q[head][slot].chirp_last  <= CHIRP_W'((10'd1 << cfg.chirp_log2) - 10'd1);
         geom_q[head][slot].quarter     <= CUBE_QUARTER_W'(num_rx) << (cfg.range_log2 - 4'd2);
         geom_q[head][slot].seg_samples <= CUBE_OFFSET_W'(num_rx) << tile_log2;
         geom_q[head][slot].seg_last    <= TILE_IDX_W'((11'd1 << (cfg.range_log2 - tile_log2))
                                                       - 11'd1);
-        geom_q[head][slot].tile_stride <= 18'(num_rx) << (tile_log2 + cfg.chirp_log2 + 4'd2);
+        geom_q[head][slot].tile_stride <= 18'(num_rx) << (5'(tile_log2) + 5'(cfg.chirp_log2) + 5'd2);
         geom_q[head][slot].cube_base   <= cfg.cube_base[slot];
       end
     end
@@ -84,22 +86,22 @@ module sfr_cube_writer
   end
 
   // Heads and their generators
-  logic            [NUM_HEADS-1:0][1:0]              buffer_ready;
-  logic            [NUM_HEADS-1:0]                   buffer_oldest;
-  logic            [NUM_HEADS-1:0][1:0]              buffer_stale;
-  sfr_tag_t        [NUM_HEADS-1:0][1:0]              buffer_tag;
-  logic            [NUM_HEADS-1:0][1:0][CHIRP_W-1:0] buffer_chirp;
+  logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_ready;
+  logic            [NUM_HEADS-1:0][CUBE_SLOT_W-1:0]  buffer_oldest;
+  logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_stale;
+  sfr_tag_t        [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_tag;
+  logic [NUM_HEADS-1:0][CUBE_SLOTS-1:0][CHIRP_W-1:0] buffer_chirp;
   logic            [NUM_HEADS-1:0]                   gen_take;
-  logic            [NUM_HEADS-1:0]                   gen_buffer;
+  logic            [NUM_HEADS-1:0][CUBE_SLOT_W-1:0]  gen_buffer;
   logic            [NUM_HEADS-1:0]                   gen_done;
   logic            [NUM_HEADS-1:0]                   gen_active;
   logic            [NUM_HEADS-1:0]                   burst_valid;
   logic            [NUM_HEADS-1:0]                   burst_ready;
   sfr_cube_burst_t [NUM_HEADS-1:0]                   burst;
   logic            [NUM_HEADS-1:0]                   burst_start;
-  logic                                              burst_start_buffer;
+  logic            [CUBE_SLOT_W-1:0]                 burst_start_buffer;
   logic            [NUM_HEADS-1:0]                   burst_end;
-  logic                                              burst_end_buffer;
+  logic            [CUBE_SLOT_W-1:0]                 burst_end_buffer;
   logic            [NUM_HEADS-1:0]                   rd_en;
   logic            [BANK_ADDR_W-1:0]                 rd_addr;
   logic [NUM_HEADS-1:0][CUBE_BANKS-1:0][CUBE_SAMPLE_W-1:0] rd_data;
@@ -119,6 +121,7 @@ module sfr_cube_writer
       .slot_epoch         (sched_slot_epoch[head]),
       .purge              (sched_head_purge[head]),
       .dispatch           (head_dispatch[head]),
+      .dispatch_tag       (sched_range_dispatch.tag),
       .buffer_ready       (buffer_ready[head]),
       .buffer_oldest      (buffer_oldest[head]),
       .buffer_stale       (buffer_stale[head]),
@@ -167,8 +170,20 @@ module sfr_cube_writer
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_space;
   logic [$clog2(REQ_DEPTH+1)-1:0]   req_space;
   logic                            req_accept;
+  logic                            req_retire;
+  logic                            req_stale;
   logic [NUM_HEADS-1:0]            order_in_ready;
   sfr_cube_req_t                   req_accepted;
+  logic                            discard_busy;
+  sfr_tag_t                        discard_tag;
+
+  // Slot of the request at the queue head changed its epoch or is purged
+  always_comb begin
+    int head;
+    head      = (int'(req_accepted.req.tag.head) < NUM_HEADS) ? int'(req_accepted.req.tag.head) : 0;
+    req_stale = sched_head_purge[head]
+             || (sched_slot_epoch[head][req_accepted.req.tag.slot] != req_accepted.req.tag.epoch);
+  end
 
   sfr_cube_reader #(
     .NUM_HEADS   (NUM_HEADS),
@@ -211,12 +226,16 @@ module sfr_cube_writer
     .cube_fabric_req_valid  (cube_fabric_req_valid),
     .cube_fabric_req_ready  (cube_fabric_req_ready),
     .req_allow              (order_in_ready[req_accepted.req.tag.head]),
+    .req_stale              (req_stale),
     .cube_fabric_req        (cube_fabric_req),
     .cube_fabric_wdat_valid (cube_fabric_wdat_valid),
     .cube_fabric_wdat_ready (cube_fabric_wdat_ready),
     .cube_fabric_wdat       (cube_fabric_wdat),
     .req_accept             (req_accept),
-    .req_accepted           (req_accepted)
+    .req_retire             (req_retire),
+    .req_accepted           (req_accepted),
+    .discard_busy           (discard_busy),
+    .discard_tag            (discard_tag)
   );
 
   // Slot of every outstanding burst, per head in issue order
@@ -286,15 +305,18 @@ module sfr_cube_writer
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
           logic pushed;
           logic accepted;
+          logic retired;
           logic responded;
           pushed    = req_push && (req.req.tag.head == HEAD_W'(head))
                    && (req.req.tag.slot == 1'(slot));
           accepted  = req_accept && (req_accepted.req.tag.head == HEAD_W'(head))
                    && (req_accepted.req.tag.slot == 1'(slot));
+          retired   = req_retire && (req_accepted.req.tag.head == HEAD_W'(head))
+                   && (req_accepted.req.tag.slot == 1'(slot));
           responded = order_pop[head] && order_valid[head] && (order_slot[head] == 1'(slot));
 
           queued_q[head][slot]      <= queued_q[head][slot] + PENDING_W'(pushed)
-                                     - PENDING_W'(accepted);
+                                     - PENDING_W'(accepted) - PENDING_W'(retired);
           outstanding_q[head][slot] <= outstanding_q[head][slot] + OUTST_W'(accepted)
                                      - OUTST_W'(responded);
 
@@ -341,6 +363,8 @@ module sfr_cube_writer
                                       || (outstanding_q[head][slot] != '0)
                                       || (req_push && (req.req.tag.head == HEAD_W'(head))
                                           && (req.req.tag.slot == 1'(slot)))
+                                      || (discard_busy && (discard_tag.head == HEAD_W'(head))
+                                          && (discard_tag.slot == 1'(slot)))
                                       || complete[head][slot];
         end
       end
@@ -349,6 +373,6 @@ module sfr_cube_writer
 
   logic unused_ok;
   assign unused_ok = ^{order_in_ready, order_count, head_conflict, fabric_cube_bresp.err,
-                       sched_range_dispatch.pipe};
+                       sched_range_dispatch.pipe, discard_tag.epoch};
 
 endmodule

@@ -68,12 +68,16 @@ Only what runs in `make test` or `make model` is listed here.
 - Two range pipelines on one radix-2² multipath delay-feedback FFT core of
   four lanes, 64 to 1,024 points at run time, back-to-back jobs of any sizes,
   window tables with two banks, per-stage scaling and sticky saturation flags.
-- Cube writer with two chirp buffers per head, digit-reversed to natural
-  order, segment writes per tile with `R_t` capped at `N`, and write-response
-  counting per frame slot.
+- Cube writer with four chirp buffer slots per head (three chirps of up to
+  half the largest size or two larger ones), admission by slots reserved at
+  dispatch so that a frame's first chirp does not wait for the previous
+  frame's output, digit-reversed to natural order, segment writes per tile
+  with `R_t` from `TILE_SIZE` capped at `N`, write-response counting per frame
+  slot, and queued bursts of a stale slot retired without being issued.
 - Doppler engine: tile reads, column FFTs of 32 to 512 points, band powers,
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
-  with a per-tile fence.
+  with a per-tile fence, at four samples per cycle for every legal number of
+  receive channels, transmitters and bands.
 - Detection: per-head NCI line buffers, CA-CFAR along range (window sliding
   inward at the edges) and Doppler (circular), AND of both or one alone,
   per-head cell queues with the point limit.
@@ -111,7 +115,8 @@ Only what runs in `make test` or `make model` is listed here.
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
 | Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.1 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,090 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each after the first, fixed-latency memory) | transform time, 4 samples per cycle | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
 
@@ -138,9 +143,7 @@ Features not built yet:
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed. `make synth` did not finish detection, did not run
-  the whole top, and times RAM pins as flip-flops. The Doppler write-back beat
-  queue is an array outside the RAM wrapper that exceeds the 4,096 bits the
-  layout flow accepts as flip-flops.
+  the whole top, and times RAM pins as flip-flops.
 
 Tests not written yet:
 
@@ -159,9 +162,9 @@ Tests not written yet:
   written) have no top-level test of their own.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
-- The Doppler engine's tile time is measured as the mean spacing of tile
-  fences, which carries the memory model's response jitter. Single spacings
-  reach 4,337 cycles.
+- The Doppler engine's tile time is measured as the spacing of tile fences,
+  which carries the memory model's response jitter. In top_uc1_long_range
+  single spacings reach 4,156 cycles.
 
 - Mutant M27 (the order in which the Doppler engine's write-back contexts of
   one head take write responses) survives every test, including one with
@@ -171,20 +174,19 @@ Tests not written yet:
 
 Known weaknesses of the design:
 
-- The cube writer issues up to 16 bursts that were already queued after its
-  slot's epoch changes. Memory ownership holds, because the slot stays busy
-  until they complete, but the microarchitecture's tag rule says no further
-  requests.
-- A head whose chirps arrive faster than one per range-pipeline latency
-  overflows the cube writer's chirp buffers, and the first chirp of each frame
-  waits for the previous frame's range output. At 40 Msps per channel this
-  does not happen. At 100 Msps per channel with four channels a frame was
-  dropped for overflow.
-- With 1 to 3 receive channels and many transmitters the VC write-back runs
-  below four samples per cycle (about 15,100 cycles for a full tile at
-  `N_rx = 1`, `N_c = 128`, `B = 8`, 7 transmitters).
-- The tile height follows 16,384 samples per tile in every build, so a build
-  with a smaller `TILE_SIZE` is wrong for settings whose tiles do not fit.
+- The chirp buffers are sized for the specification's fastest chirps
+  (40 Msps per channel) by a calculation that assumes the write channel
+  serves each head's segments within one chirp time. The four-head peak-rate
+  stress test that would measure this is not written.
+- The Doppler rate tests measure fence spacing with a fixed-latency memory
+  without backpressure. With the random memory of the other tests (70% ready,
+  10 to 100 cycles) the 16 RX case came out 28,682 cycles over 7 tiles
+  against 28,672, because the last write response of a tile moves with the
+  memory's latency. Configurations whose extraction exactly matches the
+  transform (`N_rx` of 2 or 3 with `B = 16`) have no slack, so a memory that
+  holds back write data for long stretches slows their tiles.
+- The reference model and the angle-case generator still assume 16,384
+  samples per tile, so no test runs a build with a smaller `TILE_SIZE`.
 - While a firewall error completion is pending, the fabric grants no new
   request in that direction, and each client's requests are served in order.
   The effect on other heads' latency is not measured.
