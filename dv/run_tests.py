@@ -14,15 +14,23 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 CASES = ROOT / "dv" / "tests" / "cases"
 
 
-def tb_build_command(build):
+# Testbench builds: the full build, and the reduced build used for place and route
+TB_BUILDS = {
+    "tb": [],
+    "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
+}
+REDUCED_CASES = ("reduced_build",)
+
+
+def tb_build_command(build, name="tb"):
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-            "--timescale", "1ps/1ps", "-O2", "-j", str(os.cpu_count() or 2), "--Mdir", str(build / "tb" / "obj"),
-            "-f", "dv/tb/tb.f", "--top-module", "sfr_tb_top", "-o", "sfr_tb"]
+            "--timescale", "1ps/1ps", "-O2", "-j", str(os.cpu_count() or 2), "--Mdir", str(build / name / "obj"),
+            "-f", "dv/tb/tb.f", "--top-module", "sfr_tb_top", "-o", "sfr_tb"] + TB_BUILDS[name]
 
 
-def case_command(build, name):
+def case_command(build, name, tb="tb"):
     return [sys.executable, "dv/tb/sfr_tb_case.py", str(CASES / f"{name}.json"),
-            "--build", str(build / "tb")]
+            "--build", str(build / tb)]
 
 
 def test_list(build):
@@ -38,8 +46,10 @@ def test_list(build):
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
-                 "slow_memory"):
+                 "slow_memory", "marker_fence", "second_frame", "both_slots"):
         tests.append((f"top_{name}", case_command(build, name), 900))
+    for name in REDUCED_CASES:
+        tests.append((f"top_{name}", case_command(build, name, "tb_reduced"), 900))
     return tests
 
 
@@ -89,11 +99,15 @@ def main():
         tests = [t for t in tests if t[0] in args.only]
     results = []
 
-    # build the top-level testbench once, when a top-level test needs it
-    if any(n.startswith("top_") for n, _, _ in tests):
-        print("building the top-level testbench", flush=True)
-        name, ok, detail, seconds, log_path = run("tb_build", tb_build_command(build), 900, logs)
-        print(f"{'PASS' if ok else 'FAIL'} tb_build ({seconds:.0f} s, {detail})", flush=True)
+    # build each top-level testbench once, when a top-level test needs it
+    needed = {"tb": any(n.startswith("top_") and n[4:] not in REDUCED_CASES for n, _, _ in tests),
+              "tb_reduced": any(n[4:] in REDUCED_CASES for n, _, _ in tests)}
+    for tb, need in needed.items():
+        if not need:
+            continue
+        print(f"building the top-level testbench ({tb})", flush=True)
+        name, ok, detail, seconds, log_path = run(f"{tb}_build", tb_build_command(build, tb), 900, logs)
+        print(f"{'PASS' if ok else 'FAIL'} {tb}_build ({seconds:.0f} s, {detail})", flush=True)
         results.append((name, ok))
         if not ok:
             print(f"  see {log_path}", flush=True)

@@ -88,6 +88,14 @@ module sfr_tb_axi_mem
     logic [1:0]      resp;
   } err_range_t;
 
+  // Doppler tiles of one cube buffer, in 4-byte words
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned tile_words;
+    longint unsigned vc_words;
+  } tile_map_t;
+
   // Storage, sparse by 32-byte beat
   logic [AXI_DATA_W-1:0] mem [longint unsigned];
   byte unsigned          cube_state [longint unsigned];
@@ -97,6 +105,8 @@ module sfr_tb_axi_mem
   bresp_t     b_pending [$];
   rburst_t    r_pending [$];
   err_range_t err_ranges [$];
+  tile_map_t  tile_maps [$];
+  bit         tile_fenced [longint unsigned];
 
   int unsigned     ready_percent;
   int unsigned     latency_min;
@@ -118,14 +128,28 @@ module sfr_tb_axi_mem
   int unsigned w_beat_index;
   int          b_pick;
   int          r_pick;
-  int          doppler_b_extra;
+  int unsigned b_extra [4];
+  int unsigned r_extra [4];
+  bit          summary_after_gathers;
+  int          ar_log;
 
   initial begin
     int seed;
     if (!$value$plusargs("mem_ready_pct=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("mem_lat_min=%d", latency_min)) latency_min = 10;
     if (!$value$plusargs("mem_lat_max=%d", latency_max)) latency_max = 80;
-    if (!$value$plusargs("mem_doppler_b_extra=%d", doppler_b_extra)) doppler_b_extra = 0;
+    foreach (b_extra[client]) begin
+      string name;
+      name = client_name(2'(client));
+      if (!$value$plusargs({"mem_b_extra_", name, "=%d"}, b_extra[client])) b_extra[client] = 0;
+      if (!$value$plusargs({"mem_r_extra_", name, "=%d"}, r_extra[client])) r_extra[client] = 0;
+    end
+    summary_after_gathers = $test$plusargs("mem_summary_after_gathers");
+    ar_log = 0;
+    begin
+      string path;
+      if ($value$plusargs("mem_ar_log=%s", path)) ar_log = $fopen(path, "w");
+    end
     allow_rewrite = $test$plusargs("mem_allow_rewrite");
     check_cube = !$test$plusargs("mem_no_cube_check");
     if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
@@ -137,6 +161,31 @@ module sfr_tb_axi_mem
     seq_counter = 0;
     w_beat_index = 0;
   end
+
+  function automatic string client_name(input logic [1:0] client);
+    case (client)
+      CLIENT_CUBE:    return "cube";
+      CLIENT_DOPPLER: return "doppler";
+      CLIENT_ANGLE:   return "angle";
+      default:        return "output";
+    endcase
+  endfunction
+
+  // Count the gathers and write-backs of one head that are still open
+  function automatic int unsigned frame_work_of_head(input logic [HEAD_W-1:0] head);
+    int unsigned open;
+    open = 0;
+    foreach (r_pending[i]) begin
+      if (r_pending[i].id == {CLIENT_ANGLE, head}) open++;
+    end
+    foreach (aw_queue[i]) begin
+      if (aw_queue[i].id == {CLIENT_DOPPLER, head}) open++;
+    end
+    foreach (b_pending[i]) begin
+      if (b_pending[i].id == {CLIENT_DOPPLER, head}) open++;
+    end
+    return open;
+  endfunction
 
   // Report a failed memory check
   function automatic void fail(input string message);
@@ -223,6 +272,64 @@ module sfr_tb_axi_mem
       end while (cube_state.next(word) != 0);
     end
     foreach (doomed[i]) cube_state.delete(doomed[i]);
+    tile_fenced.delete();
+  endfunction
+
+  // Describe the Doppler tiles of a cube buffer, so that gathers are checked against the fence
+  function automatic void add_tile_map(input longint unsigned lo, input longint unsigned hi,
+                                       input longint unsigned tile_bytes,
+                                       input longint unsigned vc_bytes);
+    tile_map_t map;
+    map.lo = lo >> 2;
+    map.hi = hi >> 2;
+    map.tile_words = tile_bytes >> 2;
+    map.vc_words = vc_bytes >> 2;
+    foreach (tile_maps[i]) begin
+      if (tile_maps[i].lo == map.lo) begin
+        tile_maps[i] = map;
+        return;
+      end
+    end
+    tile_maps.push_back(map);
+  endfunction
+
+  // Find the tile that holds a word, as its first word and the word's offset in it
+  function automatic bit tile_of(input longint unsigned word, output longint unsigned first,
+                                 output longint unsigned offset, output longint unsigned vc_words);
+    foreach (tile_maps[i]) begin
+      if (word >= tile_maps[i].lo && word < tile_maps[i].hi) begin
+        offset = (word - tile_maps[i].lo) % tile_maps[i].tile_words;
+        first = word - offset;
+        vc_words = tile_maps[i].vc_words;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Forget that a tile was found fenced once a new write lands in it
+  function automatic void touch_tile(input longint unsigned word);
+    longint unsigned first;
+    longint unsigned offset;
+    longint unsigned vc_words;
+    if (tile_of(word, first, offset, vc_words) && tile_fenced.exists(first)) begin
+      tile_fenced.delete(first);
+    end
+  endfunction
+
+  // A tile is fenced when every word of its VC data has its write response
+  function automatic bit fenced(input longint unsigned first, input longint unsigned vc_words,
+                                output longint unsigned pending_word);
+    if (tile_fenced.exists(first)) return 1'b1;
+    for (longint unsigned w = first; w < first + vc_words; w++) begin
+      if (ignored(w)) continue;
+      if (!cube_state.exists(w) || cube_state[w] != CUBE_VC_ACKED) begin
+        pending_word = w;
+        return 1'b0;
+      end
+    end
+    tile_fenced[first] = 1'b1;
+    return 1'b1;
   endfunction
 
   // Count the transactions of one head that are still open
@@ -242,6 +349,7 @@ module sfr_tb_axi_mem
     b_pending.delete();
     r_pending.delete();
     cube_state.delete();
+    tile_fenced.delete();
     w_beat_index = 0;
     outstanding_writes = 0;
     outstanding_reads = 0;
@@ -265,6 +373,15 @@ module sfr_tb_axi_mem
     if (cube_log != 0 && client == CLIENT_CUBE) begin
       $fdisplay(cube_log, "%h %h %h", key << 5, beat.strb, beat.data);
     end
+    if (summary_after_gathers && client == CLIENT_OUTPUT && resp == RESP_OKAY) begin
+      for (int half = 0; half < 2; half++) begin
+        if (beat.strb[16*half] && beat.data[128*half +: 2] == REC_SUMMARY
+            && frame_work_of_head(cmd.id[HEAD_W-1:0]) != 0) begin
+          fail($sformatf("summary of head %0d written with %0d gathers or write-backs open",
+                         cmd.id[HEAD_W-1:0], frame_work_of_head(cmd.id[HEAD_W-1:0])));
+        end
+      end
+    end
     if (summary_log != 0 && client == CLIENT_OUTPUT) begin
       for (int half = 0; half < 2; half++) begin
         if (beat.strb[16*half] && beat.data[128*half +: 2] == REC_SUMMARY) begin
@@ -285,6 +402,7 @@ module sfr_tb_axi_mem
           && (client == CLIENT_CUBE || client == CLIENT_DOPPLER)) begin
         byte unsigned state;
         state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
+        touch_tile(word);
         if (client == CLIENT_CUBE) begin
           if (state == CUBE_RANGE_WRITTEN || (state == CUBE_RANGE_ACKED && !allow_rewrite)) begin
             fail($sformatf("range sample at %h written twice before the Doppler read", word << 2));
@@ -338,9 +456,19 @@ module sfr_tb_axi_mem
       stale_words = 0;
       for (int w = 0; w < WORDS_PER_BEAT; w++) begin
         longint unsigned word;
+        longint unsigned first;
+        longint unsigned offset;
+        longint unsigned vc_words;
+        longint unsigned pending_word;
         byte unsigned state;
         word = key * WORDS_PER_BEAT + longint'(w);
         state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
+        if (client == CLIENT_ANGLE && tile_of(word, first, offset, vc_words) && offset < vc_words
+            && !fenced(first, vc_words, pending_word)) begin
+          fail($sformatf("angle gather of %h from the tile at %h before its fence (%h in state %0d)",
+                         word << 2, first << 2, pending_word << 2,
+                         cube_state.exists(pending_word) ? cube_state[pending_word] : CUBE_EMPTY));
+        end
         if (client == CLIENT_DOPPLER) begin
           if (state != CUBE_RANGE_ACKED && state != CUBE_RANGE_READ) begin
             fail($sformatf("Doppler read of %h before its write response (state %0d)",
@@ -458,9 +586,8 @@ module sfr_tb_axi_mem
           bresp_t pend;
           pend.id = cmd.id;
           pend.resp = resp;
-          // Slow write responses of the Doppler engine alone make its tiles' write-backs overlap
-          pend.due = cycle + latency()
-                   + ((cmd.id[AXI_ID_W-1 -: 2] == CLIENT_DOPPLER) ? longint'(doppler_b_extra) : 0);
+          // Slow responses of one client alone make its transactions overlap
+          pend.due = cycle + latency() + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
           pend.seq = seq_counter;
           pend.first_key = longint'(cmd.addr) >> 5;
           pend.client = cmd.id[AXI_ID_W-1 -: 2];
@@ -519,7 +646,11 @@ module sfr_tb_axi_mem
         burst.len  = int'(arlen);
         burst.beat = 0;
         burst.resp = response_for(araddr, int'(arlen));
-        burst.due  = cycle + latency();
+        burst.due  = cycle + latency() + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
+        if (ar_log != 0) begin
+          $fdisplay(ar_log, "%0d %0d %h %0d %0d", arid[AXI_ID_W-1 -: 2], arid[HEAD_W-1:0], araddr,
+                    arlen, cycle);
+        end
         burst.seq  = seq_counter;
         seq_counter++;
         r_pending.push_back(burst);

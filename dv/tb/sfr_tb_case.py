@@ -20,10 +20,11 @@ from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
+from sfr_tb_ownership import OWNERSHIP_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
-FLOWS = {**FLOWS, **ISOLATION_FLOWS}
+FLOWS = {**FLOWS, **ISOLATION_FLOWS, **OWNERSHIP_FLOWS}
 
 
 def log(message):
@@ -77,6 +78,7 @@ class HeadSetup:
     def build_config(self, spec):
         """Settings and tables of one set, from a head description or a variant of it."""
         cfg = HeadConfig.from_dict(spec.get("config", {}))
+        cfg.tile_samples = spec.get("tile_samples", cfg.tile_samples)
         rx_pos = spec["rx_pos"][:cfg.num_rx]
         tx_pos = spec["tx_pos"][:cfg.num_tx]
         if spec.get("range_window", "rect") == "hann":
@@ -141,7 +143,7 @@ class HeadSetup:
         """APB operations that configure and start this head."""
         cfg = self.cfg
         h = self.head
-        ops = [f"# head {h} settings"]
+        ops = [f"# head {h} settings"] + self.tile_ops()
         ops += regs.write_sup("WIN_BASE_LO", h, self.window_base & 0xFFFFFFFF)
         ops += regs.write_sup("WIN_BASE_HI", h, self.window_base >> 32)
         ops += regs.write_sup("WIN_SIZE_LO", h, self.window_size & 0xFFFFFFFF)
@@ -153,6 +155,20 @@ class HeadSetup:
         ops += self.tables(regs, bank=1)
         ops += regs.write_head(h, "COMMIT", 0xF1)
         return ops
+
+    def tile_ops(self):
+        """Tile maps of both cube buffers for the memory's fence check. A head whose sets
+        differ in their cube shape gets none, and its gathers are checked word by word only."""
+        shapes = {(c.n, c.n_chirps, c.num_rx, c.num_tx, c.bands, c.tile_rows)
+                  for c in self.sets.values()}
+        if len(shapes) != 1:
+            return [f"# head {self.head} changes its cube shape, no tile map"]
+        cfg = self.cfg
+        tile_bytes = cfg.tile_rows * cfg.n_chirps * cfg.num_rx * 4
+        vc_bytes = cfg.tile_rows * cfg.dprime * cfg.n_vc * 4
+        cube_bytes = cfg.n * cfg.n_chirps * cfg.num_rx * 4
+        return [f"cube_tiles {base:x} {base + cube_bytes:x} {tile_bytes:x} {vc_bytes:x}"
+                for base in self.cube_base]
 
     def pending_values(self, cfg=None):
         """The pending registers of a set, in address order, as (name, value)."""
@@ -306,6 +322,10 @@ class Case:
         self.out.mkdir(parents=True, exist_ok=True)
         self.seed = seed_override if seed_override is not None else self.spec.get("seed", 1)
         self.regs = RegisterMap(ROOT / "sw" / "sfr_regs.h")
+        build = self.spec.get("build", {})
+        for h in self.spec["heads"]:
+            if "tile_size" in build:
+                h.setdefault("tile_samples", build["tile_size"])
         self.heads = [HeadSetup(h, self.seed) for h in self.spec["heads"]]
         self.flow = self.spec.get("flow", "normal")
         self.batches = []
@@ -445,8 +465,15 @@ class Case:
         # a memory slower than the engine makes the tile rate a memory figure
         if self.spec.get("tile_rate_unchecked"):
             args.append("+tile_rate_unchecked")
-        if self.spec.get("mem", {}).get("doppler_b_extra"):
-            args.append(f"+mem_doppler_b_extra={self.spec['mem']['doppler_b_extra']}")
+        for kind in ("b", "r"):
+            for client in ("cube", "doppler", "angle", "output"):
+                extra = mem.get(f"{client}_{kind}_extra")
+                if extra:
+                    args.append(f"+mem_{kind}_extra_{client}={extra}")
+        if mem.get("summary_after_gathers"):
+            args.append("+mem_summary_after_gathers")
+        if mem.get("ar_log"):
+            args.append(f"+mem_ar_log={self.out / 'ar.txt'}")
         log(f"{self.name}: simulating ({' '.join(args[1:])})")
         start = time.time()
         with open(self.out / "sim.log", "w") as sim_log:
@@ -527,6 +554,19 @@ class Case:
                         errors += 1
         if errors == 0:
             log("  counters: no frame dropped, every frame started")
+        return errors
+
+    def check_point_limit(self):
+        """The scene must detect more cells than the point limit, or the case proves nothing."""
+        errors = 0
+        for (head, batch), results in self.model_results.items():
+            limit = next(hs.cfg.point_limit for hs in self.heads if hs.head == head)
+            for res in results:
+                log(f"  head {head} frame {res.frame}: {len(res.cells)} records, {res.excess} "
+                    f"detections over the limit of {limit}")
+                if len(res.cells) != limit or res.excess == 0:
+                    log("  point limit: the frame does not exceed the limit")
+                    errors += 1
         return errors
 
     def check_angle(self):

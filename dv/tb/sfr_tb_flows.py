@@ -61,6 +61,7 @@ class Batch:
     frame_base: int = 0
     aborted: bool = False
     alternatives: list = field(default_factory=list)
+    logged: int = 0
 
 
 def mixed(base, tables_from, tables):
@@ -581,10 +582,13 @@ def check_plan(case, helpers):
         if batch.aborted:
             errors += check_aborted(case, batch, frames, read_ring(case.out / batch.ring))
             continue
-        if len(frames) != batch.frames or rest:
+        # frames dropped whole at their start are logged but give no records
+        logged = batch.logged or batch.frames
+        if len(frames) != logged or rest:
             case.log(f"  {label}: {len(frames)} whole frames logged and {rest} beats left over, "
-                     f"expected {batch.frames} frames")
+                     f"expected {logged} frames")
             errors += 1
+        frames = frames[:batch.frames]
         results = []
         for i, (re, im) in enumerate(frames):
             res = process_frame(re, im, batch.cfg, head=batch.head, frame=batch.frame_base + i)

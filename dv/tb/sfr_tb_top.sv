@@ -1,9 +1,14 @@
 // Silverfish-RSP top-level testbench
 
-module sfr_tb_top;
+module sfr_tb_top
   import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS        = NUM_HEADS_MAX,
+  parameter int RANGE_FFT_SIZE   = RANGE_FFT_MAX,
+  parameter int DOPPLER_FFT_SIZE = DOPPLER_FFT_MAX,
+  parameter int TILE_SIZE        = TILE_SAMPLES
+);
 
-  localparam int NUM_HEADS = NUM_HEADS_MAX;
   localparam int CLK_HALF_PS = 1176;
   localparam int RING_POLL_CYCLES = 500;
 
@@ -107,7 +112,12 @@ module sfr_tb_top;
   end
 
   // Design under test
-  sfr_top u_dut (
+  sfr_top #(
+    .NUM_HEADS        (NUM_HEADS),
+    .RANGE_FFT_SIZE   (RANGE_FFT_SIZE),
+    .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
+    .TILE_SIZE        (TILE_SIZE)
+  ) u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
     .pclk          (pclk),
@@ -683,6 +693,10 @@ module sfr_tb_top;
         "cube_forget": begin
           code = $fscanf(fd, "%h %h", a, b);
           u_mem.forget_cube(a, b);
+        end
+        "cube_tiles": begin
+          code = $fscanf(fd, "%h %h %h %h", a, b, c, limit_count);
+          u_mem.add_tile_map(a, b, c, limit_count);
         end
         "cube_ignore": begin
           code = $fscanf(fd, "%h %h", a, b);

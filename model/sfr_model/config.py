@@ -35,6 +35,9 @@ class HeadConfig:
     el_log2: int = 0
     point_limit: int = 4096
 
+    # samples per Doppler tile of the build (TILE_SIZE)
+    tile_samples: int = TILE_SAMPLES
+
     # tables: Q1.15 windows, Q2.14 calibration pairs, geometry words
     range_window: list = None
     doppler_window: list = None
@@ -64,7 +67,7 @@ class HeadConfig:
     @property
     def tile_rows(self):
         rows = 1
-        while rows * 2 * self.n_chirps * self.num_rx <= TILE_SAMPLES:
+        while rows * 2 * self.n_chirps * self.num_rx <= self.tile_samples:
             rows *= 2
         return min(rows, self.n)
 
