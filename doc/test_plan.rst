@@ -63,7 +63,15 @@ Verilator (``--binary --timing --assert``). It contains:
   the AXI ID. A range sample may be written once and read by the Doppler engine
   only after its write response. A VC sample may be written once, only over
   range data that the Doppler engine has read, and gathered by the angle engine
-  only after its write response. It also checks WLAST against the burst length
+  only after its write response. The memory also knows each head's Doppler
+  tiles (from the cube buffers and the tile geometry of "Memory layout"), and a
+  gather that reads any VC word of a tile fails unless every VC word of that
+  tile has its write response, which is the tile's fence. A head whose
+  configuration sets differ in cube shape gets no tile map, and its gathers are
+  checked word by word only. Per-client extra latency of write responses and
+  read data, a log of read requests and a check that a head's summary record
+  is written with none of its gathers or write-backs open can be switched on by
+  a case. It also checks WLAST against the burst length
   and that no write strobe covers part of a sample. The memory is reset with
   the core, as the specification requires of the interconnect.
 * An APB host (``sfr_tb_apb_host``) on ``pclk``, asynchronous to ``clk``, that
@@ -225,6 +233,68 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
 
 Every top-level test runs with random memory latency, backpressure on every
 request channel, reordering across IDs and the cube invariant checker.
+
+Slot ownership, limits and the reduced build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The first three tests below are the ownership-model cases of "Cases from the
+model" that had no top-level test. The next four each reach one limit of the
+specification with the smallest frame that reaches it. The last runs on the
+reduced build that place and route uses, which ``dv/run_tests.py`` builds as a
+second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_marker_fence``
+     - N = 256 in two tiles, every target in the first tile, Doppler write
+       responses held back by 3,000 cycles, 2 frames
+     - Records exact, no gather before its tile's fence, each summary written
+       with none of the head's gathers or write-backs open
+     - Marker before the last fence
+   * - ``top_second_frame``
+     - Cube write responses held back by 4,000 cycles, a commit of a set with
+       2 RX instead of 4 (with its calibration and geometry banks) during the
+       first frame, and the second frame 200 cycles after the first
+     - Both slots FILLING when the second frame has started, each frame exact
+       under its own set
+     - Second frame during the first frame's last writes
+   * - ``top_both_slots``
+     - N = 256 in four tiles, Doppler read data held back by 12,000 cycles,
+       three frames back to back, then one more frame once the first is done
+     - The third frame is dropped with cause 6 while one slot is WRITTEN and
+       the other TRANSFORMING, the Doppler reads come in one run per frame in
+       cube buffers 0, 1, 0, and the other three frames are exact (the fourth
+       with frame number 3)
+     - Both slots written, cube buffer not free at the next frame start
+   * - ``top_max_channels``
+     - 16 RX and 12 TX (192 virtual channels, B = 16) on a 64 x 4 grid with
+       elevation, random calibration, 1 frame
+     - Records exact, angles within 0.1 bin of the floating-point model
+     - 192 virtual channels with elevation
+   * - ``top_doppler_512``
+     - 512 chirps at N = 64 and 4 RX (eight tiles), 40 Msps per channel
+     - Records exact
+     - 512-point Doppler FFT
+   * - ``top_range_1024``
+     - N = 1,024 with 64 chirps, 1 RX and 2 TX at 40 Msps
+     - Records exact
+     - 1,024-point range FFT with a Doppler size above 32
+   * - ``top_points_limit``
+     - 8,192 cells (N = 64, N_c = 256, 4 RX, B = 2) with a range CFAR
+       threshold of 1/256 of the noise
+     - The model detects more than 4,096 cells (checked), exactly 4,096
+       records and the summary's dropped count exact
+     - Point limit
+   * - ``top_reduced_build``
+     - Reduced build: head 0 at N = 256, 64 chirps, 4 RX; head 1 at N = 128,
+       32 chirps, 8 RX, 2 frames each
+     - Records exact, no drop
+     - The place-and-route configuration
 
 Configuration sets and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -46,7 +46,8 @@ def test_list(build):
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
-                 "slow_memory", "marker_fence", "second_frame", "both_slots"):
+                 "slow_memory", "marker_fence", "second_frame", "both_slots", "max_channels",
+                 "doppler_512", "range_1024", "points_limit"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     for name in REDUCED_CASES:
         tests.append((f"top_{name}", case_command(build, name, "tb_reduced"), 900))
@@ -106,6 +107,7 @@ def main():
         if not need:
             continue
         print(f"building the top-level testbench ({tb})", flush=True)
+        (build / tb).mkdir(parents=True, exist_ok=True)
         name, ok, detail, seconds, log_path = run(f"{tb}_build", tb_build_command(build, tb), 900, logs)
         print(f"{'PASS' if ok else 'FAIL'} {tb}_build ({seconds:.0f} s, {detail})", flush=True)
         results.append((name, ok))
