@@ -317,7 +317,10 @@ second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
    * - ``top_max_channels``
      - 16 RX and 12 TX (192 virtual channels, B = 16) on a 64 x 4 grid with
        elevation, random calibration, 1 frame
-     - Records exact, angles within 0.1 bin of the floating-point model
+     - Records exact, angles within 0.1 bin of the floating-point model.
+       The Doppler tile rate is not checked, because its one full-height
+       tile's fence spacing carries the random response latency (4,119
+       against 4,096 cycles measured)
      - 192 virtual channels with elevation
    * - ``top_doppler_512``
      - 512 chirps at N = 64 and 4 RX (eight tiles), 40 Msps per channel
@@ -336,7 +339,10 @@ second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
    * - ``top_reduced_build``
      - Reduced build: head 0 at N = 256, 64 chirps, 4 RX; head 1 at N = 128,
        32 chirps, 8 RX, 2 frames each
-     - Records exact, no drop
+     - Records exact, no drop. The Doppler tile rate is not checked, because
+       with two heads enabled the fence spacing includes the idle reserved
+       turns of the other head (37,457 against 32,768 cycles over 8 tiles
+       measured)
      - The place-and-route configuration
 
 Configuration sets and resets
