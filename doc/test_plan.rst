@@ -402,6 +402,39 @@ written.
        refused for want of a slot (``DROP_COUNT[6]``)
      - Use case 3, flood, latency measurement
 
+Saturation
+~~~~~~~~~~
+
+The saturation case checks the per-stage sticky flags against the stage masks
+of the model on the samples the design accepted. Each head names the corner
+it reaches, and the case fails when the model's masks show that its full-scale
+frame does not saturate that last stage together with the output rounding
+and nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_saturation``
+     - Two heads at N = 64, N_c = 32, 4 RX, one TX. Head 0 gets a tone of
+       amplitude 30,000 with every range scale bit set except the last stage
+       (``range_scale`` 0x1F) and a Doppler window of 16,384, so that only the
+       last range stage and the range output rounding saturate. Head 1 gets a
+       tone of amplitude 24,000 with every range scale bit set and
+       ``doppler_scale`` 0x0F, so that only the last Doppler stage and its
+       output rounding saturate. One frame each, then the flags are cleared by
+       W1C and a frame at amplitude 4,000 follows
+     - ``RANGE_SAT``, ``DOPPLER_SAT`` and ``ANGLE_SAT`` of each head equal the
+       model's masks after each frame (0x420 and 0x410 after the full-scale
+       frames, zero after the quiet ones), ``STATUS`` bits 4 to 6 are set
+       exactly for the nonzero masks, the flags read zero after W1C, and every
+       record and summary (with its ``saturated`` flag) equals the model's
+     - Corner case of full-scale saturation in the last range and Doppler
+       FFT stages
+
 Not covered yet
 ---------------
 

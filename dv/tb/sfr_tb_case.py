@@ -19,11 +19,12 @@ from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
+from sfr_tb_corners import CORNER_FLOWS  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
-FLOWS = {**FLOWS, **ISOLATION_FLOWS}
+FLOWS = {**FLOWS, **ISOLATION_FLOWS, **CORNER_FLOWS}
 
 
 def log(message):
@@ -37,6 +38,15 @@ def hann_q15(n):
     k = np.arange(n)
     w = 0.5 - 0.5 * np.cos(2 * np.pi * (k + 0.5) / n)
     return [int(v) for v in np.minimum(32767, np.floor(w * 32767 + 0.5))]
+
+
+def window_table(kind, n):
+    """A Hann or rectangular window, or a constant coefficient given as a number."""
+    if kind == "hann":
+        return hann_q15(n)
+    if isinstance(kind, int):
+        return [kind] * n
+    return [32767] * n
 
 
 def make_calibration(n_vc, kind, seed):
@@ -79,14 +89,8 @@ class HeadSetup:
         cfg = HeadConfig.from_dict(spec.get("config", {}))
         rx_pos = spec["rx_pos"][:cfg.num_rx]
         tx_pos = spec["tx_pos"][:cfg.num_tx]
-        if spec.get("range_window", "rect") == "hann":
-            cfg.range_window = hann_q15(cfg.n)
-        else:
-            cfg.range_window = [32767] * cfg.n
-        if spec.get("doppler_window", "rect") == "hann":
-            cfg.doppler_window = hann_q15(cfg.n_chirps)
-        else:
-            cfg.doppler_window = [32767] * cfg.n_chirps
+        cfg.range_window = window_table(spec.get("range_window", "rect"), cfg.n)
+        cfg.doppler_window = window_table(spec.get("doppler_window", "rect"), cfg.n_chirps)
         cfg.calib = make_calibration(cfg.n_vc, spec.get("calib", "unit"),
                                      self.seed + self.head + spec.get("calib_seed", 0))
         columns = [tx_pos[v // cfg.num_rx][0] + rx_pos[v % cfg.num_rx][0] for v in range(cfg.n_vc)]
