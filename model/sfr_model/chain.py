@@ -184,31 +184,56 @@ def doppler_training(d, dp, guard, train):
     return lag + lead
 
 
+def order_statistic(values, rank):
+    """X_k of the training values, sorted ascending and counted from 1."""
+    return sorted(values)[rank - 1]
+
+
+def check_rank(os, rank, train_log2, name):
+    if os and not 1 <= rank <= 2 << train_log2:
+        raise ValueError(f"{name} rank {rank} outside 1 .. {2 << train_log2}")
+
+
+def dimension_test(v, training, train_log2, alpha, os, rank):
+    """One dimension's decision and noise estimate, CA or OS."""
+    if os:
+        xk = order_statistic(training, rank)
+        return (v << 8) > alpha * xk, xk
+    s = sum(training)
+    return (v << (9 + train_log2)) > alpha * s, s >> (train_log2 + 1)
+
+
 def cfar(nci, cfg):
     """Detection mask and noise estimate per cell, both (N, D')."""
     n, dp = nci.shape
-    values = nci.astype(object)
+    values = [[int(v) for v in row] for row in nci]
     det = np.zeros((n, dp), dtype=bool)
     noise = np.zeros((n, dp), dtype=object)
     use_range = cfg.cfar_dims in (0, 1)
     use_doppler = cfg.cfar_dims in (0, 2)
     tr = cfg.range_train_log2
     td = cfg.doppler_train_log2
+    if use_range:
+        check_rank(cfg.range_os, cfg.range_rank, tr, "range")
+    if use_doppler:
+        check_rank(cfg.doppler_os, cfg.doppler_rank, td, "Doppler")
     range_cells = [range_training(r, n, cfg.range_guard, 1 << tr) for r in range(n)]
     doppler_cells = [doppler_training(d, dp, cfg.doppler_guard, 1 << td) for d in range(dp)]
     for r in range(n):
         for d in range(dp):
-            v = int(values[r, d])
+            v = values[r][d]
             hit = True
             est = 0
             if use_range:
-                s = sum(int(values[i, d]) for i in range_cells[r])
-                hit = hit and (v << (9 + tr)) > cfg.range_alpha * s
-                est = max(est, s >> (tr + 1))
+                ok, e = dimension_test(v, [values[i][d] for i in range_cells[r]], tr,
+                                       cfg.range_alpha, cfg.range_os, cfg.range_rank)
+                hit = hit and ok
+                est = max(est, e)
             if use_doppler:
-                s = sum(int(values[r, j]) for j in doppler_cells[d])
-                hit = hit and (v << (9 + td)) > cfg.doppler_alpha * s
-                est = max(est, s >> (td + 1))
+                ok, e = dimension_test(v, [values[r][j] for j in doppler_cells[d]], td,
+                                       cfg.doppler_alpha, cfg.doppler_os, cfg.doppler_rank)
+                hit = hit and ok
+                est = max(est, e)
             det[r, d] = hit
             noise[r, d] = est
     return det, noise
@@ -366,6 +391,48 @@ def float_frame(sample_re, sample_im, cfg):
         for b in empty:
             metric[:, s, :] += power[:, (b + s) % cfg.bands, :]
     return d, np.argmin(metric, axis=1)
+
+
+def float_nci(d, shift, cfg):
+    """NCI of the float twin's X_rx over the transmitters' bands at the chosen shift."""
+    power = (np.abs(d) ** 2).sum(axis=1).reshape(cfg.n, cfg.bands, cfg.dprime)
+    rows = np.arange(cfg.n)[:, None]
+    cols = np.arange(cfg.dprime)[None, :]
+    nci = np.zeros((cfg.n, cfg.dprime))
+    for b in cfg.tx_band[:cfg.num_tx]:
+        nci += power[rows, (int(b) + shift) % cfg.bands, cols]
+    return nci / (1 << cfg.nci_shift)
+
+
+def float_cfar(nci, cfg):
+    """CFAR of the float twin: the threshold is alpha times the training mean (CA) or
+    times the k-th smallest training value (OS), with no rounding."""
+    n, dp = nci.shape
+    det = np.zeros((n, dp), dtype=bool)
+    noise = np.zeros((n, dp))
+    use_range = cfg.cfar_dims in (0, 1)
+    use_doppler = cfg.cfar_dims in (0, 2)
+    dims = []
+    if use_range:
+        dims.append((cfg.range_os, cfg.range_rank, cfg.range_alpha / 256.0,
+                     lambda r, d: [nci[i, d] for i in
+                                   range_training(r, n, cfg.range_guard, 1 << cfg.range_train_log2)]))
+    if use_doppler:
+        dims.append((cfg.doppler_os, cfg.doppler_rank, cfg.doppler_alpha / 256.0,
+                     lambda r, d: [nci[r, j] for j in
+                                   doppler_training(d, dp, cfg.doppler_guard, 1 << cfg.doppler_train_log2)]))
+    for r in range(n):
+        for d in range(dp):
+            hit = True
+            est = 0.0
+            for os, rank, alpha, training in dims:
+                cells = training(r, d)
+                level = sorted(cells)[rank - 1] if os else sum(cells) / len(cells)
+                hit = hit and nci[r, d] > alpha * level
+                est = max(est, level)
+            det[r, d] = hit
+            noise[r, d] = est
+    return det, noise
 
 
 def float_parabolic(p, k):

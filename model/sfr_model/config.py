@@ -30,6 +30,10 @@ class HeadConfig:
     doppler_train_log2: int = 1
     range_alpha: int = 8 * 256
     doppler_alpha: int = 8 * 256
+    range_os: int = 0
+    doppler_os: int = 0
+    range_rank: int = 0
+    doppler_rank: int = 0
 
     az_log2: int = 4
     el_log2: int = 0

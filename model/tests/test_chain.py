@@ -7,8 +7,9 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
-from sfr_model.chain import (doppler_stage, float_frame, log_code, parabolic,  # noqa: E402
-                             process_frame, range_stage, range_training, snr_code)
+from sfr_model.chain import (cfar, doppler_stage, float_cfar, float_frame,  # noqa: E402
+                             float_nci, log_code, order_statistic, parabolic, process_frame,
+                             range_stage, range_training, snr_code)
 from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import pack_point, unpack  # noqa: E402
 from sfr_model.scene import synthesize  # noqa: E402
@@ -43,6 +44,46 @@ def scene_config():
     return cfg, rx, tx
 
 
+def cfar_reference(nci, cfg):
+    """CFAR written out from the specification's window limits, apart from the model."""
+    n, dp = nci.shape
+    det = np.zeros((n, dp), dtype=bool)
+    noise = np.zeros((n, dp), dtype=object)
+    g, t = cfg.range_guard, 1 << cfg.range_train_log2
+    h = g + t
+    for r in range(n):
+        hi = min(n - 1, r + h + min(t, max(0, h - r)))
+        lo = max(0, r - h - min(t, max(0, r + h - (n - 1))))
+        rows = [i for i in range(lo, hi + 1) if abs(i - r) > g]
+        assert len(rows) == 2 * t
+        for d in range(dp):
+            v = int(nci[r, d])
+            decisions = []
+            estimates = []
+            if cfg.cfar_dims in (0, 1):
+                cells = np.array([int(nci[i, d]) for i in rows], dtype=object)
+                decisions.append(dimension(v, cells, cfg.range_train_log2, cfg.range_alpha,
+                                           cfg.range_os, cfg.range_rank))
+            if cfg.cfar_dims in (0, 2):
+                gd, td = cfg.doppler_guard, 1 << cfg.doppler_train_log2
+                cols = [(d + o) % dp for o in range(-gd - td, gd + td + 1) if abs(o) > gd]
+                cells = np.array([int(nci[r, j]) for j in cols], dtype=object)
+                decisions.append(dimension(v, cells, cfg.doppler_train_log2, cfg.doppler_alpha,
+                                           cfg.doppler_os, cfg.doppler_rank))
+            det[r, d] = all(ok for ok, _ in decisions)
+            estimates = [e for _, e in decisions]
+            noise[r, d] = max(estimates) if estimates else 0
+    return det, noise
+
+
+def dimension(v, cells, train_log2, alpha, os, rank):
+    if os:
+        level = int(np.sort(cells)[rank - 1])
+        return v * 256 > alpha * level, level
+    total = int(cells.sum())
+    return v * 2 ** (9 + train_log2) > alpha * total, total // 2 ** (train_log2 + 1)
+
+
 def main():
     cfg, rx, tx = scene_config()
     targets = [dict(range=5 + 14 * s, doppler=(3 + s) % cfg.dprime + s * cfg.dprime,
@@ -74,6 +115,15 @@ def main():
 
     # detections: one target per DDMA band, found with its shift
     res = process_frame(re, im, cfg)
+
+    # float twin's NCI and CFAR find the same targets
+    d_float, shift_float = float_frame(re, im, cfg)
+    nci_float = float_nci(d_float, shift_float, cfg)
+    float_det, _ = float_cfar(nci_float, cfg)
+    cells = [(tgt["range"], tgt["doppler"] % cfg.dprime) for tgt in targets]
+    close = all(abs(nci_float[c] - res.nci[c]) < 0.01 * res.nci[c] for c in cells)
+    check("float twin NCI at the targets within 1%", close)
+    check("float twin CFAR finds every target", all(float_det[c] for c in cells))
     for s, tgt in enumerate(targets):
         hits = [c for c in res.cells if c.range_bin == tgt["range"] and c.doppler == tgt["doppler"]]
         ok = len(hits) == 1 and hits[0].shift == s
@@ -87,6 +137,63 @@ def main():
     check("range window at r=0", range_training(0, 64, 2, 4) == [3, 4, 5, 6, 7, 8, 9, 10])
     check("range window at r=63", sorted(range_training(63, 64, 2, 4)) == [53, 54, 55, 56, 57, 58, 59, 60])
     check("range window inside", range_training(20, 64, 1, 2) == [17, 18, 22, 23])
+
+    # order statistic: the specification's example, ties ordered by value only
+    check("X_k of 7, 3, 7, 5", [order_statistic([7, 3, 7, 5], k) for k in range(1, 5)] == [3, 5, 7, 7])
+
+    # CA and OS against a separate transcription, every rank, window size and edge
+    rng = np.random.default_rng(11)
+    cases = 0
+    mismatches = 0
+    for dims in (0, 1, 2):
+        for tr in (0, 1, 2):
+            for td in (0, 1, 2, 3, 4):
+                n = 2 * (2 + (1 << tr)) + 3 + int(rng.integers(0, 6))
+                dp = max(2 * (1 + (1 << td)) + 1, 4)
+                nci = rng.integers(0, 12, size=(n, dp)) * int(rng.choice([1, 1000, 1 << 24]))
+                for range_os in (0, 1):
+                    for doppler_os in (0, 1):
+                        if range_os and tr > 1:
+                            continue
+                        ranks_r = range(1, (2 << tr) + 1) if range_os else [0]
+                        ranks_d = range(1, (2 << td) + 1) if doppler_os else [0]
+                        for kr in ranks_r:
+                            for kd in ([*ranks_d][::3] + [max(ranks_d)]):
+                                cfg = HeadConfig(cfar_dims=dims, range_guard=int(rng.integers(0, 3)),
+                                                 range_train_log2=tr, doppler_guard=1,
+                                                 doppler_train_log2=td, range_os=range_os,
+                                                 doppler_os=doppler_os, range_rank=kr,
+                                                 doppler_rank=kd,
+                                                 range_alpha=int(rng.integers(256, 3000)),
+                                                 doppler_alpha=int(rng.integers(256, 3000)))
+                                det, noise = cfar(nci, cfg)
+                                ref_det, ref_noise = cfar_reference(nci, cfg)
+                                cases += 1
+                                if not (np.array_equal(det, ref_det)
+                                        and all(int(a) == int(b) for a, b in
+                                                zip(noise.ravel(), ref_noise.ravel()))):
+                                    mismatches += 1
+
+                                # the float twin decides the same on integer NCI, and its OS
+                                # noise is exact
+                                fdet, fnoise = float_cfar(nci.astype(np.float64), cfg)
+                                if not np.array_equal(fdet, det):
+                                    mismatches += 1
+                                all_os = ((dims == 2 or range_os) and (dims == 1 or doppler_os))
+                                if all_os and not np.array_equal(fnoise, noise.astype(np.float64)):
+                                    mismatches += 1
+    check("CFAR against a separate transcription and the float twin", mismatches == 0,
+          f"{cases} settings, {mismatches} mismatches")
+
+    # a strong target masks its weak neighbour under CA, and OS finds it
+    nci = np.full((32, 8), 100, dtype=np.int64)
+    nci[10, 3] = 100000
+    nci[12, 3] = 2000
+    base = dict(cfar_dims=1, range_guard=0, range_train_log2=1, range_alpha=8 * 256)
+    ca_det, _ = cfar(nci, HeadConfig(**base))
+    os_det, os_noise = cfar(nci, HeadConfig(**base, range_os=1, range_rank=2))
+    check("masked neighbour missed by CA", ca_det[10, 3] and not ca_det[12, 3])
+    check("masked neighbour found by OS", os_det[10, 3] and os_det[12, 3] and os_noise[12, 3] == 100)
 
     # SNR code
     check("L(x)", [log_code(v) for v in (0, 1, 2, 3, 8, 15, 16, 255)] == [0, 0, 8, 12, 24, 31, 32, 63])
