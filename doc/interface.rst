@@ -256,8 +256,9 @@ Detection
 ~~~~~~~~~
 
 Detection runs on ``nci(r, d')`` over ``r`` in ``[0, N)`` and ``d'`` in
-``[0, D')``, one frame at a time, with cell averaging (CA) in each enabled
-dimension. Along range with guard ``G = range_guard`` and training
+``[0, D')``, one frame at a time. Each enabled dimension uses cell averaging
+(CA) or an order statistic (OS), chosen by ``range_os`` and ``doppler_os``.
+Along range with guard ``G = range_guard`` and training
 ``T = 2^range_train_log2`` cells per side, the lagging cells are
 ``r-G-T .. r-G-1`` and the leading cells ``r+G+1 .. r+G+T``. When ``m`` lagging
 cells fall below 0 they are replaced by the ``m`` cells following the leading
@@ -265,13 +266,29 @@ ones, ``r+G+T+1 .. r+G+T+m``, and when ``m`` leading cells fall beyond ``N-1``
 they are replaced by the ``m`` cells preceding the lagging ones. The window so
 slides inward at both edges and always holds ``2T`` cells. Along Doppler the
 same windows with ``doppler_guard`` and ``doppler_train_log2`` wrap circularly
-modulo ``D'``.
+modulo ``D'``. The guard cells and the cell under test are never training
+cells, and CA and OS use the same training cells.
 
-With ``S`` the sum of the ``2T`` training cells and ``t`` the training log2,
-a dimension detects when ``nci << (9 + t) > alpha * S`` (``alpha`` is UQ8.8),
-and its noise estimate is ``S >> (t + 1)``. ``cfar_dims`` selects the AND of
-both dimensions (noise is the larger of the two estimates), range alone or
-Doppler alone. Cells are reported in order of range bin and then ``d'``.
+With CA, ``S`` is the sum of the ``2T`` training cells and ``t`` the training
+log2. The dimension detects when ``nci << (9 + t) > alpha * S`` (``alpha`` is
+UQ8.8), and its noise estimate is ``S >> (t + 1)``.
+
+With OS, the ``2T`` training values are sorted in ascending order and counted
+from 1, and ``X_k`` is the value in place ``k``, where ``k`` is the dimension's
+rank (``range_rank`` or ``doppler_rank``). Equal values are ordered by value
+only, so ``X_k`` is the same whichever of several equal cells is taken first.
+For example, the training values 7, 3, 7, 5 give ``X_1 = 3``, ``X_2 = 5`` and
+``X_3 = X_4 = 7``. The dimension detects when ``nci << 8 > alpha * X_k`` and
+its noise estimate is ``X_k``.
+
+In both cases the product is the exact unsigned product of the 16-bit
+``alpha`` and the 37-bit sum or 32-bit ``X_k``, the shifted ``nci`` is exact,
+and the comparison is strictly greater, with no rounding or saturation.
+
+``cfar_dims`` selects the AND of both dimensions (noise is the larger of the
+two estimates), range alone or Doppler alone. The two dimensions choose CA or
+OS independently. A dimension that ``cfar_dims`` leaves out ignores its
+``_os`` bit and rank. Cells are reported in order of range bin and then ``d'``.
 A frame reports at most ``point_limit`` cells. Later detections are counted as
 excess and appear only in the frame summary.
 
@@ -486,8 +503,14 @@ The check refuses a set unless all of these hold:
   is enabled, ``N >= 2 (range_guard + T_r) + 1``. When Doppler CFAR is
   enabled, ``D' >= 2 (doppler_guard + T_d) + 1``.
 * ``(2 (range_guard + T_r) + 1 + R_t) x D' <= 8192`` (line buffer cells).
-* ``range_os`` and ``doppler_os`` are clear (order-statistic CFAR is not
-  built), and ``intf_enable`` is clear (interference mitigation is not built).
+* When range CFAR is enabled with ``range_os`` set,
+  ``range_train_log2 <= 1`` (at most 4 training cells) and
+  ``1 <= range_rank <= 2 T_r``. When Doppler CFAR is enabled with
+  ``doppler_os`` set, ``1 <= doppler_rank <= 2 T_d`` (up to 32 training
+  cells). Range OS is held to four cells because every range training value
+  of a cell is read from the line buffer for each row, while CA keeps running
+  sums.
+* ``intf_enable`` is clear (interference mitigation is not built).
 * ``4 <= az_log2 <= 6``, ``el_log2 <= 4``, ``point_limit <= POINTS_NUM``.
 * Both cube buffers are 4 KB aligned, inside the head's window and do not
   overlap each other or the ring.

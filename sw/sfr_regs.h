@@ -81,6 +81,10 @@
   (((uint32_t)(dims) & 3u) | (((uint32_t)(range_guard) & 7u) << 4) | \
    (((uint32_t)(range_train_log2) & 7u) << 8) | (((uint32_t)(doppler_guard) & 7u) << 12) | \
    (((uint32_t)(doppler_train_log2) & 7u) << 16))
+#define SFR_CFAR_RANGE_OS            (1u << 2)
+#define SFR_CFAR_DOPPLER_OS          (1u << 3)
+#define SFR_CFAR_RANK_VALUE(range_rank, doppler_rank) \
+  ((((uint32_t)(range_rank) & 0x3Fu) << 20) | (((uint32_t)(doppler_rank) & 0x3Fu) << 26))
 #define SFR_CFAR_ALPHA_VALUE(range_alpha, doppler_alpha) \
   (((uint32_t)(range_alpha) & 0xFFFFu) | (((uint32_t)(doppler_alpha) & 0xFFFFu) << 16))
 #define SFR_ANGLE_VALUE(az_log2, el_log2) \

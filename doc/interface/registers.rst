@@ -164,7 +164,8 @@ complete with PSLVERR while ``COMMIT`` is pending.
        [3] ``doppler_os``, [6:4] ``range_guard``, [10:8]
        ``range_train_log2``, [14:12] ``doppler_guard``, [18:16]
        ``doppler_train_log2``, [25:20] ``range_rank``, [31:26]
-       ``doppler_rank``
+       ``doppler_rank``. A set ``_os`` bit selects order-statistic CFAR in
+       its dimension, and the rank ``k`` counts from 1
    * - ``0x020``
      - ``CFAR_ALPHA``
      - RW
