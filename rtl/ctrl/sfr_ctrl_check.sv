@@ -108,11 +108,17 @@ module sfr_ctrl_check
                  && ((cfg.cfar_dims == CFAR_DOPPLER)
                      || ((13'd1 << cfg.range_log2) >= range_span))
                  && ((cfg.cfar_dims == CFAR_RANGE)
-                     || ((13'd1 << dprime_log2) >= doppler_span));
+                     || ((13'd1 << dprime_log2) >= doppler_span))
+                 && ((cfg.cfar_dims == CFAR_DOPPLER) || !cfg.range_os
+                     || ((cfg.range_train_log2 <= 3'd1) && (cfg.range_rank != '0)
+                         && (7'(cfg.range_rank) <= (7'(range_train) << 1))))
+                 && ((cfg.cfar_dims == CFAR_RANGE) || !cfg.doppler_os
+                     || ((cfg.doppler_rank != '0)
+                         && (7'(cfg.doppler_rank) <= (7'(doppler_train) << 1))));
 
       line_ok_s1 <= ((24'(line_rows) << dprime_log2) <= 24'(LINE_CELLS));
 
-      misc_ok_s1 <= !cfg.range_os && !cfg.doppler_os && !cfg.intf_enable
+      misc_ok_s1 <= !cfg.intf_enable
                  && (cfg.az_log2 >= 3'd4) && (cfg.az_log2 <= 3'd6) && (cfg.el_log2 <= 3'd4)
                  && (int'(cfg.point_limit) <= POINTS_NUM)
                  && (cfg.stall_timeout != '0);
