@@ -127,7 +127,10 @@ module sfr_detect
     end
   end
 
-  // Line RAM, one bank per lane so a row word reads in one access
+  // Line RAM, one bank per lane so a row word reads in one access, one ring per built head
+  localparam int BANK_DEPTH  = NUM_HEADS * LINE_WORDS;
+  localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+
   logic                   seq_ram_rd_en;
   logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr;
   sfr_line_word_t         ram_seq_rd_data;
@@ -137,16 +140,16 @@ module sfr_detect
   for (genvar b = 0; b < LINE_LANES; b++) begin : g_bank
     sfr_ram_1r1w #(
       .WIDTH        (CELL_W),
-      .DEPTH        (NUM_HEADS_MAX * LINE_WORDS),
+      .DEPTH        (BANK_DEPTH),
       .READ_LATENCY (2)
     ) u_ram (
       .clk             (clk),
       .rst_n           (rst_n),
       .wr_en           (wr_en_q && wr_lane_q == LANE_W'(b)),
-      .wr_addr         (wr_addr_q),
+      .wr_addr         (wr_addr_q[BANK_ADDR_W-1:0]),
       .wr_data         (wr_data_q),
       .rd_en           (seq_ram_rd_en),
-      .rd_addr         (seq_ram_rd_addr),
+      .rd_addr         (seq_ram_rd_addr[BANK_ADDR_W-1:0]),
       .rd_data         (ram_seq_rd_data[b]),
       .ecc_inject      (2'b00),
       .ecc_corrected   (bank_ecc_corrected[b]),
@@ -221,7 +224,7 @@ module sfr_detect
   logic [POWER_W-1:0] cfar_push_noise;
 
   sfr_detect_seq #(
-    .NUM_HEADS (NUM_HEADS_MAX)
+    .NUM_HEADS (NUM_HEADS)
   ) u_seq (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -344,6 +347,7 @@ module sfr_detect
   end
 
   logic unused_ok;
-  assign unused_ok = ^{bank_ecc_corrected, bank_ecc_uncorrected, POINTS_NUM};
+  assign unused_ok = ^{bank_ecc_corrected, bank_ecc_uncorrected, POINTS_NUM, wr_addr_q,
+                       seq_ram_rd_addr};
 
 endmodule

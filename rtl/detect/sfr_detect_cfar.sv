@@ -102,6 +102,67 @@ module sfr_detect_cfar
     end
   end
 
+  // Doppler order statistic: the lead side is the head of the delay line, the lag side a copy
+  // taken at its inner tap, so both sit at fixed places whatever the guard. Each pair of
+  // training places keeps one order bit, set when the newer cell is not above the older, and
+  // only the cells entering on each side are compared as the line moves.
+  localparam int SIDE = DOPPLER_OS_SIDE;
+
+  logic [SIDE-1:0][POWER_W-1:0] lead_next;
+  logic [SIDE-1:0][POWER_W-1:0] lag_q;
+  logic [SIDE-1:0][POWER_W-1:0] lag_next;
+  logic [SIDE-1:0][SIDE-1:0]    lead_order_q;
+  logic [SIDE-1:0][SIDE-1:0]    lead_order_next;
+  logic [SIDE-1:0][SIDE-1:0]    lag_order_q;
+  logic [SIDE-1:0][SIDE-1:0]    lag_order_next;
+  logic [SIDE-1:0][SIDE-1:0]    cross_order_q;
+  logic [SIDE-1:0][SIDE-1:0]    cross_order_next;
+
+  always_comb begin
+    for (int i = 0; i < SIDE; i++) begin
+      lead_next[i] = delay_next[i][POWER_W-1:0];
+      lag_next[i]  = (i == 0) ? delay_next[row.tap_lag_in][POWER_W-1:0] : lag_q[i-1];
+    end
+
+    // Order within each side, i newer than j
+    for (int i = 0; i < SIDE; i++) begin
+      for (int j = 0; j < SIDE; j++) begin
+        if (j <= i) begin
+          lead_order_next[i][j] = 1'b0;
+          lag_order_next[i][j]  = 1'b0;
+        end else if (i == 0) begin
+          lead_order_next[i][j] = (lead_next[0] <= lead_next[j]);
+          lag_order_next[i][j]  = (lag_next[0] <= lag_next[j]);
+        end else begin
+          lead_order_next[i][j] = lead_order_q[i-1][j-1];
+          lag_order_next[i][j]  = lag_order_q[i-1][j-1];
+        end
+      end
+    end
+
+    // Order across the sides, lead cell i against lag cell j, lead cells being newer
+    for (int i = 0; i < SIDE; i++) begin
+      for (int j = 0; j < SIDE; j++) begin
+        if (i == 0) begin
+          cross_order_next[i][j] = (lead_next[0] <= lag_next[j]);
+        end else if (j == 0) begin
+          cross_order_next[i][j] = (lead_next[i] <= lag_next[0]);
+        end else begin
+          cross_order_next[i][j] = cross_order_q[i-1][j-1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      lag_q            <= lag_next;
+      lead_order_q     <= lead_order_next;
+      lag_order_q      <= lag_order_next;
+      cross_order_q    <= cross_order_next;
+    end
+  end
+
   // Stage 1: taps, cell under test and range sum
   logic                   s1_valid_q;
   logic                   s1_first_q;
@@ -143,9 +204,79 @@ module sfr_detect_cfar
         doppler_train_log2: row.doppler_train_log2,
         range_alpha:        row.range_alpha,
         doppler_alpha:      row.doppler_alpha,
+        range_os:           row.range_os,
+        doppler_os:         row.doppler_os,
+        doppler_pick:       row.doppler_pick,
         row_end:            cut_valid && (cut_index_q == index_mask),
         frame_end:          cut_valid && (cut_index_q == index_mask) && row.last_row
       };
+    end
+  end
+
+  // Stage 2: rank of every Doppler training cell, from the order bits and cells of stage 1.
+  // The line only moves on the next advance, so delay_q and lag_q still hold this cell's window.
+  function automatic logic [5:0] count_ones(input logic [2*SIDE-1:0] bits);
+    logic [SIDE-1:0][1:0]   pairs;
+    logic [SIDE/2-1:0][2:0] quads;
+    logic [SIDE/4-1:0][3:0] octets;
+    logic [SIDE/8-1:0][4:0] halves;
+    for (int i = 0; i < SIDE; i++) begin
+      pairs[i] = 2'(bits[2*i]) + 2'(bits[2*i+1]);
+    end
+    for (int i = 0; i < SIDE / 2; i++) begin
+      quads[i] = 3'(pairs[2*i]) + 3'(pairs[2*i+1]);
+    end
+    for (int i = 0; i < SIDE / 4; i++) begin
+      octets[i] = 4'(quads[2*i]) + 4'(quads[2*i+1]);
+    end
+    for (int i = 0; i < SIDE / 8; i++) begin
+      halves[i] = 5'(octets[2*i]) + 5'(octets[2*i+1]);
+    end
+    return 6'(halves[0]) + 6'(halves[1]);
+  endfunction
+
+  logic [SIDE-1:0]              train_mask;
+  logic [SIDE-1:0]              lead_hit;
+  logic [SIDE-1:0]              lag_hit;
+  logic [POWER_W-1:0]           rank_value;
+
+  assign train_mask = SIDE'((32'd1 << (32'd1 << s1_ctx_q.doppler_train_log2)) - 32'd1);
+
+  always_comb begin
+    for (int i = 0; i < SIDE; i++) begin
+      logic [2*SIDE-1:0] ahead;
+      // Lead cell i: lead cells and lag cells that come ahead of it
+      for (int j = 0; j < SIDE; j++) begin
+        if (j < i) begin
+          ahead[j] = train_mask[j] && lead_order_q[j][i];
+        end else if (j > i) begin
+          ahead[j] = train_mask[j] && !lead_order_q[i][j];
+        end else begin
+          ahead[j] = 1'b0;
+        end
+        ahead[SIDE+j] = train_mask[j] && !cross_order_q[i][j];
+      end
+      lead_hit[i] = train_mask[i] && (count_ones(ahead) == 6'(s1_ctx_q.doppler_pick));
+
+      // Lag cell i: lead cells and lag cells that come ahead of it
+      for (int j = 0; j < SIDE; j++) begin
+        ahead[j] = train_mask[j] && cross_order_q[j][i];
+        if (j < i) begin
+          ahead[SIDE+j] = train_mask[j] && lag_order_q[j][i];
+        end else if (j > i) begin
+          ahead[SIDE+j] = train_mask[j] && !lag_order_q[i][j];
+        end else begin
+          ahead[SIDE+j] = 1'b0;
+        end
+      end
+      lag_hit[i] = train_mask[i] && (count_ones(ahead) == 6'(s1_ctx_q.doppler_pick));
+    end
+
+    // Exactly one training cell holds the rank
+    rank_value = '0;
+    for (int i = 0; i < SIDE; i++) begin
+      rank_value = rank_value | ({POWER_W{lead_hit[i]}} & delay_q[i][POWER_W-1:0])
+                              | ({POWER_W{lag_hit[i]}} & lag_q[i]);
     end
   end
 
@@ -157,6 +288,7 @@ module sfr_detect_cfar
   logic [SUM_W-1:0]       s2_lead_delta_q;
   logic [SUM_W-1:0]       s2_lag_delta_q;
   logic [SUM_W-1:0]       s2_range_sum_q;
+  logic [POWER_W-1:0]     s2_doppler_rank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -174,6 +306,7 @@ module sfr_detect_cfar
       s2_lead_delta_q <= SUM_W'(s1_lead_in_q) - SUM_W'(s1_lead_out_q);
       s2_lag_delta_q  <= SUM_W'(s1_lag_in_q) - SUM_W'(s1_lag_out_q);
       s2_range_sum_q  <= s1_range_sum_q;
+      s2_doppler_rank_q <= rank_value;
     end
   end
 
@@ -183,6 +316,7 @@ module sfr_detect_cfar
   logic [SUM_W-1:0]       s3_lead_sum_q;
   logic [SUM_W-1:0]       s3_lag_sum_q;
   logic [SUM_W-1:0]       s3_range_sum_q;
+  logic [POWER_W-1:0]     s3_doppler_rank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,12 +332,11 @@ module sfr_detect_cfar
       s3_lag_sum_q   <= (s2_first_q ? '0 : s3_lag_sum_q) + s2_lag_delta_q;
       s3_ctx_q       <= s2_ctx_q;
       s3_range_sum_q <= s2_range_sum_q;
+      s3_doppler_rank_q <= s2_doppler_rank_q;
     end
   end
 
-  // Stage 4: noise statistic per dimension
-  // Order-statistic CFAR selects its rank here in place of the CA sums. The configuration
-  // check refuses range_os and doppler_os, so only the sums are built.
+  // Stage 4: noise statistic per dimension, the sum or the ranked cell
   logic                   s4_valid_q;
   sfr_detect_ctx_t        s4_ctx_q;
   logic [SUM_W-1:0]       s4_range_stat_q;
@@ -221,7 +354,8 @@ module sfr_detect_cfar
     if (s3_valid_q) begin
       s4_ctx_q          <= s3_ctx_q;
       s4_range_stat_q   <= s3_range_sum_q;
-      s4_doppler_stat_q <= s3_lead_sum_q + s3_lag_sum_q;
+      s4_doppler_stat_q <= s3_ctx_q.doppler_os ? SUM_W'(s3_doppler_rank_q)
+                                               : s3_lead_sum_q + s3_lag_sum_q;
     end
   end
 
@@ -254,8 +388,10 @@ module sfr_detect_cfar
       s5_ctx_q           <= s4_ctx_q;
       s5_range_prod_q    <= PROD_W'(s4_ctx_q.range_alpha) * PROD_W'(s4_range_stat_q);
       s5_doppler_prod_q  <= PROD_W'(s4_ctx_q.doppler_alpha) * PROD_W'(s4_doppler_stat_q);
-      s5_range_noise_q   <= POWER_W'(s4_range_stat_q >> (s4_ctx_q.range_train_log2 + 3'd1));
-      s5_doppler_noise_q <= POWER_W'(s4_doppler_stat_q >> (s4_ctx_q.doppler_train_log2 + 3'd1));
+      s5_range_noise_q   <= s4_ctx_q.range_os ? POWER_W'(s4_range_stat_q)
+                          : POWER_W'(s4_range_stat_q >> (s4_ctx_q.range_train_log2 + 3'd1));
+      s5_doppler_noise_q <= s4_ctx_q.doppler_os ? POWER_W'(s4_doppler_stat_q)
+                          : POWER_W'(s4_doppler_stat_q >> (s4_ctx_q.doppler_train_log2 + 3'd1));
     end
     if (s5_valid_q) begin
       s6_ctx_q           <= s5_ctx_q;
@@ -272,8 +408,10 @@ module sfr_detect_cfar
   logic              range_hit;
   logic              doppler_hit;
 
-  assign range_level   = PROD_W'(s6_ctx_q.power) << (4'd9 + 4'(s6_ctx_q.range_train_log2));
-  assign doppler_level = PROD_W'(s6_ctx_q.power) << (4'd9 + 4'(s6_ctx_q.doppler_train_log2));
+  assign range_level   = PROD_W'(s6_ctx_q.power)
+                       << (s6_ctx_q.range_os ? 4'd8 : 4'd9 + 4'(s6_ctx_q.range_train_log2));
+  assign doppler_level = PROD_W'(s6_ctx_q.power)
+                       << (s6_ctx_q.doppler_os ? 4'd8 : 4'd9 + 4'(s6_ctx_q.doppler_train_log2));
   assign range_hit     = (range_level > s6_range_prod_q);
   assign doppler_hit   = (doppler_level > s6_doppler_prod_q);
 

@@ -59,6 +59,10 @@ module sfr_detect_line
     sfr_cfar_dims_e    dims;
     logic [15:0]       range_alpha;
     logic [15:0]       doppler_alpha;
+    logic              range_os;
+    logic              doppler_os;
+    logic [RANGE_PICK_W-1:0]   range_pick;
+    logic [DOPPLER_PICK_W-1:0] doppler_pick;
   } slot_param_t;
 
   // Frame held in the line buffer
@@ -108,6 +112,10 @@ module sfr_detect_line
     p.dims               = cfg.cfar_dims;
     p.range_alpha        = cfg.range_alpha;
     p.doppler_alpha      = cfg.doppler_alpha;
+    p.range_os           = p.range_en && cfg.range_os;
+    p.doppler_os         = p.doppler_en && cfg.doppler_os;
+    p.range_pick         = RANGE_PICK_W'(cfg.range_rank - 6'd1);
+    p.doppler_pick       = DOPPLER_PICK_W'(cfg.doppler_rank - 6'd1);
     return p;
   endfunction
 
@@ -447,6 +455,20 @@ module sfr_detect_line
       plan.step_valid = '0;
     end
 
+    // Order statistic: all 2T training rows every row, jumping over the guard and the row
+    plan.os         = b_param_q.range_os;
+    plan.os_pick    = b_param_q.range_pick;
+    plan.skip_valid = b_param_q.range_os && (b_row_q > ROW_W'(b_guard_q));
+    plan.skip_row   = b_row_q - ROW_W'(b_guard_q);
+    plan.skip       = 4'((b_guard_q << 1) + 6'd1);
+    if (b_param_q.range_os) begin
+      plan.init       = 1'b1;
+      plan.init_first = (b_row_q > ROW_W'(b_guard_q)) ? b_lo_q
+                                                      : b_row_q + ROW_W'(b_guard_q) + 1'b1;
+      plan.step_valid = '0;
+      plan.write_back = 1'b0;
+    end
+
     r.head               = HEAD;
     r.gen                = gen_q;
     r.tag                = '{head: HEAD, slot: b_desc_q.slot, epoch: b_desc_q.epoch};
@@ -469,11 +491,14 @@ module sfr_detect_line
     r.dims               = b_param_q.dims;
     r.range_alpha        = b_param_q.range_alpha;
     r.doppler_alpha      = b_param_q.doppler_alpha;
+    r.range_os           = b_param_q.range_os;
+    r.doppler_os         = b_param_q.doppler_os;
+    r.doppler_pick       = b_param_q.doppler_pick;
     r.plan               = plan;
     c_row_q <= r;
 
     // The row's own update of the training sums reads one row past its window
-    c_hi_q  <= b_param_q.range_en ? b_hi_next_q : b_hi_q;
+    c_hi_q  <= (b_param_q.range_en && !b_param_q.range_os) ? b_hi_next_q : b_hi_q;
   end
 
   // Row ready to test: window arrived, queue room for a full row, frame still current

@@ -23,6 +23,12 @@ package sfr_detect_pkg;
   // Doppler delay line, 2 (guard + train) + 2 taps at the largest settings
   localparam int DELAY_LEN    = 48;
 
+  // Order statistics: four range training cells per lane, 16 Doppler cells per side
+  localparam int RANGE_OS_CELLS = 4;
+  localparam int RANGE_PICK_W   = $clog2(RANGE_OS_CELLS);
+  localparam int DOPPLER_OS_SIDE = 16;
+  localparam int DOPPLER_PICK_W  = $clog2(2 * DOPPLER_OS_SIDE);
+
   // Cell queue
   localparam int QUEUE_ADDR_W = $clog2(CELL_QUEUE_DEPTH);
   localparam int QUEUE_CNT_W  = QUEUE_ADDR_W + 1;
@@ -37,6 +43,11 @@ package sfr_detect_pkg;
     logic [3:0][ROW_W-1:0]  step_row;
     logic [3:0]             step_sub;
     logic                   write_back;
+    logic                   os;
+    logic [RANGE_PICK_W-1:0] os_pick;
+    logic                   skip_valid;
+    logic [ROW_W-1:0]       skip_row;
+    logic [3:0]             skip;
   } sfr_detect_plan_t;
 
   // Row context from the picker to the sequencer and the CFAR datapath
@@ -63,6 +74,9 @@ package sfr_detect_pkg;
     sfr_cfar_dims_e         dims;
     logic [15:0]            range_alpha;
     logic [15:0]            doppler_alpha;
+    logic                   range_os;
+    logic                   doppler_os;
+    logic [DOPPLER_PICK_W-1:0] doppler_pick;
     sfr_detect_plan_t       plan;
   } sfr_detect_row_t;
 
@@ -78,6 +92,9 @@ package sfr_detect_pkg;
     logic [2:0]             doppler_train_log2;
     logic [15:0]            range_alpha;
     logic [15:0]            doppler_alpha;
+    logic                   range_os;
+    logic                   doppler_os;
+    logic [DOPPLER_PICK_W-1:0] doppler_pick;
     logic                   row_end;
     logic                   frame_end;
   } sfr_detect_ctx_t;
@@ -92,12 +109,23 @@ package sfr_detect_pkg;
     logic                   result;
     logic                   from_ram;
     logic                   write_back;
+    logic                   os;
+    logic [RANGE_PICK_W-1:0] os_pick;
     logic [HEAD_W-1:0]      head;
     logic [ROW_WORD_W-1:0]  word;
   } sfr_detect_rtag_t;
 
   typedef logic [LINE_LANES-1:0][CELL_W-1:0] sfr_line_word_t;
   typedef logic [LINE_LANES-1:0][SUM_W-1:0]  sfr_sum_word_t;
+
+  // Range training values of one lane in ascending order, empty places above them
+  typedef struct packed {
+    logic              empty;
+    logic [POWER_W-1:0] value;
+  } sfr_detect_os_entry_t;
+
+  typedef sfr_detect_os_entry_t [RANGE_OS_CELLS-1:0] sfr_detect_os_lane_t;
+  typedef sfr_detect_os_lane_t [LINE_LANES-1:0]     sfr_detect_os_word_t;
 
   // Lowest and highest training rows of row r (range window slides inward at the edges)
   function automatic logic [ROW_W-1:0] sfr_detect_hi(

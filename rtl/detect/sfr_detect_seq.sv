@@ -38,6 +38,8 @@ module sfr_detect_seq
 );
 
   localparam int SUM_ADDR_W  = HEAD_W + ROW_WORD_W;
+  localparam int SUM_DEPTH   = NUM_HEADS * ROW_WORDS_MAX;
+  localparam int SUM_RAM_W   = (SUM_DEPTH > 1) ? $clog2(SUM_DEPTH) : 1;
   localparam int FEED_CNT_W  = $clog2(FEED_DEPTH + 1);
   localparam int RANGE_CNT_W = $clog2(RANGE_DEPTH + 1);
   localparam int ROWQ_CNT_W  = $clog2(ROWQ_DEPTH + 1);
@@ -129,6 +131,7 @@ module sfr_detect_seq
   logic              read_init;
   logic              read_step;
   logic [5:0]        init_after;
+  logic [ROW_W-1:0]  init_next;
   logic [3:0]        steps_after;
   logic [ROW_W-1:0]  job_row;
   logic              job_sub;
@@ -151,6 +154,9 @@ module sfr_detect_seq
   end
 
   assign init_after  = read_init ? job_init_left - 6'd1 : job_init_left;
+  assign init_next   = (cur_q.plan.skip_valid && (job_init_row + 1'b1 == cur_q.plan.skip_row))
+                     ? job_init_row + ROW_W'(cur_q.plan.skip) + 1'b1
+                     : job_init_row + 1'b1;
   assign steps_after = read_step ? (job_steps & ~(4'b0001 << step_index)) : job_steps;
   assign job_row     = read_init ? job_init_row : cur_q.plan.step_row[step_index];
   assign job_sub     = read_step && cur_q.plan.step_sub[step_index];
@@ -198,7 +204,7 @@ module sfr_detect_seq
       // Step through the range job
       if (job_issue) begin
         job_init_left_q <= init_after;
-        job_init_row_q  <= job_init_row + 1'b1;
+        job_init_row_q  <= init_next;
         job_steps_q     <= steps_after;
         job_active_q    <= (init_after != '0) || (steps_after != '0);
         if ((init_after == '0) && (steps_after == '0)) begin
@@ -263,6 +269,8 @@ module sfr_detect_seq
       issue_tag.result = 1'b1;
     end
     issue_tag.write_back = cur_q.plan.write_back;
+    issue_tag.os         = cur_q.plan.os;
+    issue_tag.os_pick    = cur_q.plan.os_pick;
     issue_tag.head       = cur_q.head;
     issue_tag.word       = range_word_q;
   end
@@ -322,20 +330,57 @@ module sfr_detect_seq
     end
   end
 
-  assign sum_wr_en = ret_range && ret_tag.job_last && ret_tag.write_back;
+  // Order-statistic rows: insert each training value into its lane's ascending list
+  sfr_detect_os_word_t os_q;
+  sfr_detect_os_word_t os_base;
+  sfr_detect_os_word_t os_next;
+  sfr_sum_word_t       os_value;
+
+  always_comb begin
+    for (int l = 0; l < LINE_LANES; l++) begin
+      sfr_detect_os_entry_t            entry;
+      logic [RANGE_OS_CELLS-1:0]       below;
+      entry      = '{empty: 1'b0, value: ram_seq_rd_data[l][POWER_W-1:0]};
+      for (int i = 0; i < RANGE_OS_CELLS; i++) begin
+        os_base[l][i] = ret_tag.job_first ? '{empty: 1'b1, value: '0} : os_q[l][i];
+        below[i]      = ({os_base[l][i].empty, os_base[l][i].value} < {1'b0, entry.value});
+      end
+      for (int i = 0; i < RANGE_OS_CELLS; i++) begin
+        if (!ret_tag.use_data || below[i]) begin
+          os_next[l][i] = os_base[l][i];
+        end else if (i == 0 || below[i-1]) begin
+          os_next[l][i] = entry;
+        end else begin
+          os_next[l][i] = os_base[l][i-1];
+        end
+      end
+      os_value[l] = SUM_W'(os_next[l][ret_tag.os_pick].value);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ret_range && ret_tag.os) begin
+      os_q <= os_next;
+    end
+  end
+
+  logic [SUM_ADDR_W-1:0] sum_wr_addr;
+
+  assign sum_wr_addr = {ret_tag.head, ret_tag.word};
+  assign sum_wr_en = ret_range && ret_tag.job_last && ret_tag.write_back && !ret_tag.os;
 
   sfr_ram_1r1w #(
     .WIDTH        (LINE_LANES * SUM_W),
-    .DEPTH        (NUM_HEADS * ROW_WORDS_MAX),
+    .DEPTH        (SUM_DEPTH),
     .READ_LATENCY (RD_LATENCY)
   ) u_sum_ram (
     .clk             (clk),
     .rst_n           (rst_n),
     .wr_en           (sum_wr_en),
-    .wr_addr         ({ret_tag.head, ret_tag.word}),
+    .wr_addr         (sum_wr_addr[SUM_RAM_W-1:0]),
     .wr_data         (acc_next),
-    .rd_en           (job_start),
-    .rd_addr         (job_addr),
+    .rd_en           (job_start && !cur_q.plan.os),
+    .rd_addr         (job_addr[SUM_RAM_W-1:0]),
     .rd_data         (sum_rd_data),
     .ecc_inject      (2'b00),
     .ecc_corrected   (sum_ecc_corrected),
@@ -391,7 +436,7 @@ module sfr_detect_seq
 
   assign unused_ready = rowq_in_ready ^ feed_in_ready ^ range_in_ready;
 
-  assign range_value = ret_tag.from_ram ? acc_base : acc_next;
+  assign range_value = ret_tag.os ? os_value : (ret_tag.from_ram ? acc_base : acc_next);
 
   sfr_fifo #(
     .T     (sfr_detect_row_t),
@@ -443,6 +488,6 @@ module sfr_detect_seq
 
   // Row fields used only by the CFAR datapath, and the pointer wrap bit
   logic unused_ok;
-  assign unused_ok = ^{cur_q, read_ptr};
+  assign unused_ok = ^{cur_q, read_ptr, job_addr, sum_wr_addr};
 
 endmodule
