@@ -760,8 +760,8 @@ Detection
 ---------
 
 Detection (``sfr_detect``) keeps a window of NCI rows per head, tests one
-cell per cycle with CA-CFAR along range and along Doppler, and queues the
-detected cells of each head for the angle engine. Every setting comes from
+cell per cycle with CA- or OS-CFAR along range and along Doppler, and queues
+the detected cells of each head for the angle engine. Every setting comes from
 the snapshot of the row's slot.
 
 .. list-table::
@@ -773,9 +773,11 @@ the snapshot of the row's slot.
      - Per head: frames held in the line buffer, tile reservations, room
        flag, the plan of the next row to test
    * - ``sfr_detect_seq``
-     - Line buffer reads of a row, training-sum rows, hand-over FIFOs
+     - Line buffer reads of a row, training-sum rows, range order statistics,
+       hand-over FIFOs
    * - ``sfr_detect_cfar``
-     - Doppler delay line, running sums, threshold products, decision
+     - Doppler delay line, running sums, Doppler rank selection, threshold
+       products, decision
    * - ``sfr_detect_push``
      - Point limit, excess count, frame-end markers, queue reservations
    * - ``sfr_detect_queue``
@@ -785,7 +787,7 @@ Line buffer
 ~~~~~~~~~~~
 
 The line buffer is eight RAM banks, one per lane, each of
-``NUM_HEADS_MAX x 1,024`` cells of 36 bits (power and ``s*``). A word is
+``NUM_HEADS x 1,024`` cells of 36 bits (power and ``s*``). A word is
 eight cells of one row, so one read returns eight consecutive ``d'``. Each
 head owns 1,024 words used as a ring. A row starts on a word boundary and
 takes ``max(1, D'/8)`` words, so rows of ``D'`` of 2 or 4 leave lanes unused.
@@ -825,7 +827,8 @@ of row ``r`` is ``[lo(r), r-G-1]`` and ``[r+G+1, hi(r)]``, where
    lo(r) = max(0, r - H - min(T, max(0, r + H - (N-1))))
 
 Row ``r`` is tested once row ``hi(r+1)`` has arrived, or the frame's last row
-has, because the row also updates the training sums for ``r+1``. After the
+has, because the row also updates the training sums for ``r+1``. With range
+OS the row needs only ``hi(r)``. After the
 row's reads are issued, the rows below ``lo(r+1)`` are released. When range
 CFAR is off, ``G_r`` and ``T_r`` count as zero and each row is tested as it
 arrives.
@@ -868,6 +871,26 @@ row writes nothing back. A job is never started on a sum word whose update is
 still in flight. A row therefore costs at most five line reads per word, and
 the first row of a frame ``2 T_r + 2`` per word.
 
+Range order statistic
+~~~~~~~~~~~~~~~~~~~~~
+
+With ``range_os`` set, a row keeps no sums. For each word of row ``r`` a job
+reads all ``2 T_r`` training rows, from ``lo(r)`` up to ``r-G-1`` and then
+from ``r+G+1``, or from ``r+G+1`` when ``r <= G``. Each lane holds an
+ascending list of four places, empty at the start of the job. Each returning
+read inserts its value with one row of four compares and a shift, so equal
+values simply sit next to each other. After the last read, place ``k-1`` of
+each lane goes into the range FIFO where the CA sum would go, and the job
+writes nothing back.
+
+A word therefore costs ``2 T_r`` reads, four at the largest setting, which is
+no more than the four steps of a CA job. Eight training cells would need
+eight reads per word of eight cells on top of the feed reads, which is more
+than one cell per cycle allows. Keeping every column's training values sorted
+in a RAM instead would cost ``2 T_r x 32`` bits per column, 256 Kbit for
+eight cells per column at four heads, which is why the specification holds
+range OS to ``T_r <= 2``.
+
 Doppler sums
 ~~~~~~~~~~~~
 
@@ -880,15 +903,34 @@ running sums of the differences between the cells entering and leaving each
 side, so no adder tree is built. The first ``2 H_d`` cells of a row only
 fill the line.
 
+Doppler rank selection
+~~~~~~~~~~~~~~~~~~~~~~
+
+Doppler OS works on the same delay line. The lead training cells are its
+first ``T_d`` places, and a 16-cell copy of the lag side is shifted in from
+the tap ``2 G_d + T_d + 1``, so both sides sit at fixed places whatever the
+guard. One order bit is kept for every pair of the 32 places: lead pairs and
+lag pairs (120 bits each) and lead against lag (256 bits). A bit is set when
+the newer cell of the pair is not above the older one. On each advance only
+the two entering cells are compared, 61 compares of 32 bits, and the other
+bits move diagonally with the cells.
+
+In the cycle after the cell under test enters, the line has not moved again,
+so the rank of each training place is counted from the order bits with a
+tree of adders (at most 31 bits). Because ties go to the newer cell, the order
+is strict and exactly one place has rank ``k-1``. Its value is selected by an
+AND-OR of the 32 places and registered in stage 2. The largest window is the
+CA maximum, 16 cells per side.
+
 Decision
 ~~~~~~~~
 
-The datapath has seven stages after the delay line: taps, differences,
-running sums, statistics, two stages for each product ``alpha x S`` and the
-compare. The statistic stage is where order-statistic CFAR would select its
-rank. Today it passes the CA sums, because the configuration check refuses
-``range_os`` and ``doppler_os``. A dimension detects when
-``nci << (9 + t) > alpha x S`` and its noise is ``S >> (t + 1)``. For
+The datapath has seven stages after the delay line: taps, differences and
+Doppler rank, running sums, statistics, two stages for each product
+``alpha x S`` and the compare. The statistic stage takes each dimension's CA
+sum or its ranked cell ``X_k``. With CA a dimension detects when
+``nci << (9 + t) > alpha x S`` and its noise is ``S >> (t + 1)``. With OS it
+detects when ``nci << 8 > alpha x X_k`` and its noise is ``X_k``. For
 ``cfar_dims`` both, the cell is detected when both dimensions detect, and
 the noise is the larger estimate. The value 3 of ``cfar_dims``, which the
 check refuses, also selects both.
@@ -953,15 +995,23 @@ Storage
 
    * - Storage
      - Bits
-   * - Line buffer, 8 RAMs of 4,096 x 36
-     - 1,179,648
-   * - Training-sum rows, 128 x 296
-     - 37,888
-   * - Cell queues, 4 RAMs of 512 x 107
-     - 219,136
+   * - Line buffer, 8 RAMs of ``NUM_HEADS x 1,024 x 36``
+     - ``NUM_HEADS x 294,912``
+   * - Training-sum rows, ``NUM_HEADS x 32`` words of 296
+     - ``NUM_HEADS x 9,472``
+   * - Cell queues, ``NUM_HEADS`` RAMs of 512 x 107
+     - ``NUM_HEADS x 54,784``
+
+The RAMs are sized from ``NUM_HEADS``. The full build (four heads) holds
+1,179,648 bits of line buffer and 1,436,672 bits of detection RAM in all, and
+the reduced build (two heads) half of each. The architecture's line buffer
+budget of 4 x 240 Kbit corresponds to 30-bit cells. A cell here is the 32-bit
+``nci`` and its 4-bit ``s*``, so the line buffers exceed that budget by a
+fifth. These figures are computed from the parameters, not measured.
 
 The feed FIFO (12 words of 288 bits), the range FIFO (4 words of 296 bits),
-the row FIFO and the 48-cell delay line are flip-flops.
+the row FIFO, the 48-cell delay line, the range OS lists (8 lanes of four
+33-bit places), the 16-cell lag copy and the 496 order bits are flip-flops.
 
 Limits
 ~~~~~~
@@ -975,7 +1025,7 @@ Limits
   word before its first cell can be tested.
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
-* The RAMs are sized for ``NUM_HEADS_MAX`` heads whatever ``NUM_HEADS`` is.
+* Range OS holds its training window to four cells, two per side.
 
 Synthesis
 ---------

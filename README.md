@@ -127,8 +127,9 @@ Features not built yet:
 - Interference detection and tapered zeroing are not built (a taper of one
   sits in their place). The configuration check refuses `intf_enable`, and use
   case 5 is not tested.
-- Order-statistic CFAR is not built. The configuration check refuses
-  `range_os` and `doppler_os`.
+- Order-statistic CFAR is built in detection and accepted by the
+  configuration check, but the reference model does not run it yet and no
+  top-level test covers it.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
