@@ -286,6 +286,25 @@ and every ``DROP_COUNT`` to be zero.
        when the first new frame starts.
        Head 1 matches exactly. ``TBL_STATE`` shows the two swapped tables
      - Use case 4
+   * - ``top_reconfig_heads``
+     - Use case 4 on four heads. Head 0 goes through eight sets, each
+       committed while the previous set's last frame is in flight, each
+       changing one thing: A (N = 128, N_c = 32, 4 RX, 2 TX, B = 4, range CA
+       with T = 2, two frames), B (N = 64, new range window), C (N_c = 64,
+       new Doppler window), D (both CFAR thresholds), E (calibration), F
+       (range OS, rank 1), G (range rank 3), H (Doppler OS, rank 2, so range
+       OS and Doppler OS together), one frame each. Heads 1 to 3 stream 18
+       noise-free frames each throughout. The case is then run again with
+       head 0 kept on set A
+     - Every frame of head 0 matches its own set and none of the other sets
+       of its frame shape. None matches its set with one register (or one
+       table) taken from the set before or after it, where that register is
+       read by the set. ``TBL_STATE`` shows the active bank of every table
+       after each switch, and at each switch head 0 has no free slot and
+       heads 1 to 3 have started at least one frame and not all. Heads 1 to 3
+       match the model, and their beat logs and ring entries are
+       bit-identical to the run without the changes
+     - Use case 4 with FFT sizes, CFAR mode, rank, thresholds and calibration
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out
        the access count, writes ``TBL_DATA`` (request toggle 1) and resets the

@@ -19,7 +19,7 @@ from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
-from sfr_tb_corners import CORNER_FLOWS  # noqa: E402
+from sfr_tb_corners import CORNER_FLOWS, run_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
@@ -173,8 +173,10 @@ class HeadSetup:
             ("INTF_THRESHOLD", 0),
             ("SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16)),
             ("SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16)),
-            ("CFAR", cfg.cfar_dims | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
-             | (cfg.doppler_guard << 12) | (cfg.doppler_train_log2 << 16)),
+            ("CFAR", cfg.cfar_dims | (cfg.range_os << 2) | (cfg.doppler_os << 3)
+             | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
+             | (cfg.doppler_guard << 12) | (cfg.doppler_train_log2 << 16)
+             | (cfg.range_rank << 20) | (cfg.doppler_rank << 26)),
             ("CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16)),
             ("ANGLE", cfg.az_log2 | (cfg.el_log2 << 4)),
             ("POINT_LIMIT", cfg.point_limit),
@@ -301,10 +303,11 @@ def compare_entries(label, got, want):
 
 
 class Case:
-    def __init__(self, path, build, seed_override=None):
+    def __init__(self, path, build, seed_override=None, variant=None):
         self.path = Path(path)
         self.spec = json.loads(self.path.read_text())
-        self.name = self.path.stem
+        self.variant = variant
+        self.name = self.path.stem + (f"_{variant}" if variant else "")
         self.build = Path(build)
         self.out = self.build / self.name
         self.out.mkdir(parents=True, exist_ok=True)
@@ -639,6 +642,8 @@ def main():
         log(f"{case.name}: comparison could not run: {exc}")
         errors = 1
     ok = sim_ok and errors == 0
+    if case.spec.get("baseline"):
+        ok = run_baseline(Case, case, binary) and ok
     log(f"{case.name}: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

@@ -1,10 +1,8 @@
 """Top-level flows for FFT saturation, four-head reconfiguration and order-statistic CFAR."""
 
-import copy
-
 from sfr_model.chain import process_frame
 
-from sfr_tb_flows import Batch, Script, check_overlap, mixed, read_probes, with_settings
+from sfr_tb_flows import Batch, Script, mixed, read_probes, with_settings
 
 HEAD_RUN = 1
 SAT_MASK = 0x7FF
@@ -160,6 +158,220 @@ def check_saturation(case):
     return errors
 
 
+# reconfiguration of one head among four
+
+
+TABLE_NAMES = ("range_window", "doppler_window", "calib", "geometry")
+SHAPE = ("range_log2", "chirp_log2", "num_rx", "num_tx", "band_log2", "tx_band")
+# settings by the pending register that holds them
+REGISTERS = {
+    "FRONT": ("dc_enable",),
+    "SCALE_RD": ("range_scale", "doppler_scale"),
+    "SCALE_ANGLE": ("az_scale", "el_scale", "nci_shift"),
+    "CFAR": ("cfar_dims", "range_os", "doppler_os", "range_guard", "range_train_log2",
+             "doppler_guard", "doppler_train_log2", "range_rank", "doppler_rank"),
+    "CFAR_ALPHA": ("range_alpha", "doppler_alpha"),
+    "ANGLE": ("az_log2", "el_log2"),
+    "POINT_LIMIT": ("point_limit",),
+}
+STATE_COMMIT_PENDING = 0x100
+
+
+def shape(cfg):
+    return tuple(tuple(getattr(cfg, name)) if name == "tx_band" else getattr(cfg, name)
+                 for name in SHAPE)
+
+
+def changed_tables(old, new):
+    return [i for i, name in enumerate(TABLE_NAMES)
+            if list(getattr(old, name)) != list(getattr(new, name))]
+
+
+def valid_ranks(cfg):
+    """A mix the configuration check would refuse cannot reach a frame."""
+    return all(not os or 1 <= rank <= 2 << train
+               for os, rank, train in ((cfg.range_os, cfg.range_rank, cfg.range_train_log2),
+                                       (cfg.doppler_os, cfg.doppler_rank, cfg.doppler_train_log2)))
+
+
+def ignored(cfg):
+    """Settings that the set's CFAR does not read."""
+    names = set()
+    if not cfg.range_os or cfg.cfar_dims == 2:
+        names.add("range_rank")
+    if not cfg.doppler_os or cfg.cfar_dims == 1:
+        names.add("doppler_rank")
+    return names
+
+
+def mixes(cfg, other, label):
+    """cfg with one changed register or table of other at a time, where the frame shape
+    allows. Fields that cfg does not read are left out, because a mix in them cannot show."""
+    if shape(cfg) != shape(other):
+        return []
+    result = []
+    for register, names in REGISTERS.items():
+        changed = [name for name in names
+                   if getattr(cfg, name) != getattr(other, name) and name not in ignored(cfg)]
+        if changed:
+            mix = with_settings(cfg, other, changed)
+            if valid_ranks(mix):
+                result.append((f"{label} with the {label_of(other)} {register} "
+                               f"({', '.join(changed)})", mix))
+    for index in changed_tables(cfg, other):
+        result.append((f"{label} with the {label_of(other)} {TABLE_NAMES[index]} table",
+                       mixed(cfg, other, (TABLE_NAMES[index],))))
+    return result
+
+
+def label_of(cfg):
+    return getattr(cfg, "set_name", "other")
+
+
+def flow_reconfig_heads(case):
+    """Use case 4 on four heads: head 0 goes through a sequence of sets, one change at a
+    time, each committed while the previous set's last frame is in flight."""
+    hs, others = case.heads[0], case.heads[1:]
+    baseline = case.variant == "baseline"
+    sequence = case.spec["sequence"]
+    other_frames = case.spec["other_frames"]
+    sets = []
+    for step in sequence:
+        cfg = hs.sets[sequence[0]["set"] if baseline else step["set"]]
+        cfg.set_name = f"set {step['set']}" if not baseline else "set A"
+        sets.append(cfg)
+    total = sum(step["frames"] for step in sequence)
+
+    s = start_heads(case, case.heads)
+    s.ring("ring_h0_all.txt", total)
+    for other in others:
+        t = Script(case, other)
+        t.ring(f"ring_h{other.head}_all.txt", other_frames)
+        s.add(*t.ops)
+    s.add("print streaming steady scenes on heads " + ", ".join(str(o.head) for o in others))
+    for other in others:
+        s.add(stream_scene(case, other, "b0", other_frames, other.cfg))
+
+    # one batch per set, each committed during the previous set's last frame
+    active = [1, 1, 1, 1]
+    started = 0
+    case.plan = []
+    switches = []
+    for i, (step, cfg) in enumerate(zip(sequence, sets)):
+        if i and not baseline:
+            previous = sets[i - 1]
+            s.poll("FRAMES_STARTED", started)
+            s.add(f"print committing set {step['set']} during the last frame of "
+                  f"{label_of(previous)}")
+            s.add(*hs.pending(case.regs, cfg))
+            tables = changed_tables(previous, cfg)
+            commit = 1
+            for index in tables:
+                active[index] ^= 1
+                s.add(*hs.tables(case.regs, active[index], cfg, which=(index,)))
+                commit |= 1 << (4 + index)
+            s.write("COMMIT", commit)
+            s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+        if i:
+            s.add(f"stream_wait {hs.head}")
+        s.add(f"print head 0 streams {step['frames']} frames under {label_of(cfg)}")
+        s.stream(f"s{i}", step["frames"], cfg)
+        if i:
+            s.poll("FRAMES_STARTED", started + 1)
+            s.probe(f"switch{i}", "STATE")
+            for other in others:
+                t = Script(case, other)
+                t.probe(f"switch{i}_h{other.head}", "FRAMES_STARTED")
+                s.add(*t.ops)
+            switches.append(i)
+            if not baseline:
+                s.expect("STATE", 0, STATE_COMMIT_PENDING)
+                s.expect("TBL_STATE", sum(bank << index for index, bank in enumerate(active)), 0xF)
+
+        # every other set of the same shape, and the neighbours' changes one at a time
+        alternatives = []
+        if not baseline:
+            seen = {id(cfg)}
+            for other_cfg in sets:
+                if id(other_cfg) not in seen and shape(other_cfg) == shape(cfg):
+                    seen.add(id(other_cfg))
+                    alternatives.append((label_of(other_cfg), other_cfg))
+            for neighbour in (i - 1, i + 1):
+                if 0 <= neighbour < len(sets):
+                    alternatives += mixes(cfg, sets[neighbour], label_of(cfg))
+        case.plan.append(Batch(hs.head, f"s{i}", step["frames"], cfg, "ring_h0_all.txt",
+                               started, alternatives=alternatives))
+        started += step["frames"]
+
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+    for other in others:
+        s.add(f"stream_wait {other.head}", f"ring_wait {other.head}")
+        case.plan.append(Batch(other.head, "b0", other_frames, other.cfg,
+                               f"ring_h{other.head}_all.txt", 0))
+    case.frames_started = {hs.head: total, **{o.head: other_frames for o in others}}
+    case.frames_done = dict(case.frames_started)
+    case.plan_checks.append(lambda: check_switches(case, switches, others, other_frames))
+    return s.ops
+
+
+def check_switches(case, switches, others, other_frames):
+    """At every switch the previous frame still holds its slot and the other heads stream."""
+    probes = read_probes(case)["reg"]
+    errors = 0
+    for i in switches:
+        state = probes.get(f"switch{i}")
+        counts = [probes.get(f"switch{i}_h{o.head}") for o in others]
+        if state is None or None in counts:
+            case.log(f"  switch {i}: probes missing")
+            errors += 1
+            continue
+        slots = [(state >> 2) & 7, (state >> 5) & 7]
+        case.log(f"  switch {i}: head 0 slots {slots[0]} and {slots[1]}, other heads have "
+                 f"started {counts} of {other_frames} frames")
+        if 0 in slots and case.variant != "baseline":
+            case.log(f"  switch {i}: the previous frame had finished, so no frame was in flight")
+            errors += 1
+        if any(c < 1 or c >= other_frames for c in counts):
+            case.log(f"  switch {i}: another head was not streaming")
+            errors += 1
+    return errors
+
+
+def run_baseline(case_class, case, binary):
+    """Run the case again with head 0 kept on its first set and require every other head's
+    stimulus and ring to be bit-identical."""
+    base = case_class(case.path, case.build, case.seed, variant="baseline")
+    case.log(f"{case.name}: baseline run with head 0 kept on its first set")
+    sim_ok = base.simulate(binary)
+    try:
+        errors = base.check()
+    except (ValueError, KeyError, IndexError, StopIteration) as exc:
+        case.log(f"{base.name}: comparison could not run: {exc}")
+        errors = 1
+    for other in case.heads[1:]:
+        beats = [(run.out / f"beats_h{other.head}_b0.txt") for run in (case, base)]
+        rings = [(run.out / f"ring_h{other.head}_all.txt") for run in (case, base)]
+        if not all(p.exists() for p in beats + rings):
+            case.log(f"  head {other.head}: beat log or ring missing in one of the runs")
+            errors += 1
+            continue
+        if beats[0].read_text() != beats[1].read_text():
+            case.log(f"  head {other.head}: its stimulus differs between the runs, so the "
+                     "comparison cannot be made")
+            errors += 1
+            continue
+        got, want = (p.read_text().split() for p in rings)
+        if got != want or not got:
+            case.log(f"  head {other.head}: ring differs from the baseline run "
+                     f"({len(got)} entries against {len(want)})")
+            errors += 1
+        else:
+            case.log(f"  head {other.head}: {len(got)} ring entries bit-identical to the "
+                     "baseline run")
+    return sim_ok and errors == 0
+
+
 CORNER_FLOWS = {
+    "reconfig_heads": flow_reconfig_heads,
     "saturation": flow_saturation,
 }
