@@ -421,6 +421,60 @@ written.
        refused for want of a slot (``DROP_COUNT[6]``)
      - Use case 3, flood, latency measurement
 
+Detection testbench
+~~~~~~~~~~~~~~~~~~~
+
+``unit_detect`` (``make -f dv/detect/detect.mk test``) drives ``sfr_detect``
+at its ports alone. A script writes random NCI frames for four heads and the
+cells that the model's CFAR expects, and the testbench plays the scheduler,
+the Doppler engine and the angle engine around the unit:
+
+* Each head's frames take its two slots in turn. A slot's snapshot is written
+  only after the frame before it in that slot has popped its frame-end marker
+  and its busy bit is clear, and the epochs are fixed per slot.
+* Tiles are dispatched round robin over heads whose
+  ``detect_sched_line_room`` is high, at least three cycles apart, because the
+  flag shows a dispatch two cycles after the dispatch cycle. A model engine
+  sends each tile's rows at least 16 cycles after its dispatch, one cell per
+  accepted cycle in range order, with ``row_last`` and ``frame_last``, and
+  random idle cycles.
+* Queue heads are popped at random, at least two cycles apart. The item on
+  ``detect_angle_cell`` in the next cycle must equal the queue head that was
+  popped, and no item may appear without a pop.
+
+The check requires every head's popped items to equal the model's cells in
+range-bin then ``d'`` order, with tag, shift, power and noise, up to the point
+limit, then the frame-end marker with the excess count. The ``point_excess``
+events of each head must add up to the excess, ``doppler_detect_ready`` must
+stay high, no other event may be driven, and after the last frame no busy bit
+and no queue item may be left. The unit's bound checkers run throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Drives
+     - Covers
+   * - ``full``
+     - 78 frames. Every range window size (T = 1 to 16) with CA and every
+       range rank with OS (T = 1 and 2, ranks 1 to 2T), every Doppler window
+       size with CA and every Doppler rank with OS (T = 1 to 16, ranks 1 to
+       2T), each with its dimension enabled, random guards of 0 to 3, AND of
+       both dimensions and each alone, D' from 2 to 128, N of 64 and 128,
+       alpha from 0 to 17. NCI values of few levels (many ties), spread
+       values, and values near 2^32 - 1 with zeros, 4% of cells scaled up as
+       targets. Point limits of 0, 3, 40 and 4,096. Pops 60% of cycles,
+       10% idle cycles on the NCI input
+     - Both range edges and the Doppler wrap of every cell, the tie rule, the
+       widest products, truncation and excess counts
+   * - ``slow_pops``
+     - 12 frames with thresholds below 2 and no point limit, so that half of
+       the cells are detected, popped in 3% of cycles
+     - Full cell queues holding back rows and tile admission
+   * - ``free``
+     - The same frames popped whenever a head has an item
+     - Back-to-back pops
+
 Saturation
 ~~~~~~~~~~
 

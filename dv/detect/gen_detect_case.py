@@ -1,0 +1,239 @@
+#!/usr/bin/env python3
+"""Write the NCI frames of one detection bench case and the cells the model expects."""
+
+import argparse
+import itertools
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(__file__), "..", "..", "model"))
+
+from sfr_model.chain import cfar  # noqa: E402
+from sfr_model.config import HeadConfig  # noqa: E402
+
+HEADS = 4
+SLOTS = 2
+LINE_CELLS = 8192
+NCI_MAX = (1 << 32) - 1
+
+
+def range_settings():
+    """Every range window size with CA, and every window size and rank with OS."""
+    settings = [(0, t, 0) for t in range(5)]
+    for t in (0, 1):
+        settings += [(1, t, k) for k in range(1, (2 << t) + 1)]
+    return settings
+
+
+def doppler_settings():
+    settings = [(0, t, 0) for t in range(5)]
+    for t in range(5):
+        settings += [(1, t, k) for k in range(1, (2 << t) + 1)]
+    return settings
+
+
+def fits(cfg):
+    """The configuration check's limits that detection relies on."""
+    h_r = cfg.range_guard + (1 << cfg.range_train_log2)
+    h_d = cfg.doppler_guard + (1 << cfg.doppler_train_log2)
+    if cfg.cfar_dims in (0, 1) and cfg.n < 2 * h_r + 1:
+        return False
+    if cfg.cfar_dims in (0, 2) and cfg.dprime < 2 * h_d + 1:
+        return False
+    if cfg.num_rx * cfg.bands < 8:
+        return False
+    return (2 * h_r + 1 + cfg.tile_rows) * cfg.dprime <= LINE_CELLS
+
+
+def frame_config(rng, dims, range_setting, doppler_setting, dense=False):
+    """Smallest frame that holds both windows, with a random margin and geometry. A dense
+    frame has low thresholds and no point limit, so that its cells fill the queues."""
+    range_os, range_train, range_rank = range_setting
+    doppler_os, doppler_train, doppler_rank = doppler_setting
+    for _ in range(200):
+        cfg = HeadConfig(cfar_dims=dims, range_os=range_os, range_train_log2=range_train,
+                         range_rank=range_rank, doppler_os=doppler_os,
+                         doppler_train_log2=doppler_train, doppler_rank=doppler_rank,
+                         range_guard=int(rng.integers(0, 4)), doppler_guard=int(rng.integers(0, 4)),
+                         range_alpha=int(rng.integers(0, 17 * 256)),
+                         doppler_alpha=int(rng.integers(0, 17 * 256)))
+        h_d = cfg.doppler_guard + (1 << doppler_train)
+        dprime_log2 = max(1, int(np.ceil(np.log2(2 * h_d + 1)))) if dims != 1 else 1
+        dprime_log2 += int(rng.integers(0, 2))
+        cfg.band_log2 = int(rng.integers(1, 5))
+        cfg.chirp_log2 = dprime_log2 + cfg.band_log2
+        cfg.range_log2 = int(rng.choice([6, 6, 7]))
+        cfg.num_rx = int(rng.choice([1, 2, 4, 8, 16]))
+        cfg.num_tx = 1
+        cfg.tx_band = [0]
+        cfg.point_limit = int(rng.choice([4096, 4096, 4096, 40, 3, 0]))
+        if dense:
+            cfg.range_alpha = int(rng.integers(0, 2 * 256))
+            cfg.doppler_alpha = int(rng.integers(0, 2 * 256))
+            cfg.point_limit = 4096
+        if 5 <= cfg.chirp_log2 <= 9 and fits(cfg):
+            return cfg
+    raise ValueError(f"no frame fits {dims} {range_setting} {doppler_setting}")
+
+
+def frame_values(rng, cfg):
+    """Random NCI rows with many ties, some targets and an occasional full-scale value."""
+    n, dp = cfg.n, cfg.dprime
+    kind = rng.integers(0, 4)
+    if kind == 0:
+        nci = rng.integers(0, 4, size=(n, dp))
+    elif kind == 1:
+        nci = rng.integers(0, 1000, size=(n, dp)) * 37
+    elif kind == 2:
+        nci = rng.exponential(5000.0, size=(n, dp)).astype(np.int64)
+    else:
+        nci = rng.integers(NCI_MAX - 1000, NCI_MAX + 1, size=(n, dp))
+        nci[rng.random((n, dp)) < 0.5] = 0
+    targets = rng.random((n, dp)) < 0.04
+    nci = np.where(targets, np.minimum(nci * int(rng.integers(4, 200)) + 1, NCI_MAX), nci)
+    nci = np.minimum(nci, NCI_MAX).astype(np.int64)
+    shift = rng.integers(0, cfg.bands, size=(n, dp))
+    return nci, shift
+
+
+def plan_frames(rng, case):
+    """Settings per frame, so every rank and window size of each dimension appears."""
+    ranges = range_settings()
+    dopplers = doppler_settings()
+    plan = []
+    if case == "queue":
+        for d in dopplers[:12]:
+            plan.append((len(plan) % 3, ranges[len(plan) % len(ranges)], d))
+        return plan
+    cycle = itertools.cycle(ranges)
+    for i, d in enumerate(dopplers):
+        plan.append((2 if i % 5 == 4 else 0, next(cycle), d))
+    for i, r in enumerate(ranges):
+        plan.append((1 if i % 2 == 0 else 0, r, dopplers[int(rng.integers(0, len(dopplers)))]))
+    return plan
+
+
+def write_case(case, path, seed):
+    rng = np.random.default_rng(seed)
+    plan = plan_frames(rng, case)
+    epochs = rng.integers(0, 16, size=(HEADS, SLOTS))
+    frames = []
+    for i, (dims, r_set, d_set) in enumerate(plan):
+        cfg = frame_config(rng, dims, r_set, d_set, dense=case == "queue")
+        nci, shift = frame_values(rng, cfg)
+        frames.append((i % HEADS, cfg, nci, shift))
+
+    os.makedirs(path, exist_ok=True)
+    stimulus = [f"heads {HEADS} frames {len(frames)}"]
+    for h in range(HEADS):
+        stimulus.append("epochs " + " ".join(str(int(e)) for e in epochs[h]))
+    expected = []
+    counts = [0] * HEADS
+    cells = 0
+    detections = 0
+    for head, cfg, nci, shift in frames:
+        slot = counts[head] % SLOTS
+        counts[head] += 1
+        epoch = int(epochs[head][slot])
+        stimulus.append(
+            f"frame {head} {slot} {cfg.range_log2} {cfg.chirp_log2} {cfg.num_rx} {cfg.band_log2} "
+            f"{cfg.cfar_dims} {cfg.range_os} {cfg.doppler_os} {cfg.range_guard} "
+            f"{cfg.range_train_log2} {cfg.doppler_guard} {cfg.doppler_train_log2} "
+            f"{cfg.range_alpha} {cfg.doppler_alpha} {cfg.range_rank} {cfg.doppler_rank} "
+            f"{cfg.point_limit} {cfg.tile_rows}")
+        for r in range(cfg.n):
+            stimulus.append(" ".join(f"{int(v):x} {int(s):x}" for v, s in zip(nci[r], shift[r])))
+        cells += nci.size
+
+        # cells in range-bin then d' order, the point limit, then the frame-end marker
+        det, noise = cfar(nci, cfg)
+        found = [(r, d) for r in range(cfg.n) for d in range(cfg.dprime) if det[r, d]]
+        detections += len(found)
+        for r, d in found[:cfg.point_limit]:
+            expected.append(f"{head} {slot} {epoch} 0 {r} {d} {int(shift[r, d])} "
+                            f"{int(nci[r, d]):x} {int(noise[r, d]):x} 0")
+        excess = max(0, len(found) - cfg.point_limit)
+        expected.append(f"{head} {slot} {epoch} 1 - - - - - {excess}")
+    with open(os.path.join(path, "stimulus.txt"), "w") as f:
+        f.write("\n".join(stimulus) + "\nend\n")
+    with open(os.path.join(path, "expected.txt"), "w") as f:
+        f.write("\n".join(expected) + "\n")
+    # every window size and rank of each dimension, with that dimension enabled
+    used_range = {(c.range_os, c.range_train_log2, c.range_rank if c.range_os else 0)
+                  for _, c, _, _ in frames if c.cfar_dims in (0, 1)}
+    used_doppler = {(c.doppler_os, c.doppler_train_log2, c.doppler_rank if c.doppler_os else 0)
+                    for _, c, _, _ in frames if c.cfar_dims in (0, 2)}
+    print(f"detect case {case}: {len(frames)} frames, {cells} cells, {detections} detections, "
+          f"range settings {len(used_range)} of {len(range_settings())}, Doppler settings "
+          f"{len(used_doppler)} of {len(doppler_settings())}, written to {path}")
+    if case == "full" and (len(used_range) < len(range_settings())
+                           or len(used_doppler) < len(doppler_settings())):
+        raise SystemExit("detect case full: a window size or rank is missing")
+
+
+def parse_item(line):
+    """(head, fields) of one queue item, with the fields a frame-end marker carries only."""
+    f = line.split()
+    head, slot, epoch, frame_end = (int(v) for v in f[:4])
+    if frame_end:
+        return head, ("end", slot, epoch, int(f[9]))
+    return head, ("cell", slot, epoch, int(f[4]), int(f[5]), int(f[6]), int(f[7], 16),
+                  int(f[8], 16), int(f[9]))
+
+
+def check_case(path, observed_path):
+    """Every head's popped items equal the model's cells and markers, in order."""
+    want = {h: [] for h in range(HEADS)}
+    with open(os.path.join(path, "expected.txt")) as f:
+        for line in f:
+            if line.strip():
+                head, item = parse_item(line)
+                want[head].append(item)
+    got = {h: [] for h in range(HEADS)}
+    events = {}
+    with open(observed_path) as f:
+        for line in f:
+            if line.startswith("excess_events"):
+                _, head, count = line.split()
+                events[int(head)] = int(count)
+            elif line.strip():
+                head, item = parse_item(line)
+                got[head].append(item)
+    errors = 0
+    for h in range(HEADS):
+        shown = 0
+        for i in range(max(len(got[h]), len(want[h]))):
+            g = got[h][i] if i < len(got[h]) else None
+            w = want[h][i] if i < len(want[h]) else None
+            if g != w:
+                errors += 1
+                if shown < 5:
+                    print(f"detect check: head {h} item {i}: got {g}, expected {w}")
+                    shown += 1
+        excess = sum(item[3] for item in want[h] if item[0] == "end")
+        if events.get(h) != excess:
+            print(f"detect check: head {h}: {events.get(h)} point_excess events, expected {excess}")
+            errors += 1
+        print(f"detect check: head {h}: {len(got[h])} items popped, {len(want[h])} expected, "
+              f"{excess} excess")
+    print(f"detect check: {'PASS' if errors == 0 else 'FAIL'} ({errors} mismatches)")
+    return 1 if errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=("full", "queue", "check"))
+    parser.add_argument("path")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--observed")
+    args = parser.parse_args()
+    if args.mode == "check":
+        return check_case(args.path, args.observed)
+    write_case(args.mode, args.path, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
