@@ -19,11 +19,11 @@ interface specification:
   no rounding.
 * ``chain.py`` runs one head frame from its 16-bit samples to point records and
   the frame summary: DC removal, range window, range FFT and output rounding,
-  Doppler window and FFT, band powers, shift search, NCI, VC extraction, CA-CFAR
-  with the range edge rule and the circular Doppler window, point limit, SNR
-  code, calibration, grid placement, azimuth and elevation FFTs, peaks and
-  parabolic interpolation. ``float_frame`` and ``float_angle`` are its
-  floating-point twin.
+  Doppler window and FFT, band powers, shift search, NCI, VC extraction, CA- and
+  OS-CFAR with the range edge rule and the circular Doppler window, point
+  limit, SNR code, calibration, grid placement, azimuth and elevation FFTs,
+  peaks and parabolic interpolation. ``float_frame``, ``float_nci``,
+  ``float_cfar`` and ``float_angle`` are its floating-point twin.
 * ``records.py`` packs and decodes the 128-bit records.
 * ``scene.py`` synthesizes point targets in Python, for the model's own tests.
 
@@ -164,7 +164,12 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
      - A synthesized frame with one target in each of 8 DDMA bands
      - Range and Doppler stages against NumPy, the float twin against a NumPy
        chain, every target found with its shift, CFAR edge windows, SNR code,
-       parabola, record packing
+       parabola, record packing. CA and OS over 1,026 settings (every window
+       size and rank, guards, both dimensions and each alone, values with
+       many ties) against a separate transcription of the window limits, and
+       the float twin's CFAR against the fixed one on the same NCI. The tie
+       example of the specification, and a weak target masked under CA and
+       found by OS
      - Model correctness
    * - ``top_smallest_sizes``
      - Two heads at once at N = 64 and N_c = 32, one with 1 RX and B = 8, one
@@ -474,6 +479,41 @@ and no queue item may be left. The unit's bound checkers run throughout.
    * - ``free``
      - The same frames popped whenever a head has an item
      - Back-to-back pops
+
+Order-statistic CFAR
+~~~~~~~~~~~~~~~~~~~~
+
+Each head of ``top_os_cfar`` names the cells that must be detected in every
+frame, and the masked cells that OS must detect and CA must miss. Both are
+checked on the model's results for the samples the design accepted, so the
+case fails when its scene no longer reaches them. The model is also run with
+CA in place of OS on the same samples, and the case fails if that gives the
+same ring entries, so exact records show that the OS path ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_os_cfar``
+     - Four heads at N = 64, N_c = 32, 4 RX, one TX, B = 2 (D' = 16), rect
+       windows, DC removal off, two frames each. Head 0 has range OS (T = 2,
+       rank 2) with Doppler CA, and a target of amplitude 0.03 two range bins
+       from a full target. Head 1 has range CA with Doppler OS (T = 2,
+       rank 2), and a weak target two Doppler bins from a full one. Head 2
+       has OS in both dimensions (range rank 1 of 4, Doppler rank 3 of 8)
+       with targets at range bins 0 and 63 and at ``d'`` 0 and 15. Head 3 has
+       Doppler OS alone (T = 1, rank 2) with targets at range bins 0 and 63
+       and at ``d'`` 15 and 0. Heads 0 and 1 also have targets at range bins
+       0 and 63
+     - Every record and summary equals the model's, each named cell is
+       detected in every frame, the weak targets are detected with OS and
+       missed with CA, and CA in place of OS gives other ring entries
+     - OS in range, OS in Doppler, mixed CA and OS, OS alone, masking of a
+       weak neighbour, corner cases of a detection at range bin 0, at the
+       last range bin and at both Doppler wrap cells with OS on
 
 Saturation
 ~~~~~~~~~~

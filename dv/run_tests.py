@@ -40,7 +40,7 @@ def test_list(build):
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
                  "slow_memory"):
         tests.append((f"top_{name}", case_command(build, name), 900))
-    for name in ("saturation", "reconfig_heads"):
+    for name in ("saturation", "reconfig_heads", "os_cfar"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 

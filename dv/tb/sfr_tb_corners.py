@@ -371,7 +371,84 @@ def run_baseline(case_class, case, binary):
     return sim_ok and errors == 0
 
 
+# order-statistic CFAR
+
+
+def ca_in_place_of_os(cfg):
+    """The same set with cell averaging in every dimension."""
+    ca = with_settings(cfg, cfg, ())
+    ca.range_os = 0
+    ca.doppler_os = 0
+    return ca
+
+
+def flow_os_cfar(case):
+    """Every head streams its scene under its own mix of CA and OS."""
+    heads = case.heads
+    s = start_heads(case, heads)
+    case.plan = []
+    for hs in heads:
+        t = Script(case, hs)
+        t.ring(f"ring_h{hs.head}_all.txt", hs.spec["frames"])
+        s.add(*t.ops)
+    s.add("print streaming every head")
+    for hs in heads:
+        s.add(stream_scene(case, hs, "b0", hs.spec["frames"], hs.cfg))
+        alternatives = []
+        if hs.cfg.range_os or hs.cfg.doppler_os:
+            alternatives.append(("CA in place of OS", ca_in_place_of_os(hs.cfg)))
+        case.plan.append(Batch(hs.head, "b0", hs.spec["frames"], hs.cfg,
+                               f"ring_h{hs.head}_all.txt", 0, alternatives=alternatives))
+    for hs in heads:
+        s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+    case.frames_started = {hs.head: hs.spec["frames"] for hs in heads}
+    case.frames_done = dict(case.frames_started)
+    case.plan_checks.append(lambda: check_os_cells(case))
+    return s.ops
+
+
+def check_os_cells(case):
+    """The named cells are detected in every frame, and the masked ones only with OS."""
+    errors = 0
+    for batch in case.plan:
+        hs = next(x for x in case.heads if x.head == batch.head)
+        results = model_batch(case, batch)
+        if not results:
+            case.log(f"  head {hs.head}: no frame to model")
+            errors += 1
+            continue
+        ca = ca_in_place_of_os(batch.cfg)
+        for res in results:
+            found = {(c.range_bin, c.doppler) for c in res.cells}
+            for r, d in hs.spec.get("detect", []):
+                if (r, d) not in found:
+                    case.log(f"  head {hs.head} frame {res.frame}: no detection at range bin {r}, "
+                             f"Doppler bin {d}")
+                    errors += 1
+            masked = [tuple(cell) for cell in hs.spec.get("masked", [])]
+            if masked:
+                samples = model_samples(case, batch)[res.frame - batch.frame_base]
+                ca_found = {(c.range_bin, c.doppler)
+                            for c in process_frame(*samples, ca).cells}
+                for cell in masked:
+                    if cell not in found or cell in ca_found:
+                        case.log(f"  head {hs.head} frame {res.frame}: cell {cell} is not found "
+                                 f"by OS alone (OS {cell in found}, CA {cell in ca_found})")
+                        errors += 1
+            named = len(hs.spec.get("detect", [])) + len(masked)
+            case.log(f"  head {hs.head} frame {res.frame}: {named} named cells as the case says")
+    return errors
+
+
+def model_samples(case, batch):
+    from sfr_tb_case import beats_to_frames, read_beats
+    frames, _ = beats_to_frames(read_beats(case.out / f"beats_h{batch.head}_{batch.name}.txt"),
+                                batch.cfg)
+    return frames
+
+
 CORNER_FLOWS = {
+    "os_cfar": flow_os_cfar,
     "reconfig_heads": flow_reconfig_heads,
     "saturation": flow_saturation,
 }
