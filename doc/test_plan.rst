@@ -299,8 +299,9 @@ and every ``DROP_COUNT`` to be zero.
        new Doppler window), D (both CFAR thresholds), E (calibration), F
        (range OS, rank 1), G (range rank 3), H (Doppler OS, rank 2, so range
        OS and Doppler OS together), one frame each. Heads 1 to 3 stream 18
-       noise-free frames each throughout. The case is then run again with
-       head 0 kept on set A
+       frames each throughout, without noise, because the transceivers share
+       one random stream and noise would make their samples differ between
+       runs. The case is then run again with head 0 kept on set A
      - Every frame of head 0 matches its own set and none of the other sets
        of its frame shape. None matches its set with one register (or one
        table) taken from the set before or after it, where that register is

@@ -70,9 +70,10 @@ Only what runs in `make test` or `make model` is listed here.
 - Doppler engine: tile reads, column FFTs of 32 to 512 points, band powers,
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
   with a per-tile fence.
-- Detection: per-head NCI line buffers, CA-CFAR along range (window sliding
-  inward at the edges) and Doppler (circular), AND of both or one alone,
-  per-head cell queues with the point limit.
+- Detection: per-head NCI line buffers, CA- or OS-CFAR chosen per dimension
+  with the rank from the head's settings, along range (window sliding inward
+  at the edges) and Doppler (circular), AND of both or one alone, per-head
+  cell queues with the point limit.
 - Angle engine: fenced gathers, calibration and geometry tables, azimuth and
   elevation FFTs, peaks refined by parabolic interpolation with a pipelined
   divider.
@@ -92,7 +93,8 @@ Only what runs in `make test` or `make model` is listed here.
   (`sw/sfr_regs.h`).
 - Reference model in NumPy and SciPy, bit-accurate with a floating-point twin,
   and a top-level testbench with transceiver models, an AXI memory that checks
-  the two-phase cube invariant, an APB host and a ring host.
+  the two-phase cube invariant, an APB host and a ring host. Unit testbenches
+  for the FFT, the angle engine, the fabric, the scheduler and detection.
 
 ## Measured results
 
@@ -127,9 +129,6 @@ Features not built yet:
 - Interference detection and tapered zeroing are not built (a taper of one
   sits in their place). The configuration check refuses `intf_enable`, and use
   case 5 is not tested.
-- Order-statistic CFAR is built in detection and accepted by the
-  configuration check, but the reference model does not run it yet and no
-  top-level test covers it.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
@@ -159,6 +158,21 @@ Tests not written yet:
 - The Doppler engine's tile time is measured as the mean spacing of tile
   fences, which carries the memory model's response jitter. Single spacings
   reach 4,337 cycles.
+- The transceivers of all heads draw noise from one random stream, so a
+  head's noise depends on the other heads' traffic. The four-head
+  reconfiguration test therefore runs the unchanged heads without noise, which
+  is what lets it compare them bit for bit with a run without the changes.
+- The reconfiguration tests reject a frame that matches its set with one
+  register or one table taken from the neighbouring set. Mixes of single
+  fields inside one register (the two CFAR thresholds, for example) are not
+  told apart.
+- The detection testbench does not drive a purge or a stale epoch, and it
+  leaves three cycles between tile dispatches. With two cycles between
+  dispatches and each decision taken from the room flag of the cycle after
+  the previous dispatch, the line buffer overflowed (checker `a_held`),
+  because the flag shows a dispatch two cycles after the dispatch cycle.
+  The scheduler's own spacing against that flag is covered only by the
+  top-level tests.
 
 - Mutant M27 (the order in which the Doppler engine's write-back contexts of
   one head take write responses) survives every test, including one with
