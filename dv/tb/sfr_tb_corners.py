@@ -1,6 +1,7 @@
 """Top-level flows for FFT saturation, four-head reconfiguration and order-statistic CFAR."""
 
 from sfr_model.chain import process_frame
+from sfr_model.records import REC_SUMMARY, unpack
 
 from sfr_tb_flows import Batch, Script, mixed, read_probes, with_settings
 
@@ -155,6 +156,17 @@ def check_saturation(case):
             elif any(want.values()):
                 case.log(f"  head {hs.head}: the quiet frame saturates in the model")
                 errors += 1
+
+        # the summaries carry the flag of their own frame
+        ring = case.out / f"ring_h{hs.head}_all.txt"
+        lines = ring.read_text().split() if ring.exists() else []
+        flags = [unpack(int(word, 16))["saturated"] for word in lines
+                 if unpack(int(word, 16))["type"] == REC_SUMMARY]
+        if flags != [1, 0]:
+            case.log(f"  head {hs.head}: summary saturated flags {flags}, expected [1, 0]")
+            errors += 1
+        else:
+            case.log(f"  head {hs.head}: summary saturated flags {flags}")
     return errors
 
 
