@@ -828,10 +828,9 @@ of row ``r`` is ``[lo(r), r-G-1]`` and ``[r+G+1, hi(r)]``, where
 
 Row ``r`` is tested once row ``hi(r+1)`` has arrived, or the frame's last row
 has, because the row also updates the training sums for ``r+1``. With range
-OS the row needs only ``hi(r)``. After the
-row's reads are issued, the rows below ``lo(r+1)`` are released. When range
-CFAR is off, ``G_r`` and ``T_r`` count as zero and each row is tested as it
-arrives.
+OS the row needs only ``hi(r)``. After the row's reads are issued, the rows
+below ``lo(r+1)`` are released. When range CFAR is off, ``G_r`` and ``T_r``
+count as zero and each row is tested as it arrives.
 
 Detection takes a head's next row only when the head's queue has room for
 ``D'`` cells beside the cells already queued and the rows already in the
