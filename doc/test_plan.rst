@@ -556,5 +556,6 @@ These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), the use case 3 latency limit
 of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
 and with a firewall violation, use case 5 (interference), the cube writer's
-share of write beats at peak input (R8), and the use case 2 latency
-measurement (R10, R11).
+share of write beats at peak input (R8), the use case 2 latency
+measurement (R10, R11), and a purge or stale epoch in the detection
+testbench.
