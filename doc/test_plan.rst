@@ -294,14 +294,17 @@ and every ``DROP_COUNT`` to be zero.
    * - ``top_reconfig_heads``
      - Use case 4 on four heads. Head 0 goes through eight sets, each
        committed while the previous set's last frame is in flight, each
-       changing one thing: A (N = 128, N_c = 32, 4 RX, 2 TX, B = 4, range CA
-       with T = 2, two frames), B (N = 64, new range window), C (N_c = 64,
+       changing one thing: A (N = 64, N_c = 64, 4 RX, 2 TX, B = 4, range CA
+       with T = 2, two frames), B (N = 128, new range window), C (N_c = 32,
        new Doppler window), D (both CFAR thresholds), E (calibration), F
        (range OS, rank 1), G (range rank 3), H (Doppler OS, rank 2, so range
-       OS and Doppler OS together), one frame each. Heads 1 to 3 stream 18
-       frames each throughout, without noise, because the transceivers share
-       one random stream and noise would make their samples differ between
-       runs. The case is then run again with head 0 kept on set A
+       OS and Doppler OS together), one frame each. Every frame has at least
+       4,096 samples per channel, so that the frame before the last one has
+       written its summary when a frame starts and no frame finds both slots
+       taken. Heads 1 to 3 stream 21 frames each throughout, without noise,
+       because the transceivers share one random stream and noise would make
+       their samples differ between runs. The case is then run again with
+       head 0 kept on set A
      - Every frame of head 0 matches its own set and none of the other sets
        of its frame shape. None matches its set with one register (or one
        table) taken from the set before or after it, where that register is
