@@ -196,8 +196,6 @@ module sfr_detect_tb;
 
   // Hand each head's frames to its slots in turn, a slot again only after its frame ended
   task automatic head_feeder(input int head);
-    int index;
-    index = 0;
     foreach (head_frames[head][k]) begin
       int f;
       f = head_frames[head][k];
@@ -215,7 +213,6 @@ module sfr_detect_tb;
         job.due   = 0;
         tile_queue[head].push_back(job);
       end
-      index++;
     end
   endtask
 
@@ -386,7 +383,7 @@ module sfr_detect_tb;
     out_file = $fopen(out_path, "w");
     $display("detect tb: pops %0d%%, gaps %0d%%", pop_pct, gap_pct);
 
-    // first frame of each head goes into its slot before reset ends
+    // release reset, then let the heads, the engine and the pops run
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
