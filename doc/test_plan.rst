@@ -483,6 +483,18 @@ and no queue item may be left. The unit's bound checkers run throughout.
    * - ``free``
      - The same frames popped whenever a head has an item
      - Back-to-back pops
+   * - ``purge``
+     - 12 frames with no point limit. Heads 1 and 2 are each aborted once in
+       mid-frame, after a quarter to three quarters of a frame's cells, as
+       control does it: the slot's epoch advances, ``sched_head_purge`` is
+       held, the frame's tiles not yet dispatched are dropped, the tiles
+       already dispatched are still sent with the old epoch, and no pop or
+       dispatch of the head is made until the unit's busy bits and the
+       engine are clear. The later frames of those heads reuse the slot with
+       the new epoch
+     - Purge, stale rows, and a slot reused after an abort. The cut frame may
+       show any prefix of its cells and no marker, and every later frame must
+       be exact
 
 Order-statistic CFAR
 ~~~~~~~~~~~~~~~~~~~~
@@ -560,5 +572,5 @@ use case 2 (four heads, latency and shares), the use case 3 latency limit
 of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
 and with a firewall violation, use case 5 (interference), the cube writer's
 share of write beats at peak input (R8), the use case 2 latency
-measurement (R10, R11), and a purge or stale epoch in the detection
-testbench.
+measurement (R10, R11), and a frame that turns stale without a purge in
+the detection testbench.

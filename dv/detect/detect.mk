@@ -21,7 +21,8 @@ TB_BIN       := $(BUILD)/obj_detect/sfr_detect_tb
 # name case seed plusargs
 TESTS := full:full:1:+pop_pct=60+gap_pct=10 \
          slow_pops:queue:2:+pop_pct=3+gap_pct=0 \
-         free:queue:3:+pop_pct=100+gap_pct=0
+         free:queue:3:+pop_pct=100+gap_pct=0 \
+         purge:purge:4:+pop_pct=60+gap_pct=10
 
 .PHONY: test cases clean
 
@@ -48,6 +49,7 @@ cases:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/detect/gen_detect_case.py full $(BUILD)/full --seed 1
 	@$(PYTHON) dv/detect/gen_detect_case.py queue $(BUILD)/queue --seed 2
+	@$(PYTHON) dv/detect/gen_detect_case.py purge $(BUILD)/purge --seed 4
 
 $(TB_BIN): syn/lint.vlt dv/detect/tb.vlt $(DETECT_FILES) $(CHECKERS) dv/detect/sfr_detect_tb.sv
 	@mkdir -p $(BUILD)
@@ -56,4 +58,4 @@ $(TB_BIN): syn/lint.vlt dv/detect/tb.vlt $(DETECT_FILES) $(CHECKERS) dv/detect/s
 	  -o sfr_detect_tb
 
 clean:
-	rm -rf $(BUILD)/obj_detect $(BUILD)/full $(BUILD)/queue $(BUILD)/*.log $(BUILD)/*.observed.txt
+	rm -rf $(BUILD)/obj_detect $(BUILD)/full $(BUILD)/queue $(BUILD)/purge $(BUILD)/*.log $(BUILD)/*.observed.txt

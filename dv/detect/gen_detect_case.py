@@ -103,7 +103,7 @@ def plan_frames(rng, case):
     ranges = range_settings()
     dopplers = doppler_settings()
     plan = []
-    if case == "queue":
+    if case in ("queue", "purge"):
         for d in dopplers[:12]:
             plan.append((len(plan) % 3, ranges[len(plan) % len(ranges)], d))
         return plan
@@ -122,21 +122,34 @@ def write_case(case, path, seed):
     frames = []
     for i, (dims, r_set, d_set) in enumerate(plan):
         cfg = frame_config(rng, dims, r_set, d_set, dense=case == "queue")
+        if case == "purge":
+            cfg.point_limit = 4096
         nci, shift = frame_values(rng, cfg)
         frames.append((i % HEADS, cfg, nci, shift))
 
+    # a purge cuts frame 5 (head 1) and frame 10 (head 2) after part of their cells
+    purges = {}
+    if case == "purge":
+        for f in (5, 10):
+            size = frames[f][2].size
+            purges[f] = int(rng.integers(size // 4, 3 * size // 4))
+
     os.makedirs(path, exist_ok=True)
-    stimulus = [f"heads {HEADS} frames {len(frames)}"]
+    stimulus = [f"heads {HEADS} frames {len(frames)} purges {len(purges)}"]
     for h in range(HEADS):
         stimulus.append("epochs " + " ".join(str(int(e)) for e in epochs[h]))
+    for f, after in purges.items():
+        stimulus.append(f"purge {f} {after}")
     expected = []
     counts = [0] * HEADS
     cells = 0
     detections = 0
-    for head, cfg, nci, shift in frames:
+    for index, (head, cfg, nci, shift) in enumerate(frames):
         slot = counts[head] % SLOTS
         counts[head] += 1
         epoch = int(epochs[head][slot])
+        if index in purges:
+            epochs[head][slot] = (epoch + 1) % 16
         stimulus.append(
             f"frame {head} {slot} {cfg.range_log2} {cfg.chirp_log2} {cfg.num_rx} {cfg.band_log2} "
             f"{cfg.cfar_dims} {cfg.range_os} {cfg.doppler_os} {cfg.range_guard} "
@@ -151,11 +164,14 @@ def write_case(case, path, seed):
         det, noise = cfar(nci, cfg)
         found = [(r, d) for r in range(cfg.n) for d in range(cfg.dprime) if det[r, d]]
         detections += len(found)
+        # a purged frame may show any prefix of its cells and no marker
+        prefix = "cut " if index in purges else ""
         for r, d in found[:cfg.point_limit]:
-            expected.append(f"{head} {slot} {epoch} 0 {r} {d} {int(shift[r, d])} "
+            expected.append(f"{prefix}{head} {slot} {epoch} 0 {r} {d} {int(shift[r, d])} "
                             f"{int(nci[r, d]):x} {int(noise[r, d]):x} 0")
         excess = max(0, len(found) - cfg.point_limit)
-        expected.append(f"{head} {slot} {epoch} 1 - - - - - {excess}")
+        if index not in purges:
+            expected.append(f"{head} {slot} {epoch} 1 - - - - - {excess}")
     with open(os.path.join(path, "stimulus.txt"), "w") as f:
         f.write("\n".join(stimulus) + "\nend\n")
     with open(os.path.join(path, "expected.txt"), "w") as f:
@@ -184,11 +200,16 @@ def parse_item(line):
 
 
 def check_case(path, observed_path):
-    """Every head's popped items equal the model's cells and markers, in order."""
+    """Every head's popped items equal the model's cells and markers, in order. Of a frame
+    cut by a purge, any prefix of its cells may appear."""
     want = {h: [] for h in range(HEADS)}
+    cut = {h: [] for h in range(HEADS)}
     with open(os.path.join(path, "expected.txt")) as f:
         for line in f:
-            if line.strip():
+            if line.startswith("cut "):
+                head, item = parse_item(line[4:])
+                cut[head].append((len(want[head]), item))
+            elif line.strip():
                 head, item = parse_item(line)
                 want[head].append(item)
     got = {h: [] for h in range(HEADS)}
@@ -203,6 +224,17 @@ def check_case(path, observed_path):
                 got[head].append(item)
     errors = 0
     for h in range(HEADS):
+        # take the cut frame's prefix out of what was popped
+        if cut[h]:
+            at = cut[h][0][0]
+            cells = [item for _, item in cut[h]]
+            taken = 0
+            while (taken < len(cells) and at + taken < len(got[h])
+                   and got[h][at + taken] == cells[taken]):
+                taken += 1
+            del got[h][at:at + taken]
+            print(f"detect check: head {h}: {taken} of the {len(cells)} cells of the purged frame "
+                  f"popped before the purge")
         shown = 0
         for i in range(max(len(got[h]), len(want[h]))):
             g = got[h][i] if i < len(got[h]) else None
@@ -224,7 +256,7 @@ def check_case(path, observed_path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("full", "queue", "check"))
+    parser.add_argument("mode", choices=("full", "queue", "purge", "check"))
     parser.add_argument("path")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--observed")

@@ -21,6 +21,7 @@ module sfr_detect_tb;
   typedef struct {
     int frame;
     int tile;
+    logic [EPOCH_W-1:0] epoch;
     longint due;
   } job_t;
 
@@ -86,6 +87,11 @@ module sfr_detect_tb;
   job_t         engine_queue [$];
   int           ends_seen [NUM_HEADS];
   int           excess_events [NUM_HEADS];
+  int           purge_count;
+  int           purge_after [MAX_FRAMES];
+  int           frame_sent [MAX_FRAMES];
+  int           purge_request [NUM_HEADS];
+  int           engine_head;
   int           dispatches;
   int           cells_sent;
   int           items_popped;
@@ -117,8 +123,8 @@ module sfr_detect_tb;
 
     file = $fopen({case_dir, "/stimulus.txt"}, "r");
     if (file == 0) $fatal(1, "detect tb: cannot open %s/stimulus.txt", case_dir);
-    code = $fscanf(file, "%s %d %s %d", key, heads, key, frame_count);
-    if (code != 4 || heads != NUM_HEADS || frame_count > MAX_FRAMES) begin
+    code = $fscanf(file, "%s %d %s %d %s %d", key, heads, key, frame_count, key, purge_count);
+    if (code != 6 || heads != NUM_HEADS || frame_count > MAX_FRAMES) begin
       $fatal(1, "detect tb: malformed stimulus header");
     end
     for (int h = 0; h < NUM_HEADS; h++) begin
@@ -126,6 +132,13 @@ module sfr_detect_tb;
       if (code != 3 || key != "epochs") $fatal(1, "detect tb: malformed epochs of head %0d", h);
       sched_slot_epoch[h][0] = EPOCH_W'(epoch0);
       sched_slot_epoch[h][1] = EPOCH_W'(epoch1);
+    end
+    for (int f = 0; f < MAX_FRAMES; f++) purge_after[f] = -1;
+    for (int p = 0; p < purge_count; p++) begin
+      int frame, after;
+      code = $fscanf(file, "%s %d %d", key, frame, after);
+      if (code != 3 || key != "purge") $fatal(1, "detect tb: malformed purge line %0d", p);
+      purge_after[frame] = after;
     end
 
     // size the cell store from a first pass over the frame lines
@@ -197,12 +210,16 @@ module sfr_detect_tb;
   // Hand each head's frames to its slots in turn, a slot again only after its frame ended
   task automatic head_feeder(input int head);
     foreach (head_frames[head][k]) begin
+      int need;
       int f;
       f = head_frames[head][k];
-      if (k >= NUM_SLOTS) begin
-        while (ends_seen[head] < k - 1 || detect_sched_busy[head][frames[f].slot]) begin
-          @(posedge clk);
-        end
+      need = (k >= NUM_SLOTS) ? k - 1 : 0;
+
+      // a purged frame runs alone in its head, so the purge cuts nothing else
+      if (purge_after[f] >= 0 || (k > 0 && purge_after[head_frames[head][k-1]] >= 0)) need = k;
+      while (ends_seen[head] < need || detect_sched_busy[head][frames[f].slot]
+             || sched_head_purge[head]) begin
+        @(posedge clk);
       end
       sched_snap[head][frames[f].slot] <= frame_cfg[f];
       @(posedge clk);
@@ -232,15 +249,16 @@ module sfr_detect_tb;
         for (int i = 0; i < NUM_HEADS; i++) begin
           int h;
           h = (next_head + i) % NUM_HEADS;
-          if (tile_queue[h].size() > 0 && detect_sched_line_room[h]) begin
+          if (tile_queue[h].size() > 0 && detect_sched_line_room[h] && !sched_head_purge[h]) begin
             job_t job;
             job = tile_queue[h].pop_front();
+            job.epoch = sched_slot_epoch[h][frames[job.frame].slot];
             delay   = ENGINE_DELAY + int'($urandom % 64);
             job.due = cycle + longint'(delay);
             sched_doppler_valid             <= 1'b1;
             sched_doppler_job.tag.head      <= HEAD_W'(h);
             sched_doppler_job.tag.slot      <= 1'(frames[job.frame].slot);
-            sched_doppler_job.tag.epoch     <= sched_slot_epoch[h][frames[job.frame].slot];
+            sched_doppler_job.tag.epoch     <= job.epoch;
             sched_doppler_job.tile          <= TILE_IDX_W'(job.tile);
             engine_queue.push_back(job);
             dispatches++;
@@ -266,6 +284,7 @@ module sfr_detect_tb;
       if (engine_queue.size() == 0 || engine_queue[0].due > cycle) continue;
       job = engine_queue.pop_front();
       fr  = frames[job.frame];
+      engine_head = fr.head;
       for (int r = job.tile * fr.tile_rows; r < (job.tile + 1) * fr.tile_rows; r++) begin
         for (int d = 0; d < fr.dprime; d++) begin
           logic [35:0] word;
@@ -277,7 +296,7 @@ module sfr_detect_tb;
           doppler_detect_valid                 <= 1'b1;
           doppler_detect_nci.tag.head          <= HEAD_W'(fr.head);
           doppler_detect_nci.tag.slot          <= 1'(fr.slot);
-          doppler_detect_nci.tag.epoch         <= sched_slot_epoch[fr.head][fr.slot];
+          doppler_detect_nci.tag.epoch         <= job.epoch;
           doppler_detect_nci.range_bin         <= RANGE_BIN_W'(r);
           doppler_detect_nci.dprime            <= DPRIME_W'(d);
           doppler_detect_nci.shift             <= word[35:32];
@@ -286,9 +305,12 @@ module sfr_detect_tb;
           doppler_detect_nci.frame_last        <= (d == fr.dprime - 1 && r == fr.rows - 1);
           do @(posedge clk); while (!doppler_detect_ready);
           cells_sent++;
+          frame_sent[job.frame]++;
+          if (frame_sent[job.frame] == purge_after[job.frame]) purge_request[fr.head] = job.frame;
         end
       end
       doppler_detect_valid <= 1'b0;
+      engine_head = -1;
     end
   endtask
 
@@ -322,7 +344,7 @@ module sfr_detect_tb;
         for (int i = 0; i < NUM_HEADS; i++) begin
           int h;
           h = (start + i) % NUM_HEADS;
-          if (detect_sched_cell_valid[h]) begin
+          if (detect_sched_cell_valid[h] && !sched_head_purge[h]) begin
             sched_detect_pop_valid <= 1'b1;
             sched_detect_pop_head  <= HEAD_W'(h);
             want      = detect_sched_cell[h];
@@ -334,6 +356,39 @@ module sfr_detect_tb;
       end
     end
   endtask
+
+  // Abort a head as control does: advance the slot's epoch, hold the purge, drop the frame's
+  // tiles not yet dispatched, and release the purge once the engine and the unit hold nothing
+  task automatic purger(input int head);
+    forever begin
+      int f;
+      @(posedge clk);
+      if (purge_request[head] < 0) continue;
+      f = purge_request[head];
+      purge_request[head] = -1;
+      $display("detect tb: cycle %0d purge of head %0d in frame %0d after %0d cells", cycle, head,
+               f, frame_sent[f]);
+      sched_slot_epoch[head][frames[f].slot] <= sched_slot_epoch[head][frames[f].slot] + 1'b1;
+      sched_head_purge[head] <= 1'b1;
+      while (tile_queue[head].size() > 0 && tile_queue[head][0].frame == f) begin
+        void'(tile_queue[head].pop_front());
+      end
+      do begin
+        @(posedge clk);
+      end while (engine_head == head || queued_jobs(head) > 0 || detect_sched_busy[head] != '0);
+      sched_head_purge[head] <= 1'b0;
+      @(posedge clk);
+      ends_seen[head]++;
+      $display("detect tb: cycle %0d purge of head %0d done", cycle, head);
+    end
+  endtask
+
+  function automatic int queued_jobs(input int head);
+    int count;
+    count = 0;
+    foreach (engine_queue[i]) if (frames[engine_queue[i].frame].head == head) count++;
+    return count;
+  endfunction
 
   function automatic void log_item(input sfr_cell_t item);
     items_popped++;
@@ -367,6 +422,8 @@ module sfr_detect_tb;
     cycle                = 0;
     errors               = 0;
     ready_from           = 64'(RESET_CYCLES) + 64'd2;
+    engine_head          = -1;
+    for (int h = 0; h < NUM_HEADS; h++) purge_request[h] = -1;
     excess_only          = '0;
     excess_only.point_excess = 1'b1;
     rst_n                = 1'b0;
@@ -395,6 +452,10 @@ module sfr_detect_tb;
       dispatcher();
       engine();
       popper();
+      purger(0);
+      purger(1);
+      purger(2);
+      purger(3);
     join_none
 
     // run until every frame-end marker has been popped, or the watchdog

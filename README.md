@@ -166,8 +166,8 @@ Tests not written yet:
   register or one table taken from the neighbouring set. Mixes of single
   fields inside one register (the two CFAR thresholds, for example) are not
   told apart.
-- The detection testbench does not drive a purge or a stale epoch, and it
-  leaves three cycles between tile dispatches. With two cycles between
+- The detection testbench does not drive a frame whose epoch turns stale
+  without a purge, and it leaves three cycles between tile dispatches. With two cycles between
   dispatches and each decision taken from the room flag of the cycle after
   the previous dispatch, the line buffer overflowed (checker `a_held`),
   because the flag shows a dispatch two cycles after the dispatch cycle.
