@@ -19,11 +19,11 @@ interface specification:
   no rounding.
 * ``chain.py`` runs one head frame from its 16-bit samples to point records and
   the frame summary: DC removal, range window, range FFT and output rounding,
-  Doppler window and FFT, band powers, shift search, NCI, VC extraction, CA-CFAR
-  with the range edge rule and the circular Doppler window, point limit, SNR
-  code, calibration, grid placement, azimuth and elevation FFTs, peaks and
-  parabolic interpolation. ``float_frame`` and ``float_angle`` are its
-  floating-point twin.
+  Doppler window and FFT, band powers, shift search, NCI, VC extraction, CA- and
+  OS-CFAR with the range edge rule and the circular Doppler window, point
+  limit, SNR code, calibration, grid placement, azimuth and elevation FFTs,
+  peaks and parabolic interpolation. ``float_frame``, ``float_nci``,
+  ``float_cfar`` and ``float_angle`` are its floating-point twin.
 * ``ingest.py`` finds interference spans and their weights as "Interference
   zeroing" gives them: channel levels kept from frame to frame in an
   ``IngestState``, threshold, guard, carry across the chirp boundary, taper
@@ -180,7 +180,12 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
      - A synthesized frame with one target in each of 8 DDMA bands
      - Range and Doppler stages against NumPy, the float twin against a NumPy
        chain, every target found with its shift, CFAR edge windows, SNR code,
-       parabola, record packing
+       parabola, record packing. CA and OS over 1,026 settings (every window
+       size and rank, guards, both dimensions and each alone, values with
+       many ties) against a separate transcription of the window limits, and
+       the float twin's CFAR against the fixed one on the same NCI. The tie
+       example of the specification, and a weak target masked under CA and
+       found by OS
      - Model correctness
    * - ``unit_ingest``
      - ``sfr_ingest`` alone with one head: seven cases of noise and a tone
@@ -405,6 +410,29 @@ and every ``DROP_COUNT`` to be zero.
        when the first new frame starts.
        Head 1 matches exactly. ``TBL_STATE`` shows the two swapped tables
      - Use case 4
+   * - ``top_reconfig_heads``
+     - Use case 4 on four heads. Head 0 goes through eight sets, each
+       committed while the previous set's last frame is in flight, each
+       changing one thing: A (N = 64, N_c = 64, 4 RX, 2 TX, B = 4, range CA
+       with T = 2, two frames), B (N = 128, new range window), C (N_c = 32,
+       new Doppler window), D (both CFAR thresholds), E (calibration), F
+       (range OS, rank 1), G (range rank 3), H (Doppler OS, rank 2, so range
+       OS and Doppler OS together), one frame each. Every frame has at least
+       4,096 samples per channel, so that the frame before the last one has
+       written its summary when a frame starts and no frame finds both slots
+       taken. Heads 1 to 3 stream 21 frames each throughout, without noise,
+       because the transceivers share one random stream and noise would make
+       their samples differ between runs. The case is then run again with
+       head 0 kept on set A
+     - Every frame of head 0 matches its own set and none of the other sets
+       of its frame shape. None matches its set with one register (or one
+       table) taken from the set before or after it, where that register is
+       read by the set. ``TBL_STATE`` shows the active bank of every table
+       after each switch, and at each switch head 0 has no free slot and
+       heads 1 to 3 have started at least one frame and not all. Heads 1 to 3
+       match the model, and their beat logs and ring entries are
+       bit-identical to the run without the changes
+     - Use case 4 with FFT sizes, CFAR mode, rank, thresholds and calibration
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out
        the access count, writes ``TBL_DATA`` (request toggle 1) and resets the
@@ -597,6 +625,140 @@ compared with the model.
        fails
      - Corner case of a burst spanning a chirp boundary, wide count
 
+Detection testbench
+~~~~~~~~~~~~~~~~~~~
+
+``unit_detect`` (``make -f dv/detect/detect.mk test``) drives ``sfr_detect``
+at its ports alone. A script writes random NCI frames for four heads and the
+cells that the model's CFAR expects, and the testbench plays the scheduler,
+the Doppler engine and the angle engine around the unit:
+
+* Each head's frames take its two slots in turn. A slot's snapshot is written
+  only after the frame before it in that slot has popped its frame-end marker
+  and its busy bit is clear, and the epochs are fixed per slot.
+* Tiles are dispatched round robin over heads whose
+  ``detect_sched_line_room`` is high, at least three cycles apart, because the
+  flag shows a dispatch two cycles after the dispatch cycle. A model engine
+  sends each tile's rows at least 16 cycles after its dispatch, one cell per
+  accepted cycle in range order, with ``row_last`` and ``frame_last``, and
+  random idle cycles.
+* Queue heads are popped at random, at least two cycles apart. The item on
+  ``detect_angle_cell`` in the next cycle must equal the queue head that was
+  popped, and no item may appear without a pop.
+
+The check requires every head's popped items to equal the model's cells in
+range-bin then ``d'`` order, with tag, shift, power and noise, up to the point
+limit, then the frame-end marker with the excess count. The ``point_excess``
+events of each head must add up to the excess, ``doppler_detect_ready`` must
+stay high, no other event may be driven, and after the last frame no busy bit
+and no queue item may be left. The unit's bound checkers run throughout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Drives
+     - Covers
+   * - ``full``
+     - 78 frames. Every range window size (T = 1 to 16) with CA and every
+       range rank with OS (T = 1 and 2, ranks 1 to 2T), every Doppler window
+       size with CA and every Doppler rank with OS (T = 1 to 16, ranks 1 to
+       2T), each with its dimension enabled, random guards of 0 to 3, AND of
+       both dimensions and each alone, D' from 2 to 128, N of 64 and 128,
+       alpha from 0 to 17. NCI values of few levels (many ties), spread
+       values, and values near 2^32 - 1 with zeros, 4% of cells scaled up as
+       targets. Point limits of 0, 3, 40 and 4,096. Pops 60% of cycles,
+       10% idle cycles on the NCI input
+     - Both range edges and the Doppler wrap of every cell, the tie rule, the
+       widest products, truncation and excess counts
+   * - ``slow_pops``
+     - 12 frames with thresholds below 2 and no point limit, so that half of
+       the cells are detected, popped in 3% of cycles
+     - Full cell queues holding back rows and tile admission
+   * - ``free``
+     - The same frames popped whenever a head has an item
+     - Back-to-back pops
+   * - ``purge``
+     - 12 frames with no point limit. Heads 1 and 2 are each aborted once in
+       mid-frame, after a quarter to three quarters of a frame's cells, as
+       control does it: the slot's epoch advances, ``sched_head_purge`` is
+       held, the frame's tiles not yet dispatched are dropped, the tiles
+       already dispatched are still sent with the old epoch, and no pop or
+       dispatch of the head is made until the unit's busy bits and the
+       engine are clear. The later frames of those heads reuse the slot with
+       the new epoch
+     - Purge, stale rows, and a slot reused after an abort. The cut frame may
+       show any prefix of its cells and no marker, and every later frame must
+       be exact
+
+Order-statistic CFAR
+~~~~~~~~~~~~~~~~~~~~
+
+Each head of ``top_os_cfar`` names the cells that must be detected in every
+frame, and the masked cells that OS must detect and CA must miss. Both are
+checked on the model's results for the samples the design accepted, so the
+case fails when its scene no longer reaches them. The model is also run with
+CA in place of OS on the same samples, and the case fails if that gives the
+same ring entries, so exact records show that the OS path ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_os_cfar``
+     - Four heads at N = 64, N_c = 32, 4 RX, one TX, B = 2 (D' = 16), rect
+       windows, DC removal off, two frames each. Head 0 has range OS (T = 2,
+       rank 2) with Doppler CA, and a target of amplitude 0.03 two range bins
+       from a full target. Head 1 has range CA with Doppler OS (T = 2,
+       rank 2), and a weak target two Doppler bins from a full one. Head 2
+       has OS in both dimensions (range rank 1 of 4, Doppler rank 3 of 8)
+       with targets at range bins 0 and 63 and at ``d'`` 0 and 15. Head 3 has
+       Doppler OS alone (T = 1, rank 2) with targets at range bins 0 and 63
+       and at ``d'`` 15 and 0. Heads 0 and 1 also have targets at range bins
+       0 and 63
+     - Every record and summary equals the model's, each named cell is
+       detected in every frame, the weak targets are detected with OS and
+       missed with CA, and CA in place of OS gives other ring entries
+     - OS in range, OS in Doppler, mixed CA and OS, OS alone, masking of a
+       weak neighbour, corner cases of a detection at range bin 0, at the
+       last range bin and at both Doppler wrap cells with OS on
+
+Saturation
+~~~~~~~~~~
+
+The saturation case checks the per-stage sticky flags against the stage masks
+of the model on the samples the design accepted. Each head names the corner
+it reaches, and the case fails when the model's masks show that its full-scale
+frame does not saturate that last stage together with the output rounding
+and nothing else.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_saturation``
+     - Two heads at N = 64, N_c = 32, 4 RX, one TX. Head 0 gets a tone of
+       amplitude 30,000 with every range scale bit set except the last stage
+       (``range_scale`` 0x1F) and a Doppler window of 16,384, so that only the
+       last range stage and the range output rounding saturate. Head 1 gets a
+       tone of amplitude 24,000 with every range scale bit set and
+       ``doppler_scale`` 0x0F, so that only the last Doppler stage and its
+       output rounding saturate. One frame each, then the flags are cleared by
+       W1C and a frame at amplitude 4,000 follows
+     - ``RANGE_SAT``, ``DOPPLER_SAT`` and ``ANGLE_SAT`` of each head equal the
+       model's masks after each frame (0x420 and 0x410 after the full-scale
+       frames, zero after the quiet ones), ``STATUS`` bits 4 to 6 are set
+       exactly for the nonzero masks, the flags read zero after W1C, and every
+       record and summary (with its ``saturated`` flag) equals the model's
+     - Corner case of full-scale saturation in the last range and Doppler
+       FFT stages
+
 Not covered yet
 ---------------
 
@@ -604,5 +766,6 @@ These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), the use case 3 latency limit
 of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
 and with a firewall violation, the cube writer's
-share of write beats at peak input (R8), and the use case 2 latency
-measurement (R10, R11).
+share of write beats at peak input (R8), the use case 2 latency
+measurement (R10, R11), and a frame that turns stale without a purge in
+the detection testbench.

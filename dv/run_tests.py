@@ -40,7 +40,7 @@ def test_list(build):
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
         ("model_interference", [sys.executable, "model/tests/test_interference.py"], 300),
     ]
-    for unit in ("fft", "angle", "fabric", "sched", "ingest"):
+    for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
                                        "test", f"BUILD={build / unit}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
@@ -54,6 +54,8 @@ def test_list(build):
         tests.append((f"top_{name}", case_command(build, name), 900))
     for name in REDUCED_CASES:
         tests.append((f"top_{name}", case_command(build, name, "tb_reduced"), 900))
+    for name in ("saturation", "reconfig_heads", "os_cfar"):
+        tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 
 

@@ -19,13 +19,14 @@ from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
+from sfr_tb_corners import CORNER_FLOWS, run_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_interference import INTERFERENCE_FLOWS  # noqa: E402
 from sfr_tb_ownership import OWNERSHIP_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
-FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS}
+FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS, **CORNER_FLOWS}
 
 
 def log(message):
@@ -39,6 +40,15 @@ def hann_q15(n):
     k = np.arange(n)
     w = 0.5 - 0.5 * np.cos(2 * np.pi * (k + 0.5) / n)
     return [int(v) for v in np.minimum(32767, np.floor(w * 32767 + 0.5))]
+
+
+def window_table(kind, n):
+    """A Hann or rectangular window, or a constant coefficient given as a number."""
+    if kind == "hann":
+        return hann_q15(n)
+    if isinstance(kind, int):
+        return [kind] * n
+    return [32767] * n
 
 
 def make_calibration(n_vc, kind, seed):
@@ -82,14 +92,8 @@ class HeadSetup:
         cfg.tile_samples = spec.get("tile_samples", cfg.tile_samples)
         rx_pos = spec["rx_pos"][:cfg.num_rx]
         tx_pos = spec["tx_pos"][:cfg.num_tx]
-        if spec.get("range_window", "rect") == "hann":
-            cfg.range_window = hann_q15(cfg.n)
-        else:
-            cfg.range_window = [32767] * cfg.n
-        if spec.get("doppler_window", "rect") == "hann":
-            cfg.doppler_window = hann_q15(cfg.n_chirps)
-        else:
-            cfg.doppler_window = [32767] * cfg.n_chirps
+        cfg.range_window = window_table(spec.get("range_window", "rect"), cfg.n)
+        cfg.doppler_window = window_table(spec.get("doppler_window", "rect"), cfg.n_chirps)
         cfg.calib = make_calibration(cfg.n_vc, spec.get("calib", "unit"),
                                      self.seed + self.head + spec.get("calib_seed", 0))
         columns = [tx_pos[v // cfg.num_rx][0] + rx_pos[v % cfg.num_rx][0] for v in range(cfg.n_vc)]
@@ -194,8 +198,10 @@ class HeadSetup:
              | ((cfg.intf_wide & 0xFF) << 24)),
             ("SCALE_RD", cfg.range_scale | (cfg.doppler_scale << 16)),
             ("SCALE_ANGLE", cfg.az_scale | (cfg.el_scale << 8) | (cfg.nci_shift << 16)),
-            ("CFAR", cfg.cfar_dims | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
-             | (cfg.doppler_guard << 12) | (cfg.doppler_train_log2 << 16)),
+            ("CFAR", cfg.cfar_dims | (cfg.range_os << 2) | (cfg.doppler_os << 3)
+             | (cfg.range_guard << 4) | (cfg.range_train_log2 << 8)
+             | (cfg.doppler_guard << 12) | (cfg.doppler_train_log2 << 16)
+             | (cfg.range_rank << 20) | (cfg.doppler_rank << 26)),
             ("CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16)),
             ("ANGLE", cfg.az_log2 | (cfg.el_log2 << 4)),
             ("POINT_LIMIT", cfg.point_limit),
@@ -324,10 +330,11 @@ def compare_entries(label, got, want):
 
 
 class Case:
-    def __init__(self, path, build, seed_override=None):
+    def __init__(self, path, build, seed_override=None, variant=None):
         self.path = Path(path)
         self.spec = json.loads(self.path.read_text())
-        self.name = self.path.stem
+        self.variant = variant
+        self.name = self.path.stem + (f"_{variant}" if variant else "")
         self.build = Path(build)
         self.out = self.build / self.name
         self.out.mkdir(parents=True, exist_ok=True)
@@ -688,6 +695,8 @@ def main():
         log(f"{case.name}: comparison could not run: {exc}")
         errors = 1
     ok = sim_ok and errors == 0
+    if case.spec.get("baseline"):
+        ok = run_baseline(Case, case, binary) and ok
     log(f"{case.name}: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

@@ -78,9 +78,10 @@ Only what runs in `make test` or `make model` is listed here.
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
   with a per-tile fence, at four samples per cycle for every legal number of
   receive channels, transmitters and bands.
-- Detection: per-head NCI line buffers, CA-CFAR along range (window sliding
-  inward at the edges) and Doppler (circular), AND of both or one alone,
-  per-head cell queues with the point limit.
+- Detection: per-head NCI line buffers, CA- or OS-CFAR chosen per dimension
+  with the rank from the head's settings, along range (window sliding inward
+  at the edges) and Doppler (circular), AND of both or one alone, per-head
+  cell queues with the point limit.
 - Angle engine: fenced gathers, calibration and geometry tables, azimuth and
   elevation FFTs, peaks refined by parabolic interpolation with a pipelined
   divider.
@@ -100,7 +101,8 @@ Only what runs in `make test` or `make model` is listed here.
   (`sw/sfr_regs.h`).
 - Reference model in NumPy and SciPy, bit-accurate with a floating-point twin,
   and a top-level testbench with transceiver models, an AXI memory that checks
-  the two-phase cube invariant, an APB host and a ring host.
+  the two-phase cube invariant, an APB host and a ring host. Unit testbenches
+  for the FFT, the angle engine, the fabric, the scheduler and detection.
 
 ## Measured results
 
@@ -136,8 +138,6 @@ Features not built yet:
 - Token buckets (stream and job) are not built. Their registers are stored
   and the fabric's and scheduler's gates are always open, so review finding R1
   has no fix or test yet.
-- Order-statistic CFAR is not built. The configuration check refuses
-  `range_os` and `doppler_os`.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
@@ -165,6 +165,21 @@ Tests not written yet:
 - The Doppler engine's tile time is measured as the spacing of tile fences,
   which carries the memory model's response jitter. In top_uc1_long_range
   single spacings reach 4,156 cycles.
+- The transceivers of all heads draw noise from one random stream, so a
+  head's noise depends on the other heads' traffic. The four-head
+  reconfiguration test therefore runs the unchanged heads without noise, which
+  is what lets it compare them bit for bit with a run without the changes.
+- The reconfiguration tests reject a frame that matches its set with one
+  register or one table taken from the neighbouring set. Mixes of single
+  fields inside one register (the two CFAR thresholds, for example) are not
+  told apart.
+- The detection testbench does not drive a frame whose epoch turns stale
+  without a purge, and it leaves three cycles between tile dispatches. With two cycles between
+  dispatches and each decision taken from the room flag of the cycle after
+  the previous dispatch, the line buffer overflowed (checker `a_held`),
+  because the flag shows a dispatch two cycles after the dispatch cycle.
+  The scheduler's own spacing against that flag is covered only by the
+  top-level tests.
 
 - Mutant M27 (the order in which the Doppler engine's write-back contexts of
   one head take write responses) survives every test, including one with
