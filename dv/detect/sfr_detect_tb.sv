@@ -180,7 +180,7 @@ module sfr_detect_tb;
       frames[f].dprime       = 1 << (chirp_log2 - band_log2);
       frames[f].tile_rows    = tile_rows;
       frames[f].first        = used;
-      if (32'(sfr_tile_log2(cfg)) != $clog2(tile_rows)) begin
+      if (32'(sfr_tile_log2(cfg, $clog2(TILE_SAMPLES))) != $clog2(tile_rows)) begin
         $fatal(1, "detect tb: frame %0d tile height %0d disagrees with the package", f, tile_rows);
       end
       total = frames[f].rows * frames[f].dprime;

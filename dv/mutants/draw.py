@@ -35,6 +35,8 @@ UNIT_TEST = {
     "sched": "unit_sched",
     "fabric": "unit_fabric",
     "angle": "unit_angle",
+    "ingest": "unit_ingest",
+    "detect": "unit_detect",
 }
 DEFAULT_TEST = "top_smallest_sizes"
 
@@ -71,14 +73,45 @@ def mutate(code):
     return None
 
 
+def row(index, kind, rel, number, code):
+    old, new = mutate(code)
+    unit = rel.split("/")[1] if rel.count("/") >= 2 else "top"
+    return (f"M{index:02d}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
+            f"{UNIT_TEST.get(unit, DEFAULT_TEST)}\t{code.strip()}")
+
+
+def add_rows(args, pool):
+    """Append newly drawn rows to the table, away from the lines it already holds."""
+    path = pathlib.Path(args.out)
+    lines = path.read_text().splitlines()
+    rows = [line.split("\t") for line in lines if line.startswith("M")]
+    taken = {(r[2], r[7]) for r in rows}
+    pool = [c for c in pool if (c[0], c[2].strip()) not in taken]
+    control = [c for c in pool if CONTROL_HINT.search(c[2])]
+    datapath = [c for c in pool if not CONTROL_HINT.search(c[2])]
+    drawn = [("control", c) for c in shuffle(control, args.control, args.seed)] + \
+        [("datapath", c) for c in shuffle(datapath, args.datapath, args.seed + 1)]
+    start = max(int(r[0][1:]) for r in rows) + 1
+    added = [row(start + i, kind, *c) for i, (kind, c) in enumerate(drawn)]
+    path.write_text("\n".join(lines + added) + "\n")
+    print(f"draw: added {len(added)} rows to {path} from seed {args.seed}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--out", default=str(ROOT / "dv" / "mutants" / "mutants.tsv"))
+    parser.add_argument("--add", action="store_true",
+                        help="append --control and --datapath new rows to the table")
+    parser.add_argument("--control", type=int, default=0)
+    parser.add_argument("--datapath", type=int, default=0)
     args = parser.parse_args()
 
     pool = candidates()
+    if args.add:
+        return add_rows(args, pool)
     control = [c for c in pool if CONTROL_HINT.search(c[2])]
     datapath = [c for c in pool if not CONTROL_HINT.search(c[2])]
     print(f"draw: {len(control)} control and {len(datapath)} datapath candidate lines")
@@ -87,11 +120,8 @@ def main():
 
     rows = []
     for index, (rel, number, code) in enumerate(drawn, start=1):
-        old, new = mutate(code)
-        unit = rel.split("/")[1] if rel.count("/") >= 2 else "top"
         kind = "control" if index <= args.count // 2 else "datapath"
-        rows.append(f"M{index:02d}\t{kind}\t{rel}\t{number}\t{old}\t{new}\t"
-                    f"{UNIT_TEST.get(unit, DEFAULT_TEST)}\t{code.strip()}")
+        rows.append(row(index, kind, rel, number, code))
     header = "id\tkind\tfile\tline\told\tnew\ttest\tline_text"
     note = ("# Deliberate test bugs: each row is a one-line fault that dv/mutants/run.py applies to a copy of\n"
             "# the repository, never to the product, and the test that must catch it. Drawn once by draw.py.\n")
