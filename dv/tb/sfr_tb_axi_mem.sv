@@ -115,6 +115,13 @@ module sfr_tb_axi_mem
   int unsigned     outstanding_writes;
   int unsigned     outstanding_reads;
 
+  // With +mem_hashed every random choice is a hash of the cycle, or of the ID and its own
+  // transaction count, so one head's traffic never changes another head's memory timing.
+  bit              hashed;
+  longint unsigned hash_seed;
+  int unsigned     id_writes [longint unsigned];
+  int unsigned     id_reads [longint unsigned];
+
   int unsigned w_beat_index;
   int          b_pick;
   int          r_pick;
@@ -129,6 +136,8 @@ module sfr_tb_axi_mem
     allow_rewrite = $test$plusargs("mem_allow_rewrite");
     check_cube = !$test$plusargs("mem_no_cube_check");
     if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
+    hashed = $test$plusargs("mem_hashed");
+    hash_seed = 64'(seed);
     cube_log = 0;
     summary_log = 0;
     error_count = 0;
@@ -144,15 +153,41 @@ module sfr_tb_axi_mem
     if (error_count <= 20) $display("%t MEM ERROR: %s", $time, message);
   endfunction
 
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
+  function automatic int unsigned mix(input longint unsigned a, input longint unsigned b);
+    longint unsigned z;
+    z = hash_seed * 64'h9e37_79b9_7f4a_7c15 + a * 64'hbf58_476d_1ce4_e5b9 + b;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return 32'(z ^ (z >> 31));
   endfunction
 
-  function automatic longint unsigned latency();
+  // Draw for a channel in this cycle
+  function automatic int unsigned draw(input int unsigned channel);
+    return hashed ? mix(cycle, 64'(channel)) : $urandom;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent, input int unsigned channel);
+    return (draw(channel) % 100) < percent;
+  endfunction
+
+  // Latency of a transaction, hashed from its ID and its count within that ID and direction
+  function automatic longint unsigned latency(input logic [AXI_ID_W-1:0] id, input bit write);
     int unsigned span;
     int unsigned value;
+    int unsigned count;
     span = latency_max - latency_min + 1;
-    value = latency_min + $urandom % span;
+    if (!hashed) begin
+      value = latency_min + $urandom % span;
+      return longint'(value);
+    end
+    if (write) begin
+      count = id_writes.exists(64'(id)) ? id_writes[64'(id)] : 0;
+      id_writes[64'(id)] = count + 1;
+    end else begin
+      count = id_reads.exists(64'(id)) ? id_reads[64'(id)] : 0;
+      id_reads[64'(id)] = count + 1;
+    end
+    value = latency_min + mix(64'(id) * 2 + 64'(write), 64'(count) + 64'h1_0000_0000) % span;
     return longint'(value);
   endfunction
 
@@ -385,7 +420,7 @@ module sfr_tb_axi_mem
       if (oldest && b_pending[i].complete && b_pending[i].due <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom % candidates.size()];
+    return candidates[draw(5) % candidates.size()];
   endfunction
 
   function automatic int pick_r();
@@ -399,7 +434,7 @@ module sfr_tb_axi_mem
       if (oldest && r_pending[i].due <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom % candidates.size()];
+    return candidates[draw(6) % candidates.size()];
   endfunction
 
   // Channel behaviour
@@ -459,7 +494,7 @@ module sfr_tb_axi_mem
           pend.id = cmd.id;
           pend.resp = resp;
           // Slow write responses of the Doppler engine alone make its tiles' write-backs overlap
-          pend.due = cycle + latency()
+          pend.due = cycle + latency(cmd.id, 1'b1)
                    + ((cmd.id[AXI_ID_W-1 -: 2] == CLIENT_DOPPLER) ? longint'(doppler_b_extra) : 0);
           pend.seq = seq_counter;
           pend.first_key = longint'(cmd.addr) >> 5;
@@ -519,7 +554,7 @@ module sfr_tb_axi_mem
         burst.len  = int'(arlen);
         burst.beat = 0;
         burst.resp = response_for(araddr, int'(arlen));
-        burst.due  = cycle + latency();
+        burst.due  = cycle + latency(arid, 1'b0);
         burst.seq  = seq_counter;
         seq_counter++;
         r_pending.push_back(burst);
@@ -540,7 +575,7 @@ module sfr_tb_axi_mem
       end
       if (!rvalid || rready) begin
         int pick;
-        pick = chance(ready_percent) ? pick_r() : -1;
+        pick = chance(ready_percent, 3) ? pick_r() : -1;
         if (pick >= 0) begin
           longint unsigned key;
           key = (longint'(r_pending[pick].addr) >> 5) + longint'(r_pending[pick].beat);
@@ -557,9 +592,9 @@ module sfr_tb_axi_mem
       end
 
       // random ready on the request channels
-      awready <= chance(ready_percent);
-      wready  <= chance(ready_percent);
-      arready <= chance(ready_percent);
+      awready <= chance(ready_percent, 0);
+      wready  <= chance(ready_percent, 1);
+      arready <= chance(ready_percent, 2);
     end
   end
 

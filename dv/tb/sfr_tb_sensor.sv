@@ -72,6 +72,10 @@ module sfr_tb_sensor
   int              log_file;
   real             spare_normal;
   bit              spare_valid;
+  bit              own_random;
+  longint unsigned random_seed;
+  longint unsigned random_state;
+  int unsigned     run_count;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -83,11 +87,25 @@ module sfr_tb_sensor
     cycle = 0;
     beats_sent = 0;
     spare_valid = 1'b0;
+    run_count = 0;
+    own_random = $value$plusargs("sensor_seed=%d", random_seed);
   end
+
+  // Draw 32 random bits. With +sensor_seed every head draws from its own generator, restarted
+  // for each scene, so one head's samples and pacing never depend on another head's traffic.
+  function automatic int unsigned draw();
+    longint unsigned z;
+    if (!own_random) return $urandom;
+    random_state += 64'h9e37_79b9_7f4a_7c15;
+    z = random_state;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return 32'(z ^ (z >> 31));
+  endfunction
 
   // Draw a uniform value in (0, 1]
   function automatic real uniform();
-    return (real'($urandom) + 1.0) / 4294967296.0;
+    return (real'(draw()) + 1.0) / 4294967296.0;
   endfunction
 
   // Draw a standard normal value (Box-Muller)
@@ -249,6 +267,11 @@ module sfr_tb_sensor
     if (!ok) return;
     log_file = $fopen(log_path, "w");
     aborted = 1'b0;
+    if (own_random) begin
+      random_state = random_seed * 64'd1000003 + 64'(HEAD) * 64'd7919 + 64'(run_count);
+      spare_valid = 1'b0;
+    end
+    run_count++;
     prepare_range();
     beats_per_rx = n_samples / LANES;
     interval = (rate_msps > 0.0) ? CLOCK_MHZ * LANES / (rate_msps * real'(n_rx)) : 0.0;
@@ -306,9 +329,9 @@ module sfr_tb_sensor
               tvalid <= 1'b0;
               @(posedge clk);
             end
-            if (gap_percent > 0 && ($urandom % 100) < gap_percent) begin
+            if (gap_percent > 0 && (draw() % 100) < gap_percent) begin
               tvalid <= 1'b0;
-              repeat (1 + $urandom % 4) @(posedge clk);
+              repeat (1 + draw() % 4) @(posedge clk);
             end
             next_time += interval;
             send(data, user, last);

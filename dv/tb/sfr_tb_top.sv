@@ -419,6 +419,7 @@ module sfr_tb_top;
       if (ring_file[h] != 0) $fclose(ring_file[h]);
     end
     if (latency_log != 0) $fclose(latency_log);
+    if (axi_trace != 0) $fclose(axi_trace);
     $display("TB: %0d cycles, APB errors %0d, memory errors %0d, testbench errors %0d",
              cycle, u_apb.error_count, u_mem.error_count, tb_errors);
     $display("TB: write bursts %0d, read bursts %0d", u_mem.write_bursts, u_mem.read_bursts);
@@ -674,6 +675,21 @@ module sfr_tb_top;
           end
           axi_quiet[hx] = (b != 0);
         end
+        "irq_expect": begin
+          code = $fscanf(fd, "%d %d", a, b);
+          if (irq_head[HEAD_W'(a)] != 1'(b)) begin
+            tb_errors++;
+            $display("%t TB ERROR: interrupt of head %0d is %0d, expected %0d", $time, a,
+                     irq_head[HEAD_W'(a)], b);
+          end
+        end
+        "irq_safety_expect": begin
+          code = $fscanf(fd, "%d", a);
+          if (irq_safety != 1'(a)) begin
+            tb_errors++;
+            $display("%t TB ERROR: safety interrupt is %0d, expected %0d", $time, irq_safety, a);
+          end
+        end
         "stream_abort": begin
           code = $fscanf(fd, "%d", a);
           hx = HEAD_W'(a);
@@ -738,6 +754,39 @@ module sfr_tb_top;
     end
   end
 
+  // Port traffic with its cycle, written only when a trace file is given. W beats carry no ID
+  // and are matched to the AW order afterwards.
+  int axi_trace;
+
+  initial begin
+    string path;
+    if ($value$plusargs("axi_trace=%s", path)) axi_trace = $fopen(path, "w");
+    else axi_trace = 0;
+  end
+
+  always @(posedge clk) begin
+    if (axi_trace != 0 && rst_n) begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        $fdisplay(axi_trace, "aw %0d %0d %0d", cycle, m_axi_awid, m_axi_awlen);
+      end
+      if (m_axi_wvalid && m_axi_wready) $fdisplay(axi_trace, "w %0d", cycle);
+      if (m_axi_bvalid && m_axi_bready) begin
+        $fdisplay(axi_trace, "b %0d %0d %0d", cycle, m_axi_bid, m_axi_bresp);
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        $fdisplay(axi_trace, "ar %0d %0d %0d", cycle, m_axi_arid, m_axi_arlen);
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+        $fdisplay(axi_trace, "rl %0d %0d", cycle, m_axi_rid);
+      end
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (s_axis_tvalid[h] && s_axis_tready[h] && s_axis_tlast[h]) begin
+          $fdisplay(axi_trace, "chirp %0d %0d %0d", cycle, h, s_axis_tuser[h][2]);
+        end
+      end
+    end
+  end
+
   // Frame end beats and ring summaries with their time, written only when a file is given
   int latency_log;
 
@@ -760,9 +809,8 @@ module sfr_tb_top;
     end
   end
 
-  // Interrupts and cache attributes are checked by the port checker or not at all
-  wire unused_ok = &{1'b0, m_axi_awcache, m_axi_awprot, m_axi_arcache, m_axi_arprot, irq_head,
-                     irq_safety};
+  // Cache attributes are checked by the port checker
+  wire unused_ok = &{1'b0, m_axi_awcache, m_axi_awprot, m_axi_arcache, m_axi_arprot};
 
   // Test sequence
   initial begin
