@@ -19,11 +19,12 @@ from sfr_model.config import HeadConfig, geometry_word  # noqa: E402
 from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
+from sfr_tb_four import FOUR_FLOWS, compare_with_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
-FLOWS = {**FLOWS, **ISOLATION_FLOWS}
+FLOWS = {**FLOWS, **ISOLATION_FLOWS, **FOUR_FLOWS}
 
 
 def log(message):
@@ -73,6 +74,9 @@ class HeadSetup:
         self.cube_base = [self.window_base, self.window_base + cube_span]
         self.ring_base = self.window_base + 2 * cube_span
         self.ring_log2 = spec.get("ring_log2", 10)
+        # a ring placed past the window's end makes every ring write a firewall violation
+        if spec.get("ring_outside_window"):
+            self.ring_base = self.window_base + self.window_size
 
     def build_config(self, spec):
         """Settings and tables of one set, from a head description or a variant of it."""
@@ -146,6 +150,11 @@ class HeadSetup:
         ops += regs.write_sup("WIN_BASE_HI", h, self.window_base >> 32)
         ops += regs.write_sup("WIN_SIZE_LO", h, self.window_size & 0xFFFFFFFF)
         ops += regs.write_sup("WIN_SIZE_HI", h, self.window_size >> 32)
+        if "weight" in self.spec:
+            weight = self.spec["weight"]
+            ops += regs.write_sup("WEIGHT", h, weight | (weight << 8) | (weight << 16))
+        for name, value in self.spec.get("buckets", {}).items():
+            ops += regs.write_sup(name.upper(), h, value)
         ops += self.pending(regs)
         ops += regs.write_head(h, "RING_BASE_LO", self.ring_base & 0xFFFFFFFF)
         ops += regs.write_head(h, "RING_BASE_HI", self.ring_base >> 32)
@@ -296,17 +305,52 @@ def compare_entries(label, got, want):
 # case flows
 
 
+def load_spec(path):
+    """A case description, over the shared scene that it names, if any."""
+    spec = json.loads(Path(path).read_text())
+    if "scene" in spec:
+        base = json.loads((Path(path).parent / spec.pop("scene")).read_text())
+        heads = {h["head"]: h for h in base.get("heads", [])}
+        for change in spec.pop("head_changes", []):
+            head = dict(heads[change["head"]])
+            for key, value in change.items():
+                if key == "config":
+                    head["config"] = {**head.get("config", {}), **value}
+                else:
+                    head[key] = value
+            heads[change["head"]] = head
+        base.update({k: v for k, v in spec.items() if k != "heads"})
+        base["heads"] = [heads[h] for h in sorted(heads)]
+        spec = base
+    return spec
+
+
 class Case:
-    def __init__(self, path, build, seed_override=None):
+    def __init__(self, path, build, seed_override=None, run=None):
         self.path = Path(path)
-        self.spec = json.loads(self.path.read_text())
+        self.run = run
+        self.spec = load_spec(self.path)
+        if run is not None:
+            # the run's own changes, for example the faulted head's settings
+            for change in self.spec.get(f"{run}_changes", []):
+                for hspec in self.spec["heads"]:
+                    if hspec["head"] == change["head"]:
+                        for key, value in change.items():
+                            if key == "config":
+                                hspec["config"] = {**hspec.get("config", {}), **value}
+                            else:
+                                hspec[key] = value
         self.name = self.path.stem
         self.build = Path(build)
-        self.out = self.build / self.name
+        self.out = self.build / self.name if run is None else self.build / self.name / run
         self.out.mkdir(parents=True, exist_ok=True)
         self.seed = seed_override if seed_override is not None else self.spec.get("seed", 1)
+        stimulus_seed = self.seed
+        # a run may draw its memory timing from another seed, the stimulus staying the same
+        if run is not None and f"{run}_seed" in self.spec:
+            self.seed = self.spec[f"{run}_seed"]
         self.regs = RegisterMap(ROOT / "sw" / "sfr_regs.h")
-        self.heads = [HeadSetup(h, self.seed) for h in self.spec["heads"]]
+        self.heads = [HeadSetup(h, stimulus_seed) for h in self.spec["heads"]]
         self.flow = self.spec.get("flow", "normal")
         self.batches = []
         self.plan = None
@@ -445,9 +489,16 @@ class Case:
         # a memory slower than the engine makes the tile rate a memory figure
         if self.spec.get("tile_rate_unchecked"):
             args.append("+tile_rate_unchecked")
+        if mem.get("hashed"):
+            args.append("+mem_hashed")
+        if "sensor_seed" in self.spec:
+            args.append(f"+sensor_seed={self.spec['sensor_seed']}")
+        if self.spec.get("axi_trace"):
+            args.append(f"+axi_trace={self.out / 'axi_trace.txt'}")
         if self.spec.get("mem", {}).get("doppler_b_extra"):
             args.append(f"+mem_doppler_b_extra={self.spec['mem']['doppler_b_extra']}")
-        log(f"{self.name}: simulating ({' '.join(args[1:])})")
+        label = self.name if self.run is None else f"{self.name} ({self.run})"
+        log(f"{label}: simulating ({' '.join(args[1:])})")
         start = time.time()
         with open(self.out / "sim.log", "w") as sim_log:
             proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -459,7 +510,7 @@ class Case:
                     or line.startswith("TB") or "%Error" in line:
                 log("  sim: " + line.strip())
         passed = proc.returncode == 0 and "TB RESULT: PASS" in lines
-        log(f"{self.name}: simulation {'passed its own checks' if passed else 'FAILED'} "
+        log(f"{label}: simulation {'passed its own checks' if passed else 'FAILED'} "
             f"in {time.time() - start:.0f} s (exit {proc.returncode})")
         return passed
 
@@ -616,12 +667,50 @@ class Case:
         return 0 if sqnr >= target else 1
 
 
+def run_one(case, binary):
+    """Simulate one run of a case and compare it with the model. Returns True when clean."""
+    label = case.name if case.run is None else f"{case.name} ({case.run})"
+    start = time.time()
+    sim_ok = case.simulate(binary)
+    log(f"{label}: comparing with the reference model")
+    try:
+        errors = case.check()
+    except (ValueError, KeyError, IndexError, StopIteration) as exc:
+        log(f"{label}: comparison could not run: {exc}")
+        errors = 1
+    log(f"{label}: run {'clean' if sim_ok and errors == 0 else 'FAILED'} "
+        f"({time.time() - start:.0f} s)")
+    return sim_ok and errors == 0
+
+
+def run_pair(args):
+    """A baseline run and a faulted run of the same scene, then their comparison."""
+    binary = Path(args.build) / "obj" / "sfr_tb"
+    runs = [Case(args.case, args.build, args.seed, run=name) for name in ("baseline", "fault")]
+    name = runs[0].name
+    if not binary.exists():
+        log(f"{name}: FAIL, testbench binary {binary} missing")
+        return 1
+    clean = [run_one(case, binary) for case in runs]
+    log(f"{name}: comparing the faulted run with the baseline")
+    try:
+        errors = compare_with_baseline(runs[0], runs[1])
+    except (ValueError, KeyError, IndexError) as exc:
+        log(f"{name}: comparison could not run: {exc}")
+        errors = 1
+    ok = all(clean) and errors == 0
+    log(f"{name}: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("case")
     parser.add_argument("--build", default=str(ROOT / "build" / "tb"))
     parser.add_argument("--seed", type=int)
     args = parser.parse_args()
+    if load_spec(args.case).get("baseline"):
+        return run_pair(args)
     case = Case(args.case, args.build, args.seed)
     binary = Path(args.build) / "obj" / "sfr_tb"
     if not binary.exists():

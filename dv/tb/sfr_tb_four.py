@@ -1,0 +1,681 @@
+"""Four-head top-level flows: use case 2, the peak input rate, and isolation against a baseline."""
+
+from sfr_tb_flows import Batch, Script, read_probes
+from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE,
+                              STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
+                              expect_good_head_clean, read_latency, safety_bits)
+
+# requirement figures
+LATENCY_LIMIT = 600000
+SHARE_TOLERANCE = 0.05
+GROWTH_LIMIT = 5.0
+WRITE_SHARE_MIN = 0.80
+
+# share measured at the ports against the APB counters, absolute
+COUNTER_AGREEMENT = 0.02
+
+# engine costs (interface specification, Shares)
+DOPPLER_BASE = 4098
+ANGLE_BASE = 202
+ANGLE_CELL = 200
+ANGLE_MARKER = 16
+
+ENGINE_COUNTERS = ("RANGE_TIME", "DOPPLER_TIME", "DOPPLER_BACKLOG_TIME", "ANGLE_TIME",
+                   "ANGLE_BACKLOG_TIME")
+IRQ_EVENTS = STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_TIMEOUT
+CLIENT_CUBE = 0
+CLIENT_DOPPLER = 1
+RESP_SLVERR = 2
+RESP_DECERR = 3
+
+
+def on(case, s, hs):
+    """A script of another head that adds to the same operation list."""
+    t = Script(case, hs)
+    t.ops = s.ops
+    return t
+
+
+def start_all(case):
+    """Program every head, its weight and buckets included, and start them together."""
+    s = Script(case, case.heads[0])
+    s.add("print programming every head", f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    mask = 0
+    for hs in case.heads:
+        s.add(*hs.program(case.regs))
+        mask |= 1 << hs.head
+    # interrupts on drops and head errors, so a test can see them at the pins
+    for hs in case.heads:
+        on(case, s, hs).write("IRQ_ENABLE", IRQ_EVENTS)
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} fff")
+    s.enable(mask)
+    for hs in case.heads:
+        on(case, s, hs).poll_head_state(HEAD_RUN, 20000)
+    return s
+
+
+def probe_engine_time(case, s):
+    for hs in case.heads:
+        t = on(case, s, hs)
+        for name in ENGINE_COUNTERS:
+            t.probe(f"h{hs.head}_{name.lower()}", name)
+
+
+def weight_of(hs):
+    return max(1, hs.spec.get("weight", 1))
+
+
+def tile_beats(cfg):
+    return cfg.tile_rows * cfg.n_chirps * cfg.num_rx * 4 // 32
+
+
+def tile_cost(cfg):
+    return cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 4
+
+
+def doppler_hold(cfg):
+    """Hold time of a whole tile when engine time is charged as used: the busier of the column
+    feed and the VC extraction with its flush step."""
+    group = 1 if cfg.num_rx <= 8 else 2
+    feed = cfg.tile_rows * cfg.num_rx * cfg.n_chirps // 4
+    extract = cfg.tile_rows * cfg.dprime * cfg.num_tx * group + 1
+    return max(feed, extract)
+
+
+def angle_hold(cfg):
+    """Hold time of a cell with data when engine time is charged as used."""
+    rows = set()
+    n_az = 1 << cfg.az_log2
+    n_el = 1 << cfg.el_log2
+    for word in cfg.geometry[:cfg.n_vc]:
+        row, column = (word >> 8) & 0xF, word & 0x3F
+        if word >> 15 & 1 and row < n_el and column < n_az:
+            rows.add(row)
+    return max(-(-cfg.n_vc // 2), len(rows) * n_az // 4)
+
+
+def engine_work(case, hs, frames, records):
+    """Doppler and angle engine time of a head's frames, in the counters' unit. The case names
+    the meaning it runs against: job costs at dispatch, or hold times charged as used."""
+    cfg = hs.cfg
+    tiles = frames * (cfg.n // cfg.tile_rows)
+    if case.spec.get("engine_time", "cost") == "hold":
+        return tiles * doppler_hold(cfg), records * angle_hold(cfg) + frames
+    return tiles * tile_cost(cfg), records * ANGLE_CELL + frames * ANGLE_MARKER
+
+
+def cube_bursts(hs, cfg):
+    """Write bursts of one frame's range data, each segment cut at 16 beats and 4 KB."""
+    rows = cfg.tile_rows
+    segment = rows * cfg.num_rx * 4
+    tile_bytes = rows * cfg.n_chirps * cfg.num_rx * 4
+    bursts = 0
+    for chirp in range(cfg.n_chirps):
+        for tile in range(cfg.n // rows):
+            start = hs.cube_base[0] + tile * tile_bytes + chirp * segment
+            beat = start // 32
+            last = (start + segment - 1) // 32
+            while beat <= last:
+                page_end = (beat * 32 // 4096 + 1) * 4096 // 32
+                beat = min(last + 1, beat + 16, page_end)
+                bursts += 1
+    return bursts
+
+
+def read_trace(case):
+    path = case.out / "axi_trace.txt"
+    if not path.exists():
+        return None
+    events = []
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        kind = fields[0]
+        if kind in ("aw", "ar", "b") and len(fields) == 4:
+            events.append((kind, int(fields[1]), int(fields[2]), int(fields[3])))
+        elif kind == "rl" and len(fields) == 3:
+            events.append((kind, int(fields[1]), int(fields[2]), 0))
+        elif kind == "w" and len(fields) == 2:
+            events.append((kind, int(fields[1]), 0, 0))
+        elif kind == "chirp" and len(fields) == 4:
+            events.append((kind, int(fields[1]), int(fields[2]), int(fields[3])))
+        else:
+            raise ValueError(f"unparsed trace line: {line}")
+    return events
+
+
+# latency
+
+
+def frame_latencies(case, heads, frames):
+    """Cycles from each frame's end beat to its summary write, per head, or None if missing."""
+    log = read_latency(case)
+    if log is None:
+        case.log("  latency: no latency log")
+        return None
+    ends, summaries = log
+    result = {}
+    for hs in heads:
+        h = hs.head
+        head_ends = ends.get(h, [])
+        head_summaries = summaries.get(h, {})
+        if len(head_ends) < frames:
+            case.log(f"  latency: {len(head_ends)} frame ends of head {h}, expected {frames}")
+            return None
+        cycles = []
+        for frame in range(frames):
+            if frame not in head_summaries:
+                case.log(f"  latency: no summary of head {h} frame {frame}")
+                return None
+            cycles.append(round((head_summaries[frame] - head_ends[frame]) / CLOCK_PS))
+        result[h] = cycles
+    return result
+
+
+def check_latency_limit(case, frames):
+    latencies = frame_latencies(case, case.heads, frames)
+    if latencies is None:
+        return 1
+    errors = 0
+    for h, cycles in latencies.items():
+        worst = max(cycles)
+        case.log(f"  head {h} latency from last chirp to summary: {', '.join(map(str, cycles))} "
+                 f"cycles, worst {worst} (limit {LATENCY_LIMIT})")
+        if worst > LATENCY_LIMIT:
+            errors += 1
+    return errors
+
+
+# engine shares
+
+
+def counters(case):
+    probes = read_probes(case)["reg"]
+    values = {}
+    for hs in case.heads:
+        for name in ENGINE_COUNTERS:
+            tag = f"h{hs.head}_{name.lower()}"
+            if tag not in probes:
+                raise ValueError(f"no probe {tag}")
+            values[(hs.head, name)] = probes[tag]
+    return values
+
+
+def share_errors(case, label, measured, floor):
+    """Shares of a measurement per head against the weights. Fails a measurement too small to
+    show contention."""
+    total = sum(measured.values())
+    weights = sum(weight_of(hs) for hs in case.heads)
+    if total < floor:
+        case.log(f"  {label}: {total} backlogged cycles in all, less than {floor}, so the scene "
+                 f"did not keep the engine contended")
+        return 1, {}
+    errors = 0
+    shares = {}
+    for hs in case.heads:
+        share = measured[hs.head] / total
+        target = weight_of(hs) / weights
+        shares[hs.head] = share
+        deviation = share / target - 1.0
+        verdict = "ok" if abs(deviation) <= SHARE_TOLERANCE else "OUT OF LIMIT"
+        case.log(f"  {label} head {hs.head}: share {share:.4f} against weight share {target:.4f} "
+                 f"({100 * deviation:+.1f} %, limit ±{100 * SHARE_TOLERANCE:.0f} %) {verdict}")
+        if verdict != "ok":
+            errors += 1
+    return errors, shares
+
+
+def port_doppler_time(case, frames):
+    """Doppler engine time per head while every head had a tile waiting, measured at the ports.
+    A frame's tiles wait from its last cube write response, and a tile is taken when its first
+    read burst is issued (tiles are read one at a time, in order)."""
+    events = read_trace(case)
+    if events is None:
+        raise ValueError("no AXI trace")
+    heads = {hs.head: hs for hs in case.heads}
+    bursts = {h: cube_bursts(hs, hs.cfg) for h, hs in heads.items()}
+    tiles = {h: hs.cfg.n // hs.cfg.tile_rows for h, hs in heads.items()}
+    beats = {h: tile_beats(hs.cfg) for h, hs in heads.items()}
+    responses = dict.fromkeys(heads, 0)
+    read_beats = dict.fromkeys(heads, 0)
+    written = dict.fromkeys(heads, 0)
+    measured = dict.fromkeys(heads, 0)
+    for kind, _, ident, value in events:
+        client, head = ident >> 2, ident & 3
+        if head not in heads:
+            continue
+        if kind == "b" and client == CLIENT_CUBE:
+            responses[head] += 1
+            if responses[head] % bursts[head] == 0:
+                written[head] += tiles[head]
+        elif kind == "ar" and client == CLIENT_DOPPLER:
+            if read_beats[head] % beats[head] == 0:
+                started = {h: -(-read_beats[h] // beats[h]) for h in heads}
+                if all(written[h] - started[h] >= 1 for h in heads):
+                    measured[head] += tile_cost(heads[head].cfg)
+            read_beats[head] += value + 1
+    for h in heads:
+        if responses[h] != frames * bursts[h] or read_beats[h] != frames * tiles[h] * beats[h]:
+            raise ValueError(f"head {h}: {responses[h]} cube write responses and {read_beats[h]} "
+                             f"Doppler read beats, expected {frames * bursts[h]} and "
+                             f"{frames * tiles[h] * beats[h]}")
+    return measured
+
+
+def check_shares(case, frames):
+    """Doppler and angle shares while backlogged, against the weights and between the APB
+    counters and the port measurement. The counters are also checked against the work done."""
+    values = counters(case)
+    errors = 0
+    weights = sum(weight_of(hs) for hs in case.heads)
+
+    # the counters against the work that the ports and rings show
+    for hs in case.heads:
+        h = hs.head
+        records = sum(1 for line in (case.out / f"ring_h{h}_all.txt").read_text().split()
+                      if int(line, 16) & 3 == 1)
+        doppler, angle = engine_work(case, hs, frames, records)
+        got_doppler = values[(h, "DOPPLER_TIME")]
+        got_angle = values[(h, "ANGLE_TIME")]
+        case.log(f"  head {h} engine time: Doppler {got_doppler} (work {doppler}), angle "
+                 f"{got_angle} (work {angle}, {records} records), Doppler while backlogged "
+                 f"{values[(h, 'DOPPLER_BACKLOG_TIME')]}, angle while backlogged "
+                 f"{values[(h, 'ANGLE_BACKLOG_TIME')]}, range {values[(h, 'RANGE_TIME')]}")
+        if got_doppler != doppler or got_angle != angle:
+            case.log(f"  head {h}: engine-time counters differ from the work done, counted as "
+                     f"{case.spec.get('engine_time', 'cost')}")
+            errors += 1
+
+    doppler_apb = {hs.head: values[(hs.head, "DOPPLER_BACKLOG_TIME")] for hs in case.heads}
+    angle_apb = {hs.head: values[(hs.head, "ANGLE_BACKLOG_TIME")] for hs in case.heads}
+    e, apb_shares = share_errors(case, "Doppler (APB counters)", doppler_apb,
+                                 4 * weights * DOPPLER_BASE)
+    errors += e
+    e, _ = share_errors(case, "angle (APB counters)", angle_apb, 4 * weights * ANGLE_BASE)
+    errors += e
+    port = port_doppler_time(case, frames)
+    e, port_shares = share_errors(case, "Doppler (ports)", port, 4 * weights * DOPPLER_BASE)
+    errors += e
+    for h, share in port_shares.items():
+        if h in apb_shares and abs(share - apb_shares[h]) > COUNTER_AGREEMENT:
+            case.log(f"  head {h}: Doppler share at the ports {share:.4f} and from the counters "
+                     f"{apb_shares[h]:.4f} differ by more than {COUNTER_AGREEMENT}")
+            errors += 1
+    return errors
+
+
+# use case 2
+
+
+def flow_uc2(case):
+    """Four heads of different sizes and weights, first with aligned frame starts, then staggered."""
+    s = start_all(case)
+    aligned = case.spec["aligned_frames"]
+    staggered = case.spec["staggered_frames"]
+    offset = case.spec["stagger_cycles"]
+    frames = aligned + staggered
+    for hs in case.heads:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", frames)
+
+    s.add(f"print {aligned} frames with aligned frame starts")
+    for hs in case.heads:
+        on(case, s, hs).stream("a", aligned, hs.cfg)
+    s.add(*[f"stream_wait {hs.head}" for hs in case.heads])
+    s.add(f"print {staggered} frames with frame starts {offset} cycles apart")
+    for i, hs in enumerate(case.heads):
+        if i:
+            s.add(f"wait {offset}")
+        on(case, s, hs).stream("s", staggered, hs.cfg)
+    s.add(*[f"stream_wait {hs.head}" for hs in case.heads])
+    s.add(*[f"ring_wait {hs.head}" for hs in case.heads])
+    s.add("print engine-time counters")
+    probe_engine_time(case, s)
+    for hs in case.heads:
+        on(case, s, hs).expect("STATUS", 0, STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_DONE)
+
+    case.plan = []
+    for hs in case.heads:
+        ring = f"ring_h{hs.head}_all.txt"
+        case.plan.append(Batch(hs.head, "a", aligned, hs.cfg, ring, 0))
+        case.plan.append(Batch(hs.head, "s", staggered, hs.cfg, ring, aligned))
+    case.frames_started = {hs.head: frames for hs in case.heads}
+    case.frames_done = dict(case.frames_started)
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_latency_limit(case, frames))
+    case.plan_checks.append(lambda: check_shares(case, frames))
+    return s.ops
+
+
+# peak input rate
+
+
+def flow_peak(case):
+    """Every head at 16 RX and 40 Msps, frames back to back with gaps that let the Doppler
+    engine keep up, so write-back and gathers run during the next frame's chirps."""
+    s = start_all(case)
+    frames = case.spec["frames"]
+    for hs in case.heads:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", frames)
+    s.add(f"print {frames} frames per head at the peak input rate")
+    for hs in case.heads:
+        on(case, s, hs).stream("a", frames, hs.cfg)
+    s.add(*[f"stream_wait {hs.head}" for hs in case.heads])
+
+    # read the drop counters before waiting for the rings, so a lost frame is seen by cause
+    s.add(f"wait {case.spec.get('settle_cycles', 200000)}", "print drop counters and slots")
+    for hs in case.heads:
+        t = on(case, s, hs)
+        for cause in range(7):
+            t.add(f"apb_probe h{hs.head}_drop{cause} {t.addr('DROP_COUNT', cause):x}")
+        t.probe(f"h{hs.head}_state", "STATE")
+    s.add(*[f"ring_wait {hs.head}" for hs in case.heads])
+    for hs in case.heads:
+        on(case, s, hs).expect("STATUS", 0, STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_DONE)
+
+    case.plan = [Batch(hs.head, "a", frames, hs.cfg, f"ring_h{hs.head}_all.txt", 0)
+                 for hs in case.heads]
+    case.frames_started = {hs.head: frames for hs in case.heads}
+    case.frames_done = dict(case.frames_started)
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_write_share(case))
+    return s.ops
+
+
+def check_write_share(case):
+    """The cube writer's share of write beats while it has segments ready. Its ready state is
+    not seen at the ports and no internal signal for it is documented, so the condition is
+    reported as not checked, which fails the test. The port shares are printed."""
+    events = read_trace(case)
+    if events is None:
+        case.log("  write share: no AXI trace")
+        return 1
+
+    # W beats follow the AW order, so each beat belongs to the oldest burst with beats left
+    owners = []
+    w_cycles = []
+    for kind, cycle, ident, value in events:
+        if kind == "aw":
+            owners.extend([ident >> 2] * (value + 1))
+        elif kind == "w":
+            w_cycles.append(cycle)
+    if len(owners) != len(w_cycles):
+        case.log(f"  write share: {len(w_cycles)} W beats against {len(owners)} beats of AW bursts")
+        return 1
+
+    # shares in windows of 1,024 cycles in which the W channel carried a beat in most cycles
+    window = 1024
+    busy = {}
+    for cycle, client in zip(w_cycles, owners):
+        counts = busy.setdefault(cycle // window, [0, 0])
+        counts[0 if client == CLIENT_CUBE else 1] += 1
+    full = [c for c in busy.values() if c[0] + c[1] >= 0.9 * window and c[1] > 0]
+    cube = sum(c[0] for c in full)
+    total = sum(c[0] + c[1] for c in full)
+    all_cube = sum(1 for c in owners if c == CLIENT_CUBE)
+    case.log(f"  W beats: {all_cube} of the cube writer, {len(owners) - all_cube} of other clients")
+    if total:
+        case.log(f"  cube writer's share of W beats in {len(full)} windows of {window} cycles with the "
+                 f"W channel at least 90 % busy and other clients writing: {cube / total:.3f}")
+    case.log(f"  write share: the cube writer's segments-ready state is not visible at the ports "
+             f"and no internal signal for it is documented, so its share of at least "
+             f"{WRITE_SHARE_MIN:.2f} while ready is not checked")
+    return 1
+
+
+# use case 3 with four heads, against a baseline run
+
+
+FATAL_KINDS = ("slverr_cube", "decerr_cube", "decerr_ring", "firewall")
+
+
+def flow_isolation4(case):
+    """One head faulted while three others run. The baseline run is the same scene with the same
+    head enabled and running its normal frames."""
+    fault = case.spec["fault"]
+    faulty = next(hs for hs in case.heads if hs.head == case.spec["faulty_head"])
+    good = [hs for hs in case.heads if hs is not faulty]
+    faulted = case.run == "fault" and fault != "none"
+    good_frames = case.spec["good_frames"]
+    faulty_frames = case.spec.get("faulty_frames", 1)
+    s = start_all(case)
+    t = on(case, s, faulty)
+
+    for hs in good:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", good_frames)
+    case.plan = [Batch(hs.head, "g", good_frames, hs.cfg, f"ring_h{hs.head}_all.txt", 0)
+                 for hs in good]
+    case.frames_started = {hs.head: good_frames for hs in case.heads}
+    case.frames_done = {hs.head: good_frames for hs in case.heads}
+    case.drops_expected = {}
+
+    if faulted and fault in ("slverr_cube", "decerr_cube"):
+        resp = RESP_SLVERR if fault == "slverr_cube" else RESP_DECERR
+        low = faulty.cube_base[0] + case.spec.get("error_offset", 0)
+        s.add(f"mem_error {low:x} {low + 4095:x} {resp}")
+    if faulted and fault == "decerr_ring":
+        ring_bytes = 16 << faulty.ring_log2
+        s.add(f"mem_error {faulty.ring_base:x} {faulty.ring_base + ring_bytes - 1:x} {RESP_DECERR}")
+    if faulted and fault == "flood":
+        # the flood's dropped frames leave unread range data that later frames write again
+        s.add(f"cube_ignore {faulty.cube_base[0]:x} {faulty.cube_base[1] + faulty.cube_span:x}")
+
+    s.add("print streaming the other heads")
+    for hs in good:
+        on(case, s, hs).stream("g", good_frames, hs.cfg)
+
+    if fault in ("markers", "stall"):
+        # the baseline sends the same frames one at a time, without their faults
+        faulty_stream_faults(case, s, t, faulty, strip=not faulted)
+    elif not faulted:
+        # baseline: the same head runs its normal frames
+        t.add(f"print head {faulty.head} running its normal frames")
+        t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames)
+        t.stream("f", faulty_frames, faulty.cfg)
+        case.plan.append(Batch(faulty.head, "f", faulty_frames, faulty.cfg,
+                               f"ring_h{faulty.head}_all.txt", 0))
+        case.frames_started[faulty.head] = faulty_frames
+        case.frames_done[faulty.head] = faulty_frames
+    elif fault in FATAL_KINDS:
+        t.add(f"print head {faulty.head} frames into a {fault.replace('_', ' on the ')} fault")
+        t.stream("f", faulty_frames, faulty.cfg)
+        t.poll_head_state(HEAD_HALTED, 200000)
+    elif fault == "flood":
+        flood = case.spec.get("flood", {"rate_msps": 0, "gap_percent": 0, "frame_gap": 0})
+        t.add(f"print head {faulty.head} flooding at one beat per cycle, its ring never read")
+        scene = case.out / f"scene_h{faulty.head}_flood.txt"
+        scene.write_text(faulty.scene_text(case.spec.get("flood_frames", 60), faulty.cfg,
+                                           stream=flood))
+        t.add(f"stream {faulty.head} {scene} {case.out / f'beats_h{faulty.head}_flood.txt'}")
+    elif fault in ("bucket", "overrun"):
+        t.add(f"print head {faulty.head} frames with its {fault} settings")
+        t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames if fault == "overrun" else 0)
+        t.stream("f", faulty_frames, faulty.cfg)
+        if fault == "overrun":
+            case.plan.append(Batch(faulty.head, "f", faulty_frames, faulty.cfg,
+                                   f"ring_h{faulty.head}_all.txt", 0))
+            case.frames_started[faulty.head] = faulty_frames
+            case.frames_done[faulty.head] = faulty_frames
+    elif fault != "none":
+        raise ValueError(f"unknown fault {fault}")
+
+    s.add(*[f"stream_wait {hs.head}" for hs in good])
+    s.add(*[f"ring_wait {hs.head}" for hs in good])
+    if fault in ("markers", "stall"):
+        pass
+    elif not faulted or fault == "overrun":
+        t.add(f"stream_wait {faulty.head}", f"ring_wait {faulty.head}")
+    elif fault == "flood":
+        t.add(f"stream_abort {faulty.head}")
+    else:
+        t.add(f"stream_wait {faulty.head}")
+
+    s.add("print checking that the other heads saw nothing of it")
+    for hs in good:
+        expect_good_head_clean(on(case, s, hs), hs)
+        s.add(f"irq_expect {hs.head} 0")
+    if faulted:
+        faulty_reported(case, s, t, faulty, fault, faulty_frames)
+    return s.ops
+
+
+def faulty_stream_faults(case, s, t, faulty, strip):
+    """Frames of the faulted head one at a time, with their stream faults unless stripped."""
+    sequence = case.spec["faulty_sequence"]
+    if strip:
+        sequence = [{} for _ in sequence]
+    kept = [i for i, item in enumerate(sequence) if not item.get("fault")
+            or not item.get("dropped", True)]
+    t.ring(f"ring_h{faulty.head}_all.txt", 0)
+    drops = {}
+    for i, item in enumerate(sequence):
+        name = f"f{i}"
+        fault = item.get("fault")
+        scene = case.out / f"scene_h{faulty.head}_{name}.txt"
+        if fault:
+            kind, cause = FAULTS[fault]
+            t.add(f"print head {faulty.head} frame {i}: {fault} at beat {item['beat']}")
+            scene.write_text(faulty.scene_text(1, faulty.cfg,
+                                               fault=(0, kind, item["beat"], item.get("value", 0))))
+        else:
+            t.add(f"print head {faulty.head} frame {i}: good")
+            scene.write_text(faulty.scene_text(1, faulty.cfg))
+        t.add(f"stream {faulty.head} {scene} {case.out / f'beats_h{faulty.head}_{name}.txt'}",
+              f"stream_wait {faulty.head}")
+        if i in kept:
+            case.plan.append(Batch(faulty.head, name, 1, faulty.cfg,
+                                   f"ring_h{faulty.head}_all.txt", i))
+            t.add(f"ring_start {faulty.head} {kept.index(i) + 1}", f"ring_wait {faulty.head}")
+            continue
+        drops[cause] = drops.get(cause, 0) + 1
+        t.poll("STATE", HEAD_RUN, 0x1FF, 40000)
+        t.add(f"cube_forget {faulty.cube_base[0]:x} {faulty.cube_base[1] + faulty.cube_span:x}")
+        t.add(f"apb_poll {t.addr('DROP_COUNT', cause):x} {drops[cause]:x} ffffffff 20000")
+        for other in range(7):
+            t.add(f"apb_r {t.addr('DROP_COUNT', other):x} {drops.get(other, 0):x} ffffffff")
+        t.expect("STATUS", STATUS_DROPPED, STATUS_DROPPED | STATUS_FATAL)
+        t.add(f"irq_expect {faulty.head} 1", "irq_safety_expect 0")
+        t.write("STATUS", STATUS_DROPPED)
+        t.add(f"irq_expect {faulty.head} 0")
+    case.frames_started[faulty.head] = len(sequence)
+    case.frames_done[faulty.head] = len(kept)
+    case.drops_expected[faulty.head] = drops
+
+
+def faulty_reported(case, s, t, faulty, fault, frames):
+    """The faulted head's state, status, counters and interrupts as the specification gives them."""
+    h = faulty.head
+    if fault in FATAL_KINDS:
+        # head-fatal: abort, drain, halt, reported in both status registers and both interrupts
+        t.add("wait 200", f"axi_quiet {h} 1")
+        t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * h), 3 << (2 * h))
+        t.expect("STATE", HEAD_HALTED, 0xFF)
+        t.expect_sup("SAFETY_STATUS", 1 << h, 0xFFF)
+        t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE,
+                 STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | 1)
+        t.expect("FRAMES_DONE", 0)
+        t.add(f"irq_expect {h} 1", "irq_safety_expect 1")
+        case.unchecked_heads = {h}
+        # later frame starts find the head draining (cause 6) or halted (not counted)
+        for cause in range(6):
+            t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
+    elif fault == "flood":
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
+        t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT)
+        for name in ("FRAMES_STARTED", "FRAMES_DONE", "RING_DROPS", "SUMMARY_DROPS"):
+            t.probe(f"flood_{name.lower()}", name)
+        for cause in range(7):
+            t.add(f"apb_probe flood_drop{cause} {t.addr('DROP_COUNT', cause):x}")
+        case.unchecked_heads = {h}
+        case.plan_checks.append(lambda: check_flood_counts(case, h))
+    elif fault == "bucket":
+        # a starved job bucket only holds the head's own jobs back: no error of any kind
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT)
+        t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
+        t.probe("bucket_frames_done", "FRAMES_DONE")
+        # its later frames find no free slot, and nothing else is dropped
+        for cause in range(6):
+            t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
+        case.unchecked_heads = {h}
+        case.plan_checks.append(lambda: check_starved(case, h, frames))
+    elif fault == "overrun":
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DROPPED)
+    else:
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE)
+        t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
+
+
+def check_flood_counts(case, head):
+    """Every frame start of the flooding head is accepted or refused for want of a slot, and no
+    frame completes, since its ring is never read."""
+    probes = read_probes(case)["reg"]
+    values = {k[len("flood_"):]: v for k, v in probes.items() if k.startswith("flood_")}
+    path = case.out / f"beats_h{head}_flood.txt"
+    if not path.exists() or "frames_started" not in values or "drop6" not in values:
+        case.log("  flood: no beat log or counter probes of the flooding head")
+        return 1
+    starts = sum(int(line.split()[0], 16) & 1 for line in path.read_text().splitlines())
+    case.log("  flooding head: " + ", ".join(f"{k} {v}" for k, v in values.items()))
+    counted = values["frames_started"] + values["drop6"]
+    case.log(f"  flooding head: {starts} frame starts sent, {values['frames_started']} accepted and "
+             f"{values['drop6']} refused for want of a slot")
+    return 0 if counted == starts and starts > 0 else 1
+
+
+def check_starved(case, head, frames):
+    """A starved job bucket must hold the head's frames back: fewer of them finish than sent."""
+    done = read_probes(case)["reg"].get("bucket_frames_done")
+    if done is None:
+        case.log("  bucket: no FRAMES_DONE probe")
+        return 1
+    case.log(f"  starved head {head}: {done} of {frames} frames done")
+    if done >= frames:
+        case.log("  bucket: every frame of the starved head finished, so the bucket held nothing back")
+        return 1
+    return 0
+
+
+def compare_with_baseline(base, fault):
+    """The other heads' records bit-identical to the baseline and their latency per frame
+    within the requirement's growth."""
+    errors = 0
+    faulty_head = base.spec["faulty_head"]
+    frames = base.spec["good_frames"]
+    good = [hs for hs in base.heads if hs.head != faulty_head]
+    for hs in good:
+        name = f"ring_h{hs.head}_all.txt"
+        a = (base.out / name).read_text().split() if (base.out / name).exists() else None
+        b = (fault.out / name).read_text().split() if (fault.out / name).exists() else None
+        if a is None or b is None or a != b or not a:
+            base.log(f"  head {hs.head}: ring entries differ from the baseline "
+                     f"({len(a or [])} in the baseline, {len(b or [])} in the faulted run)")
+            errors += 1
+        else:
+            base.log(f"  head {hs.head}: {len(a)} ring entries bit-identical to the baseline")
+    lat_base = frame_latencies(base, good, frames)
+    lat_fault = frame_latencies(fault, good, frames)
+    if lat_base is None or lat_fault is None:
+        return errors + 1
+    worst = -100.0
+    for hs in good:
+        h = hs.head
+        growth = [100.0 * (f - b) / b for b, f in zip(lat_base[h], lat_fault[h])]
+        worst = max(worst, max(growth))
+        base.log(f"  head {h} latency per frame, baseline {lat_base[h]}, faulted run "
+                 f"{lat_fault[h]} cycles, growth {', '.join(f'{g:+.1f} %' for g in growth)}")
+        if max(growth) > GROWTH_LIMIT:
+            errors += 1
+    base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
+             f"(limit +{GROWTH_LIMIT:.0f} %)")
+    return errors
+
+
+FOUR_FLOWS = {
+    "uc2": flow_uc2,
+    "peak": flow_peak,
+    "isolation4": flow_isolation4,
+}
