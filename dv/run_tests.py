@@ -40,6 +40,13 @@ def test_list(build):
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
                  "slow_memory"):
         tests.append((f"top_{name}", case_command(build, name), 900))
+    for name, limit in (("uc2_four_heads", 1800), ("peak_rate", 1200), ("doppler_mixed_sizes", 600),
+                        ("isolation4_markers", 900), ("isolation4_stall", 900),
+                        ("isolation4_slverr", 900), ("isolation4_decerr", 900),
+                        ("isolation4_decerr_ring", 900), ("isolation4_firewall", 900),
+                        ("isolation4_bucket", 900), ("isolation4_overrun", 900),
+                        ("isolation4_flood", 900)):
+        tests.append((f"top_{name}", case_command(build, name), limit))
     return tests
 
 
