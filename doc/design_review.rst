@@ -27,8 +27,10 @@ none exists yet.
        back. The stream bucket throttles only the head's own cube-writer
        segments. The commit check requires job buckets deeper than the
        largest job.
-     - planned: isolation test with a starved bucket and a fabric unit test.
-       The buckets are not built yet.
+     - ``top_isolation4_bucket`` (a job bucket that pays for one tile, four
+       heads, against a baseline with the bucket at its highest rate). It
+       fails until the buckets are built, because the starved head finishes
+       every frame. The fabric unit test is not written
    * - R2
      - A soft reset lands after a Doppler tile's reads have returned and
        before its write-back. The drain sees nothing outstanding, the slot is
@@ -86,8 +88,13 @@ none exists yet.
      - The write arbiter counts beats and guarantees the cube writer 80% of
        write beats while it has segments ready. The other clients hold at
        most 8 of the 32 write slots.
-     - ``unit_fabric`` (81.6% of write beats while backlogged). The
-       four-head peak-rate stress test is not written
+     - ``unit_fabric`` (81.6% of write beats while backlogged).
+       ``top_peak_rate`` (four heads at 16 RX and 40 Msps with write-back and
+       gathers running) fails: head 2 at 64 x 128 drops two of its three
+       frames for buffer overflow and its slot stays ABORTING. The 80% share
+       is not checked there, since the cube writer's waiting state is not
+       visible at the ports. In windows with the W channel at least 90% busy
+       and other clients writing, the cube writer had 68.7% of the beats
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
@@ -101,8 +108,13 @@ none exists yet.
      - serious
      - Shares are measured as engine time while the heads are backlogged,
        with backlog-gated counters.
-     - ``unit_sched`` share measurements. The use case 2 test is not
-       written
+     - ``unit_sched`` share measurements. ``top_uc2_four_heads`` (weights
+       4:2:1:1, ten frames) fails the share target. Its backlog windows end
+       when the first head runs out of tiles, about four rounds after they
+       open, and the Doppler shares are 0.4925, 0.2687, 0.1194 and 0.1194
+       (head 1 +7.5%), the angle shares 0.4283, 0.2933, 0.1462 and 0.1322.
+       The counters and the testbench's measurement at the ports agree
+       exactly
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000
@@ -110,8 +122,9 @@ none exists yet.
      - minor
      - Angle engine target of at most 200 cycles per cell at ``N_az = 64``
        with 8 occupied rows.
-     - ``unit_angle`` (128 cycles per cell). The use case 2 latency test is
-       not written
+     - ``unit_angle`` (128 cycles per cell). ``top_uc2_four_heads``: the
+       worst of forty frames takes 196,369 cycles from last chirp to summary
+       (head 0 on the CI scene at most 155,262), against 600,000
    * - C1
      - A head abort reports the drain while a Doppler tile of the head is
        still in the engine with nothing outstanding on AXI. The slot is
@@ -131,7 +144,9 @@ none exists yet.
        fits in the rest of the turn, and nothing is lent to another head. The
        use case 2 budget already assumes quarter shares.
      - ``unit_sched`` (quiet head's latency +0.0% under another head's
-       flood)
+       flood). At the top level, ``top_isolation4_flood`` measures up to
+       +58.3% per frame against the flooding head's normal frames, and the
+       other use case 3 tests up to +49.9%
    * - C3
      - Settings written between a commit and the frame start that takes it
        mix into the frame, so a frame runs with half of the next set.

@@ -402,12 +402,156 @@ written.
        refused for want of a slot (``DROP_COUNT[6]``)
      - Use case 3, flood, latency measurement
 
+Four heads
+~~~~~~~~~~
+
+The tests below run four heads of different sizes and weights at once. Their
+transceivers draw samples and pacing from generators of their own
+(``+sensor_seed``), restarted for each scene, so a head's stimulus does not
+depend on the traffic of the others. The testbench writes a trace of every
+AXI handshake and of the chirp ends of every head (``+axi_trace``), from
+which the measurements below are taken at the ports. In the use case 3
+tests the memory also draws its ready, latency and ordering choices from
+hashes of the cycle and of each ID's own transaction count
+(``+mem_hashed``), so a head's memory timing changes only when its own
+requests do. Latency is counted from
+a frame's end beat to the write of its summary record, which follows its last
+point record.
+
+Each use case 3 test runs the scene twice. The baseline run is the same
+scene with the faulted head enabled, with the same weight, running its normal
+frames. The faulted run differs from it only in the fault. The test then
+requires the other three heads' ring entries to be bit-identical between the
+two runs (and equal to the model's in both) and the latency of each of their
+frames to grow by at most 5 % against the same frame of the baseline. Every
+frame's growth is printed. The four heads are
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head
+     - Size (``N`` x ``N_c`` x RX, TX, ``B``)
+     - Weight (range, Doppler, angle)
+     - Frames
+   * - 0
+     - 64 x 32 x 1, 3 TX, 8 bands
+     - 1
+     - 3 or 4 at 40 Msps, 20,000 cycles apart
+   * - 1 (faulted)
+     - 64 x 32 x 4, 1 TX, 2 bands
+     - 1
+     - 3 at 40 Msps, or the fault's sequence
+   * - 2
+     - 128 x 32 x 2, 3 TX, 4 bands
+     - 2
+     - 3 or 4 at 40 Msps, 20,000 cycles apart
+   * - 3
+     - 64 x 64 x 8, 2 TX, 4 bands
+     - 3
+     - 3 or 4 at 40 Msps, 10,000 cycles apart
+
+In every faulted run the other heads' ``STATUS`` must show no drop, fatal
+error or drain, their ``SAFETY_STATUS`` bits and interrupts must stay clear,
+and their counters must equal the frames sent and written. Every head has
+``IRQ_ENABLE`` set for drops, fatal errors and drain timeouts and
+``SAFETY_IRQ_ENABLE`` for every bit. A head-fatal fault must leave the faulted
+head HALTED with both slots FREE, ``SAFETY_STATUS`` bit ``h``, ``STATUS`` fatal
+and drain done, ``FRAMES_DONE`` zero, no drop count other than cause 6, both
+interrupt lines high, and no open transaction or request of the head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_uc2_four_heads``
+     - Use case 2. Head 0 on the CI scene (256 x 64 x 16, 3 TX, 256
+       detections per frame at far range), head 1 at 128 x 128 x 8 (2 TX, 128
+       detections), head 2 at 64 x 128 x 8 (3 TX, 20 Msps, about 70
+       detections), head 3 at 512 x 32 x 4 (1 TX, 64 detections), weights 4,
+       2, 1 and 1, so that each head's tiles and cells fill its share of a
+       round. Five frames with aligned frame starts, then five with starts
+       43,000 cycles apart. Memory with 70 % ready and 10 to 80 cycles of
+       latency
+     - Records exact. Every frame of every head within 600,000 cycles from
+       last chirp to summary. Doppler and angle shares from the backlog-gated
+       counters within ±5 % of the weight's share. The Doppler share measured
+       at the ports (a head's tiles wait from its frame's last cube write
+       response, a tile is taken at its first read burst, a tile counts when
+       every head has one waiting) within ±5 % of the weight's share and
+       within 0.02 of the counters' share. ``DOPPLER_TIME`` and
+       ``ANGLE_TIME`` equal to the work done (tiles, and records from the
+       rings), counted as the case's ``engine_time`` names
+     - Use case 2, R10, R11
+   * - ``top_peak_rate``
+     - Four heads at 16 RX and 40 Msps (256 x 32, 128 x 64, 64 x 128 and
+       256 x 32 with 6 TX), three frames each with 50,000 cycles between
+       frames, so that each frame's Doppler write-back and gathers run during
+       the next frame's chirps. Memory always ready with 10 to 80 cycles of
+       latency
+     - No frame dropped, records exact. The cube writer's share of W beats
+       while it has segments ready must be at least 80 %, but its ready
+       state is not visible at the ports and no internal signal for it is
+       documented, so this condition is reported as not checked and fails the
+       test. For information the test prints the cube writer's share of W
+       beats in windows of 1,024 cycles with the W channel at least 90 % busy
+       and other clients writing
+     - R8
+   * - ``top_doppler_mixed_sizes``
+     - Two heads, one frame each with aligned starts: 64 x 256 x 4 (5 TX in 8
+       bands) and 512 x 32 x 4 (1 TX in 2 bands), weights 1 and 1, the head
+       2 and head 3 settings of an earlier use case 2 scene
+     - Records exact, no drop
+     - Doppler tiles of different chirp counts in one engine
+   * - ``top_isolation4_markers``
+     - Head 1 sends 7 frames one at a time: good, a chirp start at chirp 3 RX
+       2, good, a chirp cut after beat 9 of chirp 5 RX 3, good, a link error
+       at chirp 10, good. The other heads send 4 frames
+     - Drop counts by cause after each faulted frame, ``STATUS`` drop bit and
+       the head's interrupt, cleared by W1C. Head 1's good frames exact
+     - Use case 3, malformed markers
+   * - ``top_isolation4_stall``
+     - ``stall_timeout`` 64 on head 1. A good frame, a pause of 900 cycles, a
+       stop of 3,000 cycles at chirp 7, a good frame
+     - The paused frame is kept, the stopped one dropped with cause 4 alone
+     - Use case 3, stalled stream
+   * - ``top_isolation4_slverr``, ``top_isolation4_decerr``
+     - SLVERR or DECERR for the second 4 KB of head 1's cube buffer 0
+     - Head-fatal as above
+     - Use case 3, SLVERR and DECERR on the cube
+   * - ``top_isolation4_decerr_ring``
+     - DECERR for the whole of head 1's ring
+     - Head-fatal as above
+     - DECERR on the ring
+   * - ``top_isolation4_firewall``
+     - Head 1's ring placed right past the end of its window, which the
+       configuration check does not look at
+     - Head-fatal as above, with no ring write of the head on the port
+     - Firewall violation
+   * - ``top_isolation4_bucket``
+     - Head 1's job bucket enabled with a refill of one byte per 16 cycles and
+       a depth of 65,536 bytes, which pays for one tile. The baseline refills
+       it at 65,535 bytes per 16 cycles
+     - Head 1 stays in RUN with no fatal error and fewer frames done than
+       sent, drop counts only of cause 6
+     - R1, starved bucket
+   * - ``top_isolation4_overrun``
+     - Head 1 at 64 x 128 x 1 with 7 TX in 8 bands at 160 Msps, whose VC
+       write-back holds the Doppler engine about 7,200 cycles per tile
+       against a charge of 2,050. The baseline runs head 1's normal settings
+     - Head 1's records exact in both runs
+     - Head whose jobs overrun
+   * - ``top_isolation4_flood``
+     - Head 1 streams one beat per cycle back to back into a ring that is
+       never read, for as long as the other heads run
+     - Every frame start of head 1 accepted or refused for want of a slot,
+       head 1 in RUN with no fatal error
+     - Use case 3, flood
+
 Not covered yet
 ---------------
 
 These are not written yet and are listed in the README's known issues:
-use case 2 (four heads, latency and shares), the use case 3 latency limit
-of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
-and with a firewall violation, use case 5 (interference), the cube writer's
-share of write beats at peak input (R8), and the use case 2 latency
-measurement (R10, R11).
+use case 5 (interference).

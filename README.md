@@ -106,6 +106,11 @@ Only what runs in `make test` or `make model` is listed here.
 | Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 196,369 cycles (head 0: 155,262) | `make test` (top_uc2_four_heads) |
+| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, counters and ports alike | ±5% of weight | 0.4925, 0.2687, 0.1194, 0.1194 (missed) | `make test` (top_uc2_four_heads) |
+| Use case 2 angle shares while backlogged, weights 4:2:1:1, counters | ±5% of weight | 0.4283, 0.2933, 0.1462, 0.1322 (missed) | `make test` (top_uc2_four_heads) |
+| Four heads at 16 RX and 40 Msps with write-back running, frames dropped | none | 2 of 12 (head 2, overflow) | `make test` (top_peak_rate) |
+| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normally | at most +5% | markers +21.5%, stall +11.9%, SLVERR +46.5%, DECERR +46.5%, DECERR on the ring +49.9%, firewall +49.9%, flood +58.3% | `make test` (top_isolation4_*) |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
@@ -123,7 +128,8 @@ Features not built yet:
 
 - Token buckets (stream and job) are not built. Their registers are stored
   and the fabric's and scheduler's gates are always open, so review finding R1
-  has no fix or test yet.
+  has no fix yet. Its test (`top_isolation4_bucket`) fails because the
+  starved head finishes every frame.
 - Interference detection and tapered zeroing are not built (a taper of one
   sits in their place). The configuration check refuses `intf_enable`, and use
   case 5 is not tested.
@@ -140,16 +146,23 @@ Features not built yet:
 
 Tests not written yet:
 
-- Use case 2 (four heads, latency and shares over ten frames), the four-head
-  peak-rate write stress of R8, and the top-level latency measurements of R10
-  and R11. Use case 3 is tested with two heads for malformed markers, a
-  stalled stream, SLVERR on a cube and a flooding head. DECERR, a firewall
-  violation and more than two heads are not.
-- The other head's latency under a fault is measured only in the flood test,
-  against a run with the flooding head disabled: +52% (3,351 against 2,202
-  cycles from frame end to summary). That comparison also changes the
-  scheduler from one enabled head to reserved turns for two, so it does not
-  isolate the fault's effect. No fair reference run exists yet.
+- Use case 3 with four heads fails the requirement's 5 % latency limit in
+  every case that changes the faulted head's load (figures under Measured
+  results). The other heads' records are bit-identical to the baseline run
+  in every case, and the faulted head is drained and reported as the
+  specification says. Frames that end before the fault show 0.0 % growth, so
+  the growth comes from the fault and not from the memory's timing. Two
+  causes follow from the specification's turn rules (reasoned, not observed
+  inside the design). A halted or draining head has no turn, so the round
+  shortens and the other heads' turns move (SLVERR, DECERR, firewall). A turn
+  timer counts only cycles in which the engine is ready, so a head's turn
+  lasts longer in wall-clock time while its own jobs hold the engine, and a
+  head that stops sending work (dropped frames, a stall, a flood) shortens
+  its turns and moves the others'. Latency then moves by up to half a round
+  either way. The token-bucket and charged-as-used changes keep both rules.
+- The flood's growth against the fair baseline (the flooding head enabled
+  and running its normal frames) is +58.3 %, against +52 % measured before
+  against a run with that head disabled.
 - Three cases found by the ownership model (a frame-end marker before the
   last fence, a second frame during the first frame's last writes, both slots
   written) have no top-level test of their own.
@@ -164,6 +177,20 @@ Tests not written yet:
   overlapping write-backs. It may be equivalent, which is not proved. It is
   listed in `dv/mutants/known_survivors.txt` and does not fail
   `make mutants`.
+
+Failing tests, listed in `dv/tests/known_failures.txt`:
+
+- The Doppler engine stops when tiles of 256 chirps (64 x 256 x 4, 5 TX in
+  8 bands) and of 32 chirps (512 x 32 x 4, 1 TX) are interleaved: no AXI
+  request follows after about 229,000 cycles (`top_doppler_mixed_sizes`).
+  The overrun test's faulted run (128-chirp tiles of one RX beside the other
+  heads) stops the same way.
+- At peak input head 2 (64 x 128, 16 RX) drops two frames for buffer
+  overflow, and its aborted slot stays ABORTING (`top_peak_rate`).
+- Use case 2 misses the share target as given above, and every use case 3
+  test with four heads misses the 5 % latency limit.
+- The starved-bucket and overrunning-head tests need the token buckets and
+  the engine time charged as used.
 
 Known weaknesses of the design:
 
