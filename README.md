@@ -146,23 +146,6 @@ Features not built yet:
 
 Tests not written yet:
 
-- Use case 3 with four heads fails the requirement's 5 % latency limit in
-  every case that changes the faulted head's load (figures under Measured
-  results). The other heads' records are bit-identical to the baseline run
-  in every case, and the faulted head is drained and reported as the
-  specification says. Frames that end before the fault show 0.0 % growth, so
-  the growth comes from the fault and not from the memory's timing. Two
-  causes follow from the specification's turn rules (reasoned, not observed
-  inside the design). A halted or draining head has no turn, so the round
-  shortens and the other heads' turns move (SLVERR, DECERR, firewall). A turn
-  timer counts only cycles in which the engine is ready, so a head's turn
-  lasts longer in wall-clock time while its own jobs hold the engine, and a
-  head that stops sending work (dropped frames, a stall, a flood) shortens
-  its turns and moves the others'. Latency then moves by up to half a round
-  either way. The token-bucket and charged-as-used changes keep both rules.
-- The flood's growth against the fair baseline (the flooding head enabled
-  and running its normal frames) is +58.3 %, against +52 % measured before
-  against a run with that head disabled.
 - Three cases found by the ownership model (a frame-end marker before the
   last fence, a second frame during the first frame's last writes, both slots
   written) have no top-level test of their own.
@@ -184,11 +167,32 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   8 bands) and of 32 chirps (512 x 32 x 4, 1 TX) are interleaved: no AXI
   request follows after about 229,000 cycles (`top_doppler_mixed_sizes`).
   The overrun test's faulted run (128-chirp tiles of one RX beside the other
-  heads) stops the same way.
+  heads) also stops, with no summary after about 131,000 cycles. It was not
+  analysed further.
 - At peak input head 2 (64 x 128, 16 RX) drops two frames for buffer
   overflow, and its aborted slot stays ABORTING (`top_peak_rate`).
-- Use case 2 misses the share target as given above, and every use case 3
-  test with four heads misses the 5 % latency limit.
+- Use case 2 misses the share target as given above. Its backlog windows
+  end when the first head runs out of tiles, about four rounds after they
+  open, so the partial rounds at the ends of each window count for some
+  heads and not for others (reasoned from the specification's counter rule,
+  with counters and ports agreeing exactly).
+- Use case 3 with four heads fails the requirement's 5% latency limit in
+  every case that changes the faulted head's load (figures under Measured
+  results). The other heads' records are bit-identical to the baseline run
+  in every case, and the faulted head is drained and reported as the
+  specification says. Frames that end before the fault show 0.0% growth, so
+  the growth comes from the fault and not from the memory's timing. Two
+  causes follow from the specification's turn rules (reasoned, not observed
+  inside the design). A halted or draining head has no turn, so the round
+  shortens and the other heads' turns move (SLVERR, DECERR, firewall). A turn
+  timer counts only cycles in which the engine is ready, so a head's turn
+  lasts longer in wall-clock time while its own jobs hold the engine, and a
+  head that stops sending work (dropped frames, a stall, a flood) shortens
+  its turns and moves the others'. The token-bucket and charged-as-used
+  specification keeps both rules.
+- The flood's growth against the fair baseline (the flooding head enabled
+  and running its normal frames) is +58.3%, against +52% measured before
+  against a run with that head disabled.
 - The starved-bucket and overrunning-head tests need the token buckets and
   the engine time charged as used.
 
