@@ -414,9 +414,11 @@ which the measurements below are taken at the ports. In the use case 3
 tests the memory also draws its ready, latency and ordering choices from
 hashes of the cycle and of each ID's own transaction count
 (``+mem_hashed``), so a head's memory timing changes only when its own
-requests do. Latency is counted from
-a frame's end beat to the write of its summary record, which follows its last
-point record.
+requests do. Latency is counted from a frame's end beat to the write of its
+summary record, which follows its last point record. The Doppler tile-rate
+checker is switched off in these tests (``+tile_rate_unchecked``), because
+four heads sharing a memory with random ready make the tile rate a memory
+figure. It fired in the first runs of the use case 2 and peak-rate scenes.
 
 Each use case 3 test runs the scene twice. The baseline run is the same
 scene with the faulted head enabled, with the same weight, running its normal
@@ -472,8 +474,8 @@ interrupt lines high, and no open transaction or request of the head.
        detections), head 2 at 64 x 128 x 8 (3 TX, 20 Msps, about 70
        detections), head 3 at 512 x 32 x 4 (1 TX, 64 detections), weights 4,
        2, 1 and 1, so that each head's tiles and cells fill its share of a
-       round. Five frames with aligned frame starts, then five with starts
-       43,000 cycles apart. Memory with 70 % ready and 10 to 80 cycles of
+       round. Frames 60,000 cycles apart, five with aligned frame starts,
+       then five with starts 43,000 cycles apart. Memory with 70 % ready and 10 to 80 cycles of
        latency
      - Records exact. Every frame of every head within 600,000 cycles from
        last chirp to summary. Doppler and angle shares from the backlog-gated
