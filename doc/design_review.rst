@@ -114,7 +114,9 @@ none exists yet.
        open, and the Doppler shares are 0.4925, 0.2687, 0.1194 and 0.1194
        (head 1 +7.5%), the angle shares 0.4283, 0.2933, 0.1462 and 0.1322.
        The counters and the testbench's measurement at the ports agree
-       exactly
+       exactly. The tile order at the ports shows full rounds of four, two,
+       one and one tiles, so the miss comes from the partial rounds at the
+       ends of each backlog window
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000

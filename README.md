@@ -174,8 +174,9 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
 - Use case 2 misses the share target as given above. Its backlog windows
   end when the first head runs out of tiles, about four rounds after they
   open, so the partial rounds at the ends of each window count for some
-  heads and not for others (reasoned from the specification's counter rule,
-  with counters and ports agreeing exactly).
+  heads and not for others. The counters and the ports agree exactly, and
+  the tile order at the ports shows full rounds of four, two, one and one
+  tiles.
 - Use case 3 with four heads fails the requirement's 5% latency limit in
   every case that changes the faulted head's load (figures under Measured
   results). The other heads' records are bit-identical to the baseline run
