@@ -345,12 +345,8 @@ class Case:
         self.out = self.build / self.name if run is None else self.build / self.name / run
         self.out.mkdir(parents=True, exist_ok=True)
         self.seed = seed_override if seed_override is not None else self.spec.get("seed", 1)
-        stimulus_seed = self.seed
-        # a run may draw its memory timing from another seed, the stimulus staying the same
-        if run is not None and f"{run}_seed" in self.spec:
-            self.seed = self.spec[f"{run}_seed"]
         self.regs = RegisterMap(ROOT / "sw" / "sfr_regs.h")
-        self.heads = [HeadSetup(h, stimulus_seed) for h in self.spec["heads"]]
+        self.heads = [HeadSetup(h, self.seed) for h in self.spec["heads"]]
         self.flow = self.spec.get("flow", "normal")
         self.batches = []
         self.plan = None

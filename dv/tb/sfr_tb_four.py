@@ -435,7 +435,7 @@ def flow_isolation4(case):
     fault = case.spec["fault"]
     faulty = next(hs for hs in case.heads if hs.head == case.spec["faulty_head"])
     good = [hs for hs in case.heads if hs is not faulty]
-    faulted = case.run == "fault" and fault != "none"
+    faulted = case.run == "fault"
     good_frames = case.spec["good_frames"]
     faulty_frames = case.spec.get("faulty_frames", 1)
     s = start_all(case)
@@ -496,7 +496,7 @@ def flow_isolation4(case):
                                    f"ring_h{faulty.head}_all.txt", 0))
             case.frames_started[faulty.head] = faulty_frames
             case.frames_done[faulty.head] = faulty_frames
-    elif fault != "none":
+    else:
         raise ValueError(f"unknown fault {fault}")
 
     s.add(*[f"stream_wait {hs.head}" for hs in good])
