@@ -125,6 +125,13 @@ module sfr_tb_axi_mem
   int unsigned     outstanding_writes;
   int unsigned     outstanding_reads;
 
+  // With +mem_hashed every random choice is a hash of the cycle, or of the ID and its own
+  // transaction count, so one head's traffic never changes another head's memory timing.
+  bit              hashed;
+  longint unsigned hash_seed;
+  int unsigned     id_writes [longint unsigned];
+  int unsigned     id_reads [longint unsigned];
+
   int unsigned w_beat_index;
   int          b_pick;
   int          r_pick;
@@ -153,6 +160,8 @@ module sfr_tb_axi_mem
     allow_rewrite = $test$plusargs("mem_allow_rewrite");
     check_cube = !$test$plusargs("mem_no_cube_check");
     if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
+    hashed = $test$plusargs("mem_hashed");
+    hash_seed = 64'(seed);
     cube_log = 0;
     summary_log = 0;
     error_count = 0;
@@ -193,15 +202,41 @@ module sfr_tb_axi_mem
     if (error_count <= 20) $display("%t MEM ERROR: %s", $time, message);
   endfunction
 
-  function automatic bit chance(input int unsigned percent);
-    return ($urandom % 100) < percent;
+  function automatic int unsigned mix(input longint unsigned a, input longint unsigned b);
+    longint unsigned z;
+    z = hash_seed * 64'h9e37_79b9_7f4a_7c15 + a * 64'hbf58_476d_1ce4_e5b9 + b;
+    z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
+    z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
+    return 32'(z ^ (z >> 31));
   endfunction
 
-  function automatic longint unsigned latency();
+  // Draw for a channel in this cycle
+  function automatic int unsigned draw(input int unsigned channel);
+    return hashed ? mix(cycle, 64'(channel)) : $urandom;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent, input int unsigned channel);
+    return (draw(channel) % 100) < percent;
+  endfunction
+
+  // Latency of a transaction, hashed from its ID and its count within that ID and direction
+  function automatic longint unsigned latency(input logic [AXI_ID_W-1:0] id, input bit write);
     int unsigned span;
     int unsigned value;
+    int unsigned count;
     span = latency_max - latency_min + 1;
-    value = latency_min + $urandom % span;
+    if (!hashed) begin
+      value = latency_min + $urandom % span;
+      return longint'(value);
+    end
+    if (write) begin
+      count = id_writes.exists(64'(id)) ? id_writes[64'(id)] : 0;
+      id_writes[64'(id)] = count + 1;
+    end else begin
+      count = id_reads.exists(64'(id)) ? id_reads[64'(id)] : 0;
+      id_reads[64'(id)] = count + 1;
+    end
+    value = latency_min + mix(64'(id) * 2 + 64'(write), 64'(count) + 64'h1_0000_0000) % span;
     return longint'(value);
   endfunction
 
@@ -513,7 +548,7 @@ module sfr_tb_axi_mem
       if (oldest && b_pending[i].complete && b_pending[i].due <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom % candidates.size()];
+    return candidates[draw(5) % candidates.size()];
   endfunction
 
   function automatic int pick_r();
@@ -527,7 +562,7 @@ module sfr_tb_axi_mem
       if (oldest && r_pending[i].due <= cycle) candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom % candidates.size()];
+    return candidates[draw(6) % candidates.size()];
   endfunction
 
   // Channel behaviour
@@ -587,7 +622,7 @@ module sfr_tb_axi_mem
           pend.id = cmd.id;
           pend.resp = resp;
           // Slow responses of one client alone make its transactions overlap
-          pend.due = cycle + latency() + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
+          pend.due = cycle + latency(cmd.id, 1'b1) + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
           pend.seq = seq_counter;
           pend.first_key = longint'(cmd.addr) >> 5;
           pend.client = cmd.id[AXI_ID_W-1 -: 2];
@@ -646,7 +681,7 @@ module sfr_tb_axi_mem
         burst.len  = int'(arlen);
         burst.beat = 0;
         burst.resp = response_for(araddr, int'(arlen));
-        burst.due  = cycle + latency() + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
+        burst.due  = cycle + latency(arid, 1'b0) + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
         if (ar_log != 0) begin
           $fdisplay(ar_log, "%0d %0d %h %0d %0d", arid[AXI_ID_W-1 -: 2], arid[HEAD_W-1:0], araddr,
                     arlen, cycle);
@@ -671,7 +706,7 @@ module sfr_tb_axi_mem
       end
       if (!rvalid || rready) begin
         int pick;
-        pick = chance(ready_percent) ? pick_r() : -1;
+        pick = chance(ready_percent, 3) ? pick_r() : -1;
         if (pick >= 0) begin
           longint unsigned key;
           key = (longint'(r_pending[pick].addr) >> 5) + longint'(r_pending[pick].beat);
@@ -688,9 +723,9 @@ module sfr_tb_axi_mem
       end
 
       // random ready on the request channels
-      awready <= chance(ready_percent);
-      wready  <= chance(ready_percent);
-      arready <= chance(ready_percent);
+      awready <= chance(ready_percent, 0);
+      wready  <= chance(ready_percent, 1);
+      arready <= chance(ready_percent, 2);
     end
   end
 
