@@ -492,6 +492,10 @@ The check refuses a set unless all of these hold:
 * Both cube buffers are 4 KB aligned, inside the head's window and do not
   overlap each other or the ring.
 * ``stall_timeout`` is not zero.
+* When the head's job bucket is enabled, ``JOB_DEPTH`` is at least the byte
+  cost of the set's Doppler tile, of its angle cell and of a frame-end marker
+  (see `Token buckets`_), with the enable bit and depth as they are in the
+  cycle of the check.
 
 Registers
 ---------

@@ -22,8 +22,8 @@ Units
    * - Scheduler
      - ``sfr_sched``
      - Frame slots with state, epoch, frame number and snapshot, dispatch
-       to the range pipelines, Doppler and angle engines, admission, deadline
-       monitors, engine-time counters
+       to the range pipelines, Doppler and angle engines, admission, job
+       buckets, turn debts, deadline monitors, engine-time counters
    * - Ingest
      - ``sfr_ingest``
      - Stream checks, channel-chirp buffers, DC estimate, range window table,
@@ -50,8 +50,9 @@ Units
      - Record staging, ring writes, summaries, write pointers
    * - Memory fabric
      - ``sfr_fabric``
-     - Read and write arbiters, AXI IDs, outstanding limits, firewall,
-       token buckets, outstanding counts per slot, error attribution
+     - Read and write arbiters, AXI IDs, outstanding limits, firewall and
+       local error completions, stream buckets, outstanding counts per slot,
+       error attribution
 
 Internal interface rules
 ------------------------
@@ -101,6 +102,19 @@ Purge
 drop queued work of the head that has not started (ingest buffers, cell
 queues, record staging) and hold no new work of the head. Work already in an
 engine finishes and is discarded by its stale epoch.
+
+Hold reports
+~~~~~~~~~~~~
+
+The Doppler and angle engines report every job they took back to the
+scheduler exactly once, with the job's hold time as the interface
+specification defines it (the busier of the engine's two serial stages, in
+cycles of work). ``doppler_sched_hold_valid`` pulses in the cycle after a tile
+retires, with ``doppler_sched_hold`` carrying the tile's tag and the cycle
+count. ``angle_sched_hold_valid`` pulses in the cycle after an item's last
+azimuth beat, with ``angle_sched_hold`` carrying the head, the marker bit and
+the cycle count. Both counts are 16 bits and saturate. Reports of one engine
+leave in the order in which the jobs were accepted.
 
 Range FFT
 ---------
@@ -751,6 +765,8 @@ Limits
   per cycle. Tiles with many transmitters then take longer than their
   transform time. For example ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
   seven transmitters need about 14,300 cycles per full tile instead of 4,096.
+  The tile's hold report carries the extraction count, so the head pays the
+  difference from its own later turns.
 * The tile height comes from ``sfr_tile_log2``, which assumes 16,384 samples
   per tile. A build with a smaller ``TILE_SIZE`` is only correct for
   settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
@@ -976,6 +992,88 @@ Limits
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
 * The RAMs are sized for ``NUM_HEADS_MAX`` heads whatever ``NUM_HEADS`` is.
+
+Scheduler
+---------
+
+The scheduler (``sfr_sched``) holds the frame slots of every head in
+``sfr_sched_head``, dispatches range work through the work-conserving round
+robin of ``sfr_sched_range``, and runs one reserved round robin
+``sfr_sched_dwrr`` for each of the Doppler and angle engines. The job buckets
+sit in ``sfr_sched_bucket`` and the engine-time counters in
+``sfr_sched_stats``.
+
+Turn timer and debt
+~~~~~~~~~~~~~~~~~~~
+
+Each reserved round robin keeps the turn position, a signed 22-bit turn timer
+and a signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are
+computed in a three-stage pipeline from the weight registers, so a weight
+reaches the start rule three cycles after it is written. The start rule is
+evaluated in the last cycle of the previous turn, from the registered debt of
+the next head and the remainder of the ending turn, and the timer and debt are
+loaded at the clock edge that starts the turn. A skipped turn holds the
+position for one cycle, like a head without a turn.
+
+Hold reports are registered in the scheduler before they change a debt or a
+counter. The Doppler engine holds at most four tiles, so the scheduler keeps
+the estimates of the dispatched tiles in a four-entry queue and takes the
+front entry for each report. An angle report carries its marker bit, which
+selects the estimate of 16 or 200. A debt is held at zero while its head is
+not enabled for dispatch.
+
+Job buckets
+~~~~~~~~~~~
+
+Each head has one level register of 29 bits, signed, in sixteenths of a byte.
+The byte costs of a tile and of a cell are computed per slot from the slot's
+snapshot when the slot is filled, with each product registered twice, and are
+ready long before the slot's first tile is admitted. The bucket flags that
+gate ``doppler_ready`` and ``angle_ready`` compare the registered level with
+the cost of the head's current candidate, so a flag seen in a decision cycle
+reflects every debit made at least one cycle before. The two dispatch classes
+of one head may both debit in the same cycle, which is why the level is
+signed.
+
+Memory fabric
+-------------
+
+The fabric (``sfr_fabric``) takes requests from the four clients through
+``sfr_fabric_port``, which checks the firewall in its three-stage pipeline,
+arbitrates reads by round robin and writes by beat credits in
+``sfr_fabric_wr_arb``, and returns responses by ID.
+
+Local completions
+~~~~~~~~~~~~~~~~~
+
+Each direction has a 16-entry queue of refused requests (client, head, slot
+and length). Each ID has a count of its entries in the queue. A request whose
+ID count is not zero is refused at the port, so an ID never has an AXI
+transaction behind a local completion. The front entry waits until the ID's
+count of outstanding AXI transactions is zero, and then fills the response
+cycles that carry no AXI response. A refused write is entered in the write
+data order with its drop bit set, and its response waits until its last beat
+has been taken from the client. ``fabric_sched_busy`` covers the queued
+entries as outstanding work of their slots.
+
+Stream buckets
+~~~~~~~~~~~~~~
+
+The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 29
+bits per head in sixteenths of a byte. ``fabric_cube_stream_open[h]`` is the
+inverted sign bit of the level register. The cube writer takes a head's burst
+from its segment generator into the reader only while the head's open bit is
+set, and reports each burst it takes on ``cube_fabric_stream_take_valid`` with
+the head and the burst length, which the bucket debits at the next clock
+edge. Bursts already in the shared write queue are never held.
+
+Cube writer bursts of a stale slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write queue compares the epoch of its front request with
+``sched_slot_epoch``. A stale front request is not offered to the fabric. It
+is popped with its beats at one beat per cycle and leaves the slot's queued
+count as if it had been issued and answered.
 
 Synthesis
 ---------

@@ -26,11 +26,13 @@ it. The register section gives the counter and interrupt register fields.
      - Head
      - The commit is refused and the frame runs with the active set
      - Configuration error status
-   * - SLVERR or DECERR, firewall violation, uncorrectable ECC in the head's
-       data or tables
+   * - SLVERR or DECERR on any transaction of the head (cube writes, tile
+       reads, VC write-back, gathers, ring writes), firewall violation,
+       uncorrectable ECC in the head's data or tables
      - Head, fatal
      - Control aborts the head: both slots go ABORTING, the head drains, and
-       the head halts until software starts it again
+       the head halts until software starts it again. The fabric completes a
+       refused request locally without holding other heads' requests
      - Error status, head interrupt, drain-done event
    * - Head soft reset
      - Head
@@ -44,6 +46,16 @@ it. The register section gives the counter and interrupt register fields.
      - Record
      - The record is dropped and the frame continues
      - Drop counters, summary flags
+   * - Stream bucket below zero
+     - Head
+     - The head's cube-writer bursts wait. Its range jobs are not admitted
+       once its chirp buffers are full, and its ingest buffer overflows
+     - Drop cause 5 for each frame dropped, deadline misses of late frames
+   * - Job bucket below a job's cost
+     - Head
+     - The head's tiles and cells wait and its reserved turns idle. Its frames
+       finish late and its later frames find no free slot
+     - Deadline misses, drop cause 6
    * - Deadline miss
      - Report
      - The slot's late flag is set and the frame continues

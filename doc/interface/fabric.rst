@@ -105,14 +105,23 @@ of the following hold for its head ``h``:
   ``window_base[h] <= addr`` and ``addr + 32 (len + 1) <= window_base[h] + window_size[h]``.
 * The burst does not cross a 4 KB boundary.
 
-A head with a window size of zero therefore passes nothing. A refused request
-never reaches the AXI port. Its client receives a local error completion
-instead, and ``fabric_ctrl_evt[h].firewall`` pulses once, which makes the head
-fatal. The token-bucket settings are stored but not applied in this version,
-so the fabric never holds a request back for a bucket.
+A head with a window size of zero therefore passes nothing. A request that
+fails the check is refused. It never reaches the AXI port,
+``fabric_ctrl_evt[h].firewall`` pulses once for it, which makes the head
+fatal, and its client receives a local error completion instead. A request
+whose client and head already have a local completion waiting is refused as
+well, without a firewall event, so that no AXI transaction of that ID is
+issued behind a local completion and the ID's responses stay in order. Such
+requests belong to a head that is already fatal.
 
 Local error completions
 ~~~~~~~~~~~~~~~~~~~~~~~
+
+Reads and writes each have a local completion queue of 16 entries. A refused
+request is granted like any other request of its direction, takes the place
+of one grant, is not counted as outstanding on AXI and is placed in the
+queue. A refused request is granted only while its queue has a free entry. A
+request that passes never waits for the queue.
 
 .. list-table::
    :header-rows: 1
@@ -127,21 +136,159 @@ Local error completions
        among the granted writes, discards them, and returns one write response
        with ``err`` = 1
 
-A local completion is delivered only after every earlier transaction of the
-same client and head has completed. While a local read completion is pending
-no new read is granted, and while a local write completion is pending no new
-write is granted, so that the AXI responses already in flight drain and the
-completion cannot be overtaken. Only one local completion per direction is
-pending at a time.
+The queue is served in order. Its front entry is delivered once every
+transaction of the same client and head that was granted before it has
+completed. Its read beats, or its write response after its last beat has been
+taken, are delivered one per cycle in cycles in which no AXI response of that
+direction is delivered to a client. A local completion therefore never delays
+an AXI response.
+
+Other heads are delayed by a refused request only as follows:
+
+* It takes one grant cycle of its direction's arbiter.
+* A refused write's beats are taken from its client at one per cycle in grant
+  order, so the write data of later writes waits at most ``len + 1 <= 16``
+  cycles behind it.
+* When the queue is full, a refused request waits at its client's port until
+  the front entry is delivered, and the client's later requests of other heads
+  wait behind it. The front entry is delivered once the AXI responses of its
+  ID have returned, plus at most 16 cycles.
+
+A head's refused requests end when its abort stops its clients. The abort
+moves the head's slots to ABORTING and raises its purge within four cycles of
+the firewall event, and no client issues a request of a purged head or of a
+stale slot after that (the cube writer drops such queued bursts, see below).
+The refused requests of one violation are therefore those already offered at
+the fabric's ports and in the clients' output registers by then. A violating
+head delays a transaction of another head by at most 17 cycles for each of
+its refused requests granted ahead of it, and by the memory's response time
+for the violating ID only when 16 refused requests are waiting.
 
 Bus errors
 ~~~~~~~~~~
 
-SLVERR and DECERR responses are attributed to the head in ID bits 1:0.
-``fabric_ctrl_evt[h].bus_error`` pulses for every R beat and every B response
-with ``xRESP[1]`` set, and the data or response is still delivered to the
-client with ``err`` = 1. An error response of one head never changes the
-responses of another head. An OKAY or EXOKAY response is treated as success.
+An R beat or B response with ``xRESP`` of SLVERR (2'b10) or DECERR (2'b11) is
+a bus error. It is attributed to the head in ID bits 1:0,
+``fabric_ctrl_evt[h].bus_error`` pulses for it, and the data or response is
+still delivered to the client with ``err`` = 1. The two codes are treated
+alike everywhere. An OKAY or EXOKAY response is treated as success. An error
+response of one head never changes the responses of another head.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - On ``err`` (bus error or local completion)
+   * - Cube writer
+     - Counts the response as returned and issues the slot's remaining queued
+       bursts only while the slot's epoch is unchanged
+   * - Doppler engine
+     - Abandons the tile (no further reads or write bursts, no fence), waits
+       for its issued transactions and retires it
+   * - Angle engine
+     - Uses the data as it is. The head's abort makes the item stale, so its
+       message is discarded
+   * - Point output
+     - Advances ``RING_WR_PTR`` over the burst's entries, and reports a
+       summary in the burst without counting a frame done
+
+In every case the head becomes fatal through the fabric's event: its slots go
+ABORTING, it drains, and it halts with ``SAFETY_STATUS`` bit ``h``, ``STATUS``
+bit 10 and the interrupts where enabled. The fatal error is reported once per
+abort, whatever the number of error responses.
+
+Writes of an aborted slot
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cube writer keeps up to 16 bursts queued for the fabric. A queued burst
+whose slot's epoch differs from the slot's current epoch when it reaches the
+front of the queue is never issued. Its beats are removed from the queue at
+one per cycle and it leaves the slot's queued count in the same way as an
+issued burst with its response, so the slot's busy bit clears and the drain
+can end. From the cycle after an epoch change no burst of the old epoch is
+granted.
+
+Token buckets
+~~~~~~~~~~~~~
+
+Each head has two regulators, a stream bucket and a job bucket. Each keeps a
+signed level in sixteenths of a byte. In every cycle the level becomes
+``min(16 x depth, level + rate - 16 x debit)``, where ``rate`` is the
+register's rate field (sixteenths of a byte per cycle, that is bytes per 16
+cycles) and ``debit`` the bytes charged in that cycle. While a bucket's enable
+bit is clear its level is set to ``16 x depth`` in every cycle and it holds
+nothing back. This is the state after reset. The level is kept through the
+head's states and refills while the head is idle.
+
+Stream bucket
+^^^^^^^^^^^^^
+
+The stream bucket meters only the head's own cube-writer segments. The cube
+writer takes a burst of head ``h`` from the head's segment generator into its
+shared write queue only in a cycle in which the level of ``h``'s stream
+bucket, as registered at the start of the cycle, is zero or above. Taking the
+burst debits 32 bytes for each of its beats, partial beats included. The level
+can so drop to at most 512 bytes below zero. A burst in the shared queue is never held back
+by a bucket, and the other heads' bursts are taken while one head's bucket is
+below zero.
+
+Over any ``W`` cycles during which a head always has a burst ready, the bytes
+taken differ from ``rate x W / 16`` by at most the depth plus 512 bytes. A
+rate of zero with the bucket enabled stops the head's segments once the level
+is below zero.
+
+A starved head sees its own pipeline fill up. Its chirp buffers stay full, its
+range jobs are not admitted, its ingest buffer overflows and ingest drops the
+rest of the frame with cause 5, counted in ``DROP_COUNT[5]``. Frames that are
+late but complete are reported as deadline misses. The other heads are not
+affected, because the held bursts stay in the head's own chirp buffer, the
+range round robin passes a head without an admitted job, and the shared write
+queue holds only bursts already taken.
+
+Job bucket
+^^^^^^^^^^
+
+The job bucket pays for the memory traffic of a head's Doppler tiles and
+angle items. The scheduler admits a job only in a cycle in which the level of
+its head's job bucket, as registered at the start of the cycle, is at least
+16 times the job's byte cost, and it debits the cost in the dispatch's
+decision cycle. A Doppler and an angle dispatch of the same head in one cycle
+are checked against the same level and both debited, so the level can drop
+below zero by at most the smaller of the two costs. An admitted job's requests are
+never held back by a bucket. Stale items are admitted without the bucket
+condition and are not debited.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Byte cost
+   * - Doppler tile
+     - ``32 x (R_t N_c N_rx / 8 + ceil(R_t D' N_tx N_rx / 8))``: the tile reads
+       and the beats of its VC write-back
+   * - Angle cell
+     - ``32 x ceil((4 N_tx N_rx + 28) / 32) + 16``: the largest gather a cell
+       of the frame can need and its record
+   * - Frame-end marker
+     - 16, the summary record
+
+The costs are taken from the slot's snapshot. For the CI scene (``N = 256``,
+``N_c = 64``, 16 RX, ``B = 4``, 3 TX) a tile costs 114,688 bytes and a cell
+208 bytes.
+
+When the bucket is enabled at a commit, the configuration check refuses the
+set unless ``JOB_DEPTH`` is at least the largest of the three costs computed
+from the pending set, so every job can be admitted once the level is full. A
+depth lowered after the check can hold the head's jobs until the depth is
+raised again. This only affects that head.
+
+A starved head's tiles and cells wait. Its frames finish late, each late frame
+is reported as a deadline miss, and its slots stay busy, so its later frames
+find no free slot and are dropped at frame start with cause 6. The other heads
+are not affected, because a head without an admitted job idles its own
+reserved turn (its timer runs down one per cycle in which the engine is
+ready), so the other heads' turns keep their length and their place, and no
+shared engine ever waits inside a job for a bucket.
 
 Outstanding work per slot
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -197,6 +344,10 @@ Ordering
    * - A bus error and later requests of the same head
      - Later requests are still issued and complete normally. The head is
        stopped by the error domain, not by the fabric
+   * - A refused request and later requests of other heads in the same
+       client
+     - The later requests are granted after it, each delayed by at most one
+       grant cycle, and by at most 16 write data cycles for a refused write
    * - Cube writer and another client both waiting to write
      - The cube writer is granted unless the other client has enough credit
    * - Doppler and angle engine both waiting to read

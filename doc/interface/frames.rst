@@ -70,15 +70,17 @@ are tagged with the head's older FILLING slot until that slot has received all
 Doppler tiles of a slot are dispatched in order 0 to ``N / R_t - 1``, each
 exactly once. A head's newer frame gets no tile while its older frame still
 has tiles to dispatch (older frame FILLING, WRITTEN, or TRANSFORMING with tiles
-left). A tile is admitted only when the Doppler engine is ready and the head's
-detection line buffer has room.
+left). A tile is admitted only when the Doppler engine is ready, the head's
+detection line buffer has room and the head's job bucket covers the tile (see
+`Token buckets`_).
 
 Detected cells of a head are taken in queue order. A cell is admitted only
 when the tile holding it (range bin ``>> log2 R_t``) is fenced, the head's
-record staging has room and the angle engine is ready. A frame-end marker is
+record staging has room, the head's job bucket covers the cell and the angle
+engine is ready. A frame-end marker is
 admitted only when its slot is GATHERING, that is when every tile of the frame
-is fenced. An item whose epoch is stale is admitted without the fence
-condition, and its result is discarded downstream.
+is fenced. An item whose epoch is stale is admitted without the fence and
+bucket conditions, and its result is discarded downstream.
 
 Two dispatches of the same class (range, Doppler, angle) are at least two
 cycles apart, so a pop never takes the same head twice in a row, and every
@@ -90,37 +92,22 @@ Shares
 
 The Doppler and angle engines each have one weighted round robin over the
 heads, with every share reserved. The round visits the heads in order 0 to 3.
-Every enabled, running head that is not draining gets one turn per round, and
-the turn lasts exactly the head's quantum, ``max(weight, 1) x base``, in engine
-time. A head that is disabled, stopped or draining has no turn, and the round
-passes it in one cycle.
+Every enabled, running head that is not draining gets one turn per round. A
+head that is disabled, stopped or draining has no turn, and the round passes
+it in one cycle.
 
-Engine time is counted by a timer that is loaded with the quantum when the
-turn starts. A dispatched job is charged its cost plus two cycles (the
-decision cycle and the cycle in which the dispatch is on the output). Every
-cycle in which the engine is ready and the head dispatches nothing is charged
-one, whether the head has no admitted job or its job does not fit. Cycles in
-which the engine is not ready are not charged. The turn ends in the cycle in
-which the timer reaches zero, and the next head's turn starts in the cycle
-after.
-
-A job is dispatched in a turn only if its charge fits in the time left.
-Otherwise the head idles to the end of its turn, and its unused time is never
-carried into a later turn or lent to another head. A job that keeps the engine
-busy longer than its charge delays the later turns by the excess but never
-changes their length. A flooding head therefore never takes more than its
-quantum per round, and the turns of the other heads start at the same cycles
-whatever its load, up to the overruns of its jobs.
-
-When exactly one head is enabled, it dispatches whenever it has an admitted
-job and the engine is ready. A job that does not fit is dispatched anyway, and
-a new turn of the same head starts in the next cycle without charging it.
+A turn is measured in engine time by a turn timer, and each head carries a
+signed debt ``D_h`` in the same unit. Head ``h``'s quantum is
+``Q_h = max(w_h, 1) x base``, where ``w_h`` is its weight for the engine and
+the base is given in the table below. The quantum is computed from the
+``WEIGHT`` register as it was three cycles before the turn starts, so a weight
+written while the head runs applies from its next turn start.
 
 .. list-table::
    :header-rows: 1
 
    * - Engine
-     - Job cost in cycles
+     - Job cost (range) or estimate ``e`` (Doppler, angle) in cycles
      - Base quantum
    * - Range pipelines
      - ``N / 4`` (input beats)
@@ -132,17 +119,145 @@ a new turn of the same head starts in the next cycle without charging it.
      - 200 per cell, 16 per frame-end marker
      - 202
 
-The Doppler and angle base quanta are the largest job cost plus the two
-dispatch cycles, so a turn of weight ``w`` holds exactly ``w`` full tiles or
-``w`` cells. Note that a smaller job leaves the rest of its turn idle when the
-next job does not fit.
+Turns
+^^^^^
+
+When head ``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
+decreases by ``Q_h`` and the round moves to the next head in the next cycle,
+as for a head without a turn. Otherwise the timer is loaded with
+``Q_h - D_h`` and ``D_h`` is set to zero. The rule uses the debt as it stands
+in the last cycle before the turn starts, after the remainder of the turn
+that ends in that cycle has been added. A report that changes ``D_h`` at the
+same clock edge is added after the rule. Because the debt never drops below
+``-Q_h``, the timer never starts above ``2 Q_h``.
+
+Decisions are made in every cycle in which no dispatch of the same engine
+class is on the scheduler's output, so two dispatches are at least two cycles
+apart. In each decision cycle in which the engine is ready, the turn does one
+of two things:
+
+* If the head has an admitted job and the timer is above zero, the job is
+  dispatched and the timer decreases by ``e + 2`` (the estimate plus the
+  decision cycle and the output cycle).
+* Otherwise the timer decreases by one, whether the head has no admitted job
+  or nothing else stops it. This idle time is never lent to another head.
+
+Cycles in which the engine is not ready, and the cycle after a dispatch,
+leave the timer unchanged. The turn ends in the cycle in which the timer
+reaches zero or below, and the next head's turn starts in the cycle after. A
+negative remainder of the timer is added to ``D_h``, so a job may be
+dispatched with any time left in the turn and its excess over the time left
+is paid from the head's next turn. With no debt and jobs of the full estimate,
+a turn of weight ``w`` therefore holds exactly ``w`` full tiles or ``w``
+cells, as the base quanta are the largest estimate plus the two dispatch
+cycles.
+
+When exactly one head is enabled, the end of its turn is followed at once by
+its own next turn, with the same start rule.
+
+Engine time charged as used
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The estimate charged at dispatch is corrected when the job's hold time is
+known. Every Doppler tile and every angle item that enters its engine, stale
+or not, is reported back to the scheduler exactly once with its head and its
+hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - e``
+at the clock edge that ends cycle ``c + 1``, where ``e`` is the estimate the
+job was charged at dispatch. The debt saturates at ``-Q_h`` and at
+``2^23 - 1``. A report that arrives during the head's own
+turn changes ``D_h`` and not the running timer, so it applies at the head's
+next turn start.
+
+A job holds its engine for as many cycles as the busier of the engine's two
+serial stages works on it. Each stage counts the cycles in which it does work
+of the job. Cycles in which a stage waits (for read data, for room in a ring
+or a queue, for the fabric) are not counted, because their length depends on
+the other heads' traffic, so the hold time of a job depends only on its own
+settings and work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Hold time ``H`` of a job
+     - Reported
+   * - Doppler engine
+     - ``max(F, X)``. ``F`` counts the cycles in which a column beat of the
+       tile enters the transform (``R_t x N_rx x N_c / 4`` for a whole tile).
+       ``X`` counts the cycles in which the VC extraction issues a step of the
+       tile (one spectrum position of up to eight RX of one ``d'`` and one
+       transmitter) plus the tile's final flush step, which is
+       ``R_t x D' x N_tx x G + 1`` for a whole tile, with ``G = 1`` for
+       ``N_rx <= 8`` and ``G = 2`` otherwise. An abandoned tile counts only
+       the work done
+     - One cycle after the tile retires
+   * - Angle engine
+     - ``max(P, A)``. ``P`` counts the placement cycles of the item, one per
+       pair of channels, ``ceil(N_tx x N_rx / 2)`` for an item with data and
+       zero for a frame-end marker or a stale item. ``A`` counts the beats
+       the item feeds into the azimuth core, ``R x N_az / 4`` for an item with
+       ``R`` occupied rows, and one dummy beat for a marker, a stale item or
+       an empty grid
+     - One cycle after the item's last azimuth beat
+
+For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
+``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and ``X = 14337``. It is
+charged 4,098 at dispatch and adds 10,241 to its head's debt when it retires.
+With a weight of one and no other debt, the head then skips its next two turns
+and starts the third with ``4098 - 2045`` cycles. A cell with 8 occupied rows at
+``N_az = 64`` and 192 channels has ``H = max(96, 128) = 128`` and gives its
+head a credit of 72. A Doppler tile that runs to its end always has
+``H >= e``.
+
+While a head is not running, or is draining, its debt is held at zero. An
+abort, a soft reset, a fatal error or clearing the head's enable therefore
+forgives the debt of the jobs still in the engines, and a restarted head
+starts without debt. Its jobs are still reported and still counted in its
+engine-time counters. The rest of such a job's hold is absorbed once by the
+other heads, at most one tile and the items in the angle engine.
+
+Bounds
+^^^^^^
+
+The bound is counted in cycles in which the engine is ready or a head is
+passed or skipped. Let ``h`` be a head with an admitted job at every decision
+of its turns. Between the end of one of its turns and the start of the next,
+every other head ``g`` either runs a turn of at most ``2 Q_g + 1`` counted
+cycles or is passed or skipped in one cycle. Head ``h``'s next turn therefore
+starts within
+
+.. code-block:: text
+
+   W_h = sum over g != h of (2 Q_g + 1)
+
+counted cycles. If ``D_h < Q_h`` at that start, ``h`` dispatches within the
+first two counted cycles of its turn (the first may be the output cycle of the
+previous head's last dispatch). A debt ``D_h >= Q_h`` makes ``h`` skip
+``floor(D_h / Q_h)`` turns first, each adding one round of at most
+``W_h + 1`` counted cycles, and one job with hold time ``H`` adds at most
+``H - e`` to the debt. Cycles in which the engine is not ready come on top in
+wall-clock time. They occur only while the engine is full of jobs already
+dispatched. The formal check and the scheduler's testbench use ``W_h`` in
+counted cycles.
+
+A head whose jobs take longer than their estimate therefore pays the
+difference from its own later turns. The other heads' turns keep their
+length and their order. They are delayed only by the overruns of jobs that are
+already in the engine before their reports arrive, and the overrunning head
+then skips turns until its debt is paid, so over a frame of another head the
+delay is that of the overruns outstanding at one time, not one per round. A
+head's settings can slow only its own frames.
+
+Range round robin
+^^^^^^^^^^^^^^^^^
 
 The range round robin uses the range weights but is work-conserving. A head
 without an admitted channel-chirp is passed at once with its deficit cleared.
 Otherwise its deficit grows by its quantum when its turn starts, each dispatch
 subtracts the job's cost, and the turn ends when the next job costs more than
 the deficit (the rest is kept for its next turn). It guarantees each head its
-minimum share and is not held to a share target.
+minimum share and is not held to a share target. Range jobs take exactly their
+cost in pipeline input cycles, so they are not corrected.
 
 Deadlines
 ~~~~~~~~~
@@ -158,9 +273,10 @@ Aborted frames are not monitored.
 Engine-time counters
 ~~~~~~~~~~~~~~~~~~~~
 
-Each head has five 32-bit counters, cleared when the head is started. They
-count job costs (in the units of the table above) at dispatch, not measured
-engine cycles.
+Each head has five 32-bit counters, cleared when the head is started. The
+Doppler and angle counters add the hold time ``H`` of each of the head's jobs
+in the cycle after its report, the same value that corrects the head's debt.
+The range counter adds the job cost at dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -170,17 +286,18 @@ engine cycles.
    * - ``range_time``
      - Range job costs of the head
    * - ``doppler_time``
-     - Doppler tile costs of the head
+     - Hold times of the head's Doppler tiles
    * - ``doppler_backlog_time``
-     - Doppler tile costs dispatched while every enabled head had a tile
-       waiting
+     - Hold times of the head's tiles reported in a cycle in which every
+       enabled head had a tile waiting
    * - ``angle_time``
-     - Angle item costs of the head
+     - Hold times of the head's angle items
    * - ``angle_backlog_time``
-     - Angle item costs dispatched while every enabled head had a queued item
+     - Hold times of the head's items reported in a cycle in which every
+       enabled head had a queued item
 
 A head's share of an engine is its backlog-gated count divided by the sum over
-the heads.
+the heads. Stale and abandoned jobs are counted with the work they did.
 
 Abort and drain
 ~~~~~~~~~~~~~~~

@@ -94,24 +94,30 @@ Supervisor page
    * - ``0x080 + 16h``
      - ``STREAM_BUCKET[h]``
      - RW
-     - [15:0] refill rate in bytes per 16 cycles, [31:16] reserved
+     - [15:0] refill rate of the stream bucket in bytes per 16 cycles,
+       [31] enable
    * - ``0x084 + 16h``
      - ``STREAM_DEPTH[h]``
      - RW
-     - [23:0] depth in bytes
+     - [23:0] depth of the stream bucket in bytes
    * - ``0x088 + 16h``
      - ``JOB_BUCKET[h]``
      - RW
-     - [15:0] refill rate in bytes per 16 cycles
+     - [15:0] refill rate of the job bucket in bytes per 16 cycles,
+       [31] enable
    * - ``0x08C + 16h``
      - ``JOB_DEPTH[h]``
      - RW
-     - [23:0] depth in bytes
+     - [23:0] depth of the job bucket in bytes
 
 The window registers of a head can be written only while the head is IDLE or
 HALTED and the windows are not locked; otherwise the write completes with
-PSLVERR and has no effect. The token-bucket registers are stored for the
-regulators of a later version and have no effect in this one.
+PSLVERR and has no effect. The token-bucket registers can be written at any
+time and take effect in the next cycle. A bucket whose enable bit is clear
+holds nothing back, which is the state after reset. Bits [30:16] of
+``STREAM_BUCKET`` and ``JOB_BUCKET`` and bits [31:24] of the depth registers
+are stored and have no effect. The buckets are described in the memory
+traffic section.
 
 Head page
 ~~~~~~~~~
@@ -277,19 +283,19 @@ complete with PSLVERR while ``COMMIT`` is pending.
    * - ``0x0A4``
      - ``DOPPLER_TIME``
      - RO
-     - Doppler engine time of the head
+     - Hold time of the head's Doppler tiles in cycles
    * - ``0x0A8``
      - ``DOPPLER_BACKLOG_TIME``
      - RO
-     - Doppler engine time while every enabled head was backlogged
+     - The same, for tiles reported while every enabled head was backlogged
    * - ``0x0AC``
      - ``ANGLE_TIME``
      - RO
-     - Angle engine time of the head
+     - Hold time of the head's angle items in cycles
    * - ``0x0B0``
      - ``ANGLE_BACKLOG_TIME``
      - RO
-     - Angle engine time while every enabled head was backlogged
+     - The same, for items reported while every enabled head was backlogged
    * - ``0x0C0``
      - ``RING_BASE_LO``
      - RW
