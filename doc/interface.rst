@@ -466,10 +466,11 @@ Configuration sets
 
 A head's functional settings are written into pending registers and take
 effect as one set. Software writes the pending registers and the inactive
-table banks, then sets commit. At the head's next accepted frame start the
-pending set is checked. A valid set is copied into the frame's slot snapshot
-and becomes the active set, and the tables whose swap bit was set in the
-commit change bank. An invalid set refuses the commit, reports a configuration
+table banks, then sets commit. The pending set is checked in the four cycles
+after the write that sets commit, and the head's next accepted frame start
+takes the result. A valid set is copied into the frame's slot snapshot and
+becomes the active set, and the tables whose swap bit was set in the commit
+change bank. An invalid set refuses the commit, reports a configuration
 error, and the frame runs with the active set. From the write that sets commit
 until the frame start that takes or refuses it, writes to the pending
 registers and to the table banks are refused with PSLVERR, so a frame never
@@ -494,8 +495,9 @@ The check refuses a set unless all of these hold:
 * ``stall_timeout`` is not zero.
 * When the head's job bucket is enabled, ``JOB_DEPTH`` is at least the byte
   cost of the set's Doppler tile, of its angle cell and of a frame-end marker
-  (see `Token buckets`_), with the enable bit and depth as they are in the
-  cycle of the check.
+  (see `Token buckets`_), with the enable bit and depth as they are when the
+  check is made. A later change of the bucket registers is not checked again
+  and can only hold that head's jobs.
 
 Registers
 ---------

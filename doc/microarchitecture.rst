@@ -112,8 +112,8 @@ specification defines it (the busier of the engine's two serial stages, in
 cycles of work). ``doppler_sched_hold_valid`` pulses in the cycle after a tile
 retires, with ``doppler_sched_hold`` carrying the tile's tag and the cycle
 count. ``angle_sched_hold_valid`` pulses in the cycle after an item's last
-azimuth beat, with ``angle_sched_hold`` carrying the head, the marker bit and
-the cycle count. Both counts are 16 bits and saturate. Reports of one engine
+azimuth beat, with ``angle_sched_hold`` carrying the head, the slot, a bit
+that marks a cell with data, and the cycle count. Both counts are 16 bits and saturate. Reports of one engine
 leave in the order in which the jobs were accepted.
 
 Range FFT
@@ -765,8 +765,9 @@ Limits
   per cycle. Tiles with many transmitters then take longer than their
   transform time. For example ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
   seven transmitters need about 14,300 cycles per full tile instead of 4,096.
-  The tile's hold report carries the extraction count, so the head pays the
-  difference from its own later turns.
+  The tile's estimate ``max(F, X)`` in the scheduler follows this
+  extraction rate, so the head pays the difference from its own turns. A
+  change of the extraction rate must change the formula of ``X`` with it.
 * The tile height comes from ``sfr_tile_log2``, which assumes 16,384 samples
   per tile. A build with a smaller ``TILE_SIZE`` is only correct for
   settings whose tiles fit into ``TILE_SIZE`` samples, and nothing checks
@@ -1015,12 +1016,20 @@ the next head and the remainder of the ending turn, and the timer and debt are
 loaded at the clock edge that starts the turn. A skipped turn holds the
 position for one cycle, like a head without a turn.
 
+The estimates of each slot are computed in ``sfr_sched_head`` from the
+snapshot when the slot takes its frame, with each product registered twice.
+The angle estimate of a slot is replaced by the hold time of the slot's first
+reported cell with data.
+
 Hold reports are registered in the scheduler before they change a debt or a
-counter. The Doppler engine holds at most four tiles, so the scheduler keeps
-the estimates of the dispatched tiles in a four-entry queue and takes the
-front entry for each report. An angle report carries its marker bit, which
-selects the estimate of 16 or 200. A debt is held at zero while its head is
-not enabled for dispatch.
+counter. The scheduler pushes the estimate of every dispatch into a queue of
+its engine in the decision cycle, and pops the front entry in the cycle in
+which a report is registered. The Doppler queue has five entries, one more
+than the engine's four contexts, because a context is free again in the cycle
+its tile retires while its report is registered two cycles later. The angle
+queue has 32 entries, above the 20 items that the pops in flight, the input
+queue, the gather slots, placement and the azimuth feeder can hold. A debt is
+held at zero while its head is not enabled for dispatch.
 
 Job buckets
 ~~~~~~~~~~~

@@ -141,7 +141,9 @@ transaction of the same client and head that was granted before it has
 completed. Its read beats, or its write response after its last beat has been
 taken, are delivered one per cycle in cycles in which no AXI response of that
 direction is delivered to a client. A local completion therefore never delays
-an AXI response.
+an AXI response, and it takes as many cycles without an AXI response of its
+direction as it has beats (one for a write), however long the AXI responses of
+other IDs keep that channel busy.
 
 Other heads are delayed by a refused request only as follows:
 
@@ -152,7 +154,8 @@ Other heads are delayed by a refused request only as follows:
 * When the queue is full, a refused request waits at its client's port until
   the front entry is delivered, and the client's later requests of other heads
   wait behind it. The front entry is delivered once the AXI responses of its
-  ID have returned, plus at most 16 cycles.
+  ID have returned, followed by at most 16 cycles without an AXI response of
+  its direction.
 
 A head's refused requests end when its abort stops its clients. The abort
 moves the head's slots to ABORTING and raises its purge within four cycles of
@@ -161,8 +164,10 @@ stale slot after that (the cube writer drops such queued bursts, see below).
 The refused requests of one violation are therefore those already offered at
 the fabric's ports and in the clients' output registers by then. A violating
 head delays a transaction of another head by at most 17 cycles for each of
-its refused requests granted ahead of it, and by the memory's response time
-for the violating ID only when 16 refused requests are waiting.
+its refused requests granted ahead of it in the same client, and by the time
+given for a full queue only when 16 refused requests are waiting. A refused
+write's beats are dropped on its client's own path, so they never hold the
+write data of another client.
 
 Bus errors
 ~~~~~~~~~~
@@ -232,8 +237,10 @@ can so drop to at most 512 bytes below zero. A burst in the shared queue is neve
 by a bucket, and the other heads' bursts are taken while one head's bucket is
 below zero.
 
-Over any ``W`` cycles during which a head always has a burst ready, the bytes
-taken differ from ``rate x W / 16`` by at most the depth plus 512 bytes. A
+Over any ``W`` cycles the bytes taken from a head are at most
+``rate x W / 16`` plus the depth plus 512 bytes. While the head always has a
+burst ready and the shared write queue takes it at once, they are also at
+least ``rate x W / 16`` minus 512 bytes. A
 rate of zero with the bucket enabled stops the head's segments once the level
 is below zero.
 
@@ -274,13 +281,14 @@ condition and are not debited.
 
 The costs are taken from the slot's snapshot. For the CI scene (``N = 256``,
 ``N_c = 64``, 16 RX, ``B = 4``, 3 TX) a tile costs 114,688 bytes and a cell
-208 bytes.
+240 bytes, although a CI cell's gather needs only six beats.
 
-When the bucket is enabled at a commit, the configuration check refuses the
-set unless ``JOB_DEPTH`` is at least the largest of the three costs computed
-from the pending set, so every job can be admitted once the level is full. A
-depth lowered after the check can hold the head's jobs until the depth is
-raised again. This only affects that head.
+When the bucket is enabled at the check of a commit, the configuration check
+refuses the set unless ``JOB_DEPTH`` is at least the largest of the three
+costs computed from the pending set, so every job can be admitted once the
+level is full. A bucket enabled or a depth lowered after the check can hold
+the head's jobs until the depth is raised again. This only affects that
+head.
 
 A starved head's tiles and cells wait. Its frames finish late, each late frame
 is reported as a deadline miss, and its slots stay busy, so its later frames

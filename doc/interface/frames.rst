@@ -94,30 +94,50 @@ The Doppler and angle engines each have one weighted round robin over the
 heads, with every share reserved. The round visits the heads in order 0 to 3.
 Every enabled, running head that is not draining gets one turn per round. A
 head that is disabled, stopped or draining has no turn, and the round passes
-it in one cycle.
+it in one cycle. A turn that is running when its head leaves RUN ends in the
+cycle after, its remainder is dropped, and the round moves on.
 
 A turn is measured in engine time by a turn timer, and each head carries a
 signed debt ``D_h`` in the same unit. Head ``h``'s quantum is
 ``Q_h = max(w_h, 1) x base``, where ``w_h`` is its weight for the engine and
-the base is given in the table below. The quantum is computed from the
-``WEIGHT`` register as it was three cycles before the turn starts, so a weight
-written while the head runs applies from its next turn start.
+the base is 4,098 for the Doppler engine and 202 for the angle engine. The
+quantum is computed from the ``WEIGHT`` register as it was three cycles
+before the turn starts, so a weight written while the head runs applies from
+its next turn start.
+
+Estimates
+^^^^^^^^^
+
+Every job is charged an estimate ``e`` of its hold time when it is
+dispatched. The estimates are fixed per frame slot when the slot takes its
+frame, from the snapshot, so a whole job takes exactly its estimate and a
+correction is the exception.
 
 .. list-table::
    :header-rows: 1
 
-   * - Engine
-     - Job cost (range) or estimate ``e`` (Doppler, angle) in cycles
-     - Base quantum
-   * - Range pipelines
-     - ``N / 4`` (input beats)
-     - 256
-   * - Doppler engine
-     - ``R_t x N_c x N_rx / 4``
-     - 4098
-   * - Angle engine
-     - 200 per cell, 16 per frame-end marker
-     - 202
+   * - Job
+     - Estimate ``e`` in cycles
+   * - Range channel-chirp
+     - ``N / 4`` (input beats). Range jobs take exactly this, and their round
+       robin is described below
+   * - Doppler tile
+     - ``max(F, X)`` of a whole tile: ``F = R_t x N_rx x N_c / 4`` and
+       ``X = R_t x D' x N_tx x G + 1``, with ``G = 1`` for ``N_rx <= 8`` and
+       ``G = 2`` otherwise
+   * - Angle cell
+     - Set to ``max(ceil(N_tx x N_rx / 2), N_az / 4)`` when the slot takes its
+       frame, and to the hold time of the slot's first reported cell with
+       data from the cycle after that report on
+   * - Frame-end marker
+     - 16
+
+Every cell with data of one frame has the same hold time, because its two
+counts below depend only on the frame's settings and geometry bank, so the
+angle estimate is exact from the slot's first report on. The initial angle
+estimate is never above that hold time, so the cells dispatched before the
+first report can only overrun. At most 32 angle items are between their
+dispatch and their report.
 
 Turns
 ^^^^^
@@ -125,11 +145,12 @@ Turns
 When head ``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
 decreases by ``Q_h`` and the round moves to the next head in the next cycle,
 as for a head without a turn. Otherwise the timer is loaded with
-``Q_h - D_h`` and ``D_h`` is set to zero. The rule uses the debt as it stands
-in the last cycle before the turn starts, after the remainder of the turn
-that ends in that cycle has been added. A report that changes ``D_h`` at the
-same clock edge is added after the rule. Because the debt never drops below
-``-Q_h``, the timer never starts above ``2 Q_h``.
+``Q_h - max(D_h, -Q_h)``, using the current quantum, and ``D_h`` is set to
+zero. The timer therefore never starts above ``2 Q_h``, also after a weight
+decrease. The rule uses the debt as it stands in the last cycle before the
+turn starts, after the remainder of the turn that ends in that cycle has been
+added. A report that changes ``D_h`` at the same clock edge is added after the
+rule.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
@@ -140,17 +161,17 @@ of two things:
   dispatched and the timer decreases by ``e + 2`` (the estimate plus the
   decision cycle and the output cycle).
 * Otherwise the timer decreases by one, whether the head has no admitted job
-  or nothing else stops it. This idle time is never lent to another head.
+  or nothing else stops it. This idle time is never lent to another head,
+  because lending it would let one head's load change another head's
+  latency.
 
 Cycles in which the engine is not ready, and the cycle after a dispatch,
 leave the timer unchanged. The turn ends in the cycle in which the timer
 reaches zero or below, and the next head's turn starts in the cycle after. A
 negative remainder of the timer is added to ``D_h``, so a job may be
 dispatched with any time left in the turn and its excess over the time left
-is paid from the head's next turn. With no debt and jobs of the full estimate,
-a turn of weight ``w`` therefore holds exactly ``w`` full tiles or ``w``
-cells, as the base quanta are the largest estimate plus the two dispatch
-cycles.
+is paid from the head's next turn. A job whose estimate is larger than the
+quantum is therefore paid by skipped turns.
 
 When exactly one head is enabled, the end of its turn is followed at once by
 its own next turn, with the same start rule.
@@ -158,15 +179,15 @@ its own next turn, with the same start rule.
 Engine time charged as used
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The estimate charged at dispatch is corrected when the job's hold time is
-known. Every Doppler tile and every angle item that enters its engine, stale
-or not, is reported back to the scheduler exactly once with its head and its
+Every Doppler tile and every angle item that enters its engine, stale or not,
+is reported back to the scheduler exactly once with its head, its slot and its
 hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - e``
 at the clock edge that ends cycle ``c + 1``, where ``e`` is the estimate the
-job was charged at dispatch. The debt saturates at ``-Q_h`` and at
-``2^23 - 1``. A report that arrives during the head's own
-turn changes ``D_h`` and not the running timer, so it applies at the head's
-next turn start.
+job was charged at dispatch. The scheduler keeps the charged estimates of the
+jobs in each engine in dispatch order, because both engines report in the
+order in which they accepted the jobs. The debt saturates at ``2^23 - 1``. A
+report that arrives during the head's own turn changes ``D_h`` and not the
+running timer, so it applies at the head's next turn start.
 
 A job holds its engine for as many cycles as the busier of the engine's two
 serial stages works on it. Each stage counts the cycles in which it does work
@@ -183,31 +204,31 @@ settings and work.
      - Reported
    * - Doppler engine
      - ``max(F, X)``. ``F`` counts the cycles in which a column beat of the
-       tile enters the transform (``R_t x N_rx x N_c / 4`` for a whole tile).
-       ``X`` counts the cycles in which the VC extraction issues a step of the
-       tile (one spectrum position of up to eight RX of one ``d'`` and one
-       transmitter) plus the tile's final flush step, which is
-       ``R_t x D' x N_tx x G + 1`` for a whole tile, with ``G = 1`` for
-       ``N_rx <= 8`` and ``G = 2`` otherwise. An abandoned tile counts only
-       the work done
+       tile enters the transform. ``X`` counts the cycles in which the VC
+       extraction issues a step of the tile (one spectrum position of up to
+       eight RX of one ``d'`` and one transmitter) plus the tile's final flush
+       step. A whole tile gives the estimate above, an abandoned tile counts
+       only the work done
      - One cycle after the tile retires
    * - Angle engine
-     - ``max(P, A)``. ``P`` counts the placement cycles of the item, one per
-       pair of channels, ``ceil(N_tx x N_rx / 2)`` for an item with data and
-       zero for a frame-end marker or a stale item. ``A`` counts the beats
-       the item feeds into the azimuth core, ``R x N_az / 4`` for an item with
-       ``R`` occupied rows, and one dummy beat for a marker, a stale item or
-       an empty grid
+     - ``max(P, A)``. ``P`` counts the cycles in which placement works on the
+       item: one per pair of channels and one more for each pair whose two
+       channels are placed in the same grid lane (column modulo 4), that is
+       ``ceil(N_tx x N_rx / 2) + C`` with ``C`` such pairs of the geometry
+       bank, and zero for a frame-end marker or a stale item. ``A`` counts the
+       beats the item feeds into the azimuth core, ``R x N_az / 4`` for an
+       item with ``R`` occupied rows, and one dummy beat for a marker, a stale
+       item or an empty grid
      - One cycle after the item's last azimuth beat
 
 For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
-``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and ``X = 14337``. It is
-charged 4,098 at dispatch and adds 10,241 to its head's debt when it retires.
-With a weight of one and no other debt, the head then skips its next two turns
-and starts the third with ``4098 - 2045`` cycles. A cell with 8 occupied rows at
-``N_az = 64`` and 192 channels has ``H = max(96, 128) = 128`` and gives its
-head a credit of 72. A Doppler tile that runs to its end always has
-``H >= e``.
+``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and ``X = 14337``. It is charged
+14,339 at dispatch, so with a weight of one its head's turn overdraws by
+10,241 and the head skips its next two turns and starts the third with
+``4098 - 2045`` cycles. A cell with 8 occupied rows at ``N_az = 64``, 192
+channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's
+estimate starts at 96, so the cells dispatched before the first report add 32
+each to the debt, and later cells are charged 128.
 
 While a head is not running, or is draining, its debt is held at zero. An
 abort, a soft reset, a fatal error or clearing the head's enable therefore
@@ -234,19 +255,36 @@ counted cycles. If ``D_h < Q_h`` at that start, ``h`` dispatches within the
 first two counted cycles of its turn (the first may be the output cycle of the
 previous head's last dispatch). A debt ``D_h >= Q_h`` makes ``h`` skip
 ``floor(D_h / Q_h)`` turns first, each adding one round of at most
-``W_h + 1`` counted cycles, and one job with hold time ``H`` adds at most
-``H - e`` to the debt. Cycles in which the engine is not ready come on top in
-wall-clock time. They occur only while the engine is full of jobs already
-dispatched. The formal check and the scheduler's testbench use ``W_h`` in
-counted cycles.
+``W_h + 1`` counted cycles. Cycles in which the engine is not ready come on
+top in wall-clock time. They occur only while the engine is full of jobs
+already dispatched. The formal check and the scheduler's testbench use
+``W_h`` in counted cycles.
 
-A head whose jobs take longer than their estimate therefore pays the
-difference from its own later turns. The other heads' turns keep their
-length and their order. They are delayed only by the overruns of jobs that are
-already in the engine before their reports arrive, and the overrunning head
-then skips turns until its debt is paid, so over a frame of another head the
-delay is that of the overruns outstanding at one time, not one per round. A
-head's settings can slow only its own frames.
+A head whose jobs take longer than their estimate pays the difference from its
+own later turns, and the other heads' turns keep their length and their
+order. Because whole Doppler tiles take exactly their estimate, the only
+uncorrected engine time that another head can wait for in wall-clock time is
+that of the angle cells dispatched before their slot's first report, at most
+32 items of at most 256 cycles each, once per frame of the head. A head's
+settings therefore slow its own frames, and another head's frames by at most
+that amount.
+
+Use case 2 latency
+^^^^^^^^^^^^^^^^^^
+
+Reserved turns make the latency of a head depend on the other heads'
+weights, because idle turns are not lent. For the CI scene (16 tiles and 256
+cells per head) the head of smallest weight ``w_min`` gets ``w_min`` tiles
+per Doppler round of ``sum(w) x 4,098`` cycles and ``w_min`` cells per angle
+round of ``sum(w) x 202`` cycles, whatever the other heads still have to do.
+With ``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
+``16 / w_min`` rounds, ``65,568 r`` cycles, and its cells ``256 / w_min``
+rounds, ``51,712 r`` cycles, even if none of its cells can be processed
+during its Doppler phase. The 600,000-cycle target from last chirp to last
+record therefore holds when ``r <= 5`` for both engines (at most 586,400
+cycles), for example weights 1:1:1:1, 2:1:1:1 or 3:3:2:2, with cells of at
+most 200 cycles as in the CI scene. Weights with a larger spread, such as
+1:2:3:4 (``r = 10``), are outside the target.
 
 Range round robin
 ^^^^^^^^^^^^^^^^^
@@ -273,8 +311,9 @@ Aborted frames are not monitored.
 Engine-time counters
 ~~~~~~~~~~~~~~~~~~~~
 
-Each head has five 32-bit counters, cleared when the head is started. The
-Doppler and angle counters add the hold time ``H`` of each of the head's jobs
+Each head has five 32-bit counters, cleared when the head is started (the only
+counters that are not cleared only by core reset). The Doppler and angle
+counters add the hold time ``H`` of each of the head's jobs
 in the cycle after its report, the same value that corrects the head's debt.
 The range counter adds the job cost at dispatch.
 

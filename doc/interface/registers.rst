@@ -331,7 +331,9 @@ complete with PSLVERR while ``COMMIT`` is pending.
      - [3:0] active bank of each table, [11:8] bank 0 busy, [15:12] bank 1
        busy, one bit per table
 
-Counters are 32 bits, wrap, and clear only on core reset. The ring
+Counters are 32 bits, wrap, and clear only on core reset, except the five
+engine-time counters ``RANGE_TIME`` to ``ANGLE_BACKLOG_TIME``, which are also
+cleared when the head is started. The ring
 registers ``RING_BASE_*`` and ``RING_SIZE`` can be written only while the head
 is IDLE or HALTED. ``RING_RD_PTR`` can be written at any time.
 

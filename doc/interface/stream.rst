@@ -179,8 +179,9 @@ Ordering
      - Its beats are discarded and no cube address is written
    * - Epoch change while bursts of the frame are queued
      - No further bursts are formed. Bursts whose data is already in the
-       write queue (at most 16 requests) are still issued and their
-       responses counted
+       write queue (at most 16 requests) are never issued. They leave the
+       queue with their beats and are counted as retired, see `Memory
+       traffic`_
    * - A beat shared by two segments
      - Written by two bursts with disjoint strobes, in the order in which
        their chirps are written
