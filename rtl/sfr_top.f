@@ -64,6 +64,7 @@ rtl/output/sfr_output_cpl.sv
 rtl/output/sfr_output.sv
 rtl/fabric/sfr_fabric_skid.sv
 rtl/fabric/sfr_fabric_order.sv
+rtl/fabric/sfr_fabric_local.sv
 rtl/fabric/sfr_fabric_port.sv
 rtl/fabric/sfr_fabric_wr_arb.sv
 rtl/fabric/sfr_fabric.sv

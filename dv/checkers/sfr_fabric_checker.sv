@@ -41,6 +41,11 @@ module sfr_fabric_checker
   input logic [5:0]                            wr_count_q,
   input logic [5:0]                            others_count_q,
   input logic                                  wr_grant_valid,
+  input logic                                  wr_grant_pass,
+  input logic [1:0]                            wr_grant_client,
+  input logic          [NUM_CLIENTS-1:0]       client_wr_room,
+  input logic          [NUM_CLIENTS-1:0]       drop_take,
+  input logic          [NUM_CLIENTS-1:0]       drop_last,
   input logic                                  wr_order_in_ready,
   input logic                                  w_take,
   input logic                                  w_last,
@@ -97,7 +102,8 @@ module sfr_fabric_checker
   a_others_limit: assert property (others_count_q <= 6'd8);
 
   // Write order queue never overflows
-  a_wr_order_room: assert property (wr_grant_valid |-> wr_order_in_ready);
+  a_wr_order_room: assert property (wr_grant_valid && wr_grant_pass |-> wr_order_in_ready);
+  a_client_wr_room: assert property (wr_grant_valid |-> client_wr_room[wr_grant_client]);
 
   // Responses belong to outstanding transactions
   a_r_known: assert property (r1_valid_q && r1_last_q |-> r1_known);
@@ -117,6 +123,10 @@ module sfr_fabric_checker
   end
 
   a_wlast_match: assert property (w_take |-> client_fabric_wdat[wr_order_front_client].last == w_last);
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_drop
+    a_drop_last_match: assert property (drop_take[client]
+                                        |-> client_fabric_wdat[client].last == drop_last[client]);
+  end
 
   logic unused_ok;
   assign unused_ok = ^{client_fabric_wdat_valid, client_fabric_wdat_ready, m_axi_rvalid, m_axi_rlast,
@@ -164,6 +174,11 @@ bind sfr_fabric sfr_fabric_checker #(
   .others_count_q            (others_count_q),
   .wr_grant_valid            (wr_grant_valid),
   .wr_order_in_ready         (wr_order_in_ready),
+  .wr_grant_pass             (wr_grant_pass),
+  .wr_grant_client           (wr_grant_client),
+  .client_wr_room            (client_wr_room),
+  .drop_take                 (drop_take),
+  .drop_last                 (drop_last),
   .w_take                    (w_take),
   .w_last                    (w_last),
   .wr_order_front_client     (wr_order_front.client),

@@ -10,6 +10,7 @@ SOURCES := \
   $(ROOT)/rtl/common/sfr_fifo.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_skid.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_order.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_local.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_port.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_wr_arb.sv \
   $(ROOT)/rtl/fabric/sfr_fabric.sv \

@@ -12,6 +12,8 @@ module sfr_tb_axi_mem
   input  int unsigned                           seed,
   input  int unsigned                           ready_percent,
   input  int unsigned                           delay_max,
+  input  logic                                  reseed,
+  input  logic                                  fixed_timing,
   input  logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0]  window_base,
   input  logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0]  window_size,
   input  logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0]  slverr_base,
@@ -152,6 +154,17 @@ module sfr_tb_axi_mem
       if (!is_read && (b_q[id].size() != 0) && (b_q[id][0].ready_time <= now)) candidates.push_back(id);
     end
     if (candidates.size() == 0) return -1;
+    if (fixed_timing) begin
+      int oldest;
+      oldest = candidates[0];
+      foreach (candidates[i]) begin
+        if ((is_read ? r_q[candidates[i]][0].ready_time : b_q[candidates[i]][0].ready_time)
+            < (is_read ? r_q[oldest][0].ready_time : b_q[oldest][0].ready_time)) begin
+          oldest = candidates[i];
+        end
+      end
+      return oldest;
+    end
     return candidates[draw(candidates.size())];
   endfunction
 
@@ -184,6 +197,7 @@ module sfr_tb_axi_mem
       end
     end else begin
       now++;
+      if (reseed) rng = seed | 32'h1;
 
       // Accept write addresses
       if (awvalid && awready) begin
@@ -227,7 +241,7 @@ module sfr_tb_axi_mem
         if (w_wait_q[0].beat == w_wait_q[0].len) begin
           burst_t done;
           done = w_wait_q.pop_front();
-          done.ready_time = now + draw(delay_max + 1);
+          done.ready_time = now + (fixed_timing ? delay_max : draw(delay_max + 1));
           b_q[done.id].push_back(done);
         end else begin
           w_wait_q[0].beat++;
@@ -243,7 +257,7 @@ module sfr_tb_axi_mem
         burst.len  = int'(arlen);
         burst.beat = 0;
         burst.resp = resp_of(araddr);
-        burst.ready_time = now + draw(delay_max + 1);
+        burst.ready_time = now + (fixed_timing ? delay_max : draw(delay_max + 1));
         r_q[arid].push_back(burst);
         ar_count[arid]++;
         reads_outstanding++;

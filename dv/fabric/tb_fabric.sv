@@ -9,6 +9,13 @@ module tb_fabric;
   localparam logic [AXI_ADDR_W-1:0] NORMAL_SIZE = WINDOW_SIZE - 2 * ERROR_SIZE;
   localparam int SHARE_WARMUP = 200;
 
+  // Isolation phases: the other heads' latency with and without head 0's firewall violations
+  localparam int ISO_CYCLES       = 20000;
+  localparam int ISO_WARMUP       = 500;
+  localparam int FLOOD_PERIOD     = 2000;
+  localparam int FLOOD_BURST      = 4;
+  localparam real ISO_LATENCY_MAX = 1.05;
+
   typedef enum int {
     KIND_OK       = 0,
     KIND_BUS      = 1,
@@ -20,8 +27,10 @@ module tb_fabric;
     PHASE_RESET    = 1,
     PHASE_SATURATE = 2,
     PHASE_MIXED    = 3,
-    PHASE_DRAIN    = 4,
-    PHASE_DONE     = 5
+    PHASE_DRAIN     = 4,
+    PHASE_ISO_BASE  = 5,
+    PHASE_ISO_FLOOD = 6,
+    PHASE_DONE      = 7
   } phase_e;
 
   typedef struct {
@@ -31,12 +40,21 @@ module tb_fabric;
     int unsigned           len;
     int unsigned           head;
     int unsigned           slot;
+    longint unsigned       accepted;
+    int unsigned           iso;
+    bit                    maybe;
   } expect_t;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
     int unsigned           len;
   } region_t;
+
+  typedef struct {
+    expect_t               request;
+    sfr_mem_req_t          fields;
+    sfr_mem_wdat_t         beats [$];
+  } generated_t;
 
   logic clk;
   logic rst_n;
@@ -146,6 +164,18 @@ module tb_fabric;
   longint unsigned       share_other;
   logic                  busy_check_on;
   sfr_head_evt_t         fabric_events;
+  phase_e                after_drain;
+  logic                  mem_reseed;
+  logic                  mem_fixed;
+  logic [31:0]           flood_rng;
+  int unsigned           flood_left [NUM_CLIENTS];
+  region_t               readable_saved [NUM_HEADS][$];
+  logic [AXI_ADDR_W-1:0] alloc_saved [NUM_HEADS];
+  longint unsigned       iso_sum [3];
+  longint unsigned       iso_count [3];
+  int unsigned           iso_flood_requests;
+  generated_t            iso_queue [NUM_CLIENTS][$];
+  longint unsigned       iso_start;
 
   // Named checks and their failures
   int unsigned           check_fail [string];
@@ -169,6 +199,25 @@ module tb_fabric;
     rng = rng ^ (rng >> 17);
     rng = rng ^ (rng << 5);
     return (range == 0) ? 0 : (rng % range);
+  endfunction
+
+  // Separate generator for head 0's violations, so the other heads' draws stay the same
+  function automatic int unsigned flood_draw(input int unsigned range);
+    flood_rng = flood_rng ^ (flood_rng << 13);
+    flood_rng = flood_rng ^ (flood_rng >> 17);
+    flood_rng = flood_rng ^ (flood_rng << 5);
+    return (range == 0) ? 0 : (flood_rng % range);
+  endfunction
+
+  function automatic bit iso_phase();
+    return (phase == PHASE_ISO_BASE) || (phase == PHASE_ISO_FLOOD);
+  endfunction
+
+  // A refused request of this client and head still waits for its completion
+  function automatic bit refusal_open(input int client, input int unsigned head);
+    foreach (exp_rd[client][head][i]) if (exp_rd[client][head][i].kind == KIND_FIREWALL) return 1'b1;
+    foreach (exp_wr[client][head][i]) if (exp_wr[client][head][i].kind == KIND_FIREWALL) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] random_data();
@@ -230,6 +279,10 @@ module tb_fabric;
     int unsigned roll;
     bit          write;
     head = draw(NUM_HEADS);
+    request.maybe = 1'b0;
+
+    // A later request of an ID behind a refused one is refused too, so none is made
+    if (refusal_open(client, head) && !iso_phase()) return 1'b0;
     case (client)
       CLIENT_CUBE:    write = 1'b1;
       CLIENT_OUTPUT:  write = 1'b1;
@@ -248,7 +301,7 @@ module tb_fabric;
       if (client == CLIENT_DOPPLER) request.len = 15;
     end
     roll = draw(100);
-    if ((phase == PHASE_SATURATE) || (roll < 80)) begin
+    if ((phase == PHASE_SATURATE) || iso_phase() || (roll < 80)) begin
       request.kind = KIND_OK;
     end else if (roll < 90) begin
       request.kind = KIND_BUS;
@@ -276,6 +329,44 @@ module tb_fabric;
     fields.tag.slot  = 1'(request.slot);
     fields.tag.epoch = EPOCH_W'(draw(16));
     return 1'b1;
+  endfunction
+
+  // A violation of head 0 from its own generator: a burst past the end of its window
+  function automatic void make_flood(input int client, output expect_t request,
+                                     output sfr_mem_req_t fields);
+    case (client)
+      CLIENT_ANGLE:   request.write = 1'b0;
+      CLIENT_DOPPLER: request.write = (flood_draw(2) == 0);
+      default:        request.write = 1'b1;
+    endcase
+    request.kind     = KIND_FIREWALL;
+    request.head     = 0;
+    request.slot     = flood_draw(NUM_SLOTS);
+    request.len      = flood_draw(16);
+    request.addr     = window_base[0] + WINDOW_SIZE + AXI_ADDR_W'(flood_draw(16) * 4096);
+    request.accepted = 0;
+    request.iso      = 0;
+    request.maybe    = 1'b0;
+    fields.addr      = request.addr;
+    fields.len       = 4'(request.len);
+    fields.tag.head  = '0;
+    fields.tag.slot  = 1'(request.slot);
+    fields.tag.epoch = '0;
+    for (int unsigned beat = 0; beat <= request.len; beat++) begin
+      sfr_mem_wdat_t one;
+      one.data = {8{flood_rng}};
+      one.strb = '1;
+      one.last = (beat == request.len);
+      if (request.write) pending_beats[client].push_back(one);
+    end
+  endfunction
+
+  // Latency of another head's transaction, by the phase it was accepted in
+  function automatic void record_latency(input expect_t done);
+    if (done.iso != 0) begin
+      iso_sum[done.iso]   += cycle - done.accepted;
+      iso_count[done.iso] += 1;
+    end
   endfunction
 
   // Beats of a write, strobes mostly full, halves for point output
@@ -309,7 +400,18 @@ module tb_fabric;
 
   function automatic int unsigned issue_percent(input int client);
     if (phase == PHASE_SATURATE) return 100;
-    if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)) return 0;
+    if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)
+        && !iso_phase()) return 0;
+
+    // The isolation phases load the port to about two thirds, so latency is mostly transfer time
+    if (iso_phase()) begin
+      case (client)
+        CLIENT_CUBE:    return 3;
+        CLIENT_DOPPLER: return 4;
+        CLIENT_ANGLE:   return 5;
+        default:        return 4;
+      endcase
+    end
     case (client)
       CLIENT_CUBE:    return 30;
       CLIENT_DOPPLER: return 20;
@@ -419,6 +521,8 @@ module tb_fabric;
     .seed               (seed),
     .ready_percent      (ready_percent),
     .delay_max          (delay_max),
+    .reseed             (mem_reseed),
+    .fixed_timing       (mem_fixed),
     .window_base        (window_base),
     .window_size        (window_size),
     .slverr_base        (slverr_base),
@@ -494,6 +598,17 @@ module tb_fabric;
     responses       = 0;
     requests        = 0;
     fabric_events   = '0;
+    after_drain     = PHASE_DONE;
+    mem_reseed      = 1'b0;
+    mem_fixed       = 1'b0;
+    flood_rng       = seed * 32'h2545_F491 + 32'h0BAD_CAFE;
+    iso_flood_requests = 0;
+    iso_start          = 0;
+    for (int index = 0; index < 3; index++) begin
+      iso_sum[index]   = 0;
+      iso_count[index] = 0;
+    end
+    for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) saturated_done[client] = 0;
     fabric_events.bus_error = 1'b1;
     fabric_events.firewall  = 1'b1;
@@ -548,14 +663,14 @@ module tb_fabric;
             int unsigned beat;
             front = exp_rd[client][head][0];
             beat  = rd_beat[client][head];
-            check("read_error_flag", rdat.err == (front.kind != KIND_OK),
+            check("read_error_flag", (rdat.err == (front.kind != KIND_OK)) || front.maybe,
                   $sformatf("client %0d head %0d addr %h err %0b kind %0d", client, head,
                             front.addr, rdat.err, front.kind));
-            if (front.kind == KIND_OK) begin
+            if ((front.kind == KIND_OK) && !(front.maybe && rdat.err)) begin
               check("read_data", rdat.data == shadow_read(front.addr + AXI_ADDR_W'(beat * 32)),
                     $sformatf("client %0d head %0d addr %h beat %0d", client, head, front.addr, beat));
             end
-            if (front.kind == KIND_FIREWALL) begin
+            if ((front.kind == KIND_FIREWALL) || (front.maybe && rdat.err)) begin
               check("firewall_completion", rdat.data == '0, "local read completion data not zero");
             end
             check("read_order", rdat.last == (beat == front.len),
@@ -563,6 +678,8 @@ module tb_fabric;
                             rdat.last, beat, front.len + 1));
             if (beat == front.len) begin
               void'(exp_rd[client][head].pop_front());
+              record_latency(front);
+              if (front.maybe && rdat.err) issued_ar[{2'(client), 2'(head)}]--;
               rd_beat[client][head] = 0;
               busy_model[head][front.slot]--;
               responses++;
@@ -589,10 +706,12 @@ module tb_fabric;
                 $sformatf("client %0d head %0d write response without request", client, head));
           if (exp_wr[client][head].size() != 0) begin
             front = exp_wr[client][head].pop_front();
-            check("write_error_flag", bresp.err == (front.kind != KIND_OK),
+            record_latency(front);
+            if (front.maybe && bresp.err) issued_aw[{2'(client), 2'(head)}]--;
+            check("write_error_flag", (bresp.err == (front.kind != KIND_OK)) || front.maybe,
                   $sformatf("client %0d head %0d addr %h err %0b kind %0d", client, head,
                             front.addr, bresp.err, front.kind));
-            if ((front.kind == KIND_OK) && !bresp.err) begin
+            if ((front.kind == KIND_OK) && !bresp.err && !iso_phase()) begin
               region_t region;
               region.addr = front.addr;
               region.len  = front.len;
@@ -651,6 +770,15 @@ module tb_fabric;
           logic [AXI_ID_W-1:0] id;
           taken = pending[client];
           id    = {2'(client), 2'(taken.head)};
+          taken.iso      = 0;
+          if (!iso_phase()) taken.accepted = cycle;
+
+          // Head 0's own requests behind one of its violations are refused as well
+          if ((phase == PHASE_ISO_FLOOD) && (taken.head == 0) && (taken.kind == KIND_OK)) taken.maybe = 1'b1;
+          if ((taken.head != 0) && (taken.accepted > iso_start + ISO_WARMUP)) begin
+            if (phase == PHASE_ISO_BASE) taken.iso = 1;
+            if (phase == PHASE_ISO_FLOOD) taken.iso = 2;
+          end
           requests++;
           busy_model[taken.head][taken.slot]++;
           if (taken.write) begin
@@ -666,13 +794,54 @@ module tb_fabric;
         end
       end
 
+      // Head 0 turns violating in bursts, as many as reach the fabric before an abort
+      if ((phase == PHASE_ISO_FLOOD) && ((phase_cycle % FLOOD_PERIOD) == 1)) begin
+        for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = FLOOD_BURST;
+      end
+
+      // Traffic of the other heads is made on a fixed schedule, whatever the flood does
+      if (iso_phase()) begin
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          generated_t    one;
+          sfr_mem_wdat_t offered [$];
+          if ((draw(100) < issue_percent(client)) && make_request(client, one.request, one.fields)) begin
+            offered = pending_beats[client];
+            pending_beats[client].delete();
+            if (one.request.write) make_beats(client, one.request);
+            one.beats = pending_beats[client];
+            pending_beats[client] = offered;
+            one.request.accepted = cycle;
+            iso_queue[client].push_back(one);
+          end
+        end
+      end
+
       // Offer new requests
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (!req_valid[client] || req_ready[client]) begin
           expect_t      request;
           sfr_mem_req_t fields;
           req_valid[client] <= 1'b0;
-          if ((draw(100) < issue_percent(client)) && make_request(client, request, fields)) begin
+          if (iso_phase() && ((flood_left[client] == 0) || (phase != PHASE_ISO_FLOOD))) begin
+            if (iso_queue[client].size() != 0) begin
+              generated_t one;
+              one = iso_queue[client].pop_front();
+              pending[client]        = one.request;
+              pending_beats[client]  = one.beats;
+              req_valid[client]     <= 1'b1;
+              req[client]           <= one.fields;
+              if (client == CLIENT_DOPPLER) req_write[CLIENT_DOPPLER] <= one.request.write;
+            end
+          end else if ((flood_left[client] != 0) && (phase == PHASE_ISO_FLOOD)) begin
+            pending_beats[client].delete();
+            make_flood(client, request, fields);
+            pending[client] = request;
+            flood_left[client]--;
+            iso_flood_requests++;
+            req_valid[client] <= 1'b1;
+            req[client]       <= fields;
+            if (client == CLIENT_DOPPLER) req_write[CLIENT_DOPPLER] <= request.write;
+          end else if ((draw(100) < issue_percent(client)) && make_request(client, request, fields)) begin
             pending[client] = request;
             pending_beats[client].delete();
             if (request.write) make_beats(client, request);
@@ -711,7 +880,23 @@ module tb_fabric;
           if (phase_cycle >= random_cycles / 2) begin
             phase <= PHASE_DRAIN;
             phase_cycle = 0;
+            after_drain = PHASE_ISO_BASE;
             $display("cycle %0d: stopping traffic, draining", cycle);
+          end
+        end
+        PHASE_ISO_BASE, PHASE_ISO_FLOOD: begin
+          if (phase_cycle >= ISO_CYCLES) begin
+            for (int client = 0; client < NUM_CLIENTS; client++) begin
+              check("isolation_queue", iso_queue[client].size() < 64,
+                    $sformatf("client %0d has %0d requests waiting at the end of the phase", client,
+                              iso_queue[client].size()));
+              iso_queue[client].delete();
+            end
+            phase <= PHASE_DRAIN;
+            phase_cycle = 0;
+            after_drain = (phase == PHASE_ISO_BASE) ? PHASE_ISO_FLOOD : PHASE_DONE;
+            for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
+            $display("cycle %0d: isolation phase %0d done, draining", cycle, phase);
           end
         end
         PHASE_DRAIN: begin
@@ -723,7 +908,29 @@ module tb_fabric;
             end
           end
           if (empty && (req_valid == '0)) begin
-            phase <= PHASE_DONE;
+            phase <= after_drain;
+            phase_cycle = 0;
+
+            // Both isolation phases start from the same generator, memory and regions
+            if ((after_drain == PHASE_ISO_BASE) || (after_drain == PHASE_ISO_FLOOD)) begin
+              rng           = seed * 32'h7FEB_352D + 32'h0000_1001;
+              iso_start     = cycle;
+              ready_percent = 100;
+              delay_max     = 40;
+              mem_fixed     = 1'b1;
+              mem_reseed   <= 1'b1;
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                if (after_drain == PHASE_ISO_BASE) begin
+                  readable_saved[head] = readable[head];
+                  alloc_saved[head]    = alloc_ptr[head];
+                end else begin
+                  readable[head]  = readable_saved[head];
+                  alloc_ptr[head] = alloc_saved[head];
+                end
+              end
+              $display("cycle %0d: isolation phase %0d, head 0 %s", cycle, after_drain,
+                       (after_drain == PHASE_ISO_FLOOD) ? "violating in bursts" : "silent");
+            end
           end else if (phase_cycle > drain_limit) begin
             check("drain", 1'b0, "responses missing after the drain limit");
             phase <= PHASE_DONE;
@@ -731,6 +938,9 @@ module tb_fabric;
         end
         default: ;
       endcase
+
+      if (mem_reseed && (phase != PHASE_DRAIN)) mem_reseed <= 1'b0;
+      if ((phase == PHASE_DONE) || ((phase == PHASE_DRAIN) && (after_drain == PHASE_DONE))) mem_fixed = 1'b0;
 
       if ((cycle % 5000) == 0) begin
         $display("cycle %0d: phase %0d, %0d requests, %0d responses, %0d firewall and %0d bus-error events",
@@ -784,6 +994,23 @@ module tb_fabric;
              saturated_done[0], saturated_done[1], saturated_done[2], saturated_done[3]);
     $display("outstanding peaks: %0d reads, %0d writes, %0d writes of other clients",
              mem_max_reads, mem_max_writes, mem_max_other_writes);
+
+    // Other heads' latency while head 0's violations are refused, against head 0 silent
+    check("isolation_samples", (iso_count[1] >= 1000) && (iso_count[2] >= 1000)
+          && (iso_flood_requests >= 100),
+          $sformatf("%0d and %0d transactions measured, %0d violations", iso_count[1],
+                    iso_count[2], iso_flood_requests));
+    if ((iso_count[1] != 0) && (iso_count[2] != 0)) begin
+      real base_mean;
+      real flood_mean;
+      base_mean  = real'(iso_sum[1]) / real'(iso_count[1]);
+      flood_mean = real'(iso_sum[2]) / real'(iso_count[2]);
+      $display("other heads' mean latency: %0.2f cycles without violations (%0d), %0.2f with %0d violations of head 0 (%0d), ratio %0.4f (limit %0.2f)",
+               base_mean, iso_count[1], flood_mean, iso_flood_requests, iso_count[2],
+               flood_mean / base_mean, ISO_LATENCY_MAX);
+      check("isolation_latency", flood_mean <= base_mean * ISO_LATENCY_MAX,
+            $sformatf("%0.2f against %0.2f cycles", flood_mean, base_mean));
+    end
     if (share_cube + share_other == 0) begin
       check("cube_share", 1'b0, "no write beats measured");
     end else begin

@@ -61,6 +61,8 @@ module sfr_fabric
   localparam int OTHER_SLOTS    = 8;
   localparam int BUSY_W         = 8;
   localparam int WR_ORDER_DEPTH = AXI_OUTSTANDING + 1;
+  localparam int LOCAL_DEPTH    = 16;
+  localparam int CLIENT_DEPTH   = WR_ORDER_DEPTH + LOCAL_DEPTH;
 
   // IDs in use per direction, by client in the upper ID bits
   localparam logic [NUM_IDS-1:0] READ_IDS  = 16'h0FF0;
@@ -81,18 +83,12 @@ module sfr_fabric
   typedef struct packed {
     logic [1:0] client;
     logic [3:0] len;
-    logic       drop;
   } wr_order_t;
 
   typedef struct packed {
-    logic              busy;
-    logic [1:0]        client;
-    logic [HEAD_W-1:0] head;
-    logic              slot;
-    logic [3:0]        len;
-    logic [3:0]        beat;
-    logic              beats_done;
-  } local_cpl_t;
+    logic       drop;
+    logic [3:0] len;
+  } client_wr_t;
 
   logic active_q;
 
@@ -105,12 +101,14 @@ module sfr_fabric
   logic [NUM_CLIENTS-1:0]               port_pass_s3;
   sfr_mem_req_t [NUM_CLIENTS-1:0]       port_req_s3;
   logic [NUM_CLIENTS-1:0]               port_firewall_s3;
+  logic [NUM_CLIENTS-1:0]               port_issue_s3;
   logic [NUM_CLIENTS-1:0][3:0]          port_len_s3;
   logic [NUM_CLIENTS-1:0]               arb_port_pop;
   logic [NUM_CLIENTS-1:0]               client_accept;
 
   // Read issue
   logic                   rd_issue_ok;
+  logic                   rd_local_room;
   logic [NUM_CLIENTS-1:0] rd_eligible;
   logic                   rd_grant_valid;
   logic [1:0]             rd_grant_client;
@@ -126,6 +124,7 @@ module sfr_fabric
   logic                   wr_issue_ok;
   logic                   wr_others_ok;
   logic                   wr_local_ok;
+  logic                   wr_local_room;
   logic                   wr_grant_valid;
   logic [1:0]             wr_grant_client;
   logic                   wr_grant_pass;
@@ -143,7 +142,14 @@ module sfr_fabric
   logic                   wr_order_pop;
   logic [$clog2(WR_ORDER_DEPTH+1)-1:0] wr_order_count;
   wr_order_t              wr_order_front;
-  logic [3:0]             w_beat_q;
+  logic [NUM_CLIENTS-1:0]              client_wr_room;
+  logic [NUM_CLIENTS-1:0]              client_wr_valid;
+  logic [NUM_CLIENTS-1:0]              client_wr_pop;
+  client_wr_t [NUM_CLIENTS-1:0]        client_wr_front;
+  logic [NUM_CLIENTS-1:0][3:0]         client_beat_q;
+  logic [NUM_CLIENTS-1:0]              drop_take;
+  logic [NUM_CLIENTS-1:0]              drop_last;
+  logic [NUM_CLIENTS-1:0]              drop_done;
   logic                   w_take_ok;
   logic                   w_take;
   logic                   w_last;
@@ -167,8 +173,11 @@ module sfr_fabric
   logic                    r1_done;
   logic [NUM_CLIENTS-1:0]  rdat_valid_q;
   sfr_mem_rdat_t           rdat_q;
-  local_cpl_t              local_rd_q;
+  logic [NUM_IDS-1:0]      rd_id_idle;
+  logic [NUM_IDS-1:0]      rd_poison;
   logic                    local_rd_emit;
+  logic [AXI_ID_W-1:0]     local_rd_id;
+  logic                    local_rd_slot;
   logic                    local_rd_last;
 
   // Write response path
@@ -178,8 +187,12 @@ module sfr_fabric
   logic                    b1_known;
   logic [NUM_CLIENTS-1:0]  bresp_valid_q;
   sfr_mem_bresp_t          bresp_q;
-  local_cpl_t              local_wr_q;
+  logic [NUM_IDS-1:0]      wr_id_idle;
+  logic [NUM_IDS-1:0]      wr_poison;
   logic                    local_wr_emit;
+  logic [AXI_ID_W-1:0]     local_wr_id;
+  logic                    local_wr_slot;
+  logic                    local_wr_last;
 
   // Slot accounting
   logic                    rd_done_valid;
@@ -243,6 +256,12 @@ module sfr_fabric
     );
 
     assign port_len_s3[client]   = port_req_s3[client].len;
+
+    // A request of an ID with a local completion waiting is refused as well
+    assign port_issue_s3[client] = port_pass_s3[client]
+                                && !(port_write_s3[client]
+                                     ? wr_poison[{2'(client), port_req_s3[client].tag.head}]
+                                     : rd_poison[{2'(client), port_req_s3[client].tag.head}]);
     assign client_accept[client] = client_fabric_req_valid[client] && client_fabric_req_ready[client];
     assign arb_port_pop[client]  = (rd_grant_valid && (rd_grant_client == 2'(client)))
                                 || (wr_grant_valid && (wr_grant_client == 2'(client)));
@@ -254,7 +273,7 @@ module sfr_fabric
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       rd_eligible[client] = port_valid_s3[client] && !port_write_s3[client] && bucket_open[client]
-                          && !local_rd_q.busy && (!port_pass_s3[client] || rd_issue_ok);
+                          && (port_issue_s3[client] ? rd_issue_ok : rd_local_room);
     end
   end
 
@@ -271,7 +290,7 @@ module sfr_fabric
     end
   end
 
-  assign rd_grant_pass = port_pass_s3[rd_grant_client];
+  assign rd_grant_pass = port_issue_s3[rd_grant_client];
   assign rd_grant_req  = port_req_s3[rd_grant_client];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -284,15 +303,15 @@ module sfr_fabric
 
   // Write arbiter, cube writer share by beats
   assign wr_issue_ok  = aw_in_ready && (wr_count_q < COUNT_W'(AXI_OUTSTANDING))
-                     && wr_order_in_ready && !local_wr_q.busy;
+                     && wr_order_in_ready;
   assign wr_others_ok = (others_count_q < COUNT_W'(OTHER_SLOTS));
-  assign wr_local_ok  = wr_order_in_ready && !local_wr_q.busy;
+  assign wr_local_ok  = wr_local_room;
 
   sfr_fabric_wr_arb u_wr_arb (
     .clk              (clk),
     .rst_n            (rst_n),
     .port_arb_valid   (port_valid_s3 & port_write_s3 & bucket_open),
-    .port_arb_pass    (port_pass_s3),
+    .port_arb_pass    (port_issue_s3),
     .port_arb_len     (port_len_s3),
     .issue_ok         (wr_issue_ok),
     .others_ok        (wr_others_ok),
@@ -406,10 +425,9 @@ module sfr_fabric
     .count      (wr_id_count)
   );
 
-  // Write data order, local errors included
+  // Write data order of the issued writes
   assign wr_order_in.client = wr_grant_client;
   assign wr_order_in.len    = wr_grant_req.len;
-  assign wr_order_in.drop   = !wr_grant_pass;
 
   sfr_fifo #(
     .T     (wr_order_t),
@@ -418,7 +436,7 @@ module sfr_fabric
     .clk       (clk),
     .rst_n     (rst_n),
     .flush     (1'b0),
-    .in_valid  (wr_grant_valid),
+    .in_valid  (wr_grant_valid && wr_grant_pass),
     .in_ready  (wr_order_in_ready),
     .in_data   (wr_order_in),
     .out_valid (wr_order_valid),
@@ -427,23 +445,63 @@ module sfr_fabric
     .count     (wr_order_count)
   );
 
-  // Pull write beats in grant order
-  assign w_take_ok = wr_order_valid && (wr_order_front.drop || w_in_ready);
+  // Each client's writes in grant order. A refused write's beats are dropped on the client's
+  // own path, so they never hold the write data of another client.
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client_wr
+    client_wr_t client_wr_in;
+    logic [$clog2(CLIENT_DEPTH+1)-1:0] client_wr_count;
+
+    assign client_wr_in.drop = !wr_grant_pass;
+    assign client_wr_in.len  = wr_grant_req.len;
+
+    sfr_fifo #(
+      .T     (client_wr_t),
+      .DEPTH (CLIENT_DEPTH)
+    ) u_client_wr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (1'b0),
+      .in_valid  (wr_grant_valid && (wr_grant_client == 2'(client))),
+      .in_ready  (client_wr_room[client]),
+      .in_data   (client_wr_in),
+      .out_valid (client_wr_valid[client]),
+      .out_ready (client_wr_pop[client]),
+      .out_data  (client_wr_front[client]),
+      .count     (client_wr_count)
+    );
+
+    assign drop_take[client] = client_wr_valid[client] && client_wr_front[client].drop
+                            && client_fabric_wdat_valid[client];
+    assign drop_last[client] = (client_beat_q[client] == client_wr_front[client].len);
+    assign drop_done[client] = drop_take[client] && drop_last[client];
+    assign client_wr_pop[client] = drop_done[client]
+                                || (w_take && w_last && (wr_order_front.client == 2'(client)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        client_beat_q[client] <= '0;
+      end else if (client_wr_pop[client]) begin
+        client_beat_q[client] <= '0;
+      end else if (drop_take[client] || (w_take && (wr_order_front.client == 2'(client)))) begin
+        client_beat_q[client] <= client_beat_q[client] + 1'b1;
+      end
+    end
+
+    logic unused_client_ok;
+    assign unused_client_ok = ^client_wr_count;
+  end
+
+  // Pull issued write beats in grant order, once the client's earlier drops are done
+  assign w_take_ok = wr_order_valid && w_in_ready && client_wr_valid[wr_order_front.client]
+                  && !client_wr_front[wr_order_front.client].drop;
   assign w_take    = w_take_ok && client_fabric_wdat_valid[wr_order_front.client];
-  assign w_last    = (w_beat_q == wr_order_front.len);
+  assign w_last    = (client_beat_q[wr_order_front.client] == wr_order_front.len);
   assign wr_order_pop = w_take && w_last;
 
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      client_fabric_wdat_ready[client] = w_take_ok && (wr_order_front.client == 2'(client));
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_beat_q <= '0;
-    end else if (w_take) begin
-      w_beat_q <= w_last ? '0 : (w_beat_q + 1'b1);
+      client_fabric_wdat_ready[client] = (client_wr_valid[client] && client_wr_front[client].drop)
+                                      || (w_take_ok && (wr_order_front.client == 2'(client)));
     end
   end
 
@@ -456,7 +514,7 @@ module sfr_fabric
   ) u_w_skid (
     .clk       (clk),
     .rst_n     (rst_n),
-    .in_valid  (w_take && !wr_order_front.drop),
+    .in_valid  (w_take),
     .in_ready  (w_in_ready),
     .in_data   (w_in),
     .out_valid (m_axi_wvalid),
@@ -489,29 +547,35 @@ module sfr_fabric
   assign r1_known = (rd_id_count[r1_id_q] != '0);
   assign r1_done  = r1_valid_q && r1_last_q && r1_known;
 
-  // Local read completion waits for the ID to drain, then fills free cycles
-  assign local_rd_emit = local_rd_q.busy && !r1_valid_q
-                      && (rd_id_count[{local_rd_q.client, local_rd_q.head}] == '0);
-  assign local_rd_last = (local_rd_q.beat == local_rd_q.len);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_rd_q <= '0;
-    end else if (rd_grant_valid && !rd_grant_pass) begin
-      local_rd_q.busy       <= 1'b1;
-      local_rd_q.client     <= rd_grant_client;
-      local_rd_q.head       <= rd_grant_req.tag.head;
-      local_rd_q.slot       <= rd_grant_req.tag.slot;
-      local_rd_q.len        <= rd_grant_req.len;
-      local_rd_q.beat       <= '0;
-      local_rd_q.beats_done <= 1'b0;
-    end else if (local_rd_emit) begin
-      local_rd_q.beat <= local_rd_q.beat + 1'b1;
-      if (local_rd_last) begin
-        local_rd_q.busy <= 1'b0;
-      end
+  // Local read completions wait for their ID to drain, then fill free cycles
+  always_comb begin
+    for (int id = 0; id < NUM_IDS; id++) begin
+      rd_id_idle[id] = (rd_id_count[id] == '0);
+      wr_id_idle[id] = (wr_id_count[id] == '0);
     end
   end
+
+  sfr_fabric_local #(
+    .NUM_IDS (NUM_IDS),
+    .DEPTH   (LOCAL_DEPTH),
+    .WRITE   (1'b0)
+  ) u_rd_local (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_valid (rd_grant_valid && !rd_grant_pass),
+    .push_ready (rd_local_room),
+    .push_id    (ar_in.id),
+    .push_slot  (rd_grant_req.tag.slot),
+    .push_len   (rd_grant_req.len),
+    .drop_done  ('0),
+    .id_idle    (rd_id_idle),
+    .emit_allow (!r1_valid_q),
+    .id_poison  (rd_poison),
+    .emit_valid (local_rd_emit),
+    .emit_id    (local_rd_id),
+    .emit_slot  (local_rd_slot),
+    .emit_last  (local_rd_last)
+  );
 
   // Deliver read data
   always_ff @(posedge clk or negedge rst_n) begin
@@ -522,7 +586,7 @@ module sfr_fabric
       if (r1_valid_q) begin
         rdat_valid_q[r1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
       end else if (local_rd_emit) begin
-        rdat_valid_q[local_rd_q.client] <= 1'b1;
+        rdat_valid_q[local_rd_id[AXI_ID_W-1 -: 2]] <= 1'b1;
       end
     end
   end
@@ -537,7 +601,7 @@ module sfr_fabric
       rdat_q.data <= '0;
       rdat_q.last <= local_rd_last;
       rdat_q.err  <= 1'b1;
-      rdat_q.head <= local_rd_q.head;
+      rdat_q.head <= local_rd_id[HEAD_W-1:0];
     end
   end
 
@@ -562,30 +626,28 @@ module sfr_fabric
 
   assign b1_known = (wr_id_count[b1_id_q] != '0);
 
-  // Local write response after its beats, once the ID has drained
-  assign local_wr_emit = local_wr_q.busy && local_wr_q.beats_done && !b1_valid_q
-                      && (wr_id_count[{local_wr_q.client, local_wr_q.head}] == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      local_wr_q <= '0;
-    end else if (wr_grant_valid && !wr_grant_pass) begin
-      local_wr_q.busy       <= 1'b1;
-      local_wr_q.client     <= wr_grant_client;
-      local_wr_q.head       <= wr_grant_req.tag.head;
-      local_wr_q.slot       <= wr_grant_req.tag.slot;
-      local_wr_q.len        <= wr_grant_req.len;
-      local_wr_q.beat       <= '0;
-      local_wr_q.beats_done <= 1'b0;
-    end else begin
-      if (w_take && w_last && wr_order_front.drop) begin
-        local_wr_q.beats_done <= 1'b1;
-      end
-      if (local_wr_emit) begin
-        local_wr_q.busy <= 1'b0;
-      end
-    end
-  end
+  // Local write responses after their beats, once their ID has drained
+  sfr_fabric_local #(
+    .NUM_IDS (NUM_IDS),
+    .DEPTH   (LOCAL_DEPTH),
+    .WRITE   (1'b1)
+  ) u_wr_local (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push_valid (wr_grant_valid && !wr_grant_pass),
+    .push_ready (wr_local_room),
+    .push_id    (aw_in.id),
+    .push_slot  (wr_grant_req.tag.slot),
+    .push_len   (wr_grant_req.len),
+    .drop_done  (drop_done),
+    .id_idle    (wr_id_idle),
+    .emit_allow (!b1_valid_q),
+    .id_poison  (wr_poison),
+    .emit_valid (local_wr_emit),
+    .emit_id    (local_wr_id),
+    .emit_slot  (local_wr_slot),
+    .emit_last  (local_wr_last)
+  );
 
   // Deliver write responses
   always_ff @(posedge clk or negedge rst_n) begin
@@ -596,7 +658,7 @@ module sfr_fabric
       if (b1_valid_q) begin
         bresp_valid_q[b1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
       end else if (local_wr_emit) begin
-        bresp_valid_q[local_wr_q.client] <= 1'b1;
+        bresp_valid_q[local_wr_id[AXI_ID_W-1 -: 2]] <= 1'b1;
       end
     end
   end
@@ -607,7 +669,7 @@ module sfr_fabric
       bresp_q.head <= b1_id_q[HEAD_W-1:0];
     end else if (local_wr_emit) begin
       bresp_q.err  <= 1'b1;
-      bresp_q.head <= local_wr_q.head;
+      bresp_q.head <= local_wr_id[HEAD_W-1:0];
     end
   end
 
@@ -616,11 +678,11 @@ module sfr_fabric
 
   // Completed transactions per head and slot
   assign rd_done_valid = r1_done || (local_rd_emit && local_rd_last);
-  assign rd_done_head  = r1_valid_q ? r1_id_q[HEAD_W-1:0] : local_rd_q.head;
-  assign rd_done_slot  = r1_valid_q ? rd_front_slot[r1_id_q] : local_rd_q.slot;
+  assign rd_done_head  = r1_valid_q ? r1_id_q[HEAD_W-1:0] : local_rd_id[HEAD_W-1:0];
+  assign rd_done_slot  = r1_valid_q ? rd_front_slot[r1_id_q] : local_rd_slot;
   assign wr_done_valid = (b1_valid_q && b1_known) || local_wr_emit;
-  assign wr_done_head  = b1_valid_q ? b1_id_q[HEAD_W-1:0] : local_wr_q.head;
-  assign wr_done_slot  = b1_valid_q ? wr_front_slot[b1_id_q] : local_wr_q.slot;
+  assign wr_done_head  = b1_valid_q ? b1_id_q[HEAD_W-1:0] : local_wr_id[HEAD_W-1:0];
+  assign wr_done_slot  = b1_valid_q ? wr_front_slot[b1_id_q] : local_wr_slot;
 
   always_comb begin
     for (int head = 0; head < NUM_HEADS; head++) begin
@@ -687,8 +749,7 @@ module sfr_fabric
   assign unused_ok = ^{ctrl_sup.head_enable, ctrl_sup.weight_range, ctrl_sup.weight_doppler,
                        ctrl_sup.weight_angle, ctrl_sup.stream_bucket_rate,
                        ctrl_sup.stream_bucket_depth, ctrl_sup.job_bucket_rate,
-                       ctrl_sup.job_bucket_depth, rd_front_slot[0], local_rd_q.beats_done,
-                       local_wr_q.len, local_wr_q.beat,
+                       ctrl_sup.job_bucket_depth, rd_front_slot[0], local_wr_last, client_wr_room,
                        r1_resp_q[0], b1_resp_q[0], wr_order_count};
 
 endmodule
