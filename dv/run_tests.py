@@ -37,8 +37,8 @@ def test_list(build):
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
-                 "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_flood",
-                 "slow_memory"):
+                 "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_decerr",
+                 "isolation_flood", "slow_memory"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     return tests
 
