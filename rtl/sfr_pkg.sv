@@ -209,6 +209,8 @@ package sfr_pkg;
     logic [NUM_HEADS_MAX-1:0][23:0]            stream_bucket_depth;
     logic [NUM_HEADS_MAX-1:0][15:0]            job_bucket_rate;
     logic [NUM_HEADS_MAX-1:0][23:0]            job_bucket_depth;
+    logic [NUM_HEADS_MAX-1:0]                  stream_bucket_enable;
+    logic [NUM_HEADS_MAX-1:0]                  job_bucket_enable;
   } sfr_sup_cfg_t;
 
   // Point ring of one head
@@ -263,6 +265,21 @@ package sfr_pkg;
     sfr_tag_t               tag;
     logic [TILE_IDX_W-1:0]  tile;
   } sfr_doppler_job_t;
+
+  // Hold time of a job, reported by its engine in the order the jobs were accepted
+  localparam int HOLD_W = 16;
+
+  typedef struct packed {
+    sfr_tag_t               tag;
+    logic [HOLD_W-1:0]      cycles;
+  } sfr_doppler_hold_t;
+
+  typedef struct packed {
+    logic [HEAD_W-1:0]      head;
+    logic                   slot;
+    logic                   data;
+    logic [HOLD_W-1:0]      cycles;
+  } sfr_angle_hold_t;
 
   // NCI cell from the Doppler engine, one per cycle, rows in range order
   typedef struct packed {

@@ -8,6 +8,7 @@ rtl/ctrl/sfr_ctrl_check.sv
 rtl/ctrl/sfr_ctrl_head.sv
 rtl/ctrl/sfr_ctrl.sv
 rtl/sched/sfr_sched_dwrr.sv
+rtl/sched/sfr_sched_bucket.sv
 rtl/sched/sfr_sched_head.sv
 rtl/sched/sfr_sched_range.sv
 rtl/sched/sfr_sched_stats.sv
@@ -40,6 +41,7 @@ rtl/doppler/sfr_doppler_xbuf.sv
 rtl/doppler/sfr_doppler_search.sv
 rtl/doppler/sfr_doppler_vcgen.sv
 rtl/doppler/sfr_doppler_writer.sv
+rtl/doppler/sfr_doppler_hold.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect_pkg.sv
 rtl/detect/sfr_detect_line.sv
@@ -64,6 +66,7 @@ rtl/output/sfr_output_cpl.sv
 rtl/output/sfr_output.sv
 rtl/fabric/sfr_fabric_skid.sv
 rtl/fabric/sfr_fabric_order.sv
+rtl/fabric/sfr_fabric_bucket.sv
 rtl/fabric/sfr_fabric_local.sv
 rtl/fabric/sfr_fabric_port.sv
 rtl/fabric/sfr_fabric_wr_arb.sv

@@ -141,6 +141,8 @@ module sfr_top
   logic                                          doppler_sched_fence_valid;
   sfr_doppler_job_t                              doppler_sched_fence;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]           doppler_sched_busy;
+  logic                                          doppler_sched_hold_valid;
+  sfr_doppler_hold_t                             doppler_sched_hold;
   logic                                          doppler_sat_valid;
   sfr_sat_evt_t                                  doppler_sat;
   logic                                          doppler_detect_valid;
@@ -163,6 +165,8 @@ module sfr_top
   logic                                          angle_sched_frame_done_valid;
   sfr_tag_t                                      angle_sched_frame_done;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]           angle_sched_busy;
+  logic                                          angle_sched_hold_valid;
+  sfr_angle_hold_t                               angle_sched_hold;
   logic                                          angle_sat_valid;
   sfr_sat_evt_t                                  angle_sat;
   logic                                          angle_output_valid;
@@ -191,6 +195,9 @@ module sfr_top
   sfr_mem_bresp_t                                fabric_client_bresp;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                 fabric_ctrl_evt;
+  logic [NUM_HEADS-1:0]                          fabric_cube_stream_open;
+  logic [NUM_HEADS-1:0]                          cube_fabric_stream_take;
+  logic [NUM_HEADS-1:0][3:0]                     cube_fabric_stream_len;
 
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
@@ -302,6 +309,8 @@ module sfr_top
     .doppler_sched_fence_valid    (doppler_sched_fence_valid),
     .doppler_sched_fence          (doppler_sched_fence),
     .doppler_sched_busy           (doppler_sched_busy),
+    .doppler_sched_hold_valid     (doppler_sched_hold_valid),
+    .doppler_sched_hold           (doppler_sched_hold),
     .doppler_sat_valid            (doppler_sat_valid),
     .doppler_sat                  (doppler_sat),
     .detect_sched_line_room       (detect_sched_line_room),
@@ -314,6 +323,8 @@ module sfr_top
     .angle_sched_frame_done_valid (angle_sched_frame_done_valid),
     .angle_sched_frame_done       (angle_sched_frame_done),
     .angle_sched_busy             (angle_sched_busy),
+    .angle_sched_hold_valid       (angle_sched_hold_valid),
+    .angle_sched_hold             (angle_sched_hold),
     .angle_sat_valid              (angle_sat_valid),
     .angle_sat                    (angle_sat),
     .output_sched_room            (output_sched_room),
@@ -400,7 +411,10 @@ module sfr_top
     .cube_fabric_wdat_ready   (client_fabric_wdat_ready[CLIENT_CUBE]),
     .cube_fabric_wdat         (client_fabric_wdat[CLIENT_CUBE]),
     .fabric_cube_bresp_valid  (fabric_client_bresp_valid[CLIENT_CUBE]),
-    .fabric_cube_bresp        (fabric_client_bresp)
+    .fabric_cube_bresp        (fabric_client_bresp),
+    .fabric_cube_stream_open  (fabric_cube_stream_open),
+    .cube_fabric_stream_take  (cube_fabric_stream_take),
+    .cube_fabric_stream_len   (cube_fabric_stream_len)
   );
 
   assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;
@@ -423,6 +437,8 @@ module sfr_top
     .doppler_sched_fence_valid  (doppler_sched_fence_valid),
     .doppler_sched_fence        (doppler_sched_fence),
     .doppler_sched_busy         (doppler_sched_busy),
+    .doppler_sched_hold_valid   (doppler_sched_hold_valid),
+    .doppler_sched_hold         (doppler_sched_hold),
     .doppler_sat_valid          (doppler_sat_valid),
     .doppler_sat                (doppler_sat),
     .doppler_detect_valid       (doppler_detect_valid),
@@ -483,6 +499,8 @@ module sfr_top
     .angle_sched_frame_done_valid (angle_sched_frame_done_valid),
     .angle_sched_frame_done       (angle_sched_frame_done),
     .angle_sched_busy             (angle_sched_busy),
+    .angle_sched_hold_valid       (angle_sched_hold_valid),
+    .angle_sched_hold             (angle_sched_hold),
     .angle_sat_valid              (angle_sat_valid),
     .angle_sat                    (angle_sat),
     .angle_output_valid           (angle_output_valid),
@@ -551,6 +569,9 @@ module sfr_top
     .fabric_client_bresp       (fabric_client_bresp),
     .fabric_sched_busy         (fabric_sched_busy),
     .fabric_ctrl_evt           (fabric_ctrl_evt),
+    .cube_fabric_stream_take   (cube_fabric_stream_take),
+    .cube_fabric_stream_len    (cube_fabric_stream_len),
+    .fabric_cube_stream_open   (fabric_cube_stream_open),
     .m_axi_awid                (m_axi_awid),
     .m_axi_awaddr              (m_axi_awaddr),
     .m_axi_awlen               (m_axi_awlen),

@@ -33,6 +33,10 @@
 #define SFR_WEIGHT_DOPPLER(w)        (((uint32_t)(w) & 0xFFu) << 8)
 #define SFR_WEIGHT_ANGLE(w)          (((uint32_t)(w) & 0xFFu) << 16)
 
+#define SFR_BUCKET_RATE(r)           ((uint32_t)(r) & 0xFFFFu)
+#define SFR_BUCKET_ENABLE            (1u << 31)
+#define SFR_BUCKET_DEPTH(d)          ((uint32_t)(d) & 0xFFFFFFu)
+
 #define SFR_HEAD_STATE_IDLE          0u
 #define SFR_HEAD_STATE_RUN           1u
 #define SFR_HEAD_STATE_DRAINING      2u

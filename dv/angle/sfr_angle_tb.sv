@@ -43,6 +43,8 @@ module sfr_angle_tb;
   logic                                                 angle_sched_frame_done_valid;
   sfr_tag_t                                             angle_sched_frame_done;
   logic         [NUM_HEADS-1:0][NUM_SLOTS-1:0]          angle_sched_busy;
+  logic                                                 angle_sched_hold_valid;
+  sfr_angle_hold_t                                      angle_sched_hold;
   logic                                                 angle_sat_valid;
   sfr_sat_evt_t                                         angle_sat;
   logic                                                 angle_output_valid;
@@ -71,6 +73,8 @@ module sfr_angle_tb;
     .angle_sched_frame_done_valid (angle_sched_frame_done_valid),
     .angle_sched_frame_done       (angle_sched_frame_done),
     .angle_sched_busy             (angle_sched_busy),
+    .angle_sched_hold_valid       (angle_sched_hold_valid),
+    .angle_sched_hold             (angle_sched_hold),
     .angle_sat_valid              (angle_sat_valid),
     .angle_sat                    (angle_sat),
     .angle_output_valid           (angle_output_valid),
@@ -442,6 +446,33 @@ module sfr_angle_tb;
     end
   end
 
+  // One hold report per item, in the order the items were delivered
+  sfr_cell_t delivered [$];
+  int        holds_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delivered.delete();
+    end
+    if (rst_n && detect_angle_valid) begin
+      delivered.push_back(detect_angle_cell);
+    end
+    if (rst_n && angle_sched_hold_valid) begin
+      if (delivered.size() == 0) begin
+        fail("hold report without an item");
+      end else begin
+        sfr_cell_t item;
+        item = delivered.pop_front();
+        if ((angle_sched_hold.head != item.tag.head) || (angle_sched_hold.slot != item.tag.slot)
+            || (angle_sched_hold.cycles == '0) || (item.frame_end && angle_sched_hold.data)) begin
+          fail($sformatf("hold report %p for item of head %0d slot %0d", angle_sched_hold,
+                         item.tag.head, item.tag.slot));
+        end
+      end
+      holds_seen++;
+    end
+  end
+
   // Finish, measure and report
   initial begin
     int markers;
@@ -469,6 +500,9 @@ module sfr_angle_tb;
     end
     if (angle_sched_busy != '0) begin
       fail($sformatf("busy vector %b still set when idle", angle_sched_busy));
+    end
+    if ((holds_seen == 0) || (delivered.size() != 0)) begin
+      fail($sformatf("%0d hold reports, %0d items never reported", holds_seen, delivered.size()));
     end
     $display("angle tb: %0d messages checked against the reference model's records", out_index);
     if (throughput != 0) begin

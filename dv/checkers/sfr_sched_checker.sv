@@ -3,7 +3,8 @@
 module sfr_sched_checker
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int  NUM_HEADS = NUM_HEADS_MAX,
+  localparam int INDEX_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1
 ) (
   input logic                                                     clk,
   input logic                                                     rst_n,
@@ -38,10 +39,22 @@ module sfr_sched_checker
   input logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           angle_sched_busy,
   input logic            [NUM_HEADS-1:0]                          output_sched_room,
   input logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           output_sched_busy,
-  input logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy
+  input logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy,
+  input logic                                                     doppler_decide,
+  input logic            [INDEX_W-1:0]                            doppler_decide_head,
+  input logic                                                     angle_decide,
+  input logic            [INDEX_W-1:0]                            angle_decide_head,
+  input logic            [NUM_HEADS-1:0]                          doppler_covered,
+  input logic            [NUM_HEADS-1:0]                          angle_covered,
+  input logic            [NUM_HEADS-1:0]                          angle_stale,
+  input logic                                                     dop_estimate_room,
+  input logic                                                     dop_estimate_valid,
+  input logic                                                     dop_hold_q,
+  input logic                                                     ang_estimate_room,
+  input logic                                                     ang_estimate_valid,
+  input logic                                                     ang_hold_q
 );
 
-  localparam int INDEX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
 
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] busy_any;
   logic [NUM_HEADS-1:0]                range_lock_q;
@@ -190,6 +203,22 @@ module sfr_sched_checker
           (sched_slot_state[h][s] != SLOT_FILLING) || $past(ingest_sched_frame_accept[h]));
     end
   end
+
+  // Job buckets cover every dispatch, stale items aside
+  a_doppler_bucket: assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_decide |-> doppler_covered[doppler_decide_head]);
+  a_angle_bucket: assert property (@(posedge clk) disable iff (!rst_n)
+    angle_decide |-> angle_covered[angle_decide_head] || angle_stale[angle_decide_head]);
+
+  // Estimate queues never overflow, and every hold report finds its estimate
+  a_doppler_estimate_room: assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_decide |-> dop_estimate_room);
+  a_angle_estimate_room: assert property (@(posedge clk) disable iff (!rst_n)
+    angle_decide |-> ang_estimate_room);
+  a_doppler_report_known: assert property (@(posedge clk) disable iff (!rst_n)
+    dop_hold_q |-> dop_estimate_valid);
+  a_angle_report_known: assert property (@(posedge clk) disable iff (!rst_n)
+    ang_hold_q |-> ang_estimate_valid);
 
 endmodule
 

@@ -10,10 +10,12 @@ SOURCES := \
   $(ROOT)/rtl/common/sfr_fifo.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_skid.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_order.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_bucket.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_local.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_port.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_wr_arb.sv \
   $(ROOT)/rtl/fabric/sfr_fabric.sv \
+  $(ROOT)/rtl/sched/sfr_sched_bucket.sv \
   $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
   $(ROOT)/dv/fabric/sfr_tb_axi_mem.sv \
   $(ROOT)/dv/fabric/tb_fabric.sv

@@ -16,6 +16,13 @@ module tb_fabric;
   localparam int FLOOD_BURST      = 4;
   localparam real ISO_LATENCY_MAX = 1.05;
 
+  // Bucket phase: rates in sixteenths of a byte per cycle, one per head, and the window
+  localparam int BUCKET_CYCLES = 40000;
+  localparam int BUCKET_DEPTH  = 2048;
+  localparam int BURST_BYTES   = 512;
+  localparam int CELL_BYTES    = 240;
+  localparam int TILE_BYTES    = 114688;
+
   typedef enum int {
     KIND_OK       = 0,
     KIND_BUS      = 1,
@@ -30,7 +37,9 @@ module tb_fabric;
     PHASE_DRAIN     = 4,
     PHASE_ISO_BASE  = 5,
     PHASE_ISO_FLOOD = 6,
-    PHASE_DONE      = 7
+    PHASE_BUCKET    = 7,
+    PHASE_STARVED   = 8,
+    PHASE_DONE      = 9
   } phase_e;
 
   typedef struct {
@@ -74,6 +83,25 @@ module tb_fabric;
   sfr_mem_bresp_t                                bresp;
   logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]  busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                 evt;
+  logic          [NUM_HEADS-1:0]                 stream_take;
+  logic          [NUM_HEADS-1:0][3:0]            stream_len;
+  logic          [NUM_HEADS-1:0]                 stream_open;
+
+  // Job buckets of the scheduler, driven here by a model of its admission
+  logic          [NUM_HEADS-1:0][17:0]           job_doppler_bytes;
+  logic          [NUM_HEADS-1:0][17:0]           job_angle_bytes;
+  logic                                          job_doppler_debit;
+  logic          [HEAD_W-1:0]                    job_doppler_head;
+  logic                                          job_angle_debit;
+  logic          [HEAD_W-1:0]                    job_angle_head;
+  logic          [NUM_HEADS-1:0]                 job_doppler_covered;
+  logic          [NUM_HEADS-1:0]                 job_angle_covered;
+  longint unsigned                               stream_bytes [NUM_HEADS];
+  longint unsigned                               job_bytes [NUM_HEADS];
+  longint unsigned                               starved_offered;
+  longint unsigned                               starved_taken;
+  int unsigned                                   starved_wait_max;
+  int unsigned                                   starved_wait [NUM_CLIENTS];
 
   logic [AXI_ID_W-1:0]   awid;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -171,8 +199,8 @@ module tb_fabric;
   int unsigned           flood_left [NUM_CLIENTS];
   region_t               readable_saved [NUM_HEADS][$];
   logic [AXI_ADDR_W-1:0] alloc_saved [NUM_HEADS];
-  longint unsigned       iso_sum [3];
-  longint unsigned       iso_count [3];
+  longint unsigned       iso_sum [4];
+  longint unsigned       iso_count [4];
   int unsigned           iso_flood_requests;
   generated_t            iso_queue [NUM_CLIENTS][$];
   longint unsigned       iso_start;
@@ -210,7 +238,7 @@ module tb_fabric;
   endfunction
 
   function automatic bit iso_phase();
-    return (phase == PHASE_ISO_BASE) || (phase == PHASE_ISO_FLOOD);
+    return (phase == PHASE_ISO_BASE) || (phase == PHASE_ISO_FLOOD) || (phase == PHASE_STARVED);
   endfunction
 
   // A refused request of this client and head still waits for its completion
@@ -401,7 +429,7 @@ module tb_fabric;
   function automatic int unsigned issue_percent(input int client);
     if (phase == PHASE_SATURATE) return 100;
     if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)
-        && !iso_phase()) return 0;
+        && (phase != PHASE_STARVED) && !iso_phase()) return 0;
 
     // The isolation phases load the port to about two thirds, so latency is mostly transfer time
     if (iso_phase()) begin
@@ -478,6 +506,9 @@ module tb_fabric;
     .fabric_client_bresp       (bresp),
     .fabric_sched_busy         (busy),
     .fabric_ctrl_evt           (evt),
+    .cube_fabric_stream_take   (stream_take),
+    .cube_fabric_stream_len    (stream_len),
+    .fabric_cube_stream_open   (stream_open),
     .m_axi_awid                (awid),
     .m_axi_awaddr              (awaddr),
     .m_axi_awlen               (awlen),
@@ -511,6 +542,25 @@ module tb_fabric;
     .m_axi_rlast               (rlast),
     .m_axi_rvalid              (rvalid),
     .m_axi_rready              (rready)
+  );
+
+  sfr_sched_bucket #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (18)
+  ) u_job_bucket (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bucket_enable      (ctrl_sup.job_bucket_enable[NUM_HEADS-1:0]),
+    .bucket_rate        (ctrl_sup.job_bucket_rate[NUM_HEADS-1:0]),
+    .bucket_depth       (ctrl_sup.job_bucket_depth[NUM_HEADS-1:0]),
+    .doppler_bytes      (job_doppler_bytes),
+    .angle_bytes        (job_angle_bytes),
+    .doppler_debit      (job_doppler_debit),
+    .doppler_debit_head (job_doppler_head),
+    .angle_debit        (job_angle_debit),
+    .angle_debit_head   (job_angle_head),
+    .doppler_covered    (job_doppler_covered),
+    .angle_covered      (job_angle_covered)
   );
 
   sfr_tb_axi_mem #(
@@ -604,10 +654,13 @@ module tb_fabric;
     flood_rng       = seed * 32'h2545_F491 + 32'h0BAD_CAFE;
     iso_flood_requests = 0;
     iso_start          = 0;
-    for (int index = 0; index < 3; index++) begin
+    for (int index = 0; index < 4; index++) begin
       iso_sum[index]   = 0;
       iso_count[index] = 0;
     end
+    starved_offered  = 0;
+    starved_wait_max = 0;
+    for (int client = 0; client < NUM_CLIENTS; client++) starved_wait[client] = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) saturated_done[client] = 0;
     fabric_events.bus_error = 1'b1;
@@ -630,6 +683,29 @@ module tb_fabric;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+  end
+
+  // Requesters of the bucket phases: the cube writer has a burst ready for every head and
+  // takes it while the head's stream bucket is open, and the scheduler model admits a tile
+  // or a cell of a head while its job bucket covers it
+  logic                      bucket_phase;
+  logic [NUM_HEADS-1:0][3:0] stream_len_q;
+  logic [HEAD_W-1:0]         dop_rr_q;
+  logic [HEAD_W-1:0]         ang_rr_q;
+
+  assign bucket_phase      = (phase == PHASE_BUCKET) || (phase == PHASE_STARVED);
+  assign stream_take       = bucket_phase ? stream_open : '0;
+  assign stream_len        = stream_len_q;
+  assign job_doppler_head  = dop_rr_q;
+  assign job_angle_head    = ang_rr_q;
+  assign job_doppler_debit = bucket_phase && job_doppler_covered[dop_rr_q];
+  assign job_angle_debit   = bucket_phase && job_angle_covered[ang_rr_q];
+
+  always_comb begin
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      job_doppler_bytes[head] = 18'd8192;
+      job_angle_bytes[head]   = 18'(CELL_BYTES);
+    end
   end
 
   assign req_write[CLIENT_CUBE]   = 1'b1;
@@ -756,6 +832,42 @@ module tb_fabric;
         else share_other += longint'(awlen) + 1;
       end
 
+      // Bytes taken through the buckets, and the next burst length of each head
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        if (stream_take[head]) begin
+          if (phase == PHASE_BUCKET) begin
+            stream_bytes[head] += 32 * (longint'(stream_len[head]) + 1);
+            stream_len_q[head] <= 4'(flood_draw(16));
+          end
+        end
+      end
+      if (job_doppler_debit && (phase == PHASE_BUCKET)) job_bytes[job_doppler_head] += 8192;
+      if (job_angle_debit && (phase == PHASE_BUCKET)) job_bytes[job_angle_head] += CELL_BYTES;
+      if (phase == PHASE_BUCKET) begin
+        dop_rr_q <= (dop_rr_q >= 2) ? '0 : (dop_rr_q + 1'b1);
+        if ((phase_cycle % 2) == 0) ang_rr_q <= (ang_rr_q >= 2) ? '0 : (ang_rr_q + 1'b1);
+        check("bucket_disabled_open", stream_open[3] && job_doppler_covered[3] && job_angle_covered[3],
+              "a head without buckets was held");
+      end else begin
+        dop_rr_q <= dop_rr_q + 1'b1;
+        ang_rr_q <= ang_rr_q + 1'b1;
+      end
+
+      // With every bucket empty the fabric still takes every request of an admitted job
+      if ((phase == PHASE_STARVED) && (phase_cycle > 200)) begin
+        check("buckets_closed", (stream_open == '0) && (job_doppler_covered == '0)
+              && (job_angle_covered == '0), "a bucket with no refill still admits");
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (req_valid[client] && !req_ready[client]) begin
+            starved_wait[client]++;
+          end else if (req_valid[client]) begin
+            starved_offered++;
+            if (starved_wait[client] > starved_wait_max) starved_wait_max = starved_wait[client];
+            starved_wait[client] = 0;
+          end
+        end
+      end
+
       // Write beats when the fabric pulls them
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (wdat_valid[client] && wdat_ready[client]) begin
@@ -778,6 +890,7 @@ module tb_fabric;
           if ((taken.head != 0) && (taken.accepted > iso_start + ISO_WARMUP)) begin
             if (phase == PHASE_ISO_BASE) taken.iso = 1;
             if (phase == PHASE_ISO_FLOOD) taken.iso = 2;
+            if (phase == PHASE_STARVED) taken.iso = 3;
           end
           requests++;
           busy_model[taken.head][taken.slot]++;
@@ -884,6 +997,74 @@ module tb_fabric;
             $display("cycle %0d: stopping traffic, draining", cycle);
           end
         end
+        PHASE_BUCKET: begin
+          if (phase_cycle >= BUCKET_CYCLES) begin
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              real expected;
+              real slack;
+              expected = real'(ctrl_sup.stream_bucket_rate[head]) * real'(BUCKET_CYCLES) / 16.0;
+              slack    = real'(BUCKET_DEPTH + BURST_BYTES);
+              if (head == 3) begin
+                check("stream_bucket_off", stream_bytes[head] >= longint'(BUCKET_CYCLES) * 32,
+                      $sformatf("head %0d without a bucket took %0d bytes", head, stream_bytes[head]));
+              end else begin
+                $display("stream bucket of head %0d: %0d bytes in %0d cycles, rate %0.1f bytes, %0.2f %% off (bound %0.0f bytes)",
+                         head, stream_bytes[head], BUCKET_CYCLES, expected,
+                         100.0 * (real'(stream_bytes[head]) - expected) / expected, slack);
+                check("stream_bucket_rate", (real'(stream_bytes[head]) >= expected - real'(BURST_BYTES))
+                      && (real'(stream_bytes[head]) <= expected + slack),
+                      $sformatf("head %0d: %0d bytes against %0.1f", head, stream_bytes[head], expected));
+              end
+              expected = real'(ctrl_sup.job_bucket_rate[head]) * real'(BUCKET_CYCLES) / 16.0;
+              slack    = real'(ctrl_sup.job_bucket_depth[head]) + 8192.0;
+              if (head != 3) begin
+                $display("job bucket of head %0d: %0d bytes in %0d cycles, rate %0.1f bytes, %0.2f %% off (bound %0.0f bytes)",
+                         head, job_bytes[head], BUCKET_CYCLES, expected,
+                         100.0 * (real'(job_bytes[head]) - expected) / expected, slack);
+                check("job_bucket_rate", (real'(job_bytes[head]) >= expected - slack)
+                      && (real'(job_bytes[head]) <= expected + slack),
+                      $sformatf("head %0d: %0d bytes against %0.1f", head, job_bytes[head], expected));
+              end
+            end
+
+            // Empty every bucket and stop its refill, then run traffic again
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              ctrl_sup.stream_bucket_enable[head] = 1'b1;
+              ctrl_sup.stream_bucket_rate[head]   = '0;
+              ctrl_sup.job_bucket_enable[head]    = 1'b1;
+              ctrl_sup.job_bucket_rate[head]      = '0;
+            end
+            starved_offered  = 0;
+            starved_taken    = 0;
+            starved_wait_max = 0;
+            for (int client = 0; client < NUM_CLIENTS; client++) starved_wait[client] = 0;
+
+            // The same traffic as the first isolation phase, from the same generator and memory
+            rng           = seed * 32'h7FEB_352D + 32'h0000_1001;
+            iso_start     = cycle;
+            ready_percent = 100;
+            delay_max     = 40;
+            mem_fixed     = 1'b1;
+            mem_reseed   <= 1'b1;
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              readable[head]  = readable_saved[head];
+              alloc_ptr[head] = alloc_saved[head];
+            end
+            phase <= PHASE_STARVED;
+            phase_cycle = 0;
+            $display("cycle %0d: every bucket emptied, traffic of admitted jobs again", cycle);
+          end
+        end
+        PHASE_STARVED: begin
+          if (phase_cycle >= ISO_CYCLES) begin
+            for (int client = 0; client < NUM_CLIENTS; client++) iso_queue[client].delete();
+            phase <= PHASE_DRAIN;
+            phase_cycle = 0;
+            after_drain = PHASE_DONE;
+            $display("cycle %0d: starved phase done, %0d requests offered, longest wait %0d cycles",
+                     cycle, starved_offered, starved_wait_max);
+          end
+        end
         PHASE_ISO_BASE, PHASE_ISO_FLOOD: begin
           if (phase_cycle >= ISO_CYCLES) begin
             for (int client = 0; client < NUM_CLIENTS; client++) begin
@@ -894,7 +1075,7 @@ module tb_fabric;
             end
             phase <= PHASE_DRAIN;
             phase_cycle = 0;
-            after_drain = (phase == PHASE_ISO_BASE) ? PHASE_ISO_FLOOD : PHASE_DONE;
+            after_drain = (phase == PHASE_ISO_BASE) ? PHASE_ISO_FLOOD : PHASE_BUCKET;
             for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
             $display("cycle %0d: isolation phase %0d done, draining", cycle, phase);
           end
@@ -930,6 +1111,22 @@ module tb_fabric;
               end
               $display("cycle %0d: isolation phase %0d, head 0 %s", cycle, after_drain,
                        (after_drain == PHASE_ISO_FLOOD) ? "violating in bursts" : "silent");
+            end
+
+            // Buckets enabled with their rates, every head's requester always ready
+            if (after_drain == PHASE_BUCKET) begin
+              mem_fixed = 1'b0;
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                ctrl_sup.stream_bucket_enable[head] = (head != 3);
+                ctrl_sup.stream_bucket_rate[head]   = 16'((head == 0) ? 100 : (head == 1) ? 400 : 16);
+                ctrl_sup.stream_bucket_depth[head]  = 24'(BUCKET_DEPTH);
+                ctrl_sup.job_bucket_enable[head]    = (head != 3);
+                ctrl_sup.job_bucket_rate[head]      = 16'((head == 0) ? 300 : (head == 1) ? 1800 : 80);
+                ctrl_sup.job_bucket_depth[head]     = 24'(8192 + 1024);
+                stream_bytes[head] = 0;
+                job_bytes[head]    = 0;
+              end
+              $display("cycle %0d: bucket phase, requesters of every head always ready", cycle);
             end
           end else if (phase_cycle > drain_limit) begin
             check("drain", 1'b0, "responses missing after the drain limit");
@@ -984,6 +1181,14 @@ module tb_fabric;
                       issued_aw[id], mem_ar_count[id], issued_ar[id]));
     end
     check_attribution("end of run");
+    // The arbiters' round-robin positions differ between the two phases, so the sums may differ
+    // by a few cycles. A held request would wait for a refill that never comes.
+    check("admitted_never_held", (iso_count[3] >= 1000) && (iso_count[3] == iso_count[1])
+          && (real'(iso_sum[3]) <= real'(iso_sum[1]) * 1.01),
+          $sformatf("%0d transactions in %0d cycles with every bucket empty, %0d in %0d with none enabled",
+                    iso_count[3], iso_sum[3], iso_count[1], iso_sum[1]));
+    $display("requests with every bucket empty: %0d taken, longest wait at a port %0d cycles, latency %0d cycles over %0d transactions (buckets off: %0d over %0d)",
+             starved_offered, starved_wait_max, iso_sum[3], iso_count[3], iso_sum[1], iso_count[1]);
     check("busy_clear", busy == '0, "busy bits left set");
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       check("client_progress", saturated_done[client] >= 100,

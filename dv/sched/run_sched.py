@@ -15,10 +15,14 @@ RUNS = [
     ("shares", "shares", 1, 600000),
     ("quiet_idle", "quiet_idle", 1, 450000),
     ("quiet_flood", "quiet_flood", 1, 450000),
+    ("overrun_nominal", "overrun_nominal", 1, 900000),
+    ("overrun_triple", "overrun_triple", 1, 900000),
 ]
 
-# Allowed growth of the quiet head's mean latency when another head floods
+# Allowed growth of the quiet head's mean latency when another head floods, and of the other
+# heads' frame latency when one head's tiles take three times their estimate
 QUIET_GROWTH_LIMIT = 0.05
+OVERRUN_GROWTH_LIMIT = 0.05
 
 # Known failures: listed here with the reason, reported but not counted as failed
 KNOWN_FAILURES = {}
@@ -42,7 +46,8 @@ def run_one(sim, build, name, test, seed, cycles):
         return False, output
     passed, failed = int(match.group(1)), int(match.group(2))
     for line in output.splitlines():
-        if "share" in line or "latency" in line or "misses" in line or "aborts" in line:
+        if ("share" in line or "latency" in line or "misses" in line or "aborts" in line
+                or "engine time" in line):
             print(f"  {line}")
     ok = failed == 0 and passed > 0 and "Assertion failed" not in output
     print(f"sched: {name} {'PASS' if ok else 'FAIL'} ({passed} passed, {failed} failed)")
@@ -68,6 +73,9 @@ def main():
         match = re.search(r"^QUIET_LATENCY (\d+) (\d+) (\d+)$", output, re.M)
         if match:
             latency[test] = int(match.group(1))
+        match = re.search(r"^OVERRUN_LATENCY (\d+) (\d+)$", output, re.M)
+        if match:
+            latency[test] = int(match.group(1))
 
     # Quiet head latency with another head flooding against the idle run
     if "quiet_idle" in latency and "quiet_flood" in latency and latency["quiet_idle"] > 0:
@@ -88,6 +96,23 @@ def main():
     else:
         failed += 1
         print("sched: quiet_latency FAIL")
+
+    # Other heads' frame latency with head 0's tiles three times their estimate, against nominal
+    if latency.get("overrun_nominal", 0) > 0 and "overrun_triple" in latency:
+        growth = latency["overrun_triple"] / latency["overrun_nominal"] - 1.0
+        ok = growth <= OVERRUN_GROWTH_LIMIT
+        print(f"sched: overrun_latency mean {latency['overrun_nominal']} nominal, "
+              f"{latency['overrun_triple']} with head 0 at three times, growth {growth * 100:.1f}% "
+              f"(limit {OVERRUN_GROWTH_LIMIT * 100:.0f}%)")
+    else:
+        ok = False
+        print("sched: overrun_latency could not be measured")
+    if ok:
+        passed += 1
+        print("sched: overrun_latency PASS")
+    else:
+        failed += 1
+        print("sched: overrun_latency FAIL")
 
     print(f"{passed} passed, {failed} failed" + (f", {known} known failures" if known else ""))
     return 1 if failed else 0

@@ -3,7 +3,9 @@
 BUILD ?= build/sched
 SIM   := $(BUILD)/sim/Vtb_sched
 SRCS  := rtl/sfr_pkg.sv \
+         rtl/common/sfr_fifo.sv \
          rtl/sched/sfr_sched_dwrr.sv \
+         rtl/sched/sfr_sched_bucket.sv \
          rtl/sched/sfr_sched_head.sv \
          rtl/sched/sfr_sched_range.sv \
          rtl/sched/sfr_sched_stats.sv \

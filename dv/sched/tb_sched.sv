@@ -59,6 +59,10 @@ module tb_sched;
   logic                                              doppler_sched_fence_valid;
   sfr_doppler_job_t                                  doppler_sched_fence;
   logic            [NH-1:0][NS-1:0]                  doppler_sched_busy;
+  logic                                              doppler_sched_hold_valid;
+  sfr_doppler_hold_t                                 doppler_sched_hold;
+  logic                                              angle_sched_hold_valid;
+  sfr_angle_hold_t                                   angle_sched_hold;
   logic                                              doppler_sat_valid;
   sfr_sat_evt_t                                      doppler_sat;
   logic            [NH-1:0]                          detect_sched_line_room;
@@ -125,6 +129,8 @@ module tb_sched;
     .doppler_sched_fence_valid    (doppler_sched_fence_valid),
     .doppler_sched_fence          (doppler_sched_fence),
     .doppler_sched_busy           (doppler_sched_busy),
+    .doppler_sched_hold_valid     (doppler_sched_hold_valid),
+    .doppler_sched_hold           (doppler_sched_hold),
     .doppler_sat_valid            (doppler_sat_valid),
     .doppler_sat                  (doppler_sat),
     .detect_sched_line_room       (detect_sched_line_room),
@@ -137,6 +143,8 @@ module tb_sched;
     .angle_sched_frame_done_valid (angle_sched_frame_done_valid),
     .angle_sched_frame_done       (angle_sched_frame_done),
     .angle_sched_busy             (angle_sched_busy),
+    .angle_sched_hold_valid       (angle_sched_hold_valid),
+    .angle_sched_hold             (angle_sched_hold),
     .angle_sat_valid              (angle_sat_valid),
     .angle_sat                    (angle_sat),
     .output_sched_room            (output_sched_room),
@@ -169,6 +177,10 @@ module tb_sched;
   logic                                              n_doppler_sched_fence_valid;
   sfr_doppler_job_t                                  n_doppler_sched_fence;
   logic            [NH-1:0][NS-1:0]                  n_doppler_sched_busy;
+  logic                                              n_doppler_sched_hold_valid;
+  sfr_doppler_hold_t                                 n_doppler_sched_hold;
+  logic                                              n_angle_sched_hold_valid;
+  sfr_angle_hold_t                                   n_angle_sched_hold;
   logic                                              n_doppler_sat_valid;
   sfr_sat_evt_t                                      n_doppler_sat;
   logic            [NH-1:0]                          n_detect_sched_line_room;
@@ -208,6 +220,10 @@ module tb_sched;
     doppler_sched_fence_valid = n_doppler_sched_fence_valid;
     doppler_sched_fence = n_doppler_sched_fence;
     doppler_sched_busy = n_doppler_sched_busy;
+    doppler_sched_hold_valid = n_doppler_sched_hold_valid;
+    doppler_sched_hold = n_doppler_sched_hold;
+    angle_sched_hold_valid = n_angle_sched_hold_valid;
+    angle_sched_hold = n_angle_sched_hold;
     doppler_sat_valid = n_doppler_sat_valid;
     doppler_sat = n_doppler_sat;
     detect_sched_line_room = n_detect_sched_line_room;
@@ -240,6 +256,7 @@ module tb_sched;
   int          geom_range    [NH];
   int          geom_chirp    [NH];
   int          geom_rx       [NH];
+  int          slow_factor   [NH];   // a head's Doppler tiles take this many times their estimate
 
   // Reference geometry, computed here from the interface specification
   function automatic int tile_log2_of(int range_log2, int chirp_log2, int num_rx);
@@ -322,6 +339,7 @@ module tb_sched;
   // Doppler engine model
   bit     dop_busy;
   int     dop_left;
+  int     dop_hold;
   sfr_doppler_job_t dop_job;
   int     tail_left  [NH][NS];
 
@@ -332,12 +350,27 @@ module tb_sched;
   // Angle engine model
   bit     ang_busy;
   int     ang_left;
+  int     ang_hold;
+  bit     ang_data;
   sfr_cell_t ang_item;
   int     summary_left [NH][NS];
   int     summary_epoch[NH][NS];
   bit     out_room [NH];
 
   // Measurements
+  longint hold_sum_doppler [NH];
+  longint hold_sum_angle   [NH];
+  bit     hold_rep_doppler [NH];
+  bit     hold_rep_angle   [NH];
+  int     hold_cyc_doppler;
+  int     hold_cyc_angle;
+  longint hold_dop_d1      [NH];
+  longint hold_dop_d2      [NH];
+  longint hold_ang_d1      [NH];
+  longint hold_ang_d2      [NH];
+  int     counter_checks;
+  longint frame_latency_sum;
+  int     frame_latency_n;
   longint doppler_work   [NH];
   longint angle_work     [NH];
   longint doppler_window;
@@ -440,6 +473,27 @@ module tb_sched;
     sfr_tag_t           summ_n;
     logic               dsat_v_n;
     sfr_sat_evt_t       dsat_n;
+
+    // Engine-time counters: a report on the input in cycle t is counted from cycle t + 2
+    for (int h = 0; h < NH; h++) begin
+      hold_sum_doppler[h] += hold_dop_d2[h];
+      hold_sum_angle[h]   += hold_ang_d2[h];
+      hold_dop_d2[h] = hold_dop_d1[h];
+      hold_ang_d2[h] = hold_ang_d1[h];
+      hold_dop_d1[h] = (doppler_sched_hold_valid && (int'(doppler_sched_hold.tag.head) == h))
+                     ? longint'(doppler_sched_hold.cycles) : 0;
+      hold_ang_d1[h] = (angle_sched_hold_valid && (int'(angle_sched_hold.head) == h))
+                     ? longint'(angle_sched_hold.cycles) : 0;
+      check(sched_ctrl_stat[h].doppler_time == 32'(hold_sum_doppler[h]),
+            $sformatf("head %0d DOPPLER_TIME %0d, testbench measured %0d", h,
+                      sched_ctrl_stat[h].doppler_time, hold_sum_doppler[h]));
+      check(sched_ctrl_stat[h].angle_time == 32'(hold_sum_angle[h]),
+            $sformatf("head %0d ANGLE_TIME %0d, testbench measured %0d", h,
+                      sched_ctrl_stat[h].angle_time, hold_sum_angle[h]));
+      counter_checks++;
+    end
+    n_doppler_sched_hold_valid = 1'b0;
+    n_angle_sched_hold_valid   = 1'b0;
 
     start_n = '0; accept_n = '0; end_n = '0; drop_n = '0; done_n = '0; abort_n = '0;
     rdone_n = '0; rdone_head_n = '0;
@@ -629,7 +683,8 @@ module tb_sched;
       tiles_total++;
       dop_busy = 1'b1;
       dop_job  = sched_doppler_job;
-      dop_left = exact_engines ? fr[h][s].tile_cost : rnd(h, 4, 40);
+      dop_left = exact_engines ? fr[h][s].tile_cost * slow_factor[h] : rnd(h, 4, 40);
+      dop_hold = dop_left;
     end
 
     // Doppler engine work and fence
@@ -645,6 +700,13 @@ module tb_sched;
       dop_left--;
       if (dop_left <= 0) begin
         dop_busy = 1'b0;
+
+        // Report the cycles the engine worked on the tile, as the engine does after retiring it
+        n_doppler_sched_hold_valid  = 1'b1;
+        n_doppler_sched_hold.tag    = dop_job.tag;
+        n_doppler_sched_hold.cycles = HOLD_W'(dop_hold);
+        hold_rep_doppler[h] = 1'b1;
+        hold_cyc_doppler    = dop_hold;
         tail_left[h][s] = rnd(h, 0, 6);
         if (int'(sched_slot_epoch[h][s]) == int'(dop_job.tag.epoch)
             && sched_slot_state[h][s] == SLOT_TRANSFORMING) begin
@@ -652,6 +714,10 @@ module tb_sched;
           fence_v_n = 1'b1;
           fence_n = dop_job;
           fr[h][s].fenced++;
+          if ((fr[h][s].fenced == fr[h][s].tiles) && (h != 0) && (test_name.substr(0, 6) == "overrun")) begin
+            frame_latency_sum += cycle - fr[h][s].written_cycle;
+            frame_latency_n++;
+          end
           ncell = (cells_per_tile < 0) ? rnd(h, 0, 2) : cells_per_tile;
           for (int k = 0; k < ncell; k++) begin
             sfr_cell_t c;
@@ -689,6 +755,9 @@ module tb_sched;
         ang_item = det_q[h].pop_front();
         ang_busy = 1'b1;
         ang_left = exact_engines ? (ang_item.frame_end ? 16 : 200) : rnd(h, 2, 12);
+        ang_hold = ang_left;
+        ang_data = !ang_item.frame_end
+                && (int'(sched_slot_epoch[h][int'(ang_item.tag.slot)]) == int'(ang_item.tag.epoch));
       end else begin
         fail($sformatf("angle pop of head %0d from an empty queue", h));
       end
@@ -704,6 +773,13 @@ module tb_sched;
       ang_left--;
       if (ang_left <= 0) begin
         ang_busy = 1'b0;
+        n_angle_sched_hold_valid  = 1'b1;
+        n_angle_sched_hold.head   = ang_item.tag.head;
+        n_angle_sched_hold.slot   = ang_item.tag.slot;
+        n_angle_sched_hold.data   = ang_data;
+        n_angle_sched_hold.cycles = HOLD_W'(ang_hold);
+        hold_rep_angle[h] = 1'b1;
+        hold_cyc_angle    = ang_hold;
         if (ang_item.frame_end) begin
           fdone_v_n = 1'b1;
           fdone_n = ang_item.tag;
@@ -1008,6 +1084,7 @@ module tb_sched;
       geom_range[h]    = 6 + (h % 2);
       geom_chirp[h]    = (h < 2) ? 9 : 5;
       geom_rx[h]       = (h < 2) ? 1 : 16;
+      slow_factor[h]   = 1;
     end
     drop_permille  = 2;
     abort_permille = 2;
@@ -1069,6 +1146,22 @@ module tb_sched;
       exact_engines  = 1'b1;
       cells_per_tile = 0;
       room_permille  = 0;
+    end else if (test_name == "overrun_nominal" || test_name == "overrun_triple") begin
+      // Four CI-scene heads backlogged; head 0's tiles take three times their estimate or not
+      for (int h = 0; h < NH; h++) begin
+        frame_gap_max[h] = 0;
+        frame_prob[h]    = 100;
+        geom_range[h]    = 8;
+        geom_chirp[h]    = 6;
+        geom_rx[h]       = 16;
+        deadline_cfg[h]  = 32'h7fff_ffff;
+      end
+      if (test_name == "overrun_triple") slow_factor[0] = 3;
+      drop_permille  = 0;
+      abort_permille = 0;
+      exact_engines  = 1'b1;
+      cells_per_tile = 0;
+      room_permille  = 0;
     end else if (test_name == "deadline") begin
       for (int h = 0; h < NH; h++) begin
         deadline_cfg[h] = 40 + 30 * h;
@@ -1106,6 +1199,10 @@ module tb_sched;
     doppler_sched_fence_valid = 1'b0;
     doppler_sched_fence = '0;
     doppler_sched_busy = '0;
+    doppler_sched_hold_valid = 1'b0;
+    doppler_sched_hold = '0;
+    angle_sched_hold_valid = 1'b0;
+    angle_sched_hold = '0;
     doppler_sat_valid = 1'b0;
     doppler_sat = '0;
     detect_sched_line_room = '0;
@@ -1132,6 +1229,12 @@ module tb_sched;
       head_pipe_last[h] = 0;
       frame_count[h] = 0;
       tiles_pending[h] = 0;
+      hold_sum_doppler[h] = 0;
+      hold_sum_angle[h] = 0;
+      hold_dop_d1[h] = 0;
+      hold_dop_d2[h] = 0;
+      hold_ang_d1[h] = 0;
+      hold_ang_d2[h] = 0;
     end
     n_ctrl_sched_abort = '0;
     n_ingest_sched_frame_start = '0;
@@ -1155,6 +1258,10 @@ module tb_sched;
     n_doppler_sched_fence_valid = 1'b0;
     n_doppler_sched_fence = '0;
     n_doppler_sched_busy = '0;
+    n_doppler_sched_hold_valid = 1'b0;
+    n_doppler_sched_hold = '0;
+    n_angle_sched_hold_valid = 1'b0;
+    n_angle_sched_hold = '0;
     n_doppler_sat_valid = 1'b0;
     n_doppler_sat = '0;
     n_detect_sched_line_room = '0;
@@ -1271,6 +1378,27 @@ module tb_sched;
                (quiet_latency_n > 0) ? quiet_latency_sum / quiet_latency_n : 0,
                quiet_latency_max, quiet_latency_n);
     end
+
+    if (test_name.substr(0, 6) == "overrun") begin
+      $display("tb_sched: other heads' frame Doppler latency mean %0d over %0d frames",
+               (frame_latency_n > 0) ? frame_latency_sum / frame_latency_n : 0, frame_latency_n);
+      $display("OVERRUN_LATENCY %0d %0d",
+               (frame_latency_n > 0) ? frame_latency_sum / frame_latency_n : 0, frame_latency_n);
+      if (frame_latency_n >= 6) pass_count++;
+      else begin
+        fail_count++;
+        $display("FAIL too few frames of the other heads measured");
+      end
+    end
+
+    // Engine-time counters followed the testbench's own count of the engines' cycles
+    if (counter_checks > 0) pass_count++;
+    else begin
+      fail_count++;
+      $display("FAIL engine-time counters never compared");
+    end
+    $display("tb_sched: engine time of head 0: Doppler %0d, angle %0d cycles", hold_sum_doppler[0],
+             hold_sum_angle[0]);
 
     if (test_name == "deadline") begin
       $display("tb_sched: %0d deadline misses reported", lates);

@@ -20,6 +20,8 @@ module sfr_angle
   output logic                                                 angle_sched_frame_done_valid,
   output sfr_tag_t                                             angle_sched_frame_done,
   output logic         [NUM_HEADS-1:0][NUM_SLOTS-1:0]          angle_sched_busy,
+  output logic                                                 angle_sched_hold_valid,
+  output sfr_angle_hold_t                                      angle_sched_hold,
   output logic                                                 angle_sat_valid,
   output sfr_sat_evt_t                                         angle_sat,
   output logic                                                 angle_output_valid,
@@ -201,6 +203,40 @@ module sfr_angle
     .elevation_azimuth_release_valid    (elevation_azimuth_release_valid),
     .elevation_azimuth_release_pbank    (elevation_azimuth_release_pbank)
   );
+
+  // Hold time of each item as it enters the azimuth feeder, which then feeds its beats
+  // back to back: the larger of its placement cycles and its azimuth beats
+  logic [HOLD_W-1:0] azimuth_beats;
+  logic [HOLD_W-1:0] place_cycles;
+
+  always_comb begin
+    logic [4:0] rows;
+    rows = '0;
+    for (int row = 0; row < EL_FFT_MAX; row++) begin
+      rows = rows + 5'(place_azimuth_grid.rows[row]);
+    end
+    azimuth_beats = (rows == '0) ? HOLD_W'(1)
+                  : (HOLD_W'(rows) << (place_azimuth_grid.item.az_log2 - 3'd2));
+    place_cycles  = HOLD_W'(place_azimuth_grid.place_cycles);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      angle_sched_hold_valid <= 1'b0;
+    end else begin
+      angle_sched_hold_valid <= azimuth_top_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (azimuth_top_start) begin
+      angle_sched_hold.head   <= place_azimuth_grid.item.tag.head;
+      angle_sched_hold.slot   <= place_azimuth_grid.item.tag.slot;
+      angle_sched_hold.data   <= place_azimuth_grid.has_bank && !place_azimuth_grid.item.stale
+                              && !place_azimuth_grid.item.frame_end;
+      angle_sched_hold.cycles <= (place_cycles > azimuth_beats) ? place_cycles : azimuth_beats;
+    end
+  end
 
   // Elevation
   logic                         elevation_interp_valid;

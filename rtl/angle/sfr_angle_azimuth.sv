@@ -501,6 +501,6 @@ module sfr_angle_azimuth
 
   logic unused_ok;
   assign unused_ok = ^{side_in_ready, side_valid, side_count, job_in_ready, job_count, fft_out_first,
-                       spectrum_ecc, final_ecc};
+                       spectrum_ecc, final_ecc, place_azimuth_grid.place_cycles};
 
 endmodule

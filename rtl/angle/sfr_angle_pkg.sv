@@ -83,12 +83,15 @@ package sfr_angle_pkg;
     logic                       bank_geometry;
   } sfr_angle_gather_t;
 
-  // Placed item, handed to the azimuth feeder
+  // Placed item, handed to the azimuth feeder, with the cycles placement wrote it
+  localparam int PLACE_CYCLES_W = 9;
+
   typedef struct packed {
     sfr_angle_item_t            item;
     logic                       has_bank;
     logic                       bank;
     logic [EL_FFT_MAX-1:0]      rows;
+    logic [PLACE_CYCLES_W-1:0]  place_cycles;
   } sfr_angle_grid_t;
 
   // Azimuth result, handed to the elevation stage

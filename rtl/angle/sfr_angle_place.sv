@@ -697,6 +697,23 @@ module sfr_angle_place
   assign grid_in.bank     = meta_head.bank;
   assign grid_in.rows     = meta_head.has_bank ? rows_next : '0;
 
+  // Write cycles of the item, two for a pair that shares a lane, counted for its hold time
+  logic [PLACE_CYCLES_W-1:0] place_cycles_q;
+  logic                      place_work;
+
+  assign place_work           = write_valid && meta_head.has_bank;
+  assign grid_in.place_cycles = place_cycles_q + PLACE_CYCLES_W'(place_work);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_cycles_q <= '0;
+    end else if (meta_pop) begin
+      place_cycles_q <= '0;
+    end else if (place_work) begin
+      place_cycles_q <= place_cycles_q + 1'b1;
+    end
+  end
+
   sfr_fifo #(
     .T     (sfr_angle_grid_t),
     .DEPTH (GRID_DEPTH)

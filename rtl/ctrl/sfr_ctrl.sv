@@ -376,6 +376,8 @@ module sfr_ctrl
       .sup_window_ok       (window_ok[h]),
       .sup_window_base     (window_base_q[h]),
       .sup_window_size     (window_size_q[h]),
+      .sup_job_bucket_enable (bucket_q[h][2][31]),
+      .sup_job_bucket_depth  (bucket_q[h][3][23:0]),
       .head_enable_refused (head_enable_refused[h]),
       .head_fatal          (head_fatal[h]),
       .head_drain_timeout  (head_drain_timeout[h]),
@@ -462,6 +464,8 @@ module sfr_ctrl
       ctrl_sup.stream_bucket_depth[h] = bucket_q[h][1][23:0];
       ctrl_sup.job_bucket_rate[h]     = bucket_q[h][2][15:0];
       ctrl_sup.job_bucket_depth[h]    = bucket_q[h][3][23:0];
+      ctrl_sup.stream_bucket_enable[h] = bucket_q[h][0][31];
+      ctrl_sup.job_bucket_enable[h]    = bucket_q[h][2][31];
     end
   end
 

@@ -16,6 +16,8 @@ module sfr_ctrl_check
   input  logic [AXI_ADDR_W-1:0] window_size,
   input  logic [AXI_ADDR_W-1:0] ring_base,
   input  logic [4:0]            ring_size_log2,
+  input  logic                  job_bucket_enable,
+  input  logic [23:0]           job_bucket_depth,
   output logic                  cfg_ok
 );
 
@@ -42,6 +44,19 @@ module sfr_ctrl_check
   logic              misc_ok_s1;
   logic              placement_ok_s1;
   logic              cfg_ok_q;
+
+  // Largest job of the set against the job bucket's depth
+  logic [8:0]        vc_product_s1;
+  logic [8:0]        vc_count_s2;
+  logic [24:0]       read_bytes_s1;
+  logic [24:0]       read_bytes_s2;
+  logic [4:0]        vc_shift_s1;
+  logic [4:0]        vc_shift_s2;
+  logic [24:0]       vc_samples;
+  logic [24:0]       tile_bytes;
+  logic [24:0]       cell_bytes;
+  logic              bucket_ok;
+  logic              cfg_ok_s3_q;
 
   assign bands         = 5'd1 << cfg.band_log2;
   assign range_train   = 6'd1 << cfg.range_train_log2;
@@ -129,6 +144,31 @@ module sfr_ctrl_check
     end
   end
 
+  // Job sizes, the channel product through two registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vc_product_s1 <= '0;
+      vc_count_s2   <= '0;
+      read_bytes_s1 <= '0;
+      read_bytes_s2 <= '0;
+      vc_shift_s1   <= '0;
+      vc_shift_s2   <= '0;
+    end else begin
+      vc_product_s1 <= 9'(cfg.num_tx * cfg.num_rx);
+      vc_count_s2   <= vc_product_s1;
+      read_bytes_s1 <= 25'(cfg.num_rx) << (5'(tile_log2) + 5'(cfg.chirp_log2) + 5'd2);
+      read_bytes_s2 <= read_bytes_s1;
+      vc_shift_s1   <= 5'(tile_log2) + 5'(dprime_log2);
+      vc_shift_s2   <= vc_shift_s1;
+    end
+  end
+
+  assign vc_samples = 25'(vc_count_s2) << vc_shift_s2;
+  assign tile_bytes = read_bytes_s2 + (((vc_samples + 25'd7) >> 3) << 5);
+  assign cell_bytes = ((((25'(vc_count_s2) << 2) + 25'd59) >> 5) << 5) + 25'd16;
+  assign bucket_ok  = !job_bucket_enable
+                   || ((25'(job_bucket_depth) >= tile_bytes) && (25'(job_bucket_depth) >= cell_bytes));
+
   // Stage 2: combine
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,6 +179,15 @@ module sfr_ctrl_check
     end
   end
 
-  assign cfg_ok = cfg_ok_q;
+  // Stage 3: the job bucket
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_ok_s3_q <= 1'b0;
+    end else begin
+      cfg_ok_s3_q <= cfg_ok_q && bucket_ok;
+    end
+  end
+
+  assign cfg_ok = cfg_ok_s3_q;
 
 endmodule

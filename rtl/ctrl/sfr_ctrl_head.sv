@@ -28,6 +28,8 @@ module sfr_ctrl_head
   input  logic                             sup_window_ok,
   input  logic [AXI_ADDR_W-1:0]            sup_window_base,
   input  logic [AXI_ADDR_W-1:0]            sup_window_size,
+  input  logic                             sup_job_bucket_enable,
+  input  logic [23:0]                      sup_job_bucket_depth,
   output logic                             head_enable_refused,
   output logic                             head_fatal,
   output logic                             head_drain_timeout,
@@ -241,6 +243,8 @@ module sfr_ctrl_head
     .window_size    (sup_window_size),
     .ring_base      (ring_base_q),
     .ring_size_log2 (ring_size_log2_q),
+    .job_bucket_enable (sup_job_bucket_enable),
+    .job_bucket_depth  (sup_job_bucket_depth),
     .cfg_ok         (pending_ok)
   );
 

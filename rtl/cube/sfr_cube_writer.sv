@@ -28,7 +28,10 @@ module sfr_cube_writer
   input  logic                                                   cube_fabric_wdat_ready,
   output sfr_mem_wdat_t                                          cube_fabric_wdat,
   input  logic                                                   fabric_cube_bresp_valid,
-  input  sfr_mem_bresp_t                                         fabric_cube_bresp
+  input  sfr_mem_bresp_t                                         fabric_cube_bresp,
+  input  logic           [NUM_HEADS-1:0]                         fabric_cube_stream_open,
+  output logic           [NUM_HEADS-1:0]                         cube_fabric_stream_take,
+  output logic           [NUM_HEADS-1:0][3:0]                    cube_fabric_stream_len
 );
 
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
@@ -154,9 +157,18 @@ module sfr_cube_writer
       .gen_done      (gen_done[head]),
       .gen_active    (gen_active[head]),
       .burst_valid   (burst_valid[head]),
-      .burst_ready   (burst_ready[head]),
+      .burst_ready   (burst_ready[head] && fabric_cube_stream_open[head]),
       .burst         (burst[head])
     );
+  end
+
+  // A head's bursts enter the shared queue only while its stream bucket is open
+  always_comb begin
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      cube_fabric_stream_take[head] = burst_valid[head] && burst_ready[head]
+                                   && fabric_cube_stream_open[head];
+      cube_fabric_stream_len[head]  = burst[head].len;
+    end
   end
 
   // Reader and write queue
@@ -178,7 +190,7 @@ module sfr_cube_writer
   ) u_reader (
     .clk                (clk),
     .rst_n              (rst_n),
-    .burst_valid        (burst_valid),
+    .burst_valid        (burst_valid & fabric_cube_stream_open),
     .burst_ready        (burst_ready),
     .burst              (burst),
     .burst_start        (burst_start),

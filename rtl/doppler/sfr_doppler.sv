@@ -21,6 +21,8 @@ module sfr_doppler
   output logic                                                 doppler_sched_fence_valid,
   output sfr_doppler_job_t                                     doppler_sched_fence,
   output logic         [NUM_HEADS-1:0][NUM_SLOTS-1:0]          doppler_sched_busy,
+  output logic                                                 doppler_sched_hold_valid,
+  output sfr_doppler_hold_t                                    doppler_sched_hold,
   output logic                                                 doppler_sat_valid,
   output sfr_sat_evt_t                                         doppler_sat,
   output logic                                                 doppler_detect_valid,
@@ -433,6 +435,25 @@ module sfr_doppler
 
   assign doppler_sched_fence_valid = fence_valid_q;
   assign doppler_sched_fence       = fence_q;
+
+  // Hold time of every tile, reported in acceptance order
+  sfr_doppler_hold u_hold (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .ctx_alloc                (ctx_alloc),
+    .ctx_valid                (ctx_valid_q),
+    .ctx_feed_done            (ctx_feed_done_q),
+    .ctx_vc_done              (ctx_vc_done_q),
+    .ctx_tag                  (ctx_tag_q),
+    .feed_buf_valid           (feed_buf_valid),
+    .feed_done_valid          (feed_done_valid),
+    .feed_done_ctx            (feed_done_ctx),
+    .extract_step             (sring_rd_valid),
+    .bin_release_valid        (bin_release_valid),
+    .bin_table                (bin_table_q),
+    .doppler_sched_hold_valid (doppler_sched_hold_valid),
+    .doppler_sched_hold       (doppler_sched_hold)
+  );
 
   // Bin table
   always_ff @(posedge clk or negedge rst_n) begin

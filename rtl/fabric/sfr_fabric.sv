@@ -21,6 +21,9 @@ module sfr_fabric
   output sfr_mem_bresp_t                                fabric_client_bresp,
   output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]  fabric_sched_busy,
   output sfr_head_evt_t [NUM_HEADS-1:0]                 fabric_ctrl_evt,
+  input  logic          [NUM_HEADS-1:0]                 cube_fabric_stream_take,
+  input  logic          [NUM_HEADS-1:0][3:0]            cube_fabric_stream_len,
+  output logic          [NUM_HEADS-1:0]                 fabric_cube_stream_open,
   output logic [AXI_ID_W-1:0]                           m_axi_awid,
   output logic [AXI_ADDR_W-1:0]                         m_axi_awaddr,
   output logic [AXI_LEN_W-1:0]                          m_axi_awlen,
@@ -230,8 +233,22 @@ module sfr_fabric
     end
   end
 
-  // Token-bucket gate, open until the regulators are built
+  // No client request waits for a bucket here: the stream buckets hold the cube writer's
+  // bursts before its shared queue, and the job buckets act at admission
   assign bucket_open = '1;
+
+  sfr_fabric_bucket #(
+    .NUM_HEADS (NUM_HEADS)
+  ) u_stream_bucket (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .bucket_enable           (ctrl_sup.stream_bucket_enable[NUM_HEADS-1:0]),
+    .bucket_rate             (ctrl_sup.stream_bucket_rate[NUM_HEADS-1:0]),
+    .bucket_depth            (ctrl_sup.stream_bucket_depth[NUM_HEADS-1:0]),
+    .cube_fabric_stream_take (cube_fabric_stream_take),
+    .cube_fabric_stream_len  (cube_fabric_stream_len),
+    .fabric_cube_stream_open (fabric_cube_stream_open)
+  );
 
   // Client request ports
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
@@ -748,8 +765,9 @@ module sfr_fabric
   logic unused_ok;
   assign unused_ok = ^{ctrl_sup.head_enable, ctrl_sup.weight_range, ctrl_sup.weight_doppler,
                        ctrl_sup.weight_angle, ctrl_sup.stream_bucket_rate,
-                       ctrl_sup.stream_bucket_depth, ctrl_sup.job_bucket_rate,
-                       ctrl_sup.job_bucket_depth, rd_front_slot[0], local_wr_last, client_wr_room,
+                       ctrl_sup.stream_bucket_depth, ctrl_sup.stream_bucket_enable,
+                       ctrl_sup.job_bucket_rate, ctrl_sup.job_bucket_depth,
+                       ctrl_sup.job_bucket_enable, rd_front_slot[0], local_wr_last, client_wr_room,
                        r1_resp_q[0], b1_resp_q[0], wr_order_count};
 
 endmodule

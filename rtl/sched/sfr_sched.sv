@@ -53,6 +53,8 @@ module sfr_sched
   input  logic                                                     doppler_sched_fence_valid,
   input  sfr_doppler_job_t                                         doppler_sched_fence,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           doppler_sched_busy,
+  input  logic                                                     doppler_sched_hold_valid,
+  input  sfr_doppler_hold_t                                        doppler_sched_hold,
   input  logic                                                     doppler_sat_valid,
   input  sfr_sat_evt_t                                             doppler_sat,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -66,6 +68,8 @@ module sfr_sched
   input  logic                                                     angle_sched_frame_done_valid,
   input  sfr_tag_t                                                 angle_sched_frame_done,
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           angle_sched_busy,
+  input  logic                                                     angle_sched_hold_valid,
+  input  sfr_angle_hold_t                                          angle_sched_hold,
   input  logic                                                     angle_sat_valid,
   /* verilator lint_off UNUSEDSIGNAL */
   // Saturation reports are taken by tag only
@@ -78,9 +82,12 @@ module sfr_sched
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy
 );
 
-  localparam int ANGLE_CELL_COST   = 200;
-  localparam int ANGLE_MARKER_COST = 16;
+  localparam int ANGLE_BASE        = 200;
   localparam int INDEX_W           = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+  localparam int BYTES_W           = 18;
+  localparam int DEBT_W            = 24;
+  localparam int DOPPLER_ESTIMATES = 5;
+  localparam int ANGLE_ESTIMATES   = 32;
 
   logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]  slot_busy;
   logic            [NUM_HEADS-1:0]                 head_enable;
@@ -106,6 +113,7 @@ module sfr_sched
   logic            [NUM_HEADS-1:0]                 doppler_cand_valid;
   sfr_doppler_job_t [NUM_HEADS-1:0]                doppler_cand;
   logic            [NUM_HEADS-1:0][15:0]           doppler_cost;
+  logic            [NUM_HEADS-1:0][BYTES_W-1:0]    doppler_bytes;
   logic            [NUM_HEADS-1:0]                 doppler_ready;
   logic            [NUM_HEADS-1:0]                 doppler_sent;
   logic                                            doppler_decide;
@@ -116,6 +124,9 @@ module sfr_sched
   logic            [NUM_HEADS-1:0]                 angle_cell_ok;
   logic            [NUM_HEADS-1:0]                 angle_ready;
   logic            [NUM_HEADS-1:0][15:0]           angle_cost;
+  logic            [NUM_HEADS-1:0][BYTES_W-1:0]    angle_bytes;
+  logic            [NUM_HEADS-1:0]                 angle_stale;
+  logic            [NUM_HEADS-1:0]                 angle_hold_here;
   logic            [NUM_HEADS-1:0]                 angle_sent;
   /* verilator lint_off UNUSEDSIGNAL */
   // A pop carries no payload, so the decision itself is not captured
@@ -126,10 +137,30 @@ module sfr_sched
   logic            [HEAD_W-1:0]                    angle_head_q;
   logic            [15:0]                          angle_sent_cost;
 
-  // Job bucket admission is not built yet and always passes
-  logic            [NUM_HEADS-1:0]                 job_bucket_ok;
+  // Job buckets
+  logic            [NUM_HEADS-1:0]                 doppler_covered;
+  logic            [NUM_HEADS-1:0]                 angle_covered;
 
-  assign job_bucket_ok = '1;
+  // Hold reports, registered, and the estimates they settle
+  logic                                            dop_hold_q;
+  sfr_doppler_hold_t                               dop_hold_data_q;
+  logic                                            ang_hold_q;
+  sfr_angle_hold_t                                 ang_hold_data_q;
+  logic            [15:0]                          dop_estimate;
+  logic            [15:0]                          ang_estimate;
+  logic                                            dop_estimate_valid;
+  logic                                            ang_estimate_valid;
+  logic                                            dop_estimate_room;
+  logic                                            ang_estimate_room;
+  logic            [$clog2(DOPPLER_ESTIMATES+1)-1:0] dop_estimate_count;
+  logic            [$clog2(ANGLE_ESTIMATES+1)-1:0] ang_estimate_count;
+  logic signed     [DEBT_W-1:0]                    dop_settle;
+  logic signed     [DEBT_W-1:0]                    ang_settle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The debts are read by the bound checker
+  logic signed     [NUM_HEADS-1:0][DEBT_W-1:0]     doppler_debt;
+  logic signed     [NUM_HEADS-1:0][DEBT_W-1:0]     angle_debt;
+  /* verilator lint_on UNUSEDSIGNAL */
   assign sat_tag[0]    = range_sat[0].tag;
   assign sat_tag[1]    = range_sat[1].tag;
   assign sat_tag[2]    = doppler_sat.tag;
@@ -156,6 +187,7 @@ module sfr_sched
       sat_valid[h][1]  = range_sat_valid[1] && (range_sat[1].tag.head == HEAD_W'(h));
       sat_valid[h][2]  = doppler_sat_valid && (doppler_sat.tag.head == HEAD_W'(h));
       sat_valid[h][3]  = angle_sat_valid && (angle_sat.tag.head == HEAD_W'(h));
+      angle_hold_here[h] = angle_sched_hold_valid && (angle_sched_hold.head == HEAD_W'(h));
     end
   end
 
@@ -177,6 +209,8 @@ module sfr_sched
       .cube_written         (cube_sched_written),
       .doppler_fence_valid  (fence_valid[h]),
       .doppler_fence        (doppler_sched_fence),
+      .angle_hold_valid     (angle_hold_here[h]),
+      .angle_hold           (angle_sched_hold),
       .angle_done_valid     (done_valid[h]),
       .angle_done           (angle_sched_frame_done),
       .output_summary_valid (summary_valid[h]),
@@ -205,8 +239,12 @@ module sfr_sched
       .doppler_valid        (doppler_cand_valid[h]),
       .doppler_job          (doppler_cand[h]),
       .doppler_cost         (doppler_cost[h]),
+      .doppler_bytes        (doppler_bytes[h]),
       .detect_cell          (detect_sched_cell[h]),
-      .angle_cell_ok        (angle_cell_ok[h])
+      .angle_cell_ok        (angle_cell_ok[h]),
+      .angle_stale          (angle_stale[h]),
+      .angle_cost           (angle_cost[h]),
+      .angle_bytes          (angle_bytes[h])
     );
   end
 
@@ -240,7 +278,7 @@ module sfr_sched
   // Doppler dispatch
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
-      doppler_ready[h] = doppler_cand_valid[h] && detect_sched_line_room[h] && job_bucket_ok[h];
+      doppler_ready[h] = doppler_cand_valid[h] && detect_sched_line_room[h] && doppler_covered[h];
     end
   end
 
@@ -258,6 +296,10 @@ module sfr_sched
     .job_cost      (doppler_cost),
     .weight        (ctrl_sup.weight_doppler[NUM_HEADS-1:0]),
     .engine_ready  (doppler_sched_ready),
+    .settle_valid  (dop_hold_q),
+    .settle_head   (dop_hold_data_q.tag.head),
+    .settle_delta  (dop_settle),
+    .debt_out      (doppler_debt),
     .decide_grant  (doppler_decide),
     .decide_head   (doppler_decide_head),
     .grant_valid_q (doppler_grant_q),
@@ -285,9 +327,7 @@ module sfr_sched
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
       angle_ready[h] = detect_sched_cell_valid[h] && angle_cell_ok[h] && output_sched_room[h]
-                    && job_bucket_ok[h];
-      angle_cost[h]  = detect_sched_cell[h].frame_end ? 16'(ANGLE_MARKER_COST)
-                                                      : 16'(ANGLE_CELL_COST);
+                    && (angle_covered[h] || angle_stale[h]);
     end
   end
 
@@ -295,7 +335,7 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE      (ANGLE_CELL_COST + 2),
+    .BASE      (ANGLE_BASE + 2),
     .RESERVED  (1'b1)
   ) u_angle_dwrr (
     .clk           (clk),
@@ -305,6 +345,10 @@ module sfr_sched
     .job_cost      (angle_cost),
     .weight        (ctrl_sup.weight_angle[NUM_HEADS-1:0]),
     .engine_ready  (angle_sched_ready),
+    .settle_valid  (ang_hold_q),
+    .settle_head   (ang_hold_data_q.head),
+    .settle_delta  (ang_settle),
+    .debt_out      (angle_debt),
     .decide_grant  (angle_decide),
     .decide_head   (angle_decide_head),
     .grant_valid_q (angle_grant_q),
@@ -321,6 +365,82 @@ module sfr_sched
     end
   end
 
+  // Job buckets, debited in the decision cycle
+  sfr_sched_bucket #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (BYTES_W)
+  ) u_bucket (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bucket_enable      (ctrl_sup.job_bucket_enable[NUM_HEADS-1:0]),
+    .bucket_rate        (ctrl_sup.job_bucket_rate[NUM_HEADS-1:0]),
+    .bucket_depth       (ctrl_sup.job_bucket_depth[NUM_HEADS-1:0]),
+    .doppler_bytes      (doppler_bytes),
+    .angle_bytes        (angle_bytes),
+    .doppler_debit      (doppler_decide),
+    .doppler_debit_head (HEAD_W'(doppler_decide_head)),
+    .angle_debit        (angle_decide && !angle_stale[angle_decide_head]),
+    .angle_debit_head   (HEAD_W'(angle_decide_head)),
+    .doppler_covered    (doppler_covered),
+    .angle_covered      (angle_covered)
+  );
+
+  // Estimates charged at dispatch, in the order the engines report the jobs
+  sfr_fifo #(
+    .T     (logic [15:0]),
+    .DEPTH (DOPPLER_ESTIMATES)
+  ) u_dop_estimates (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (doppler_decide),
+    .in_ready  (dop_estimate_room),
+    .in_data   (doppler_cost[doppler_decide_head]),
+    .out_valid (dop_estimate_valid),
+    .out_ready (dop_hold_q),
+    .out_data  (dop_estimate),
+    .count     (dop_estimate_count)
+  );
+
+  sfr_fifo #(
+    .T     (logic [15:0]),
+    .DEPTH (ANGLE_ESTIMATES)
+  ) u_ang_estimates (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (angle_decide),
+    .in_ready  (ang_estimate_room),
+    .in_data   (angle_cost[angle_decide_head]),
+    .out_valid (ang_estimate_valid),
+    .out_ready (ang_hold_q),
+    .out_data  (ang_estimate),
+    .count     (ang_estimate_count)
+  );
+
+  // Register the reports, then settle each against its estimate
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dop_hold_q <= 1'b0;
+      ang_hold_q <= 1'b0;
+    end else begin
+      dop_hold_q <= doppler_sched_hold_valid;
+      ang_hold_q <= angle_sched_hold_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (doppler_sched_hold_valid) begin
+      dop_hold_data_q <= doppler_sched_hold;
+    end
+    if (angle_sched_hold_valid) begin
+      ang_hold_data_q <= angle_sched_hold;
+    end
+  end
+
+  assign dop_settle = DEBT_W'($signed({1'b0, dop_hold_data_q.cycles}) - $signed({1'b0, dop_estimate}));
+  assign ang_settle = DEBT_W'($signed({1'b0, ang_hold_data_q.cycles}) - $signed({1'b0, ang_estimate}));
+
   // Engine-time counters
   sfr_sched_stats #(
     .NUM_HEADS (NUM_HEADS)
@@ -332,13 +452,21 @@ module sfr_sched
     .range_sent        (range_sent),
     .range_cost        (range_sent_cost),
     .doppler_backlog   (doppler_cand_valid),
-    .doppler_sent      (doppler_sent),
-    .doppler_cost      (doppler_sent_cost),
+    .doppler_hold      (dop_hold_q),
+    .doppler_head      (dop_hold_data_q.tag.head),
+    .doppler_cycles    (dop_hold_data_q.cycles),
     .angle_backlog     (detect_sched_cell_valid),
-    .angle_sent        (angle_sent),
-    .angle_cost        (angle_sent_cost),
+    .angle_hold        (ang_hold_q),
+    .angle_head        (ang_hold_data_q.head),
+    .angle_cycles      (ang_hold_data_q.cycles),
     .sched_ctrl_stat   (sched_ctrl_stat)
   );
+
+  logic unused_ok;
+  assign unused_ok = ^{doppler_sent_cost, angle_sent_cost, angle_sent, dop_estimate_valid,
+                       ang_estimate_valid, dop_estimate_room, ang_estimate_room,
+                       ang_hold_data_q.slot, ang_hold_data_q.data, dop_hold_data_q.tag.slot,
+                       dop_hold_data_q.tag.epoch, dop_estimate_count, ang_estimate_count};
 
   // Events into the register block
   always_comb begin

@@ -8,7 +8,8 @@ module sfr_sched_dwrr
   parameter int DEFICIT_W = 24,
   parameter int BASE      = 4096,
   parameter bit RESERVED  = 1'b1,
-  localparam int TURN_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1
+  localparam int TURN_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
+  localparam int DEBT_W   = 24
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
@@ -17,6 +18,10 @@ module sfr_sched_dwrr
   input  logic [NUM_HEADS-1:0][COST_W-1:0]    job_cost,
   input  logic [NUM_HEADS-1:0][7:0]           weight,
   input  logic                                engine_ready,
+  input  logic                                settle_valid,
+  input  logic [HEAD_W-1:0]                   settle_head,
+  input  logic signed [DEBT_W-1:0]            settle_delta,
+  output logic signed [NUM_HEADS-1:0][DEBT_W-1:0] debt_out,
   output logic                                decide_grant,
   output logic [TURN_W-1:0]                   decide_head,
   output logic                                grant_valid_q,
@@ -26,6 +31,7 @@ module sfr_sched_dwrr
 
   // A dispatch holds the engine for two cycles beyond its cost: the decision and the valid
   localparam int DISPATCH_CYCLES = 2;
+  localparam int DEBT_MAX        = (1 << (DEBT_W - 1)) - 1;
 
   logic [TURN_W-1:0]                   turn_q;
   logic [TURN_W-1:0]                   turn_next;
@@ -73,69 +79,106 @@ module sfr_sched_dwrr
   if (RESERVED) begin : g_timed
     localparam int ROOM_W = DEFICIT_W + 1;
 
-    // Time left in the turn, and the same less the dispatch cycles as a signed copy
-    logic [DEFICIT_W-1:0]     turn_left_q;
-    logic [DEFICIT_W-1:0]     turn_left_next;
-    logic signed [ROOM_W-1:0] turn_room_q;
-    logic signed [ROOM_W-1:0] turn_room_next;
-    logic signed [ROOM_W-1:0] room_after;
-    logic signed [ROOM_W-1:0] room_reload;
-    logic                     turn_fits;
-    logic                     turn_solo;
-    logic                     turn_over;
+    typedef logic signed [DEBT_W-1:0] debt_t;
+    typedef logic signed [DEBT_W:0]   debt_wide_t;
 
-    // Compare against the room so the dispatch cycles need no adder in the path
-    assign room_after  = turn_room_q - ROOM_W'(turn_cost);
-    assign turn_fits   = !room_after[ROOM_W-1];
-    assign turn_solo   = (head_enable == (NUM_HEADS'(1) << turn_q));
+    // Turn timer, debt per head and the skip of a turn whose head owes a whole quantum
+    logic signed [ROOM_W-1:0]                   timer_q;
+    logic signed [ROOM_W-1:0]                   timer_next;
+    logic signed [ROOM_W-1:0]                   timer_after;
+    debt_t      [NUM_HEADS-1:0]                 debt_q;
+    debt_t      [NUM_HEADS-1:0]                 debt_next;
+    debt_wide_t [NUM_HEADS-1:0]                 debt_sum;
+    logic                                       skip_q;
+    logic                                       skip_next;
+    logic                                       turn_solo;
+    logic                                       turn_over;
+    logic                                       overdraw;
+    logic [TURN_W-1:0]                          start_head;
+    logic signed [DEBT_W:0]                     start_debt;
+    logic signed [DEBT_W:0]                     start_quantum;
+    logic signed [DEBT_W:0]                     start_credit;
 
-    // Turn timer
+    assign turn_solo = (head_enable == (NUM_HEADS'(1) << turn_q));
+
+    // Running turn: dispatch with any time left, otherwise run down by one
     always_comb begin
-      grant          = 1'b0;
-      turn_over      = 1'b0;
-      turn_left_next = turn_left_q;
-      turn_room_next = turn_room_q;
-      if (!turn_enable) begin
+      grant       = 1'b0;
+      turn_over   = 1'b0;
+      overdraw    = 1'b0;
+      timer_after = timer_q;
+      if (!turn_enable || skip_q) begin
         turn_over = 1'b1;
       end else if (decide && engine_ready) begin
-        if (turn_ready && (turn_fits || turn_solo)) begin
-          grant          = 1'b1;
-          turn_left_next = DEFICIT_W'(room_after);
-          turn_room_next = room_after - ROOM_W'(DISPATCH_CYCLES);
-          turn_over      = !turn_fits || (turn_room_q == ROOM_W'(turn_cost));
+        if (turn_ready && (timer_q > 0)) begin
+          grant       = 1'b1;
+          timer_after = timer_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
+          overdraw    = (timer_after < 0);
         end else begin
-          // Idle time is charged to the turn, so a quiet head still uses its full share
-          turn_left_next = turn_left_q - 1'b1;
-          turn_room_next = turn_room_q - 1'b1;
-          turn_over      = (turn_left_q <= DEFICIT_W'(1));
+          timer_after = timer_q - 1'b1;
+        end
+        turn_over = (timer_after <= 0);
+      end
+    end
+
+    // Debt after the ending turn's overdraw, then the start rule of the next turn
+    always_comb begin
+      advance   = turn_over && !(turn_enable && turn_solo);
+      start_head = advance ? turn_next : turn_q;
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        debt_sum[h] = debt_wide_t'(debt_q[h]);
+        if (overdraw && (TURN_W'(h) == turn_q)) begin
+          debt_sum[h] = debt_sum[h] - (DEBT_W + 1)'(timer_after);
+        end
+      end
+      start_debt    = debt_sum[start_head];
+      start_quantum = debt_wide_t'(quantum_s3[start_head]);
+      start_credit  = (start_debt < -start_quantum) ? -start_quantum : start_debt;
+      timer_next    = timer_after;
+      skip_next     = 1'b0;
+      if (turn_over) begin
+        if (head_enable[start_head] && (start_debt >= start_quantum)) begin
+          skip_next  = 1'b1;
+          timer_next = '0;
+          debt_sum[start_head] = start_debt - start_quantum;
+        end else begin
+          timer_next = ROOM_W'(start_quantum - start_credit);
+          debt_sum[start_head] = '0;
         end
       end
 
-      // A lone head starts its next turn at once instead of passing the others
-      advance     = 1'b0;
-      room_reload = '0;
-      if (turn_over) begin
-        if (turn_enable && turn_solo) begin
-          turn_left_next = quantum_s3[turn_q];
-          room_reload    = ROOM_W'(quantum_s3[turn_q]);
-        end else begin
-          advance        = 1'b1;
-          turn_left_next = quantum_s3[turn_next];
-          room_reload    = ROOM_W'(quantum_s3[turn_next]);
+      // Reports are added after the start rule, and a head without a turn owes nothing
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        logic signed [DEBT_W+1:0] total;
+        total = (DEBT_W + 2)'(debt_sum[h]);
+        if (settle_valid && (settle_head == HEAD_W'(h))) begin
+          total = total + (DEBT_W + 2)'(settle_delta);
         end
-        turn_room_next = room_reload - ROOM_W'(DISPATCH_CYCLES);
+        if (!head_enable[h]) begin
+          debt_next[h] = '0;
+        end else if (total > (DEBT_W + 2)'(DEBT_MAX)) begin
+          debt_next[h] = DEBT_W'(DEBT_MAX);
+        end else if (total < -(DEBT_W + 2)'(DEBT_MAX)) begin
+          debt_next[h] = -DEBT_W'(DEBT_MAX);
+        end else begin
+          debt_next[h] = DEBT_W'(total);
+        end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        turn_left_q <= '0;
-        turn_room_q <= -ROOM_W'(DISPATCH_CYCLES);
+        timer_q <= '0;
+        debt_q  <= '0;
+        skip_q  <= 1'b0;
       end else begin
-        turn_left_q <= turn_left_next;
-        turn_room_q <= turn_room_next;
+        timer_q <= timer_next;
+        debt_q  <= debt_next;
+        skip_q  <= skip_next;
       end
     end
+
+    assign debt_out = debt_q;
   end else begin : g_deficit
     logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_q;
     logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_next;
@@ -177,6 +220,11 @@ module sfr_sched_dwrr
         deficit_q <= deficit_next;
       end
     end
+
+    assign debt_out = '0;
+
+    logic unused_settle_ok;
+    assign unused_settle_ok = ^{settle_valid, settle_head, settle_delta};
   end
 
   assign decide_grant = grant;

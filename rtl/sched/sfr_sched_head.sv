@@ -4,7 +4,8 @@ module sfr_sched_head
   import sfr_pkg::*;
 #(
   parameter logic [HEAD_W-1:0] HEAD = '0,
-  parameter int DRAIN_TIMEOUT_LOG2  = 20
+  parameter int DRAIN_TIMEOUT_LOG2  = 20,
+  localparam int BYTES_W            = 18
 ) (
   input  logic                                    clk,
   input  logic                                    rst_n,
@@ -32,6 +33,12 @@ module sfr_sched_head
   input  sfr_tag_t [3:0]                          sat_tag,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic [NUM_SLOTS-1:0]                    slot_busy,
+
+  // Hold report of one of this head's angle items
+  input  logic                                    angle_hold_valid,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sfr_angle_hold_t                         angle_hold,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Dispatches of this head
   input  logic                                    range_sent,
@@ -61,15 +68,21 @@ module sfr_sched_head
   output logic                                    doppler_valid,
   output sfr_doppler_job_t                        doppler_job,
   output logic [15:0]                             doppler_cost,
+  output logic [BYTES_W-1:0]                      doppler_bytes,
 
   // Angle admission of the cell at the head of the queue
   /* verilator lint_off UNUSEDSIGNAL */
   input  sfr_cell_t                               detect_cell,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                                    angle_cell_ok
+  output logic                                    angle_cell_ok,
+  output logic                                    angle_stale,
+  output logic [15:0]                             angle_cost,
+  output logic [BYTES_W-1:0]                      angle_bytes
 );
 
-  localparam int TILE_CNT_W = TILE_IDX_W + 1;
+  localparam int TILE_CNT_W         = TILE_IDX_W + 1;
+  localparam int ANGLE_MARKER_COST  = 16;
+  localparam int ANGLE_MARKER_BYTES = 16;
   localparam int CC_CNT_W   = 14;
   localparam int DRAIN_W    = DRAIN_TIMEOUT_LOG2 + 1;
 
@@ -95,6 +108,12 @@ module sfr_sched_head
   logic            [NUM_SLOTS-1:0][15:0]            tile_cost_q;
   logic            [NUM_SLOTS-1:0][CC_CNT_W-1:0]    cc_total_q;
   logic            [NUM_SLOTS-1:0][15:0]            range_cost_q;
+  logic            [NUM_SLOTS-1:0][8:0]             vc_product_q;
+  logic            [NUM_SLOTS-1:0][8:0]             vc_count_q;
+  logic            [NUM_SLOTS-1:0][BYTES_W-1:0]     tile_bytes_q;
+  logic            [NUM_SLOTS-1:0][BYTES_W-1:0]     cell_bytes_q;
+  logic            [NUM_SLOTS-1:0][15:0]            cell_cost_q;
+  logic            [NUM_SLOTS-1:0]                  cell_cost_set_q;
 
   // Head registers
   logic                       older_q;
@@ -253,14 +272,60 @@ module sfr_sched_head
       tile_cost_q  <= '0;
       cc_total_q   <= '0;
       range_cost_q <= '0;
+      vc_product_q <= '0;
+      vc_count_q   <= '0;
+      tile_bytes_q <= '0;
+      cell_bytes_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic [31:0] feed_cycles;
+        logic [31:0] extract_cycles;
+        logic [31:0] vc_samples;
+        feed_cycles     = (32'(snap_q[s].num_rx) << (sfr_tile_log2(snap_q[s])
+                                                    + snap_q[s].chirp_log2)) >> 2;
+        extract_cycles  = ((32'(snap_q[s].num_tx) << (sfr_tile_log2(snap_q[s])
+                                                     + sfr_dprime_log2(snap_q[s])))
+                           << ((snap_q[s].num_rx > 5'd8) ? 1 : 0));
+        vc_samples      = 32'(vc_count_q[s]) << (tile_log2_q[s] + sfr_dprime_log2(snap_q[s]));
         tile_log2_q[s]  <= sfr_tile_log2(snap_q[s]);
         tiles_log2_q[s] <= snap_q[s].range_log2 - sfr_tile_log2(snap_q[s]);
-        tile_cost_q[s]  <= 16'((32'(snap_q[s].num_rx)
-                           << (sfr_tile_log2(snap_q[s]) + snap_q[s].chirp_log2)) >> 2);
+        tile_cost_q[s]  <= 16'((extract_cycles > feed_cycles) ? extract_cycles : feed_cycles);
         cc_total_q[s]   <= CC_CNT_W'(32'(snap_q[s].num_rx) << snap_q[s].chirp_log2);
         range_cost_q[s] <= 16'((32'd1 << snap_q[s].range_log2) >> 2);
+
+        // Channels per cell, through two registers as every product
+        vc_product_q[s] <= 9'(snap_q[s].num_tx * snap_q[s].num_rx);
+        vc_count_q[s]   <= vc_product_q[s];
+
+        // Byte costs of a tile (reads and write-back beats) and of a cell (gather and record)
+        tile_bytes_q[s] <= BYTES_W'((32'(snap_q[s].num_rx) << (tile_log2_q[s]
+                                                              + snap_q[s].chirp_log2 + 4'd2))
+                                    + (((vc_samples + 32'd7) >> 3) << 5));
+        cell_bytes_q[s] <= BYTES_W'((((32'(vc_count_q[s]) << 2) + 32'd59) >> 5 << 5) + 32'd16);
+      end
+    end
+  end
+
+  // Angle estimate of each slot: a lower bound until the first cell with data reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_cost_q     <= '0;
+      cell_cost_set_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic [15:0] pairs;
+        logic [15:0] row_beats;
+        pairs     = 16'((32'(vc_count_q[s]) + 32'd1) >> 1);
+        row_beats = 16'(32'd1 << (snap_q[s].az_log2 - 3'd2));
+        if (accept_here[s]) begin
+          cell_cost_set_q[s] <= 1'b0;
+        end else if (angle_hold_valid && angle_hold.data && (angle_hold.slot == 1'(s))
+                     && !cell_cost_set_q[s]) begin
+          cell_cost_set_q[s] <= 1'b1;
+          cell_cost_q[s]     <= angle_hold.cycles;
+        end else if (!cell_cost_set_q[s]) begin
+          cell_cost_q[s] <= (pairs > row_beats) ? pairs : row_beats;
+        end
       end
     end
   end
@@ -452,6 +517,7 @@ module sfr_sched_head
     doppler_job.tag.epoch = epoch_q[doppler_slot];
     doppler_job.tile      = TILE_IDX_W'(next_tile_q[doppler_slot]);
     doppler_cost          = tile_cost_q[doppler_slot];
+    doppler_bytes         = tile_bytes_q[doppler_slot];
   end
 
   // Angle admission: a stale item passes at once, a marker needs the whole frame fenced
@@ -460,6 +526,9 @@ module sfr_sched_head
     cell_stale    = (detect_cell.tag.epoch != epoch_q[cell_slot])
                  || (state_q[cell_slot] == SLOT_FREE);
     cell_tile     = detect_cell.range_bin >> tile_log2_q[cell_slot];
+    angle_stale   = cell_stale;
+    angle_cost    = detect_cell.frame_end ? 16'(ANGLE_MARKER_COST) : cell_cost_q[cell_slot];
+    angle_bytes   = detect_cell.frame_end ? BYTES_W'(ANGLE_MARKER_BYTES) : cell_bytes_q[cell_slot];
     angle_cell_ok = cell_stale
                  || (detect_cell.frame_end && (state_q[cell_slot] == SLOT_GATHERING))
                  || (!detect_cell.frame_end

@@ -12,33 +12,34 @@ module sfr_sched_stats
   input  logic            [NUM_HEADS-1:0]   range_sent,
   input  logic            [15:0]            range_cost,
   input  logic            [NUM_HEADS-1:0]   doppler_backlog,
-  input  logic            [NUM_HEADS-1:0]   doppler_sent,
-  input  logic            [15:0]            doppler_cost,
+  input  logic                              doppler_hold,
+  input  logic            [HEAD_W-1:0]      doppler_head,
+  input  logic            [HOLD_W-1:0]      doppler_cycles,
   input  logic            [NUM_HEADS-1:0]   angle_backlog,
-  input  logic            [NUM_HEADS-1:0]   angle_sent,
-  input  logic            [15:0]            angle_cost,
+  input  logic                              angle_hold,
+  input  logic            [HEAD_W-1:0]      angle_head,
+  input  logic            [HOLD_W-1:0]      angle_cycles,
   output sfr_sched_stat_t [NUM_HEADS-1:0]   sched_ctrl_stat
 );
 
   logic            [NUM_HEADS-1:0]  run_q;
-  logic                             doppler_all_q;
-  logic                             angle_all_q;
+  logic                             doppler_all;
+  logic                             angle_all;
   sfr_sched_stat_t [NUM_HEADS-1:0]  stat_q;
 
-  // Sample backlog in the decision cycle, one cycle before the dispatch it gates
+  // Backlog of every enabled head in the cycle a hold time is counted
+  assign doppler_all = ((doppler_backlog | ~head_enable) == '1) && (head_enable != '0);
+  assign angle_all   = ((angle_backlog | ~head_enable) == '1) && (head_enable != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      doppler_all_q <= 1'b0;
-      angle_all_q   <= 1'b0;
-      run_q         <= '0;
+      run_q <= '0;
     end else begin
-      doppler_all_q <= ((doppler_backlog | ~head_enable) == '1) && (head_enable != '0);
-      angle_all_q   <= ((angle_backlog | ~head_enable) == '1) && (head_enable != '0);
-      run_q         <= ctrl_head_run;
+      run_q <= ctrl_head_run;
     end
   end
 
-  // Accumulate job costs at dispatch, cleared when the head is started
+  // Range costs at dispatch and hold times at their reports, cleared when the head is started
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stat_q <= '0;
@@ -50,17 +51,18 @@ module sfr_sched_stats
           if (range_sent[h]) begin
             stat_q[h].range_time <= stat_q[h].range_time + 32'(range_cost);
           end
-          if (doppler_sent[h]) begin
-            stat_q[h].doppler_time <= stat_q[h].doppler_time + 32'(doppler_cost);
-            if (doppler_all_q) begin
+          if (doppler_hold && (doppler_head == HEAD_W'(h))) begin
+            stat_q[h].doppler_time <= stat_q[h].doppler_time + 32'(doppler_cycles);
+            if (doppler_all) begin
               stat_q[h].doppler_backlog_time <= stat_q[h].doppler_backlog_time
-                                              + 32'(doppler_cost);
+                                              + 32'(doppler_cycles);
             end
           end
-          if (angle_sent[h]) begin
-            stat_q[h].angle_time <= stat_q[h].angle_time + 32'(angle_cost);
-            if (angle_all_q) begin
-              stat_q[h].angle_backlog_time <= stat_q[h].angle_backlog_time + 32'(angle_cost);
+          if (angle_hold && (angle_head == HEAD_W'(h))) begin
+            stat_q[h].angle_time <= stat_q[h].angle_time + 32'(angle_cycles);
+            if (angle_all) begin
+              stat_q[h].angle_backlog_time <= stat_q[h].angle_backlog_time
+                                            + 32'(angle_cycles);
             end
           end
         end

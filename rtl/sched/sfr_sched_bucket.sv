@@ -1,0 +1,65 @@
+// Job buckets, one per head
+
+module sfr_sched_bucket
+  import sfr_pkg::*;
+#(
+  parameter int  NUM_HEADS = NUM_HEADS_MAX,
+  parameter int  COST_W    = 18,
+  localparam int LEVEL_W   = 30
+) (
+  input  logic                              clk,
+  input  logic                              rst_n,
+  input  logic [NUM_HEADS-1:0]              bucket_enable,
+  input  logic [NUM_HEADS-1:0][15:0]        bucket_rate,
+  input  logic [NUM_HEADS-1:0][23:0]        bucket_depth,
+  input  logic [NUM_HEADS-1:0][COST_W-1:0]  doppler_bytes,
+  input  logic [NUM_HEADS-1:0][COST_W-1:0]  angle_bytes,
+  input  logic                              doppler_debit,
+  input  logic [HEAD_W-1:0]                 doppler_debit_head,
+  input  logic                              angle_debit,
+  input  logic [HEAD_W-1:0]                 angle_debit_head,
+  output logic [NUM_HEADS-1:0]              doppler_covered,
+  output logic [NUM_HEADS-1:0]              angle_covered
+);
+
+  typedef logic signed [LEVEL_W-1:0] level_t;
+
+  // Levels in sixteenths of a byte, signed because both engines may debit one head at once
+  level_t [NUM_HEADS-1:0] level_q;
+
+  // Admission against the level registered at the start of the cycle
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      doppler_covered[h] = !bucket_enable[h]
+                        || (level_q[h] >= $signed(LEVEL_W'({doppler_bytes[h], 4'd0})));
+      angle_covered[h]   = !bucket_enable[h]
+                        || (level_q[h] >= $signed(LEVEL_W'({angle_bytes[h], 4'd0})));
+    end
+  end
+
+  // Refill, debit at the decision, saturate at the depth
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        level_t depth;
+        level_t next;
+        depth = $signed(LEVEL_W'({bucket_depth[h], 4'd0}));
+        next  = level_q[h] + $signed(LEVEL_W'(bucket_rate[h]));
+        if (doppler_debit && (doppler_debit_head == HEAD_W'(h))) begin
+          next = next - $signed(LEVEL_W'({doppler_bytes[h], 4'd0}));
+        end
+        if (angle_debit && (angle_debit_head == HEAD_W'(h))) begin
+          next = next - $signed(LEVEL_W'({angle_bytes[h], 4'd0}));
+        end
+        if (!bucket_enable[h] || (next > depth)) begin
+          level_q[h] <= depth;
+        end else begin
+          level_q[h] <= next;
+        end
+      end
+    end
+  end
+
+endmodule
