@@ -12,7 +12,7 @@ BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
 
-.PHONY: all ci lint test elab mutants model synth clean
+.PHONY: all ci lint test elab mutants model formal synth clean
 
 all: ci
 
@@ -43,6 +43,17 @@ mutants:
 
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi
+
+# Firewall proofs of the memory fabric (SymbiYosys), not part of ci
+formal:
+	@mkdir -p $(BUILD)/formal
+	@echo "formal: firewall of one request port"
+	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/port fabric.sby port > /dev/null \
+	  && echo "formal: port proved" || (echo "formal: port not proved, see $(BUILD)/formal/port"; exit 1)
+	@echo "formal: firewall of the whole fabric on the AXI port"
+	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/fabric fabric.sby fabric > /dev/null \
+	  && echo "formal: fabric proved" || (echo "formal: fabric not proved, see $(BUILD)/formal/fabric"; exit 1)
+	@echo "formal: passed"
 
 synth:
 	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --jobs $(JOBS)

@@ -4,9 +4,9 @@ Design review
 Before design work the architecture was reviewed by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and its budgets. A second review of the plan added
-the cases C1 to C5. This table keeps each finding, the fix carried in the
-design, and the test in ``make test`` or the run that covers it, or says that
-none exists yet.
+the cases C1 to C5, and the first build showed C6. This table keeps each
+finding, the fix carried in the design, and the test in ``make test`` or the
+run that covers it, or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -25,10 +25,12 @@ none exists yet.
      - Two buckets per head. The job bucket is debited with a job's whole
        byte cost at admission and an admitted job's requests are never held
        back. The stream bucket throttles only the head's own cube-writer
-       segments. The commit check requires job buckets deeper than the
-       largest job.
-     - planned: isolation test with a starved bucket and a fabric unit test.
-       The buckets are not built yet.
+       segments before they enter the shared write queue. The commit check
+       refuses a job bucket shallower than the set's largest job.
+     - ``unit_fabric`` (bytes taken through each stream and job bucket over
+       40,000 cycles against the rate, and the fabric's latency with every
+       bucket empty equal to that with none enabled). The isolation test with
+       a starved bucket is not written
    * - R2
      - A soft reset lands after a Doppler tile's reads have returned and
        before its write-back. The drain sees nothing outstanding, the slot is
@@ -158,3 +160,16 @@ none exists yet.
        0, access in the release cycle). Simulation gives both synchronizers
        equal delay, so the ordering of the two paths is shown by their stage
        counts, not by the test
+   * - C6
+     - A Doppler tile at 1 RX, 128 chirps, ``B = 8`` and 7 TX holds the
+       engine for about 14,300 cycles but is charged 4,096, so the overrun is
+       taken from the turns of the heads behind it, and one head's settings
+       slow the others.
+     - serious
+     - Each job is charged a per-slot estimate of its hold time at dispatch,
+       and the engine reports the cycles its busier stage actually worked on
+       the job. The difference is carried as a debt into the head's own next
+       turns, and the engine-time counters count the reported cycles.
+     - ``unit_sched`` (other heads' latency +1.2% with one head's tiles at
+       three times their estimate, engine-time counters against the
+       testbench's count). The four-head top-level test is not written

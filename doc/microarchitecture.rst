@@ -109,12 +109,20 @@ Hold reports
 The Doppler and angle engines report every job they took back to the
 scheduler exactly once, with the job's hold time as the interface
 specification defines it (the busier of the engine's two serial stages, in
-cycles of work). ``doppler_sched_hold_valid`` pulses in the cycle after a tile
-retires, with ``doppler_sched_hold`` carrying the tile's tag and the cycle
-count. ``angle_sched_hold_valid`` pulses in the cycle after an item's last
-azimuth beat, with ``angle_sched_hold`` carrying the head, the slot, a bit
-that marks a cell with data, and the cycle count. Both counts are 16 bits and saturate. Reports of one engine
-leave in the order in which the jobs were accepted.
+cycles of work). In the Doppler engine ``sfr_doppler_hold`` counts, per
+context, the tile-buffer reads of the feed and the steps of the VC extraction,
+which it attributes to the context of the oldest bin in the bin table that is
+not yet released. ``doppler_sched_hold_valid`` pulses one cycle after the
+oldest unreported context has both its feed and its extraction done, with
+``doppler_sched_hold`` carrying the tile's tag and the larger count.
+
+In the angle engine placement counts the write cycles of each item and hands
+the count on with the placed item. ``angle_sched_hold_valid`` pulses in the
+cycle after an item enters the azimuth feeder, with ``angle_sched_hold``
+carrying the head, the slot, a bit that marks a cell with data, and the larger
+of the write cycles and the item's azimuth beats. The Doppler counts are 16
+bits and saturate. Reports of one engine leave in the order in which the jobs
+were accepted.
 
 Range FFT
 ---------
@@ -1027,14 +1035,16 @@ its engine in the decision cycle, and pops the front entry in the cycle in
 which a report is registered. The Doppler queue has five entries, one more
 than the engine's four contexts, because a context is free again in the cycle
 its tile retires while its report is registered two cycles later. The angle
-queue has 32 entries, above the 20 items that the pops in flight, the input
-queue, the gather slots, placement and the azimuth feeder can hold. A debt is
+queue has 32 entries, more than the items that can be between a pop and the
+azimuth feeder: at most four pops in flight to the input queue of 8, the
+gather stage's 8 descriptors, and placement with its queue of 4. The bound
+checker asserts that neither queue is pushed when full or popped when empty. A debt is
 held at zero while its head is not enabled for dispatch.
 
 Job buckets
 ~~~~~~~~~~~
 
-Each head has one level register of 29 bits, signed, in sixteenths of a byte.
+Each head has one level register of 30 bits, signed, in sixteenths of a byte.
 The byte costs of a tile and of a cell are computed per slot from the slot's
 snapshot when the slot is filled, with each product registered twice, and are
 ready long before the slot's first tile is admitted. The bucket flags that
@@ -1060,21 +1070,23 @@ and length). Each ID has a count of its entries in the queue. A request whose
 ID count is not zero is refused at the port, so an ID never has an AXI
 transaction behind a local completion. The front entry waits until the ID's
 count of outstanding AXI transactions is zero, and then fills the response
-cycles that carry no AXI response. A refused write is entered in the write
-data order with its drop bit set, and its response waits until its last beat
-has been taken from the client. ``fabric_sched_busy`` covers the queued
+cycles that carry no AXI response. Each client keeps its granted writes in a
+queue of its own with a drop bit per write, and only the issued writes enter
+the common write data order. A refused write's beats are therefore taken from
+its client and dropped without holding another client's write data, and its
+response waits until its last beat has been taken. ``fabric_sched_busy`` covers the queued
 entries as outstanding work of their slots.
 
 Stream buckets
 ~~~~~~~~~~~~~~
 
-The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 29
+The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 30
 bits per head in sixteenths of a byte. ``fabric_cube_stream_open[h]`` is the
 inverted sign bit of the level register. The cube writer takes a head's burst
 from its segment generator into the reader only while the head's open bit is
-set, and reports each burst it takes on ``cube_fabric_stream_take_valid`` with
-the head and the burst length, which the bucket debits at the next clock
-edge. Bursts already in the shared write queue are never held.
+set, and reports each burst it takes on ``cube_fabric_stream_take[h]`` with
+its length on ``cube_fabric_stream_len[h]``, which the bucket debits at the
+next clock edge. Bursts already in the shared write queue are never held.
 
 Cube writer bursts of a stale slot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

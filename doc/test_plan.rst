@@ -118,6 +118,13 @@ Verilator (``--binary --timing --assert``). It contains:
    * - ``apb_error_in_core_reset``
      - An access while the core is in reset completes at once with PSLVERR
 
+A second checker, ``sfr_top_window_checker``, is bound to ``sfr_top`` in every
+top-level test. Its ``a_aw_inside_window`` and ``a_ar_inside_window`` check
+that every burst on the AXI port, from its first byte to its last, lies inside
+the window of the head in its ID, as the window registers hold it in the cycle
+the burst is offered. ``make formal`` proves the same property of the fabric
+alone (see the README).
+
 Test flow
 ---------
 
@@ -388,6 +395,10 @@ written.
        prefix of its records. The frame after the restart (frame 0 again)
        matches the model
      - Use case 3, SLVERR on a head's cube
+   * - ``top_isolation_decerr``
+     - As ``top_isolation_slverr``, with DECERR in the same range
+     - As ``top_isolation_slverr``
+     - Use case 3, DECERR handled like SLVERR
    * - ``top_isolation_flood``
      - Head 0 streams 2 frames alone (head 1 disabled). Then head 1 is
        started and streams one beat per cycle back to back, with a ring that
@@ -407,7 +418,7 @@ Not covered yet
 
 These are not written yet and are listed in the README's known issues:
 use case 2 (four heads, latency and shares), the use case 3 latency limit
-of 5 % as a pass condition, use case 3 with more than two heads, with DECERR
-and with a firewall violation, use case 5 (interference), the cube writer's
+of 5 % as a pass condition, use case 3 with more than two heads and with a
+firewall violation, use case 5 (interference), the cube writer's
 share of write beats at peak input (R8), and the use case 2 latency
 measurement (R10, R11).

@@ -123,7 +123,7 @@ correction is the exception.
        robin is described below
    * - Doppler tile
      - ``max(F, X)`` of a whole tile: ``F = R_t x N_rx x N_c / 4`` and
-       ``X = R_t x D' x N_tx x G + 1``, with ``G = 1`` for ``N_rx <= 8`` and
+       ``X = R_t x D' x N_tx x G``, with ``G = 1`` for ``N_rx <= 8`` and
        ``G = 2`` otherwise
    * - Angle cell
      - Set to ``max(ceil(N_tx x N_rx / 2), N_az / 4)`` when the slot takes its
@@ -185,7 +185,8 @@ hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - e``
 at the clock edge that ends cycle ``c + 1``, where ``e`` is the estimate the
 job was charged at dispatch. The scheduler keeps the charged estimates of the
 jobs in each engine in dispatch order, because both engines report in the
-order in which they accepted the jobs. The debt saturates at ``2^23 - 1``. A
+order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and
+at ``-(2^23 - 1)``. A
 report that arrives during the head's own turn changes ``D_h`` and not the
 running timer, so it applies at the head's next turn start.
 
@@ -204,28 +205,29 @@ settings and work.
      - Reported
    * - Doppler engine
      - ``max(F, X)``. ``F`` counts the cycles in which a column beat of the
-       tile enters the transform. ``X`` counts the cycles in which the VC
+       tile is read into the transform. ``X`` counts the cycles in which the VC
        extraction issues a step of the tile (one spectrum position of up to
-       eight RX of one ``d'`` and one transmitter) plus the tile's final flush
-       step. A whole tile gives the estimate above, an abandoned tile counts
-       only the work done
-     - One cycle after the tile retires
+       eight RX of one ``d'`` and one transmitter). A whole tile gives the
+       estimate above, an abandoned or skipped tile counts only the work done
+     - One cycle after both stages are done with the tile, in the order the
+       tiles were accepted
    * - Angle engine
-     - ``max(P, A)``. ``P`` counts the cycles in which placement works on the
-       item: one per pair of channels and one more for each pair whose two
-       channels are placed in the same grid lane (column modulo 4), that is
-       ``ceil(N_tx x N_rx / 2) + C`` with ``C`` such pairs of the geometry
-       bank, and zero for a frame-end marker or a stale item. ``A`` counts the
-       beats the item feeds into the azimuth core, ``R x N_az / 4`` for an
-       item with ``R`` occupied rows, and one dummy beat for a marker, a stale
-       item or an empty grid
-     - One cycle after the item's last azimuth beat
+     - ``max(P, A)``. ``P`` counts the cycles in which placement writes the
+       item into the grid: one per pair of channels and one more for each pair
+       whose two channels are placed in the same grid lane (column modulo 4),
+       that is ``ceil(N_tx x N_rx / 2) + C`` with ``C`` such pairs of the
+       geometry bank, and zero for a frame-end marker or a stale item. ``A``
+       is the number of beats the item feeds into the azimuth core,
+       ``R x N_az / 4`` for an item with ``R`` occupied rows, and one dummy
+       beat for a marker, a stale item or an empty grid
+     - One cycle after the item enters the azimuth feeder, which then feeds
+       its beats back to back
 
 For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
-``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and ``X = 14337``. It is charged
-14,339 at dispatch, so with a weight of one its head's turn overdraws by
-10,241 and the head skips its next two turns and starts the third with
-``4098 - 2045`` cycles. A cell with 8 occupied rows at ``N_az = 64``, 192
+``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and ``X = 14336``. It is charged
+14,338 at dispatch, so with a weight of one its head's turn overdraws by
+10,240 and the head skips its next two turns and starts the third with
+``4098 - 2044`` cycles. A cell with 8 occupied rows at ``N_az = 64``, 192
 channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's
 estimate starts at 96, so the cells dispatched before the first report add 32
 each to the debt, and later cells are charged 128.

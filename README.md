@@ -48,6 +48,7 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
+| `make formal` | SymbiYosys proofs of the fabric's firewall (not in CI) |
 | `make synth` | Yosys and OpenSTA per unit on ASAP7 at 2,350 ps (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
@@ -80,11 +81,16 @@ Only what runs in `make test` or `make model` is listed here.
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
   dispatch with the input-only lock, deficit-weighted round robins for the
-  Doppler and angle engines with reserved shares, deadline monitors,
-  engine-time counters, abort and drain that wait for every unit's busy bits.
+  Doppler and angle engines with reserved turns charged with the engine time
+  the jobs actually hold (per-slot estimates at dispatch, hold reports from
+  the engines, debts carried into the head's own turns), per-head job buckets
+  debited at admission, deadline monitors, engine-time counters, abort and
+  drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
-  cube writer, per-head address firewall, error attribution by ID.
+  cube writer, per-head address firewall with local error completions that
+  never hold another head's requests, per-head stream buckets on the cube
+  writer's segments, error attribution by ID (SLVERR and DECERR alike).
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -106,6 +112,10 @@ Only what runs in `make test` or `make model` is listed here.
 | Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
 | Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
+| Other heads' mean frame Doppler latency while head 0's tiles take three times their estimate, against nominal (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
+| Engine-time counters against the cycles the testbench's engines worked | equal | equal in every cycle of every run | `make test` (unit_sched) |
+| Other heads' mean latency with head 0's firewall violations (4 per client every 2,000 cycles), against none (fabric alone) | at most +5% | +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
+| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.8% (stream), 0.2% (job) | `make test` (unit_fabric) |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
@@ -121,9 +131,6 @@ finish synthesis and the whole top was not synthesized.
 
 Features not built yet:
 
-- Token buckets (stream and job) are not built. Their registers are stored
-  and the fabric's and scheduler's gates are always open, so review finding R1
-  has no fix or test yet.
 - Interference detection and tapered zeroing are not built (a taper of one
   sits in their place). The configuration check refuses `intf_enable`, and use
   case 5 is not tested.
@@ -131,8 +138,13 @@ Features not built yet:
   `range_os` and `doppler_os`.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
-- The coverage and formal targets (SymbiYosys proofs of the scheduler's
-  progress bound and the firewall) are not built. `make pnr` has not been run.
+- The coverage target and the formal proof of the scheduler's progress bound
+  are not built. `make formal` proves only the firewall. `make pnr` has not
+  been run.
+- No top-level test starves a bucket, overruns a head's engine time or checks
+  the engine-time counters yet. The hold reports of the Doppler and angle
+  engines are checked only through the scheduler's testbench, which models
+  the engines.
 - Timing is not closed. `make synth` did not finish detection, did not run
   the whole top, and times RAM pins as flip-flops. Two arrays outside the RAM
   wrapper exceed the 4,096 bits the layout flow accepts as flip-flops
