@@ -47,12 +47,12 @@ model:
 # Firewall proofs of the memory fabric (SymbiYosys), not part of ci
 formal:
 	@mkdir -p $(BUILD)/formal
-	@echo "formal: firewall of one request port"
+	@echo "formal: firewall of one request port, unbounded"
 	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/port fabric.sby port > /dev/null \
 	  && echo "formal: port proved" || (echo "formal: port not proved, see $(BUILD)/formal/port"; exit 1)
-	@echo "formal: firewall of the whole fabric on the AXI port"
+	@echo "formal: firewall of the whole fabric on the AXI port, bounded to 10 cycles from reset"
 	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/fabric fabric.sby fabric > /dev/null \
-	  && echo "formal: fabric proved" || (echo "formal: fabric not proved, see $(BUILD)/formal/fabric"; exit 1)
+	  && echo "formal: fabric passed to depth 10" || (echo "formal: fabric failed, see $(BUILD)/formal/fabric"; exit 1)
 	@echo "formal: passed"
 
 synth:

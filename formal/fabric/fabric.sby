@@ -1,0 +1,32 @@
+[tasks]
+port
+fabric
+
+[options]
+port: mode prove
+port: depth 8
+fabric: mode bmc
+fabric: depth 10
+
+[engines]
+port: smtbmc yices
+fabric: abc bmc3
+
+[script]
+port: read_slang --top sfr_fabric_port_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fabric_port.sv sfr_fabric_port_formal.sv
+port: prep -top sfr_fabric_port_formal
+fabric: read_slang --top sfr_fabric_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_bucket.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric.sv sfr_fabric_formal.sv
+fabric: prep -top sfr_fabric_formal
+
+[files]
+../../rtl/sfr_pkg.sv
+../../rtl/common/sfr_fifo.sv
+../../rtl/fabric/sfr_fabric_skid.sv
+../../rtl/fabric/sfr_fabric_order.sv
+../../rtl/fabric/sfr_fabric_bucket.sv
+../../rtl/fabric/sfr_fabric_local.sv
+../../rtl/fabric/sfr_fabric_port.sv
+../../rtl/fabric/sfr_fabric_wr_arb.sv
+../../rtl/fabric/sfr_fabric.sv
+sfr_fabric_formal.sv
+sfr_fabric_port_formal.sv

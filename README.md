@@ -116,6 +116,8 @@ Only what runs in `make test` or `make model` is listed here.
 | Engine-time counters against the cycles the testbench's engines worked | equal | equal in every cycle of every run | `make test` (unit_sched) |
 | Other heads' mean latency with head 0's firewall violations (4 per client every 2,000 cycles), against none (fabric alone) | at most +5% | +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.8% (stream), 0.2% (job) | `make test` (unit_fabric) |
+| A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
+| No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
@@ -139,8 +141,8 @@ Features not built yet:
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
 - The coverage target and the formal proof of the scheduler's progress bound
-  are not built. `make formal` proves only the firewall. `make pnr` has not
-  been run.
+  are not built. `make formal` covers only the firewall, and on the whole
+  fabric only to a depth of 10 cycles from reset. `make pnr` has not been run.
 - No top-level test starves a bucket, overruns a head's engine time or checks
   the engine-time counters yet. The hold reports of the Doppler and angle
   engines are checked only through the scheduler's testbench, which models
