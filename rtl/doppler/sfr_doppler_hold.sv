@@ -25,6 +25,7 @@ module sfr_doppler_hold
   logic [BIN_SEQ_W-1:0]              extract_seq_q;
   logic [CTX_W-1:0]                  extract_ctx;
   logic [CTX_W-1:0]                  report_ptr_q;
+  logic [CTX_NUM-1:0]                unreported_q;
   logic [CTX_NUM-1:0][HOLD_W-1:0]    feed_count_q;
   logic [CTX_NUM-1:0][HOLD_W-1:0]    extract_count_q;
   logic                              report;
@@ -69,20 +70,30 @@ module sfr_doppler_hold
     end
   end
 
-  // Report the oldest tile once both stages are done with it
-  assign report        = ctx_valid[report_ptr_q] && ctx_feed_done[report_ptr_q]
-                      && ctx_vc_done[report_ptr_q];
+  // Report the oldest tile once both stages are done with it. A skipped tile without writes
+  // can retire before an older tile has reported, and is then reported from its kept counts.
+  assign report        = unreported_q[report_ptr_q]
+                      && (!ctx_valid[report_ptr_q]
+                          || (ctx_feed_done[report_ptr_q] && ctx_vc_done[report_ptr_q]));
   assign report_cycles = (extract_count_q[report_ptr_q] > feed_count_q[report_ptr_q])
                        ? extract_count_q[report_ptr_q] : feed_count_q[report_ptr_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_ptr_q             <= '0;
+      unreported_q             <= '0;
       doppler_sched_hold_valid <= 1'b0;
     end else begin
       doppler_sched_hold_valid <= report;
       if (report) begin
         report_ptr_q <= report_ptr_q + 1'b1;
+      end
+      for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
+        if (ctx_alloc[ctx]) begin
+          unreported_q[ctx] <= 1'b1;
+        end else if (report && (report_ptr_q == CTX_W'(ctx))) begin
+          unreported_q[ctx] <= 1'b0;
+        end
       end
     end
   end
