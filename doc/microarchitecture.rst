@@ -22,8 +22,8 @@ Units
    * - Scheduler
      - ``sfr_sched``
      - Frame slots with state, epoch, frame number and snapshot, dispatch
-       to the range pipelines, Doppler and angle engines, admission, deadline
-       monitors, engine-time counters
+       to the range pipelines, Doppler and angle engines, admission, job
+       buckets, turn debts, deadline monitors, engine-time counters
    * - Ingest
      - ``sfr_ingest``
      - Stream checks, channel-chirp buffers, DC estimate, range window table,
@@ -50,8 +50,9 @@ Units
      - Record staging, ring writes, summaries, write pointers
    * - Memory fabric
      - ``sfr_fabric``
-     - Read and write arbiters, AXI IDs, outstanding limits, firewall,
-       token buckets, outstanding counts per slot, error attribution
+     - Read and write arbiters, AXI IDs, outstanding limits, firewall and
+       local error completions, stream buckets, outstanding counts per slot,
+       error attribution
 
 Internal interface rules
 ------------------------
@@ -176,6 +177,27 @@ the expected samples from the specification alone. Bound checkers
 (``dv/checkers/sfr_ingest_*_checker.sv``) cover the metadata head register,
 the threshold's readiness at beat 4, the span order, the carry bound and the
 weight bound.
+
+Hold reports
+~~~~~~~~~~~~
+
+The Doppler and angle engines report every job they took back to the
+scheduler exactly once, with the job's hold time as the interface
+specification defines it (the busier of the engine's two serial stages, in
+cycles of work). In the Doppler engine ``sfr_doppler_hold`` counts, per
+context, the tile-buffer reads of the feed and the steps of the VC extraction,
+which it attributes to the context of the oldest bin in the bin table that is
+not yet released. ``doppler_sched_hold_valid`` pulses one cycle after the
+oldest unreported context has both its feed and its extraction done, with
+``doppler_sched_hold`` carrying the tile's tag and the larger count.
+
+In the angle engine placement counts the write cycles of each item and hands
+the count on with the placed item. ``angle_sched_hold_valid`` pulses in the
+cycle after an item enters the azimuth feeder, with ``angle_sched_hold``
+carrying the head, the slot, a bit that marks a cell with data, and the larger
+of the write cycles and the item's azimuth beats. The Doppler counts are 16
+bits and saturate. Reports of one engine leave in the order in which the jobs
+were accepted.
 
 Range FFT
 ---------
@@ -1231,6 +1253,100 @@ Limits
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
 * Range OS holds its training window to four cells, two per side.
+
+Scheduler
+---------
+
+The scheduler (``sfr_sched``) holds the frame slots of every head in
+``sfr_sched_head``, dispatches range work through the work-conserving round
+robin of ``sfr_sched_range``, and runs one reserved round robin
+``sfr_sched_dwrr`` for each of the Doppler and angle engines. The job buckets
+sit in ``sfr_sched_bucket`` and the engine-time counters in
+``sfr_sched_stats``.
+
+Turn timer and debt
+~~~~~~~~~~~~~~~~~~~
+
+Each reserved round robin keeps the turn position, a signed 22-bit turn timer
+and a signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are
+computed in a three-stage pipeline from the weight registers, so a weight
+reaches the start rule three cycles after it is written. The start rule is
+evaluated in the last cycle of the previous turn, from the registered debt of
+the next head and the remainder of the ending turn, and the timer and debt are
+loaded at the clock edge that starts the turn. A skipped turn holds the
+position for one cycle, like a head without a turn.
+
+The estimates of each slot are computed in ``sfr_sched_head`` from the
+snapshot when the slot takes its frame, with each product registered twice.
+The angle estimate of a slot is replaced by the hold time of the slot's first
+reported cell with data.
+
+Hold reports are registered in the scheduler before they change a debt or a
+counter. The scheduler pushes the estimate of every dispatch into a queue of
+its engine in the decision cycle, and pops the front entry in the cycle in
+which a report is registered. The Doppler queue has five entries, one more
+than the engine's four contexts, because a context is free again in the cycle
+its tile retires while its report is registered two cycles later. The angle
+queue has 32 entries, more than the items that can be between a pop and the
+azimuth feeder: at most four pops in flight to the input queue of 8, the
+gather stage's 8 descriptors, and placement with its queue of 4. The bound
+checker asserts that neither queue is pushed when full or popped when empty. A debt is
+held at zero while its head is not enabled for dispatch.
+
+Job buckets
+~~~~~~~~~~~
+
+Each head has one level register of 30 bits, signed, in sixteenths of a byte.
+The byte costs of a tile and of a cell are computed per slot from the slot's
+snapshot when the slot is filled, with each product registered twice, and are
+ready long before the slot's first tile is admitted. The bucket flags that
+gate ``doppler_ready`` and ``angle_ready`` compare the registered level with
+the cost of the head's current candidate, so a flag seen in a decision cycle
+reflects every debit made at least one cycle before. The two dispatch classes
+of one head may both debit in the same cycle, which is why the level is
+signed.
+
+Memory fabric
+-------------
+
+The fabric (``sfr_fabric``) takes requests from the four clients through
+``sfr_fabric_port``, which checks the firewall in its three-stage pipeline,
+arbitrates reads by round robin and writes by beat credits in
+``sfr_fabric_wr_arb``, and returns responses by ID.
+
+Local completions
+~~~~~~~~~~~~~~~~~
+
+Each direction has a 16-entry queue of refused requests (client, head, slot
+and length). Each ID has a count of its entries in the queue. A request whose
+ID count is not zero is refused at the port, so an ID never has an AXI
+transaction behind a local completion. The front entry waits until the ID's
+count of outstanding AXI transactions is zero, and then fills the response
+cycles that carry no AXI response. Each client keeps its granted writes in a
+queue of its own with a drop bit per write, and only the issued writes enter
+the common write data order. A refused write's beats are therefore taken from
+its client and dropped without holding another client's write data, and its
+response waits until its last beat has been taken. ``fabric_sched_busy`` covers the queued
+entries as outstanding work of their slots.
+
+Stream buckets
+~~~~~~~~~~~~~~
+
+The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 30
+bits per head in sixteenths of a byte. ``fabric_cube_stream_open[h]`` is the
+inverted sign bit of the level register. The cube writer takes a head's burst
+from its segment generator into the reader only while the head's open bit is
+set, and reports each burst it takes on ``cube_fabric_stream_take[h]`` with
+its length on ``cube_fabric_stream_len[h]``, which the bucket debits at the
+next clock edge. Bursts already in the shared write queue are never held.
+
+Cube writer bursts of a stale slot
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The write queue compares the epoch of its front request with
+``sched_slot_epoch``. A stale front request is not offered to the fabric. It
+is popped with its beats at one beat per cycle and leaves the slot's queued
+count as if it had been issued and answered.
 
 Synthesis
 ---------

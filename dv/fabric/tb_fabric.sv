@@ -9,6 +9,20 @@ module tb_fabric;
   localparam logic [AXI_ADDR_W-1:0] NORMAL_SIZE = WINDOW_SIZE - 2 * ERROR_SIZE;
   localparam int SHARE_WARMUP = 200;
 
+  // Isolation phases: the other heads' latency with and without head 0's firewall violations
+  localparam int ISO_CYCLES       = 20000;
+  localparam int ISO_WARMUP       = 500;
+  localparam int FLOOD_PERIOD     = 2000;
+  localparam int FLOOD_BURST      = 4;
+  localparam real ISO_LATENCY_MAX = 1.05;
+
+  // Bucket phase: rates in sixteenths of a byte per cycle, one per head, and the window
+  localparam int BUCKET_CYCLES = 40000;
+  localparam int BUCKET_DEPTH  = 2048;
+  localparam int BURST_BYTES   = 512;
+  localparam int CELL_BYTES    = 240;
+  localparam int TILE_BYTES    = 114688;
+
   typedef enum int {
     KIND_OK       = 0,
     KIND_BUS      = 1,
@@ -20,8 +34,12 @@ module tb_fabric;
     PHASE_RESET    = 1,
     PHASE_SATURATE = 2,
     PHASE_MIXED    = 3,
-    PHASE_DRAIN    = 4,
-    PHASE_DONE     = 5
+    PHASE_DRAIN     = 4,
+    PHASE_ISO_BASE  = 5,
+    PHASE_ISO_FLOOD = 6,
+    PHASE_BUCKET    = 7,
+    PHASE_STARVED   = 8,
+    PHASE_DONE      = 9
   } phase_e;
 
   typedef struct {
@@ -31,12 +49,21 @@ module tb_fabric;
     int unsigned           len;
     int unsigned           head;
     int unsigned           slot;
+    longint unsigned       accepted;
+    int unsigned           iso;
+    bit                    maybe;
   } expect_t;
 
   typedef struct {
     logic [AXI_ADDR_W-1:0] addr;
     int unsigned           len;
   } region_t;
+
+  typedef struct {
+    expect_t               request;
+    sfr_mem_req_t          fields;
+    sfr_mem_wdat_t         beats [$];
+  } generated_t;
 
   logic clk;
   logic rst_n;
@@ -56,6 +83,25 @@ module tb_fabric;
   sfr_mem_bresp_t                                bresp;
   logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]  busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                 evt;
+  logic          [NUM_HEADS-1:0]                 stream_take;
+  logic          [NUM_HEADS-1:0][3:0]            stream_len;
+  logic          [NUM_HEADS-1:0]                 stream_open;
+
+  // Job buckets of the scheduler, driven here by a model of its admission
+  logic          [NUM_HEADS-1:0][17:0]           job_doppler_bytes;
+  logic          [NUM_HEADS-1:0][17:0]           job_angle_bytes;
+  logic                                          job_doppler_debit;
+  logic          [HEAD_W-1:0]                    job_doppler_head;
+  logic                                          job_angle_debit;
+  logic          [HEAD_W-1:0]                    job_angle_head;
+  logic          [NUM_HEADS-1:0]                 job_doppler_covered;
+  logic          [NUM_HEADS-1:0]                 job_angle_covered;
+  longint unsigned                               stream_bytes [NUM_HEADS];
+  longint unsigned                               job_bytes [NUM_HEADS];
+  longint unsigned                               starved_offered;
+  longint unsigned                               starved_taken;
+  int unsigned                                   starved_wait_max;
+  int unsigned                                   starved_wait [NUM_CLIENTS];
 
   logic [AXI_ID_W-1:0]   awid;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -146,6 +192,18 @@ module tb_fabric;
   longint unsigned       share_other;
   logic                  busy_check_on;
   sfr_head_evt_t         fabric_events;
+  phase_e                after_drain;
+  logic                  mem_reseed;
+  logic                  mem_fixed;
+  logic [31:0]           flood_rng;
+  int unsigned           flood_left [NUM_CLIENTS];
+  region_t               readable_saved [NUM_HEADS][$];
+  logic [AXI_ADDR_W-1:0] alloc_saved [NUM_HEADS];
+  longint unsigned       iso_sum [4];
+  longint unsigned       iso_count [4];
+  int unsigned           iso_flood_requests;
+  generated_t            iso_queue [NUM_CLIENTS][$];
+  longint unsigned       iso_start;
 
   // Named checks and their failures
   int unsigned           check_fail [string];
@@ -169,6 +227,25 @@ module tb_fabric;
     rng = rng ^ (rng >> 17);
     rng = rng ^ (rng << 5);
     return (range == 0) ? 0 : (rng % range);
+  endfunction
+
+  // Separate generator for head 0's violations, so the other heads' draws stay the same
+  function automatic int unsigned flood_draw(input int unsigned range);
+    flood_rng = flood_rng ^ (flood_rng << 13);
+    flood_rng = flood_rng ^ (flood_rng >> 17);
+    flood_rng = flood_rng ^ (flood_rng << 5);
+    return (range == 0) ? 0 : (flood_rng % range);
+  endfunction
+
+  function automatic bit iso_phase();
+    return (phase == PHASE_ISO_BASE) || (phase == PHASE_ISO_FLOOD) || (phase == PHASE_STARVED);
+  endfunction
+
+  // A refused request of this client and head still waits for its completion
+  function automatic bit refusal_open(input int client, input int unsigned head);
+    foreach (exp_rd[client][head][i]) if (exp_rd[client][head][i].kind == KIND_FIREWALL) return 1'b1;
+    foreach (exp_wr[client][head][i]) if (exp_wr[client][head][i].kind == KIND_FIREWALL) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic logic [AXI_DATA_W-1:0] random_data();
@@ -230,6 +307,10 @@ module tb_fabric;
     int unsigned roll;
     bit          write;
     head = draw(NUM_HEADS);
+    request.maybe = 1'b0;
+
+    // A later request of an ID behind a refused one is refused too, so none is made
+    if (refusal_open(client, head) && !iso_phase()) return 1'b0;
     case (client)
       CLIENT_CUBE:    write = 1'b1;
       CLIENT_OUTPUT:  write = 1'b1;
@@ -248,7 +329,7 @@ module tb_fabric;
       if (client == CLIENT_DOPPLER) request.len = 15;
     end
     roll = draw(100);
-    if ((phase == PHASE_SATURATE) || (roll < 80)) begin
+    if ((phase == PHASE_SATURATE) || iso_phase() || (roll < 80)) begin
       request.kind = KIND_OK;
     end else if (roll < 90) begin
       request.kind = KIND_BUS;
@@ -276,6 +357,44 @@ module tb_fabric;
     fields.tag.slot  = 1'(request.slot);
     fields.tag.epoch = EPOCH_W'(draw(16));
     return 1'b1;
+  endfunction
+
+  // A violation of head 0 from its own generator: a burst past the end of its window
+  function automatic void make_flood(input int client, output expect_t request,
+                                     output sfr_mem_req_t fields);
+    case (client)
+      CLIENT_ANGLE:   request.write = 1'b0;
+      CLIENT_DOPPLER: request.write = (flood_draw(2) == 0);
+      default:        request.write = 1'b1;
+    endcase
+    request.kind     = KIND_FIREWALL;
+    request.head     = 0;
+    request.slot     = flood_draw(NUM_SLOTS);
+    request.len      = flood_draw(16);
+    request.addr     = window_base[0] + WINDOW_SIZE + AXI_ADDR_W'(flood_draw(16) * 4096);
+    request.accepted = 0;
+    request.iso      = 0;
+    request.maybe    = 1'b0;
+    fields.addr      = request.addr;
+    fields.len       = 4'(request.len);
+    fields.tag.head  = '0;
+    fields.tag.slot  = 1'(request.slot);
+    fields.tag.epoch = '0;
+    for (int unsigned beat = 0; beat <= request.len; beat++) begin
+      sfr_mem_wdat_t one;
+      one.data = {8{flood_rng}};
+      one.strb = '1;
+      one.last = (beat == request.len);
+      if (request.write) pending_beats[client].push_back(one);
+    end
+  endfunction
+
+  // Latency of another head's transaction, by the phase it was accepted in
+  function automatic void record_latency(input expect_t done);
+    if (done.iso != 0) begin
+      iso_sum[done.iso]   += cycle - done.accepted;
+      iso_count[done.iso] += 1;
+    end
   endfunction
 
   // Beats of a write, strobes mostly full, halves for point output
@@ -309,7 +428,18 @@ module tb_fabric;
 
   function automatic int unsigned issue_percent(input int client);
     if (phase == PHASE_SATURATE) return 100;
-    if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)) return 0;
+    if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)
+        && (phase != PHASE_STARVED) && !iso_phase()) return 0;
+
+    // The isolation phases load the port to about two thirds, so latency is mostly transfer time
+    if (iso_phase()) begin
+      case (client)
+        CLIENT_CUBE:    return 3;
+        CLIENT_DOPPLER: return 4;
+        CLIENT_ANGLE:   return 5;
+        default:        return 4;
+      endcase
+    end
     case (client)
       CLIENT_CUBE:    return 30;
       CLIENT_DOPPLER: return 20;
@@ -376,6 +506,9 @@ module tb_fabric;
     .fabric_client_bresp       (bresp),
     .fabric_sched_busy         (busy),
     .fabric_ctrl_evt           (evt),
+    .cube_fabric_stream_take   (stream_take),
+    .cube_fabric_stream_len    (stream_len),
+    .fabric_cube_stream_open   (stream_open),
     .m_axi_awid                (awid),
     .m_axi_awaddr              (awaddr),
     .m_axi_awlen               (awlen),
@@ -411,6 +544,25 @@ module tb_fabric;
     .m_axi_rready              (rready)
   );
 
+  sfr_sched_bucket #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (18)
+  ) u_job_bucket (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .bucket_enable      (ctrl_sup.job_bucket_enable[NUM_HEADS-1:0]),
+    .bucket_rate        (ctrl_sup.job_bucket_rate[NUM_HEADS-1:0]),
+    .bucket_depth       (ctrl_sup.job_bucket_depth[NUM_HEADS-1:0]),
+    .doppler_bytes      (job_doppler_bytes),
+    .angle_bytes        (job_angle_bytes),
+    .doppler_debit      (job_doppler_debit),
+    .doppler_debit_head (job_doppler_head),
+    .angle_debit        (job_angle_debit),
+    .angle_debit_head   (job_angle_head),
+    .doppler_covered    (job_doppler_covered),
+    .angle_covered      (job_angle_covered)
+  );
+
   sfr_tb_axi_mem #(
     .NUM_HEADS (NUM_HEADS)
   ) u_mem (
@@ -419,6 +571,8 @@ module tb_fabric;
     .seed               (seed),
     .ready_percent      (ready_percent),
     .delay_max          (delay_max),
+    .reseed             (mem_reseed),
+    .fixed_timing       (mem_fixed),
     .window_base        (window_base),
     .window_size        (window_size),
     .slverr_base        (slverr_base),
@@ -494,6 +648,20 @@ module tb_fabric;
     responses       = 0;
     requests        = 0;
     fabric_events   = '0;
+    after_drain     = PHASE_DONE;
+    mem_reseed      = 1'b0;
+    mem_fixed       = 1'b0;
+    flood_rng       = seed * 32'h2545_F491 + 32'h0BAD_CAFE;
+    iso_flood_requests = 0;
+    iso_start          = 0;
+    for (int index = 0; index < 4; index++) begin
+      iso_sum[index]   = 0;
+      iso_count[index] = 0;
+    end
+    starved_offered  = 0;
+    starved_wait_max = 0;
+    for (int client = 0; client < NUM_CLIENTS; client++) starved_wait[client] = 0;
+    for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
     for (int client = 0; client < NUM_CLIENTS; client++) saturated_done[client] = 0;
     fabric_events.bus_error = 1'b1;
     fabric_events.firewall  = 1'b1;
@@ -515,6 +683,29 @@ module tb_fabric;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+  end
+
+  // Requesters of the bucket phases: the cube writer has a burst ready for every head and
+  // takes it while the head's stream bucket is open, and the scheduler model admits a tile
+  // or a cell of a head while its job bucket covers it
+  logic                      bucket_phase;
+  logic [NUM_HEADS-1:0][3:0] stream_len_q;
+  logic [HEAD_W-1:0]         dop_rr_q;
+  logic [HEAD_W-1:0]         ang_rr_q;
+
+  assign bucket_phase      = (phase == PHASE_BUCKET) || (phase == PHASE_STARVED);
+  assign stream_take       = bucket_phase ? stream_open : '0;
+  assign stream_len        = stream_len_q;
+  assign job_doppler_head  = dop_rr_q;
+  assign job_angle_head    = ang_rr_q;
+  assign job_doppler_debit = bucket_phase && job_doppler_covered[dop_rr_q];
+  assign job_angle_debit   = bucket_phase && job_angle_covered[ang_rr_q];
+
+  always_comb begin
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      job_doppler_bytes[head] = 18'd8192;
+      job_angle_bytes[head]   = 18'(CELL_BYTES);
+    end
   end
 
   assign req_write[CLIENT_CUBE]   = 1'b1;
@@ -548,14 +739,14 @@ module tb_fabric;
             int unsigned beat;
             front = exp_rd[client][head][0];
             beat  = rd_beat[client][head];
-            check("read_error_flag", rdat.err == (front.kind != KIND_OK),
+            check("read_error_flag", (rdat.err == (front.kind != KIND_OK)) || front.maybe,
                   $sformatf("client %0d head %0d addr %h err %0b kind %0d", client, head,
                             front.addr, rdat.err, front.kind));
-            if (front.kind == KIND_OK) begin
+            if ((front.kind == KIND_OK) && !(front.maybe && rdat.err)) begin
               check("read_data", rdat.data == shadow_read(front.addr + AXI_ADDR_W'(beat * 32)),
                     $sformatf("client %0d head %0d addr %h beat %0d", client, head, front.addr, beat));
             end
-            if (front.kind == KIND_FIREWALL) begin
+            if ((front.kind == KIND_FIREWALL) || (front.maybe && rdat.err)) begin
               check("firewall_completion", rdat.data == '0, "local read completion data not zero");
             end
             check("read_order", rdat.last == (beat == front.len),
@@ -563,6 +754,8 @@ module tb_fabric;
                             rdat.last, beat, front.len + 1));
             if (beat == front.len) begin
               void'(exp_rd[client][head].pop_front());
+              record_latency(front);
+              if (front.maybe && rdat.err) issued_ar[{2'(client), 2'(head)}]--;
               rd_beat[client][head] = 0;
               busy_model[head][front.slot]--;
               responses++;
@@ -589,10 +782,12 @@ module tb_fabric;
                 $sformatf("client %0d head %0d write response without request", client, head));
           if (exp_wr[client][head].size() != 0) begin
             front = exp_wr[client][head].pop_front();
-            check("write_error_flag", bresp.err == (front.kind != KIND_OK),
+            record_latency(front);
+            if (front.maybe && bresp.err) issued_aw[{2'(client), 2'(head)}]--;
+            check("write_error_flag", (bresp.err == (front.kind != KIND_OK)) || front.maybe,
                   $sformatf("client %0d head %0d addr %h err %0b kind %0d", client, head,
                             front.addr, bresp.err, front.kind));
-            if ((front.kind == KIND_OK) && !bresp.err) begin
+            if ((front.kind == KIND_OK) && !bresp.err && !iso_phase()) begin
               region_t region;
               region.addr = front.addr;
               region.len  = front.len;
@@ -637,6 +832,42 @@ module tb_fabric;
         else share_other += longint'(awlen) + 1;
       end
 
+      // Bytes taken through the buckets, and the next burst length of each head
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        if (stream_take[head]) begin
+          if (phase == PHASE_BUCKET) begin
+            stream_bytes[head] += 32 * (longint'(stream_len[head]) + 1);
+            stream_len_q[head] <= 4'(flood_draw(16));
+          end
+        end
+      end
+      if (job_doppler_debit && (phase == PHASE_BUCKET)) job_bytes[job_doppler_head] += 8192;
+      if (job_angle_debit && (phase == PHASE_BUCKET)) job_bytes[job_angle_head] += CELL_BYTES;
+      if (phase == PHASE_BUCKET) begin
+        dop_rr_q <= (dop_rr_q >= 2) ? '0 : (dop_rr_q + 1'b1);
+        if ((phase_cycle % 2) == 0) ang_rr_q <= (ang_rr_q >= 2) ? '0 : (ang_rr_q + 1'b1);
+        check("bucket_disabled_open", stream_open[3] && job_doppler_covered[3] && job_angle_covered[3],
+              "a head without buckets was held");
+      end else begin
+        dop_rr_q <= dop_rr_q + 1'b1;
+        ang_rr_q <= ang_rr_q + 1'b1;
+      end
+
+      // With every bucket empty the fabric still takes every request of an admitted job
+      if ((phase == PHASE_STARVED) && (phase_cycle > 200)) begin
+        check("buckets_closed", (stream_open == '0) && (job_doppler_covered == '0)
+              && (job_angle_covered == '0), "a bucket with no refill still admits");
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (req_valid[client] && !req_ready[client]) begin
+            starved_wait[client]++;
+          end else if (req_valid[client]) begin
+            starved_offered++;
+            if (starved_wait[client] > starved_wait_max) starved_wait_max = starved_wait[client];
+            starved_wait[client] = 0;
+          end
+        end
+      end
+
       // Write beats when the fabric pulls them
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (wdat_valid[client] && wdat_ready[client]) begin
@@ -651,6 +882,16 @@ module tb_fabric;
           logic [AXI_ID_W-1:0] id;
           taken = pending[client];
           id    = {2'(client), 2'(taken.head)};
+          taken.iso      = 0;
+          if (!iso_phase()) taken.accepted = cycle;
+
+          // Head 0's own requests behind one of its violations are refused as well
+          if ((phase == PHASE_ISO_FLOOD) && (taken.head == 0) && (taken.kind == KIND_OK)) taken.maybe = 1'b1;
+          if ((taken.head != 0) && (taken.accepted > iso_start + ISO_WARMUP)) begin
+            if (phase == PHASE_ISO_BASE) taken.iso = 1;
+            if (phase == PHASE_ISO_FLOOD) taken.iso = 2;
+            if (phase == PHASE_STARVED) taken.iso = 3;
+          end
           requests++;
           busy_model[taken.head][taken.slot]++;
           if (taken.write) begin
@@ -666,13 +907,54 @@ module tb_fabric;
         end
       end
 
+      // Head 0 turns violating in bursts, as many as reach the fabric before an abort
+      if ((phase == PHASE_ISO_FLOOD) && ((phase_cycle % FLOOD_PERIOD) == 1)) begin
+        for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = FLOOD_BURST;
+      end
+
+      // Traffic of the other heads is made on a fixed schedule, whatever the flood does
+      if (iso_phase()) begin
+        for (int client = 0; client < NUM_CLIENTS; client++) begin
+          generated_t    one;
+          sfr_mem_wdat_t offered [$];
+          if ((draw(100) < issue_percent(client)) && make_request(client, one.request, one.fields)) begin
+            offered = pending_beats[client];
+            pending_beats[client].delete();
+            if (one.request.write) make_beats(client, one.request);
+            one.beats = pending_beats[client];
+            pending_beats[client] = offered;
+            one.request.accepted = cycle;
+            iso_queue[client].push_back(one);
+          end
+        end
+      end
+
       // Offer new requests
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (!req_valid[client] || req_ready[client]) begin
           expect_t      request;
           sfr_mem_req_t fields;
           req_valid[client] <= 1'b0;
-          if ((draw(100) < issue_percent(client)) && make_request(client, request, fields)) begin
+          if (iso_phase() && ((flood_left[client] == 0) || (phase != PHASE_ISO_FLOOD))) begin
+            if (iso_queue[client].size() != 0) begin
+              generated_t one;
+              one = iso_queue[client].pop_front();
+              pending[client]        = one.request;
+              pending_beats[client]  = one.beats;
+              req_valid[client]     <= 1'b1;
+              req[client]           <= one.fields;
+              if (client == CLIENT_DOPPLER) req_write[CLIENT_DOPPLER] <= one.request.write;
+            end
+          end else if ((flood_left[client] != 0) && (phase == PHASE_ISO_FLOOD)) begin
+            pending_beats[client].delete();
+            make_flood(client, request, fields);
+            pending[client] = request;
+            flood_left[client]--;
+            iso_flood_requests++;
+            req_valid[client] <= 1'b1;
+            req[client]       <= fields;
+            if (client == CLIENT_DOPPLER) req_write[CLIENT_DOPPLER] <= request.write;
+          end else if ((draw(100) < issue_percent(client)) && make_request(client, request, fields)) begin
             pending[client] = request;
             pending_beats[client].delete();
             if (request.write) make_beats(client, request);
@@ -711,7 +993,91 @@ module tb_fabric;
           if (phase_cycle >= random_cycles / 2) begin
             phase <= PHASE_DRAIN;
             phase_cycle = 0;
+            after_drain = PHASE_ISO_BASE;
             $display("cycle %0d: stopping traffic, draining", cycle);
+          end
+        end
+        PHASE_BUCKET: begin
+          if (phase_cycle >= BUCKET_CYCLES) begin
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              real expected;
+              real slack;
+              expected = real'(ctrl_sup.stream_bucket_rate[head]) * real'(BUCKET_CYCLES) / 16.0;
+              slack    = real'(BUCKET_DEPTH + BURST_BYTES);
+              if (head == 3) begin
+                check("stream_bucket_off", stream_bytes[head] >= longint'(BUCKET_CYCLES) * 32,
+                      $sformatf("head %0d without a bucket took %0d bytes", head, stream_bytes[head]));
+              end else begin
+                $display("stream bucket of head %0d: %0d bytes in %0d cycles, rate %0.1f bytes, %0.2f %% off (bound %0.0f bytes)",
+                         head, stream_bytes[head], BUCKET_CYCLES, expected,
+                         100.0 * (real'(stream_bytes[head]) - expected) / expected, slack);
+                check("stream_bucket_rate", (real'(stream_bytes[head]) >= expected - real'(BURST_BYTES))
+                      && (real'(stream_bytes[head]) <= expected + slack),
+                      $sformatf("head %0d: %0d bytes against %0.1f", head, stream_bytes[head], expected));
+              end
+              expected = real'(ctrl_sup.job_bucket_rate[head]) * real'(BUCKET_CYCLES) / 16.0;
+              slack    = real'(ctrl_sup.job_bucket_depth[head]) + 8192.0;
+              if (head != 3) begin
+                $display("job bucket of head %0d: %0d bytes in %0d cycles, rate %0.1f bytes, %0.2f %% off (bound %0.0f bytes)",
+                         head, job_bytes[head], BUCKET_CYCLES, expected,
+                         100.0 * (real'(job_bytes[head]) - expected) / expected, slack);
+                check("job_bucket_rate", (real'(job_bytes[head]) >= expected - slack)
+                      && (real'(job_bytes[head]) <= expected + slack),
+                      $sformatf("head %0d: %0d bytes against %0.1f", head, job_bytes[head], expected));
+              end
+            end
+
+            // Empty every bucket and stop its refill, then run traffic again
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              ctrl_sup.stream_bucket_enable[head] = 1'b1;
+              ctrl_sup.stream_bucket_rate[head]   = '0;
+              ctrl_sup.job_bucket_enable[head]    = 1'b1;
+              ctrl_sup.job_bucket_rate[head]      = '0;
+            end
+            starved_offered  = 0;
+            starved_taken    = 0;
+            starved_wait_max = 0;
+            for (int client = 0; client < NUM_CLIENTS; client++) starved_wait[client] = 0;
+
+            // The same traffic as the first isolation phase, from the same generator and memory
+            rng           = seed * 32'h7FEB_352D + 32'h0000_1001;
+            iso_start     = cycle;
+            ready_percent = 100;
+            delay_max     = 40;
+            mem_fixed     = 1'b1;
+            mem_reseed   <= 1'b1;
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              readable[head]  = readable_saved[head];
+              alloc_ptr[head] = alloc_saved[head];
+            end
+            phase <= PHASE_STARVED;
+            phase_cycle = 0;
+            $display("cycle %0d: every bucket emptied, traffic of admitted jobs again", cycle);
+          end
+        end
+        PHASE_STARVED: begin
+          if (phase_cycle >= ISO_CYCLES) begin
+            for (int client = 0; client < NUM_CLIENTS; client++) iso_queue[client].delete();
+            phase <= PHASE_DRAIN;
+            phase_cycle = 0;
+            after_drain = PHASE_DONE;
+            $display("cycle %0d: starved phase done, %0d requests offered, longest wait %0d cycles",
+                     cycle, starved_offered, starved_wait_max);
+          end
+        end
+        PHASE_ISO_BASE, PHASE_ISO_FLOOD: begin
+          if (phase_cycle >= ISO_CYCLES) begin
+            for (int client = 0; client < NUM_CLIENTS; client++) begin
+              check("isolation_queue", iso_queue[client].size() < 64,
+                    $sformatf("client %0d has %0d requests waiting at the end of the phase", client,
+                              iso_queue[client].size()));
+              iso_queue[client].delete();
+            end
+            phase <= PHASE_DRAIN;
+            phase_cycle = 0;
+            after_drain = (phase == PHASE_ISO_BASE) ? PHASE_ISO_FLOOD : PHASE_BUCKET;
+            for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
+            $display("cycle %0d: isolation phase %0d done, draining", cycle, phase);
           end
         end
         PHASE_DRAIN: begin
@@ -723,7 +1089,45 @@ module tb_fabric;
             end
           end
           if (empty && (req_valid == '0)) begin
-            phase <= PHASE_DONE;
+            phase <= after_drain;
+            phase_cycle = 0;
+
+            // Both isolation phases start from the same generator, memory and regions
+            if ((after_drain == PHASE_ISO_BASE) || (after_drain == PHASE_ISO_FLOOD)) begin
+              rng           = seed * 32'h7FEB_352D + 32'h0000_1001;
+              iso_start     = cycle;
+              ready_percent = 100;
+              delay_max     = 40;
+              mem_fixed     = 1'b1;
+              mem_reseed   <= 1'b1;
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                if (after_drain == PHASE_ISO_BASE) begin
+                  readable_saved[head] = readable[head];
+                  alloc_saved[head]    = alloc_ptr[head];
+                end else begin
+                  readable[head]  = readable_saved[head];
+                  alloc_ptr[head] = alloc_saved[head];
+                end
+              end
+              $display("cycle %0d: isolation phase %0d, head 0 %s", cycle, after_drain,
+                       (after_drain == PHASE_ISO_FLOOD) ? "violating in bursts" : "silent");
+            end
+
+            // Buckets enabled with their rates, every head's requester always ready
+            if (after_drain == PHASE_BUCKET) begin
+              mem_fixed = 1'b0;
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                ctrl_sup.stream_bucket_enable[head] = (head != 3);
+                ctrl_sup.stream_bucket_rate[head]   = 16'((head == 0) ? 100 : (head == 1) ? 400 : 16);
+                ctrl_sup.stream_bucket_depth[head]  = 24'(BUCKET_DEPTH);
+                ctrl_sup.job_bucket_enable[head]    = (head != 3);
+                ctrl_sup.job_bucket_rate[head]      = 16'((head == 0) ? 300 : (head == 1) ? 1800 : 80);
+                ctrl_sup.job_bucket_depth[head]     = 24'(8192 + 1024);
+                stream_bytes[head] = 0;
+                job_bytes[head]    = 0;
+              end
+              $display("cycle %0d: bucket phase, requesters of every head always ready", cycle);
+            end
           end else if (phase_cycle > drain_limit) begin
             check("drain", 1'b0, "responses missing after the drain limit");
             phase <= PHASE_DONE;
@@ -731,6 +1135,9 @@ module tb_fabric;
         end
         default: ;
       endcase
+
+      if (mem_reseed && (phase != PHASE_DRAIN)) mem_reseed <= 1'b0;
+      if ((phase == PHASE_DONE) || ((phase == PHASE_DRAIN) && (after_drain == PHASE_DONE))) mem_fixed = 1'b0;
 
       if ((cycle % 5000) == 0) begin
         $display("cycle %0d: phase %0d, %0d requests, %0d responses, %0d firewall and %0d bus-error events",
@@ -774,6 +1181,14 @@ module tb_fabric;
                       issued_aw[id], mem_ar_count[id], issued_ar[id]));
     end
     check_attribution("end of run");
+    // The arbiters' round-robin positions differ between the two phases, so the sums may differ
+    // by a few cycles. A held request would wait for a refill that never comes.
+    check("admitted_never_held", (iso_count[3] >= 1000) && (iso_count[3] == iso_count[1])
+          && (real'(iso_sum[3]) <= real'(iso_sum[1]) * 1.01),
+          $sformatf("%0d transactions in %0d cycles with every bucket empty, %0d in %0d with none enabled",
+                    iso_count[3], iso_sum[3], iso_count[1], iso_sum[1]));
+    $display("requests with every bucket empty: %0d taken, longest wait at a port %0d cycles, latency %0d cycles over %0d transactions (buckets off: %0d over %0d)",
+             starved_offered, starved_wait_max, iso_sum[3], iso_count[3], iso_sum[1], iso_count[1]);
     check("busy_clear", busy == '0, "busy bits left set");
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       check("client_progress", saturated_done[client] >= 100,
@@ -784,6 +1199,23 @@ module tb_fabric;
              saturated_done[0], saturated_done[1], saturated_done[2], saturated_done[3]);
     $display("outstanding peaks: %0d reads, %0d writes, %0d writes of other clients",
              mem_max_reads, mem_max_writes, mem_max_other_writes);
+
+    // Other heads' latency while head 0's violations are refused, against head 0 silent
+    check("isolation_samples", (iso_count[1] >= 1000) && (iso_count[2] >= 1000)
+          && (iso_flood_requests >= 100),
+          $sformatf("%0d and %0d transactions measured, %0d violations", iso_count[1],
+                    iso_count[2], iso_flood_requests));
+    if ((iso_count[1] != 0) && (iso_count[2] != 0)) begin
+      real base_mean;
+      real flood_mean;
+      base_mean  = real'(iso_sum[1]) / real'(iso_count[1]);
+      flood_mean = real'(iso_sum[2]) / real'(iso_count[2]);
+      $display("other heads' mean latency: %0.2f cycles without violations (%0d), %0.2f with %0d violations of head 0 (%0d), ratio %0.4f (limit %0.2f)",
+               base_mean, iso_count[1], flood_mean, iso_flood_requests, iso_count[2],
+               flood_mean / base_mean, ISO_LATENCY_MAX);
+      check("isolation_latency", flood_mean <= base_mean * ISO_LATENCY_MAX,
+            $sformatf("%0.2f against %0.2f cycles", flood_mean, base_mean));
+    end
     if (share_cube + share_other == 0) begin
       check("cube_share", 1'b0, "no write beats measured");
     end else begin

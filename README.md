@@ -48,6 +48,7 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
+| `make formal` | SymbiYosys proofs of the fabric's firewall (not in CI) |
 | `make synth` | Yosys and OpenSTA per unit on ASAP7 at 2,350 ps (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
@@ -89,11 +90,16 @@ Only what runs in `make test` or `make model` is listed here.
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
   dispatch with the input-only lock, deficit-weighted round robins for the
-  Doppler and angle engines with reserved shares, deadline monitors,
-  engine-time counters, abort and drain that wait for every unit's busy bits.
+  Doppler and angle engines with reserved turns charged with the engine time
+  the jobs actually hold (per-slot estimates at dispatch, hold reports from
+  the engines, debts carried into the head's own turns), per-head job buckets
+  debited at admission, deadline monitors, engine-time counters, abort and
+  drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
-  cube writer, per-head address firewall, error attribution by ID.
+  cube writer, per-head address firewall with local error completions that
+  never hold another head's requests, per-head stream buckets on the cube
+  writer's segments, error attribution by ID (SLVERR and DECERR alike).
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -124,6 +130,13 @@ Only what runs in `make test` or `make model` is listed here.
 | Four heads at 16 RX and 40 Msps with write-back running, frames dropped | none | 2 of 12 (head 2, overflow) | `make test` (top_peak_rate) |
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normally | at most +5% | markers +21.5%, stall +11.9%, SLVERR +46.5%, DECERR +46.5%, DECERR on the ring +49.9%, firewall +49.9%, flood +58.3% | `make test` (top_isolation4_*) |
 | Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,090 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Other heads' mean frame Doppler latency while head 0's tiles take three times their estimate, against nominal (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
+| Engine-time counters against the cycles the testbench's engines worked | equal | equal in every cycle of every run | `make test` (unit_sched) |
+| Other heads' mean latency with head 0's firewall violations (4 per client every 2,000 cycles), against none (fabric alone) | at most +5% | +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
+| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.8% (stream), 0.2% (job) | `make test` (unit_fabric) |
+| A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
+| No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
+| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
 
@@ -140,14 +153,15 @@ into the RAM wrapper: +198 ps at 92,001 cells.
 
 Features not built yet:
 
-- Token buckets (stream and job) are not built. Their registers are stored
-  and the fabric's and scheduler's gates are always open, so review finding R1
-  has no fix yet. Its test (`top_isolation4_bucket`) fails because the
-  starved head finishes every frame.
 - SECDED is not built. The RAM wrapper's error ports are tied off and
   `ECC_STATUS` reads zero.
-- The coverage and formal targets (SymbiYosys proofs of the scheduler's
-  progress bound and the firewall) are not built. `make pnr` has not been run.
+- The coverage target and the formal proof of the scheduler's progress bound
+  are not built. `make formal` covers only the firewall, and on the whole
+  fabric only to a depth of 10 cycles from reset. `make pnr` has not been run.
+- No top-level test starves a bucket, overruns a head's engine time or checks
+  the engine-time counters yet. The hold reports of the Doppler and angle
+  engines are checked only through the scheduler's testbench, which models
+  the engines.
 - Timing is not closed. `make synth` did not finish detection, did not run
   the whole top, and times RAM pins as flip-flops.
 
