@@ -4,7 +4,10 @@ Design review
 Before design work the architecture was reviewed by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and its budgets. A second review of the plan added
-the cases C1 to C5, and the first build showed C6. This table keeps each
+the cases C1 to C5, and the first build showed C6. The revised scheduling (engine time
+charged as used, with the overrun carried) and the token buckets were reviewed
+in the same way before their RTL was written, by working their specification
+through cases with only the requirements beside it, which added S1 to S13. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -188,3 +191,106 @@ run that covers it, or says that none exists yet.
      - ``unit_sched`` (other heads' latency +1.2% with one head's tiles at
        three times their estimate, engine-time counters against the
        testbench's count). The four-head top-level test is not written
+   * - S1
+     - With a fixed angle estimate of 200 cycles and the debt floor at ``-Q``,
+       a head whose cells hold the engine 24 cycles gets at most two cells per
+       turn, so heads with small cells take 9.7% of the engine against a
+       weight of 25%.
+     - serious
+     - Each slot's angle estimate starts at ``max(ceil(V / 2), N_az / 4)`` and
+       becomes the hold time of the slot's first reported cell.
+     - No test checks the estimate itself. ``top_uc2_four_heads`` measures the
+       angle shares, and it fails, see the README
+   * - S2
+     - The placement count left out the lane-conflict cycles, so a geometry
+       that puts every pair of channels in one grid lane takes 40% of the
+       placement stage at a weight of 25% while its counters show 25%.
+     - serious
+     - The hold time counts the cycles placement actually works, one more for
+       each pair in one lane, and the specification's formula includes them.
+     - ``unit_angle`` checks one hold report per item, in order. The reported
+       value is not checked by a test
+   * - S3
+     - Lowering a weight from 255 to 1 leaves a debt of ``-Q`` of the old
+       quantum, so the next turn runs 51,712 cycles where the progress bound
+       allows 405.
+     - serious
+     - The timer is loaded with ``Q - max(D, -Q)`` with the quantum of the new
+       weight.
+     - No test changes a weight while a head runs
+   * - S4
+     - Doppler tiles that overrun their estimate are dispatched again before
+       their first report arrives, so the overrunning head delays the others
+       by one extra tile per report in flight (6% on the sixteenth tile in the
+       reviewer's model).
+     - serious
+     - The Doppler estimate is the tile's feed time ``F``. The extraction of a
+       range bin never takes longer than its transform, so a whole tile holds
+       the engine at most ``F + 1`` cycles.
+     - ``unit_sched`` (one head's tiles at three times their estimate, other
+       heads +1.2%)
+   * - S5
+     - Fixed-length idle turns make use case 2's 600,000 cycles depend on the
+       spread of the weights (about 584,000 cycles for the last head's tiles
+       at weights 1:2:3:4 in the reviewer's model).
+     - serious
+     - Idle time is still not lent. The specification states the weight
+       condition of use case 2 (on each engine the sum of the weights at most
+       five times the smallest) with its derivation.
+     - ``top_uc2_four_heads`` (weights 4:2:1:1)
+   * - S6
+     - A turn running when its head starts draining had no stated end, which
+       at weight 255 could idle the engine for 2 million cycles.
+     - minor
+     - The turn ends in the cycle after the head leaves RUN and the round
+       moves on.
+     - Specification text only, no directed test
+   * - S7
+     - The engine-time counters were cleared at head start in one section and
+       only by core reset in another.
+     - minor
+     - One clearing rule, stated once.
+     - Specification text only, no directed test
+   * - S8
+     - The job bucket's cost of a CI cell was printed as 208 bytes where its
+       formula gives 240.
+     - minor
+     - The figure follows the formula.
+     - Specification text only, no directed test
+   * - S9
+     - The configuration check was placed at commit in one section and at
+       frame start in another, so a bucket enabled in between gave two
+       outcomes.
+     - minor
+     - One check cycle, and a bucket change after it is covered by the rule
+       for a depth lowered after the check.
+     - Specification text only, no directed test
+   * - S10
+     - Queued cube-writer bursts of a stale slot were "still issued" in one
+       section and "never issued" in another.
+     - minor
+     - They are never issued. They leave the queue with their beats and are
+       counted as retired for the drain.
+     - The cube writer's checker assertions on retired bursts in every top-
+       level test, and ``top_soft_reset`` and ``top_isolation_flood`` reach
+       the retire path
+   * - S11
+     - The bound of a local error completion, 16 cycles, did not hold while
+       the read channel streams another head's data.
+     - minor
+     - The bound is stated in cycles without an AXI response in that
+       direction.
+     - ``unit_fabric`` (other heads' latency +1.2% to +2.4% with repeated
+       violations)
+   * - S12
+     - The stream bucket's two-sided bound fails when the write channel, not
+       the bucket, limits a head.
+     - minor
+     - It is stated as an upper bound.
+     - ``unit_fabric`` (bytes taken against the rate)
+   * - S13
+     - The four-entry queue of Doppler estimates relied on an unstated push
+       and pop order.
+     - minor
+     - The order is stated and the queue is sized for it.
+     - Specification text only, no directed test
