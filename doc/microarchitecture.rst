@@ -977,6 +977,90 @@ Limits
   order of their slots' frame starts.
 * The RAMs are sized for ``NUM_HEADS_MAX`` heads whatever ``NUM_HEADS`` is.
 
+RAM wrapper
+-----------
+
+Every RAM is an ``sfr_ram_1r1w``, which holds the SECDED logic around a
+plain array (``sfr_ram_array``). The array is the part that a layout flow
+replaces with a macro. The wrapper keeps its ports and its read latency of
+``READ_LATENCY`` cycles (at least 2).
+
+Code
+~~~~
+
+A word of ``WIDTH`` bits is split into ``n = ceil(WIDTH / 64)`` code words.
+Each takes ``k = ceil(WIDTH / n)`` data bits from bit 0 upwards, and the last
+one takes what remains. Each code word is an extended Hamming code: ``r`` check bits with ``2^r >= k + r + 1`` and one
+overall parity bit. Data bits take the code positions that are not powers of
+two, in order from position 3, and check bit ``i`` covers every position
+with bit ``i`` set. The stored word is the data, then the check bits of each
+code word in order. A 64-bit code word stores 72 bits, a 32-bit code word
+39 bits.
+
+.. list-table:: Decode of one code word
+   :header-rows: 1
+
+   * - Syndrome
+     - Overall parity
+     - Result
+   * - 0
+     - Even
+     - No error
+   * - Any
+     - Odd
+     - Single error, the bit at the syndrome's position (the parity bit
+       itself for syndrome 0) is flipped back. A syndrome past the last
+       position is uncorrectable
+   * - Not 0
+     - Even
+     - Uncorrectable, data returned as stored
+
+Pipeline
+~~~~~~~~
+
+The write data is encoded in the write cycle, so the encoder's XOR trees sit
+in front of the array's data pins. The array's own read register is stage 0.
+The syndrome, the correction and the flags are computed from stage 0 and
+registered at stage 1, so ``READ_LATENCY`` and the ports stay as they were.
+For a 64-bit code word the syndrome is an XOR of at most 36 bits (six
+levels) and the correction a 7-bit compare and one XOR, well inside one
+cycle at 425 MHz. ``ecc_corrected`` and ``ecc_uncorrected`` are one-cycle
+pulses in the cycle ``rd_data`` is valid, and only for a read that was
+requested, because stage 0 holds its word between reads.
+
+Ports and parameters
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Meaning
+   * - ``RAM_INDEX``
+     - RAM group of the interface specification's table
+   * - ``OWNER_HEAD``
+     - Head that owns every word, or -1 for shared state
+   * - ``HEAD_STRIDE``
+     - Words per head for a RAM that keeps each head in its own address
+       range (head ``h`` at ``h x HEAD_STRIDE``), 0 otherwise
+   * - ``ecc_inject``
+     - [0] flips stored bit 0, [1] stored bits 0 and 1, of the word written
+       in the same cycle
+   * - ``ecc_control``
+     - Injection request broadcast by control, with a default of no
+       request so that an instance may leave it open. A copy whose group
+       and head match arms itself and flips the next word it writes
+   * - ``ecc_event``
+     - One-cycle report with the flags, the group, the owner and the word
+       address, in the cycle ``rd_data`` is valid
+
+A new RAM instance needs only its three parameters and a connection of
+``ecc_event`` and ``ecc_control`` to its unit's gathering.
+
+Note that a read of a word that was never written returns whatever the
+array holds, and may report an error. The units never use such a word, but
+its report still counts. Arrays are not cleared at reset.
+
 Synthesis
 ---------
 

@@ -31,7 +31,8 @@ it. The register section gives the counter and interrupt register fields.
      - Head, fatal
      - Control aborts the head: both slots go ABORTING, the head drains, and
        the head halts until software starts it again
-     - Error status, head interrupt, drain-done event
+     - Error status, head interrupt, drain-done event. ECC adds ``STATUS``
+       bit 14 and the ECC registers
    * - Head soft reset
      - Head
      - As a fatal error, but the head returns to idle with its registers kept
@@ -44,6 +45,16 @@ it. The register section gives the counter and interrupt register fields.
      - Record
      - The record is dropped and the frame continues
      - Drop counters, summary flags
+   * - Uncorrectable ECC in shared state
+     - Safety
+     - No head is stopped. The word is used as read
+     - ``SAFETY_STATUS`` bit 12, ``ECC_STATUS``, ``ECC_FIRST``,
+       ``ECC_COUNT``, ``irq_safety`` where enabled
+   * - Corrected ECC in any RAM
+     - Report
+     - The corrected word is used
+     - ``SAFETY_STATUS`` bit 13, ``ECC_STATUS``, ``ECC_FIRST``,
+       ``ECC_COUNT``, ``irq_safety`` where enabled
    * - Deadline miss
      - Report
      - The slot's late flag is set and the frame continues

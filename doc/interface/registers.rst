@@ -60,16 +60,21 @@ Supervisor page
    * - ``0x014``
      - ``SAFETY_STATUS``
      - W1C
-     - [h] fatal error of head ``h`` (bus error, firewall), [4+h] drain
-       timeout of head ``h``, [8+h] enable of head ``h`` refused
+     - [h] fatal error of head ``h`` (bus error, firewall, uncorrectable
+       ECC), [4+h] drain timeout of head ``h``, [8+h] enable of head ``h``
+       refused, [12] uncorrectable ECC in shared state, [13] corrected ECC
    * - ``0x018``
      - ``SAFETY_IRQ_ENABLE``
      - RW
-     - Same bits as ``SAFETY_STATUS``
+     - Same bits as ``SAFETY_STATUS``. ``irq_safety`` is the OR of the
+       enabled status bits
    * - ``0x01C``
      - ``ECC_STATUS``
      - W1C
-     - Reserved for SECDED reports, reads zero in this version
+     - [0] corrected error, [1] uncorrectable error in a head's RAM, [2]
+       uncorrectable error in shared state, [3] first failure captured in
+       ``ECC_FIRST``. Writing 1 to [3] clears ``ECC_FIRST`` and arms the
+       capture again
    * - ``0x020 + 4h``
      - ``WEIGHT[h]``
      - RW
@@ -107,6 +112,115 @@ Supervisor page
      - ``JOB_DEPTH[h]``
      - RW
      - [23:0] depth in bytes
+   * - ``0x0C0``
+     - ``ECC_FIRST``
+     - RO
+     - First failure since the capture was armed: [15:0] word address in
+       the RAM, [21:16] RAM index, [24] uncorrectable, [27:25] head of
+       the word (head RAMs only), [28] shared state
+   * - ``0x0C4``
+     - ``ECC_COUNT``
+     - RO
+     - [15:0] corrected errors, [31:16] uncorrectable errors. Both
+       saturate at ``0xFFFF`` and clear only on core reset
+   * - ``0x0C8``
+     - ``ECC_INJECT``
+     - WO
+     - [5:0] RAM index, [10:8] head, [12] flip one bit, [13] flip two bits
+       of the next word written to the selected RAM
+
+SECDED
+~~~~~~
+
+Every internal RAM stores each word with SECDED check bits. A read that
+finds one flipped bit returns the corrected word, and a read that finds two
+returns the stored word unchanged and reports it as uncorrectable. Each
+such read counts once in ``ECC_COUNT`` and sets its ``ECC_STATUS`` bit and
+its ``SAFETY_STATUS`` bit. The first failure after core reset, or after
+software writes 1 to ``ECC_STATUS`` bit 3, is held in ``ECC_FIRST`` until
+the capture is armed again. When two RAMs fail in the same cycle, the lower
+RAM index is captured and both are counted.
+
+The RAM index names a RAM group in the table below. A group holds one RAM
+or several copies of one RAM (lanes, banks or one per head). An uncorrectable
+error in a head RAM is a fatal error of the head that owns the word: the head
+aborts, drains and halts, and its ``STATUS`` bits 10 and 14 are set. An
+uncorrectable error in shared state sets ``SAFETY_STATUS`` bit 12 and leaves
+every head running. Shared state holds the work of any head, one job at a
+time, and the RAM cannot tell whose word it read, so the error is raised on
+the safety line for the system to act on. The records of the job that read
+the word may be wrong.
+
+.. list-table:: RAM groups
+   :header-rows: 1
+
+   * - Index
+     - RAM
+     - Owner
+   * - 0
+     - Ingest channel-chirp buffer
+     - Head
+   * - 1
+     - Ingest range window table
+     - Head
+   * - 2
+     - Cube writer chirp buffers
+     - Head
+   * - 3
+     - Cube writer segment queue
+     - Shared
+   * - 4
+     - Doppler tile buffers
+     - Shared
+   * - 5
+     - Doppler transpose buffer
+     - Shared
+   * - 6
+     - Doppler column accumulators
+     - Shared
+   * - 7
+     - Doppler window table
+     - Head, by address
+   * - 8
+     - Doppler band-power and shift rings
+     - Shared
+   * - 9
+     - Detection line buffers
+     - Head, by address
+   * - 10
+     - Detection training sums
+     - Head, by address
+   * - 11
+     - Detection cell queues
+     - Head
+   * - 12
+     - Angle gather buffers
+     - Shared
+   * - 13
+     - Angle calibration and geometry tables
+     - Head, by address
+   * - 14
+     - Angle grid, azimuth spectrum and row powers
+     - Shared
+   * - 15
+     - Point output record staging
+     - Head, by address
+   * - 16
+     - Point output beat buffer
+     - Shared
+   * - 17
+     - FFT delay lines (range, Doppler and angle)
+     - Shared
+
+A RAM group marked "by address" keeps every head's words in its own address
+range, and the head is taken from the failing address. ``ECC_INJECT`` arms
+every copy in the selected group (for head RAMs, only the copies of the
+selected head). Each armed copy flips stored bit 0 (one bit) or bits 0 and 1
+(two bits) of the next word written to it, and then disarms. The error is
+seen when that word is read, so one injection can count once per copy and
+per read of the word. Injection has no effect on a RAM that is not written
+again. Writing ``ECC_INJECT`` with neither bit 12 nor 13 set cancels nothing
+and has no effect.
 
 The window registers of a head can be written only while the head is IDLE or
 HALTED and the windows are not locked; otherwise the write completes with
@@ -355,11 +469,13 @@ is IDLE or HALTED. ``RING_RD_PTR`` can be written at any time.
    * - 9
      - Drain done
    * - 10
-     - Fatal error (bus error or firewall)
+     - Fatal error (bus error, firewall or uncorrectable ECC)
    * - 11
      - Drain timeout
    * - 12
      - Summary dropped on a full ring
+   * - 14
+     - Uncorrectable ECC in one of the head's RAMs (fatal cause)
 
 Tables
 ~~~~~~
