@@ -31,7 +31,7 @@ def test_list(build):
         ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
     ]
-    for unit in ("fft", "angle", "fabric", "sched"):
+    for unit in ("fft", "angle", "fabric", "sched", "ram"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
                                        "test", f"BUILD={build / unit}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",

@@ -1,0 +1,30 @@
+# RAM wrapper testbench, run as: make -f dv/ram/ram.mk test BUILD=build/ram
+
+BUILD ?= build/ram
+ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+SOURCES := \
+  $(ROOT)/rtl/sfr_pkg.sv \
+  $(ROOT)/rtl/common/sfr_ram_array.sv \
+  $(ROOT)/rtl/common/sfr_ram_1r1w.sv \
+  $(ROOT)/dv/ram/sfr_ram_tb.sv
+
+.PHONY: test build
+
+build: $(BUILD)/obj/Vsfr_ram_tb
+
+$(BUILD)/obj/Vsfr_ram_tb: $(SOURCES)
+	@mkdir -p $(BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	  --top-module sfr_ram_tb -Mdir $(BUILD)/obj $(SOURCES) > $(BUILD)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/build.log; exit 1)
+
+test: build
+	@$(BUILD)/obj/Vsfr_ram_tb +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/run.log 2>&1; \
+	status=$$?; \
+	grep -E "^ram|passed|FAILED|%Error" $(BUILD)/run.log | tail -40; \
+	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/run.log | tail -1); \
+	f=$$(echo "$$line" | sed -n 's/^[0-9]* passed, \([0-9]*\) failed$$/\1/p'); \
+	p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, [0-9]* failed$$/\1/p'); \
+	if [ $$status -ne 0 ] || [ -z "$$f" ] || [ "$$p" = "0" ]; then echo "ram: run did not finish"; exit 1; fi; \
+	test $$f -eq 0
