@@ -990,8 +990,8 @@ Code
 
 A word of ``WIDTH`` bits is split into ``n = ceil(WIDTH / 64)`` code words.
 Each takes ``k = ceil(WIDTH / n)`` data bits from bit 0 upwards, and the last
-one takes what remains. Each code word is an extended Hamming code: ``r`` check bits with ``2^r >= k + r + 1`` and one
-overall parity bit. Data bits take the code positions that are not powers of
+one takes what remains. Each code word is an extended Hamming code: ``r``
+check bits with ``2^r >= k + r + 1`` and one overall parity bit. Data bits take the code positions that are not powers of
 two, in order from position 3, and check bit ``i`` covers every position
 with bit ``i`` set. The stored word is the data, then the check bits of each
 code word in order. A 64-bit code word stores 72 bits, a 32-bit code word
@@ -1022,44 +1022,82 @@ The write data is encoded in the write cycle, so the encoder's XOR trees sit
 in front of the array's data pins. The array's own read register is stage 0.
 The syndrome, the correction and the flags are computed from stage 0 and
 registered at stage 1, so ``READ_LATENCY`` and the ports stay as they were.
-For a 64-bit code word the syndrome is an XOR of at most 36 bits (six
-levels) and the correction a 7-bit compare and one XOR, well inside one
-cycle at 425 MHz. ``ecc_corrected`` and ``ecc_uncorrected`` are one-cycle
+For a 64-bit code word a syndrome bit is an XOR of about 36 bits and the
+overall parity one of 72 bits (seven levels of two-input XOR), followed by a
+7-bit compare and one XOR per data bit. This depth is an estimate. It has not
+been timed, because the synthesis stub replaces the whole wrapper, encoder
+and decoder included. ``ecc_corrected`` and ``ecc_uncorrected`` are one-cycle
 pulses in the cycle ``rd_data`` is valid, and only for a read that was
 requested, because stage 0 holds its word between reads.
 
-Ports and parameters
-~~~~~~~~~~~~~~~~~~~~
+Reports and injection
+~~~~~~~~~~~~~~~~~~~~~
 
-.. list-table::
+The wrapper's ports are unchanged: ``ecc_inject`` flips stored bit 0 (bit
+[0]) or bits 0 and 1 (bit [1]) of the word written in the same cycle, and
+``ecc_corrected`` and ``ecc_uncorrected`` report the read. A RAM that reports
+to control has an ``sfr_ram_ecc_tap`` next to it, connected to the same
+write and read requests. The tap holds the group, the owner and the
+injection state, so a new RAM needs only a tap with its parameters and two
+connections to its unit's ports.
+
+.. list-table:: Tap parameters
    :header-rows: 1
 
-   * - Name
+   * - Parameter
      - Meaning
    * - ``RAM_INDEX``
-     - RAM group of the interface specification's table
+     - RAM group of the interface specification's table (``ECC_RAM_*`` in
+       ``sfr_pkg``)
    * - ``OWNER_HEAD``
      - Head that owns every word, or -1 for shared state
    * - ``HEAD_STRIDE``
-     - Words per head for a RAM that keeps each head in its own address
-       range (head ``h`` at ``h x HEAD_STRIDE``), 0 otherwise
-   * - ``ecc_inject``
-     - [0] flips stored bit 0, [1] stored bits 0 and 1, of the word written
-       in the same cycle
-   * - ``ecc_control``
-     - Injection request broadcast by control, with a default of no
-       request so that an instance may leave it open. A copy whose group
-       and head match arms itself and flips the next word it writes
-   * - ``ecc_event``
-     - One-cycle report with the flags, the group, the owner and the word
-       address, in the cycle ``rd_data`` is valid
+     - Words per head for a RAM that keeps head ``h`` at ``h x HEAD_STRIDE``,
+       0 otherwise
+   * - ``DEPTH``, ``READ_LATENCY``
+     - As the wrapper's
 
-A new RAM instance needs only its three parameters and a connection of
-``ecc_event`` and ``ecc_control`` to its unit's gathering.
+Control broadcasts ``ctrl_ram_ecc`` (``sfr_ecc_ctl_t``) for one cycle per
+write of ``ECC_INJECT``. A tap whose group and head match arms itself and
+drives ``ecc_inject`` on the next write (for a RAM by address, the next write
+to the selected head's range). The tap follows each read address through the
+wrapper's latency and turns the flags into an ``sfr_ecc_evt_t`` with group,
+owner and address. Control registers every report port, sums the flags into
+the saturating counts, captures the lowest port that reports when the
+capture is armed, and sends an uncorrectable error of a head RAM into that
+head's error domain as a fatal event. The report ports of ``sfr_top`` are
+ordered by group, so the lowest port is the lowest group.
+
+Only the cube writer's RAMs (groups 2 and 3) have taps. The other RAMs
+correct single errors but report to no one, and ``ECC_INJECT`` does not reach
+them.
 
 Note that a read of a word that was never written returns whatever the
-array holds, and may report an error. The units never use such a word, but
-its report still counts. Arrays are not cleared at reset.
+array holds, and may report an error. Arrays are not cleared at reset, so a
+unit that reports to control must never read a word before writing it.
+
+Verification
+~~~~~~~~~~~~
+
+``make -f dv/ram/ram.mk test BUILD=build/ram`` (``unit_ram``) runs the
+wrapper at widths of 8, 32, 64, 107, 128 and 289 bits. The testbench computes
+each stored word with its own position-based Hamming code and compares it
+with the array through a back-door read, then reads every word back and
+checks data and flags:
+
+* random words with no error, a single error and a double error injected on
+  the port, four passes
+* every stored bit, data and check, flipped through the back door alone, which
+  must be corrected
+* random pairs of flipped bits, uncorrectable with the word returned as stored
+  when both are in one code word, corrected otherwise
+* no flag in the cycles without a read
+
+The bound checker ``sfr_ram_checker`` runs in every top-level test. It keeps
+the injection state of every word and asserts that a written word reports
+exactly the error that was injected into it, that flags come only with a read
+and that the two flags are never high together. It is not bound in the unit
+testbench, whose back-door flips break its rule on purpose.
 
 Synthesis
 ---------

@@ -297,14 +297,25 @@ and every ``DROP_COUNT`` to be zero.
        ``TBL_DATA`` write advances it once. Every frame matches
      - R5, APB reset alone with an access in the first cycle
    * - ``top_registers``
-     - Reads and writes of the supervisor page (identification, build word,
-       weights, windows), an unmapped offset and a missing head page, a
-       window write to a running head, ring size writes to an idle head, an
-       enable refused for a head with no set, then one frame
-     - Reset values and read-back exact, PSLVERR exactly where the register
-       map says, ``SAFETY_STATUS`` reports the refused enable and clears by
-       W1C, the frame matches
-     - Register map
+     - Every register of the register map, typed into the case file from the
+       specification's tables: the reset value on every page, then the
+       access type on the supervisor page and on head 1 (RW all ones and all
+       zeros, RO and W1C written with ones, WO and the registers with side
+       effects written with zero). Unmapped offsets of both pages and the
+       pages of heads the build lacks, read and written. A write to a busy
+       table bank and to the other bank, a window write to a running head,
+       ring size writes out of range and to a running head, an enable
+       refused for a head with no set. A single-bit injection into head 0's
+       chirp buffers, then one frame, then ``WINDOW_LOCK``
+     - Reset values and field read-back exact, PSLVERR exactly where the
+       register map says and nowhere else, ``SAFETY_STATUS`` reports the
+       refused enable and clears by W1C. After the frame ``ECC_COUNT`` holds
+       8 corrected errors (one per bank) and no uncorrectable one,
+       ``ECC_STATUS`` the corrected and captured bits, ``ECC_FIRST`` group 2
+       of head 0, ``SAFETY_STATUS`` bit 13, and the head still runs. The
+       frame matches the model. W1C clears the ECC status and capture but not
+       the counts. A locked window refuses writes
+     - Register map, SECDED single error
    * - ``top_slow_memory``
      - N = 64, 16 RX, two tiles per frame, with the Doppler engine's write
        responses delayed by 1,500 more cycles, so responses of two tiles of

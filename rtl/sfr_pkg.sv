@@ -418,4 +418,43 @@ package sfr_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SECDED reports and injection
+  localparam int ECC_RAM_W  = 6;
+  localparam int ECC_ADDR_W = 16;
+
+  localparam int ECC_RAM_INGEST_BUFFER  = 0;
+  localparam int ECC_RAM_INGEST_WINDOW  = 1;
+  localparam int ECC_RAM_CUBE_CHIRP     = 2;
+  localparam int ECC_RAM_CUBE_QUEUE     = 3;
+  localparam int ECC_RAM_DOPPLER_TILE   = 4;
+  localparam int ECC_RAM_DOPPLER_XBUF   = 5;
+  localparam int ECC_RAM_DOPPLER_ACCUM  = 6;
+  localparam int ECC_RAM_DOPPLER_WINDOW = 7;
+  localparam int ECC_RAM_DOPPLER_RING   = 8;
+  localparam int ECC_RAM_DETECT_LINE    = 9;
+  localparam int ECC_RAM_DETECT_SUM     = 10;
+  localparam int ECC_RAM_DETECT_QUEUE   = 11;
+  localparam int ECC_RAM_ANGLE_GATHER   = 12;
+  localparam int ECC_RAM_ANGLE_TABLE    = 13;
+  localparam int ECC_RAM_ANGLE_GRID     = 14;
+  localparam int ECC_RAM_OUTPUT_STAGE   = 15;
+  localparam int ECC_RAM_OUTPUT_BEAT    = 16;
+  localparam int ECC_RAM_FFT_DELAY      = 17;
+
+  typedef struct packed {
+    logic                  corrected;
+    logic                  uncorrected;
+    logic                  shared;
+    logic [HEAD_W-1:0]     head;
+    logic [ECC_RAM_W-1:0]  ram;
+    logic [ECC_ADDR_W-1:0] addr;
+  } sfr_ecc_evt_t;
+
+  typedef struct packed {
+    logic                 flip_one;
+    logic                 flip_two;
+    logic [HEAD_W-1:0]    head;
+    logic [ECC_RAM_W-1:0] ram;
+  } sfr_ecc_ctl_t;
+
 endpackage

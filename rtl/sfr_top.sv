@@ -194,6 +194,12 @@ module sfr_top
 
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
+  // SECDED reports in RAM group order, and the injection request
+  localparam int ECC_PORTS = NUM_HEADS * SAMPLES_PER_BEAT + 1;
+
+  sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
+  sfr_ecc_ctl_t                                  ctrl_ram_ecc;
+
   // Core reset release
   sfr_reset_sync u_core_reset_sync (
     .clk       (clk),
@@ -215,7 +221,8 @@ module sfr_top
     .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
     .RX_NUM           (RX_NUM),
     .TX_NUM           (TX_NUM),
-    .POINTS_NUM       (POINTS_NUM)
+    .POINTS_NUM       (POINTS_NUM),
+    .ECC_PORTS        (ECC_PORTS)
   ) u_ctrl (
     .clk                (clk),
     .rst_n              (core_rst_n),
@@ -252,6 +259,8 @@ module sfr_top
     .angle_sat          (angle_sat),
     .output_ctrl_wr_ptr (output_ctrl_wr_ptr),
     .unit_ctrl_evt      (unit_ctrl_evt),
+    .ram_ctrl_ecc       (ram_ctrl_ecc),
+    .ctrl_ram_ecc       (ctrl_ram_ecc),
     .irq_head           (irq_head),
     .irq_safety         (irq_safety)
   );
@@ -400,7 +409,9 @@ module sfr_top
     .cube_fabric_wdat_ready   (client_fabric_wdat_ready[CLIENT_CUBE]),
     .cube_fabric_wdat         (client_fabric_wdat[CLIENT_CUBE]),
     .fabric_cube_bresp_valid  (fabric_client_bresp_valid[CLIENT_CUBE]),
-    .fabric_cube_bresp        (fabric_client_bresp)
+    .fabric_cube_bresp        (fabric_client_bresp),
+    .ctrl_cube_ecc            (ctrl_ram_ecc),
+    .cube_ctrl_ecc            (ram_ctrl_ecc)
   );
 
   assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;

@@ -28,6 +28,16 @@
 #define SFR_STREAM_DEPTH(h)          (0x084u + 16u * (uint32_t)(h))
 #define SFR_JOB_BUCKET(h)            (0x088u + 16u * (uint32_t)(h))
 #define SFR_JOB_DEPTH(h)             (0x08Cu + 16u * (uint32_t)(h))
+#define SFR_ECC_FIRST                0x0C0u
+#define SFR_ECC_COUNT                0x0C4u
+#define SFR_ECC_INJECT               0x0C8u
+
+#define SFR_BUILD_HEADS(v)           ((uint32_t)(v) & 0xFu)
+#define SFR_BUILD_RANGE_LOG2(v)      (((uint32_t)(v) >> 4) & 0xFu)
+#define SFR_BUILD_DOPPLER_LOG2(v)    (((uint32_t)(v) >> 8) & 0xFu)
+#define SFR_BUILD_RX(v)              (((uint32_t)(v) >> 12) & 0x1Fu)
+#define SFR_BUILD_TX(v)              (((uint32_t)(v) >> 17) & 0xFu)
+#define SFR_WINDOW_LOCK_SET          (1u << 0)
 
 #define SFR_WEIGHT_RANGE(w)          ((uint32_t)(w) & 0xFFu)
 #define SFR_WEIGHT_DOPPLER(w)        (((uint32_t)(w) & 0xFFu) << 8)
@@ -42,6 +52,44 @@
 #define SFR_SAFETY_FATAL(h)          (1u << (h))
 #define SFR_SAFETY_DRAIN_TIMEOUT(h)  (1u << (4u + (uint32_t)(h)))
 #define SFR_SAFETY_ENABLE_REFUSED(h) (1u << (8u + (uint32_t)(h)))
+#define SFR_SAFETY_ECC_SHARED        (1u << 12)
+#define SFR_SAFETY_ECC_CORRECTED     (1u << 13)
+
+#define SFR_ECC_ST_CORRECTED         (1u << 0)
+#define SFR_ECC_ST_HEAD              (1u << 1)
+#define SFR_ECC_ST_SHARED            (1u << 2)
+#define SFR_ECC_ST_CAPTURED          (1u << 3)
+#define SFR_ECC_FIRST_ADDR(v)        ((uint32_t)(v) & 0xFFFFu)
+#define SFR_ECC_FIRST_RAM(v)         (((uint32_t)(v) >> 16) & 0x3Fu)
+#define SFR_ECC_FIRST_UNCORRECTABLE  (1u << 24)
+#define SFR_ECC_FIRST_HEAD(v)        (((uint32_t)(v) >> 25) & 3u)
+#define SFR_ECC_FIRST_SHARED         (1u << 28)
+#define SFR_ECC_COUNT_CORRECTED(v)   ((uint32_t)(v) & 0xFFFFu)
+#define SFR_ECC_COUNT_UNCORRECTED(v) (((uint32_t)(v) >> 16) & 0xFFFFu)
+#define SFR_ECC_INJECT_ONE(ram, h) \
+  (((uint32_t)(ram) & 0x3Fu) | (((uint32_t)(h) & 3u) << 8) | (1u << 12))
+#define SFR_ECC_INJECT_TWO(ram, h) \
+  (((uint32_t)(ram) & 0x3Fu) | (((uint32_t)(h) & 3u) << 8) | (1u << 13))
+
+/* RAM groups of ECC_FIRST and ECC_INJECT */
+#define SFR_RAM_INGEST_BUFFER        0u
+#define SFR_RAM_INGEST_WINDOW        1u
+#define SFR_RAM_CUBE_CHIRP           2u
+#define SFR_RAM_CUBE_QUEUE           3u
+#define SFR_RAM_DOPPLER_TILE         4u
+#define SFR_RAM_DOPPLER_XBUF         5u
+#define SFR_RAM_DOPPLER_ACCUM        6u
+#define SFR_RAM_DOPPLER_WINDOW       7u
+#define SFR_RAM_DOPPLER_RING         8u
+#define SFR_RAM_DETECT_LINE          9u
+#define SFR_RAM_DETECT_SUM           10u
+#define SFR_RAM_DETECT_QUEUE         11u
+#define SFR_RAM_ANGLE_GATHER         12u
+#define SFR_RAM_ANGLE_TABLE          13u
+#define SFR_RAM_ANGLE_GRID           14u
+#define SFR_RAM_OUTPUT_STAGE         15u
+#define SFR_RAM_OUTPUT_BEAT          16u
+#define SFR_RAM_FFT_DELAY            17u
 
 /* Head page: pending set */
 #define SFR_GEOMETRY                 0x000u
@@ -81,6 +129,10 @@
   (((uint32_t)(dims) & 3u) | (((uint32_t)(range_guard) & 7u) << 4) | \
    (((uint32_t)(range_train_log2) & 7u) << 8) | (((uint32_t)(doppler_guard) & 7u) << 12) | \
    (((uint32_t)(doppler_train_log2) & 7u) << 16))
+#define SFR_CFAR_RANGE_OS            (1u << 2)
+#define SFR_CFAR_DOPPLER_OS          (1u << 3)
+#define SFR_CFAR_RANKS(range_rank, doppler_rank) \
+  ((((uint32_t)(range_rank) & 0x3Fu) << 20) | (((uint32_t)(doppler_rank) & 0x3Fu) << 26))
 #define SFR_CFAR_ALPHA_VALUE(range_alpha, doppler_alpha) \
   (((uint32_t)(range_alpha) & 0xFFFFu) | (((uint32_t)(doppler_alpha) & 0xFFFFu) << 16))
 #define SFR_ANGLE_VALUE(az_log2, el_log2) \
@@ -137,6 +189,19 @@
 #define SFR_ST_FATAL                 (1u << 10)
 #define SFR_ST_DRAIN_TIMEOUT         (1u << 11)
 #define SFR_ST_SUMMARY_DROP          (1u << 12)
+#define SFR_ST_ECC_FATAL             (1u << 14)
+
+#define SFR_STATE_HEAD(v)            ((uint32_t)(v) & 3u)
+#define SFR_STATE_SLOT(v, s)         (((uint32_t)(v) >> (2u + 3u * (uint32_t)(s))) & 7u)
+#define SFR_STATE_COMMIT_PENDING     (1u << 8)
+#define SFR_SLOT_FREE                0u
+#define SFR_SLOT_FILLING             1u
+#define SFR_SLOT_WRITTEN             2u
+#define SFR_SLOT_TRANSFORMING        3u
+#define SFR_SLOT_GATHERING           4u
+#define SFR_SLOT_ABORTING            5u
+#define SFR_TBL_STATE_ACTIVE(v, t)   (((uint32_t)(v) >> (uint32_t)(t)) & 1u)
+#define SFR_TBL_STATE_BUSY(v, b, t)  (((uint32_t)(v) >> (8u + 4u * (uint32_t)(b) + (uint32_t)(t))) & 1u)
 
 #define SFR_DROP_MARKER              0u
 #define SFR_DROP_LENGTH              1u

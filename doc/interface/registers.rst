@@ -18,7 +18,9 @@ to the page of a head the build does not have, completes with PSLVERR. Writes
 to read-only registers are ignored without error. Every register resets to
 zero unless its table says otherwise. Register type RW is read-write, RO
 read-only, W1C write-one-to-clear, W1S write-one-to-set (reads as the current
-state) and WO write-only (reads as zero).
+state) and WO write-only (reads as zero). Bits outside every field of a
+register are reserved. They have no effect, read as zero or as last written,
+and should be written as zero.
 
 Each access crosses into the core clock domain and takes a few cycles of both
 clocks, so ``PREADY`` is low for several cycles. While the core domain is in
@@ -116,7 +118,7 @@ Supervisor page
      - ``ECC_FIRST``
      - RO
      - First failure since the capture was armed: [15:0] word address in
-       the RAM, [21:16] RAM index, [24] uncorrectable, [27:25] head of
+       the RAM, [21:16] RAM index, [24] uncorrectable, [26:25] head of
        the word (head RAMs only), [28] shared state
    * - ``0x0C4``
      - ``ECC_COUNT``
@@ -126,7 +128,7 @@ Supervisor page
    * - ``0x0C8``
      - ``ECC_INJECT``
      - WO
-     - [5:0] RAM index, [10:8] head, [12] flip one bit, [13] flip two bits
+     - [5:0] RAM index, [9:8] head, [12] flip one bit, [13] flip two bits
        of the next word written to the selected RAM
 
 SECDED
@@ -415,7 +417,8 @@ complete with PSLVERR while ``COMMIT`` is pending.
    * - ``0x0C8``
      - ``RING_SIZE``
      - RW
-     - [4:0] ``size_log2``, 6 to 16 entries of 16 bytes
+     - [4:0] ``size_log2``, 6 to 16 entries of 16 bytes. Reset value
+       ``0x00000006``
    * - ``0x0CC``
      - ``RING_WR_PTR``
      - RO
@@ -441,7 +444,9 @@ complete with PSLVERR while ``COMMIT`` is pending.
 
 Counters are 32 bits, wrap, and clear only on core reset. The ring
 registers ``RING_BASE_*`` and ``RING_SIZE`` can be written only while the head
-is IDLE or HALTED. ``RING_RD_PTR`` can be written at any time.
+is IDLE or HALTED. Otherwise, and when the written ``size_log2`` is outside 6
+to 16, the write completes with PSLVERR and has no effect. ``RING_RD_PTR`` can
+be written at any time.
 
 .. list-table:: ``STATUS`` and ``IRQ_ENABLE`` bits
    :header-rows: 1

@@ -682,13 +682,48 @@ def check_plan_counters(case):
     return errors
 
 
+def register_checks(s, regs, table, build, page, name, index, kind, reset, fields, full):
+    """Reset value, access type and refusals of one register, from the specification's table."""
+    address = page(name, index)
+    reset = build if reset == "build" else int(reset, 16)
+    fields = int(fields, 16)
+    s.add(f"apb_r {address:x} {reset:x} ffffffff")
+    if not full:
+        return
+    if kind == "RO":
+        s.add(f"apb_w {address:x} ffffffff", f"apb_r {address:x} {reset:x} ffffffff")
+    elif kind == "RW":
+        s.add(f"apb_w {address:x} ffffffff", f"apb_r {address:x} {fields:x} {fields:x}",
+              f"apb_w {address:x} 0", f"apb_r {address:x} 0 ffffffff",
+              f"apb_w {address:x} {reset:x}", f"apb_r {address:x} {reset:x} ffffffff")
+    elif kind == "W1C":
+        s.add(f"apb_w {address:x} ffffffff", f"apb_r {address:x} 0 ffffffff")
+    elif kind in ("WO", "WO-RESET", "W1S-COMMIT", "RW-START", "W1S-LOCK"):
+        # writing zero is the one write without a side effect
+        s.add(f"apb_w {address:x} 0", f"apb_r {address:x} 0 ffffffff")
+    elif kind == "WO-TABLE":
+        # the active bank is busy after reset, so the refused write is checked with the tables
+        pass
+    elif kind == "RW-RING":
+        s.add(f"apb_w {address:x} 10", f"apb_r {address:x} 10 {fields:x}",
+              f"apb_we {address:x} 11", f"apb_we {address:x} 5", f"apb_r {address:x} 10 {fields:x}",
+              f"apb_w {address:x} 6", f"apb_r {address:x} 6 {fields:x}",
+              f"apb_we {address:x} 0", f"apb_r {address:x} 6 {fields:x}")
+    else:
+        raise ValueError(f"register {name}: unknown type {kind}")
+
+
 def flow_registers(case):
-    """Supervisor and head register map: reset values, read-back, refusals, then one frame."""
+    """Every register of the specification's table: reset value, access type, PSLVERR; ECC injection; one frame."""
     hs = case.heads[0]
     s = Script(case, hs)
     regs = case.regs
     frames = case.spec.get("frames", 1)
     build = case.spec["build_word"]
+    table = case.spec["register_table"]
+    heads = build & 0xF
+    # the full access checks run on one head page, reset values on every page
+    full_head = 1
 
     def sup_r(name, index, value, mask=0xFFFFFFFF):
         s.add(f"apb_r {regs.sup(name, index):x} {value & mask:x} {mask:x}")
@@ -697,9 +732,33 @@ def flow_registers(case):
         op = "apb_we" if refused else "apb_w"
         s.add(f"{op} {regs.sup(name, index):x} {value & 0xFFFFFFFF:x}")
 
-    s.add("print supervisor page")
-    s.expect_sup("ID", 0x53465201)
-    s.expect_sup("BUILD", build)
+    s.add("print supervisor page: reset values and access types")
+    for name, index, kind, reset, fields in table["supervisor"]:
+        register_checks(s, regs, table, build, regs.sup, name, index, kind, reset, fields, True)
+
+    s.add("print head pages: reset values and access types")
+    for h in range(heads):
+        for name, index, kind, reset, fields in table["head"]:
+            register_checks(s, regs, table, build, lambda n, i, h=h: regs.head(h, n, i),
+                            name, index, kind, reset, fields, h == full_head)
+
+    s.add("print refused accesses")
+    for offset in table["unmapped_supervisor"]:
+        s.add(f"apb_re {int(offset, 16):x}", f"apb_we {int(offset, 16):x} ffffffff")
+    for offset in table["unmapped_head"]:
+        address = regs.head(full_head, "GEOMETRY") + int(offset, 16)
+        s.add(f"apb_re {address:x}", f"apb_we {address:x} ffffffff")
+    for h in range(heads, 7):
+        address = regs.head(h, "GEOMETRY")
+        s.add(f"apb_re {address:x}", f"apb_we {address:x} 0", f"apb_re {address + 0xFFC:x}")
+    # the active bank of every table is busy, the other bank takes writes
+    page = lambda n: regs.head(full_head, n)
+    s.add(f"apb_we {page('TBL_DATA'):x} 1234",
+          f"apb_w {page('TBL_SEL'):x} {(1 << 2) | (3 << 4) | 3:x}", f"apb_w {page('TBL_DATA'):x} 0",
+          f"apb_r {page('TBL_SEL'):x} {(1 << 2) | (4 << 4) | 3:x} ffffffff",
+          f"apb_w {page('TBL_SEL'):x} 0")
+
+    s.add("print reset values and read-back")
     for h in range(4):
         sup_r("WEIGHT", h, 0x00010101)
     sup_w("WEIGHT", 2, 0x00030201)
@@ -716,6 +775,7 @@ def flow_registers(case):
     s.poll_head_state(1, 20000)
     s.expect_sup("HEAD_ENABLE", 1 << hs.head, 0xF)
     sup_w("WIN_BASE_LO", hs.head, 0, refused=True)
+    s.add(f"apb_we {regs.head(hs.head, 'RING_SIZE'):x} {hs.ring_log2:x}")
     s.add(f"apb_we {regs.head(1, 'RING_SIZE'):x} 5")
     s.add(f"apb_w {regs.head(1, 'RING_SIZE'):x} 7")
     s.add(f"apb_r {regs.head(1, 'RING_SIZE'):x} 7 1f")
@@ -726,10 +786,39 @@ def flow_registers(case):
     s.add(f"apb_w {regs.sup('SAFETY_STATUS'):x} {1 << 10:x}")
     s.expect_sup("SAFETY_STATUS", 0, 1 << 10)
 
+    # one flipped bit in the first word of every chirp-buffer bank of the head:
+    # corrected, counted once per bank, and the records stay exact
+    s.add("print single-bit ECC injection in the chirp buffers")
+    ram_cube_chirp = 2
+    # eight chirp-buffer banks per head, one per 32-bit sample of a 256-bit beat
+    banks = 8
+    s.add(f"apb_w {regs.sup('ECC_INJECT'):x} {ram_cube_chirp | (hs.head << 8) | (1 << 12):x}")
+
     s.add("print one frame with changed weights")
     s.ring("ring_h0_all.txt", frames)
     s.stream("b0", frames, hs.cfg)
     s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+
+    s.add("print ECC status after the frame")
+    s.expect_sup("ECC_STATUS", 0x9)
+    s.expect_sup("ECC_COUNT", banks)
+    s.expect_sup("ECC_FIRST", ram_cube_chirp << 16 | hs.head << 25, 0x173F0000)
+    s.expect_sup("SAFETY_STATUS", 1 << 13, 0x3FFF)
+    s.expect_sup("HEAD_STATE", 1 << (2 * hs.head), 0xFF)
+    s.expect("STATUS", 0, 1 << 14 | 1 << 10)
+    s.add(f"apb_w {regs.sup('ECC_STATUS'):x} f", f"apb_w {regs.sup('SAFETY_STATUS'):x} {1 << 13:x}")
+    s.expect_sup("ECC_STATUS", 0)
+    s.expect_sup("ECC_FIRST", 0)
+    s.expect_sup("ECC_COUNT", banks)
+    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
+
+    s.add("print window lock")
+    sup_w("WINDOW_LOCK", None, 1)
+    sup_r("WINDOW_LOCK", None, 1)
+    sup_w("WINDOW_LOCK", None, 0)
+    sup_r("WINDOW_LOCK", None, 1)
+    sup_w("WIN_BASE_LO", 3, 0x5000, refused=True)
+    sup_r("WIN_BASE_LO", 3, 0x12345000)
 
     case.plan = [Batch(hs.head, "b0", frames, hs.cfg, "ring_h0_all.txt", 0)]
     case.frames_started = {hs.head: frames}

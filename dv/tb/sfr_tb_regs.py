@@ -6,6 +6,8 @@ import re
 INDEXED = {
     "WEIGHT": (0x020, 4), "WIN_BASE_LO": (0x040, 16), "WIN_BASE_HI": (0x044, 16),
     "WIN_SIZE_LO": (0x048, 16), "WIN_SIZE_HI": (0x04C, 16), "DROP_COUNT": (0x060, 4),
+    "STREAM_BUCKET": (0x080, 16), "STREAM_DEPTH": (0x084, 16), "JOB_BUCKET": (0x088, 16),
+    "JOB_DEPTH": (0x08C, 16),
 }
 
 

@@ -8,7 +8,8 @@ module sfr_ctrl
   parameter int DOPPLER_FFT_SIZE = DOPPLER_FFT_MAX,
   parameter int RX_NUM           = RX_MAX,
   parameter int TX_NUM           = TX_MAX,
-  parameter int POINTS_NUM       = POINTS_MAX
+  parameter int POINTS_NUM       = POINTS_MAX,
+  parameter int ECC_PORTS        = 1
 ) (
   input  logic                                               clk,
   input  logic                                               rst_n,
@@ -45,6 +46,8 @@ module sfr_ctrl
   input  sfr_sat_evt_t                                       angle_sat,
   input  logic            [NUM_HEADS-1:0][31:0]              output_ctrl_wr_ptr,
   input  sfr_head_evt_t   [NUM_HEADS-1:0]                    unit_ctrl_evt,
+  input  sfr_ecc_evt_t    [ECC_PORTS-1:0]                    ram_ctrl_ecc,
+  output sfr_ecc_ctl_t                                       ctrl_ram_ecc,
   output logic            [NUM_HEADS-1:0]                    irq_head,
   output logic                                               irq_safety
 );
@@ -62,8 +65,20 @@ module sfr_ctrl
   localparam logic [11:0] OFS_WEIGHT        = 12'h020;
   localparam logic [11:0] OFS_WINDOW        = 12'h040;
   localparam logic [11:0] OFS_BUCKET        = 12'h080;
+  localparam logic [11:0] OFS_ECC_FIRST     = 12'h0C0;
+  localparam logic [11:0] OFS_ECC_COUNT     = 12'h0C4;
+  localparam logic [11:0] OFS_ECC_INJECT    = 12'h0C8;
 
-  localparam int SAFETY_W = 12;
+  localparam int SAFETY_W       = 14;
+  localparam int SAFETY_ECC_UNC = 12;
+  localparam int SAFETY_ECC_COR = 13;
+
+  localparam int ECC_ST_CORRECTED = 0;
+  localparam int ECC_ST_HEAD      = 1;
+  localparam int ECC_ST_SHARED    = 2;
+  localparam int ECC_ST_CAPTURED  = 3;
+  localparam int ECC_COUNT_W      = 16;
+  localparam int ECC_SUM_W        = $clog2(ECC_PORTS + 1);
   localparam int SPAN_W   = AXI_ADDR_W + 1;
 
   // Bridge
@@ -91,6 +106,22 @@ module sfr_ctrl
   logic [NUM_HEADS-1:0]                  nonempty_q;
   logic [NUM_HEADS-1:0]                  window_ok;
   logic                                  irq_safety_q;
+
+  // SECDED status
+  sfr_ecc_evt_t [ECC_PORTS-1:0]          ecc_in_q;
+  logic [3:0]                            ecc_status_q;
+  logic [3:0]                            ecc_set;
+  logic [31:0]                           ecc_first_q;
+  logic [31:0]                           ecc_first_next;
+  logic [ECC_COUNT_W-1:0]                ecc_corrected_q;
+  logic [ECC_COUNT_W-1:0]                ecc_uncorrected_q;
+  logic [ECC_SUM_W-1:0]                  ecc_corrected_sum;
+  logic [ECC_SUM_W-1:0]                  ecc_uncorrected_sum;
+  logic                                  ecc_any;
+  logic                                  ecc_rearm;
+  logic [NUM_HEADS-1:0]                  ecc_head_fatal;
+  logic                                  ecc_shared_fatal;
+  sfr_ecc_ctl_t                          ecc_control_q;
 
   // Head pages
   logic [NUM_HEADS-1:0]                  head_req;
@@ -195,6 +226,18 @@ module sfr_ctrl
         sup_rdata = 32'(safety_enable_q);
       end
       OFS_ECC_STATUS: begin
+        sup_known = 1'b1;
+        sup_rdata = 32'(ecc_status_q);
+      end
+      OFS_ECC_FIRST: begin
+        sup_known = 1'b1;
+        sup_rdata = ecc_first_q;
+      end
+      OFS_ECC_COUNT: begin
+        sup_known = 1'b1;
+        sup_rdata = {ecc_uncorrected_q, ecc_corrected_q};
+      end
+      OFS_ECC_INJECT: begin
         sup_known = 1'b1;
       end
       default: begin
@@ -318,6 +361,8 @@ module sfr_ctrl
       safety_set[4 + h] = head_drain_timeout[h];
       safety_set[8 + h] = head_enable_refused[h];
     end
+    safety_set[SAFETY_ECC_UNC] = ecc_shared_fatal;
+    safety_set[SAFETY_ECC_COR] = ecc_set[ECC_ST_CORRECTED];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,6 +394,97 @@ module sfr_ctrl
       angle_hit[h]   = angle_sat_valid && (angle_sat.tag.head == HEAD_W'(h));
     end
   end
+
+  // Register the RAM reports
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_in_q <= '0;
+    end else begin
+      ecc_in_q <= ram_ctrl_ecc;
+    end
+  end
+
+  // Sum, classify and pick the lowest reporting port
+  always_comb begin
+    ecc_corrected_sum   = '0;
+    ecc_uncorrected_sum = '0;
+    ecc_any             = 1'b0;
+    ecc_first_next      = '0;
+    ecc_head_fatal      = '0;
+    ecc_shared_fatal    = 1'b0;
+    for (int p = ECC_PORTS - 1; p >= 0; p--) begin
+      ecc_corrected_sum   = ecc_corrected_sum + ECC_SUM_W'(ecc_in_q[p].corrected);
+      ecc_uncorrected_sum = ecc_uncorrected_sum + ECC_SUM_W'(ecc_in_q[p].uncorrected);
+      if (ecc_in_q[p].corrected || ecc_in_q[p].uncorrected) begin
+        ecc_any        = 1'b1;
+        ecc_first_next = {3'd0, ecc_in_q[p].shared, 1'b0, ecc_in_q[p].head, ecc_in_q[p].uncorrected,
+                          2'd0, ecc_in_q[p].ram, ecc_in_q[p].addr};
+      end
+      if (ecc_in_q[p].uncorrected) begin
+        if (ecc_in_q[p].shared) begin
+          ecc_shared_fatal = 1'b1;
+        end else begin
+          for (int h = 0; h < NUM_HEADS; h++) begin
+            if (ecc_in_q[p].head == HEAD_W'(h)) begin
+              ecc_head_fatal[h] = 1'b1;
+            end
+          end
+        end
+      end
+    end
+    ecc_set                   = '0;
+    ecc_set[ECC_ST_CORRECTED] = (ecc_corrected_sum != '0);
+    ecc_set[ECC_ST_HEAD]      = |ecc_head_fatal;
+    ecc_set[ECC_ST_SHARED]    = ecc_shared_fatal;
+    ecc_set[ECC_ST_CAPTURED]  = ecc_any;
+  end
+
+  // Status, first failure and saturating counts
+  assign ecc_rearm = sup_wr && (sup_offset == OFS_ECC_STATUS) && regs_strb[0]
+                  && regs_wdata[ECC_ST_CAPTURED];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_status_q      <= '0;
+      ecc_first_q       <= '0;
+      ecc_corrected_q   <= '0;
+      ecc_uncorrected_q <= '0;
+    end else begin
+      ecc_status_q <= (ecc_status_q
+                       & ~((sup_wr && sup_offset == OFS_ECC_STATUS) ? 4'(regs_wdata & wmask) : '0))
+                    | ecc_set;
+      if ((!ecc_status_q[ECC_ST_CAPTURED] || ecc_rearm) && ecc_any) begin
+        ecc_first_q <= ecc_first_next;
+      end else if (ecc_rearm) begin
+        ecc_first_q <= '0;
+      end
+      if (ecc_corrected_sum != '0) begin
+        ecc_corrected_q <= (32'(ecc_corrected_q) + 32'(ecc_corrected_sum) > 32'({ECC_COUNT_W{1'b1}}))
+                         ? '1 : ecc_corrected_q + ECC_COUNT_W'(ecc_corrected_sum);
+      end
+      if (ecc_uncorrected_sum != '0) begin
+        ecc_uncorrected_q <= (32'(ecc_uncorrected_q) + 32'(ecc_uncorrected_sum) > 32'({ECC_COUNT_W{1'b1}}))
+                           ? '1 : ecc_uncorrected_q + ECC_COUNT_W'(ecc_uncorrected_sum);
+      end
+    end
+  end
+
+  // Injection request, one cycle per write of ECC_INJECT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_control_q <= '0;
+    end else begin
+      ecc_control_q <= '0;
+      if (sup_wr && sup_offset == OFS_ECC_INJECT) begin
+        ecc_control_q.ram      <= regs_strb[0] ? regs_wdata[ECC_RAM_W-1:0] : '0;
+        ecc_control_q.head     <= regs_strb[1] ? regs_wdata[8 +: HEAD_W] : '0;
+        ecc_control_q.flip_one <= regs_strb[1] && regs_wdata[12];
+        ecc_control_q.flip_two <= regs_strb[1] && regs_wdata[13];
+      end
+    end
+  end
+
+  assign ctrl_ram_ecc = ecc_control_q;
 
   // Head pages
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head
@@ -400,6 +536,7 @@ module sfr_ctrl
       .angle_sat_stages    (angle_sat.stages),
       .output_wr_ptr       (output_ctrl_wr_ptr[h]),
       .unit_evt            (unit_ctrl_evt[h]),
+      .ecc_fatal           (ecc_head_fatal[h]),
       .irq                 (irq_head[h])
     );
   end

@@ -54,6 +54,7 @@ module sfr_ctrl_head
   input  logic [10:0]                      angle_sat_stages,
   input  logic [31:0]                      output_wr_ptr,
   input  sfr_head_evt_t                    unit_evt,
+  input  logic                             ecc_fatal,
   output logic                             irq
 );
 
@@ -112,7 +113,11 @@ module sfr_ctrl_head
   localparam int ST_FATAL         = 10;
   localparam int ST_DRAIN_TIMEOUT = 11;
   localparam int ST_SUMMARY_DROP  = 12;
-  localparam int STATUS_W         = 13;
+  localparam int ST_ECC_FATAL     = 14;
+  localparam int STATUS_W         = 15;
+
+  // Status bits this build sets, the others read zero
+  localparam logic [STATUS_W-1:0] STATUS_BITS = STATUS_W'(15'h5FFF);
 
   // Pending set, active set and commit
   logic [NUM_PENDING-1:0][31:0]          pending_q;
@@ -335,7 +340,8 @@ module sfr_ctrl_head
               swap_q   <= reg_wdata[7:4];
             end
           end
-          OFS_IRQ_ENABLE: irq_enable_q <= STATUS_W'(merge(32'(irq_enable_q), reg_wdata, wmask));
+          OFS_IRQ_ENABLE: irq_enable_q <= STATUS_W'(merge(32'(irq_enable_q), reg_wdata, wmask))
+                                       & STATUS_BITS;
           OFS_RING_LO: ring_base_q[31:0] <= merge(ring_base_q[31:0], reg_wdata, wmask);
           OFS_RING_HI: ring_base_q[AXI_ADDR_W-1:32] <= reg_strb[0] ? reg_wdata[7:0]
                                                                     : ring_base_q[AXI_ADDR_W-1:32];
@@ -392,7 +398,7 @@ module sfr_ctrl_head
 
   // Head error domain
   assign soft_reset  = wr && (reg_offset == OFS_CONTROL) && reg_strb[0] && reg_wdata[0];
-  assign fatal_event = unit_evt.bus_error || unit_evt.firewall;
+  assign fatal_event = unit_evt.bus_error || unit_evt.firewall || ecc_fatal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,6 +463,7 @@ module sfr_ctrl_head
     status_set[ST_FATAL]         = fatal_event;
     status_set[ST_DRAIN_TIMEOUT] = unit_evt.drain_timeout;
     status_set[ST_SUMMARY_DROP]  = unit_evt.summary_drop;
+    status_set[ST_ECC_FATAL]     = ecc_fatal;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

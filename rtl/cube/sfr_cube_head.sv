@@ -6,6 +6,7 @@ module sfr_cube_head
 #(
   parameter int  RANGE_FFT_SIZE = RANGE_FFT_MAX,
   parameter int  RX_NUM         = RX_MAX,
+  parameter int  HEAD           = 0,
   localparam int BUFFER_ROWS    = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS,
   localparam int ROW_W          = $clog2(BUFFER_ROWS),
   localparam int BANK_DEPTH     = 2 * BUFFER_ROWS,
@@ -46,7 +47,11 @@ module sfr_cube_head
 
   output logic                                      head_sched_room,
   output logic [NUM_SLOTS-1:0]                      head_sched_busy,
-  output logic                                      head_conflict
+  output logic                                      head_conflict,
+
+  // SECDED
+  input  sfr_ecc_ctl_t                              ctrl_head_ecc,
+  output sfr_ecc_evt_t [CUBE_BANKS-1:0]             head_ctrl_ecc
 );
 
   localparam int STAGES     = 6;
@@ -247,7 +252,9 @@ module sfr_cube_head
   end
 
   // Sample banks
-  logic [CUBE_BANKS-1:0][1:0] bank_ecc_status;
+  logic [CUBE_BANKS-1:0][1:0] bank_inject;
+  logic [CUBE_BANKS-1:0]      bank_corrected;
+  logic [CUBE_BANKS-1:0]      bank_uncorrected;
 
   for (genvar bank = 0; bank < CUBE_BANKS; bank++) begin : g_bank
     sfr_ram_1r1w #(
@@ -263,9 +270,28 @@ module sfr_cube_head
       .rd_en           (rd_en),
       .rd_addr         (rd_addr),
       .rd_data         (rd_data[bank]),
-      .ecc_inject      (2'b00),
-      .ecc_corrected   (bank_ecc_status[bank][0]),
-      .ecc_uncorrected (bank_ecc_status[bank][1])
+      .ecc_inject      (bank_inject[bank]),
+      .ecc_corrected   (bank_corrected[bank]),
+      .ecc_uncorrected (bank_uncorrected[bank])
+    );
+
+    sfr_ram_ecc_tap #(
+      .DEPTH        (BANK_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_CUBE_CHIRP),
+      .OWNER_HEAD   (HEAD)
+    ) u_bank_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_head_ecc),
+      .wr_en               (bank_wr_en_s6[bank]),
+      .wr_addr             (bank_wr_addr_s6[bank]),
+      .rd_en               (rd_en),
+      .rd_addr             (rd_addr),
+      .tap_ram_inject      (bank_inject[bank]),
+      .ram_tap_corrected   (bank_corrected[bank]),
+      .ram_tap_uncorrected (bank_uncorrected[bank]),
+      .tap_ctrl_event      (head_ctrl_ecc[bank])
     );
   end
 
@@ -457,7 +483,7 @@ module sfr_cube_head
   end
 
   logic unused_ok;
-  assign unused_ok = ^{bank_ecc_status, num_rx_q, beat_s1.hdr.range_log2, beat_s1.hdr.scale,
+  assign unused_ok = ^{num_rx_q, beat_s1.hdr.range_log2, beat_s1.hdr.scale,
                        ctl_q[STAGES].rx, geom_s1, front_tag_q.head};
 
 endmodule

@@ -32,7 +32,11 @@ module sfr_cube_wqueue
 
   // Accepted request
   output logic                    req_accept,
-  output sfr_cube_req_t           req_accepted
+  output sfr_cube_req_t           req_accepted,
+
+  // SECDED
+  input  sfr_ecc_ctl_t            ctrl_wqueue_ecc,
+  output sfr_ecc_evt_t            wqueue_ctrl_ecc
 );
 
   localparam int PREFETCH_DEPTH = 4;
@@ -78,7 +82,9 @@ module sfr_cube_wqueue
   sfr_mem_wdat_t           prefetch_head;
   logic [2:0]              prefetch_count;
   logic                    wdat_pop;
-  logic [1:0]              ram_ecc_status;
+  logic [1:0]              ram_inject;
+  logic                    ram_corrected;
+  logic                    ram_uncorrected;
   logic [8:0]              granted_q;
 
   assign read_issue = (stored_q != '0)
@@ -125,9 +131,27 @@ module sfr_cube_wqueue
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q),
     .rd_data         (read_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_status[0]),
-    .ecc_uncorrected (ram_ecc_status[1])
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (QUEUE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_CUBE_QUEUE)
+  ) u_data_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_wqueue_ecc),
+    .wr_en               (wdat_push),
+    .wr_addr             (wr_ptr_q),
+    .rd_en               (read_issue),
+    .rd_addr             (rd_ptr_q),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (wqueue_ctrl_ecc)
   );
 
   sfr_fifo #(
@@ -161,6 +185,6 @@ module sfr_cube_wqueue
   assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
 
   logic unused_ok;
-  assign unused_ok = ^{ram_ecc_status, prefetch_in_ready, req_in_ready};
+  assign unused_ok = ^{prefetch_in_ready, req_in_ready};
 
 endmodule

@@ -28,7 +28,9 @@ module sfr_cube_writer
   input  logic                                                   cube_fabric_wdat_ready,
   output sfr_mem_wdat_t                                          cube_fabric_wdat,
   input  logic                                                   fabric_cube_bresp_valid,
-  input  sfr_mem_bresp_t                                         fabric_cube_bresp
+  input  sfr_mem_bresp_t                                         fabric_cube_bresp,
+  input  sfr_ecc_ctl_t                                           ctrl_cube_ecc,
+  output sfr_ecc_evt_t   [NUM_HEADS*CUBE_BANKS:0]                cube_ctrl_ecc
 );
 
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
@@ -109,7 +111,8 @@ module sfr_cube_writer
   for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
     sfr_cube_head #(
       .RANGE_FFT_SIZE (RANGE_FFT_SIZE),
-      .RX_NUM         (RX_NUM)
+      .RX_NUM         (RX_NUM),
+      .HEAD           (head)
     ) u_head (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -137,7 +140,9 @@ module sfr_cube_writer
       .rd_data            (rd_data[head]),
       .head_sched_room    (cube_sched_room[head]),
       .head_sched_busy    (head_busy[head]),
-      .head_conflict      (head_conflict[head])
+      .head_conflict      (head_conflict[head]),
+      .ctrl_head_ecc      (ctrl_cube_ecc),
+      .head_ctrl_ecc      (cube_ctrl_ecc[head*CUBE_BANKS +: CUBE_BANKS])
     );
 
     sfr_cube_segment u_segment (
@@ -216,7 +221,9 @@ module sfr_cube_writer
     .cube_fabric_wdat_ready (cube_fabric_wdat_ready),
     .cube_fabric_wdat       (cube_fabric_wdat),
     .req_accept             (req_accept),
-    .req_accepted           (req_accepted)
+    .req_accepted           (req_accepted),
+    .ctrl_wqueue_ecc        (ctrl_cube_ecc),
+    .wqueue_ctrl_ecc        (cube_ctrl_ecc[NUM_HEADS*CUBE_BANKS])
   );
 
   // Slot of every outstanding burst, per head in issue order

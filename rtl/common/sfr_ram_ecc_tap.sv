@@ -1,0 +1,115 @@
+// RAM error injection and report
+
+module sfr_ram_ecc_tap
+  import sfr_pkg::*;
+#(
+  parameter int  DEPTH        = 256,
+  parameter int  READ_LATENCY = 2,
+  parameter int  RAM_INDEX    = 0,
+  parameter int  OWNER_HEAD   = -1,
+  parameter int  HEAD_STRIDE  = 0,
+  localparam int ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk,
+  input  logic              rst_n,
+
+  input  sfr_ecc_ctl_t      ctrl_ecc_control,
+
+  input  logic              wr_en,
+  input  logic [ADDR_W-1:0] wr_addr,
+  input  logic              rd_en,
+  input  logic [ADDR_W-1:0] rd_addr,
+
+  output logic [1:0]        tap_ram_inject,
+  input  logic              ram_tap_corrected,
+  input  logic              ram_tap_uncorrected,
+  output sfr_ecc_evt_t      tap_ctrl_event
+);
+
+  localparam bit SHARED = (OWNER_HEAD < 0) && (HEAD_STRIDE == 0);
+
+  logic                    select;
+  logic                    fire;
+  logic                    arm_one_q;
+  logic                    arm_two_q;
+  logic [HEAD_W-1:0]       arm_head_q;
+  logic [ADDR_W-1:0]       rd_addr_q [READ_LATENCY];
+  logic [HEAD_W-1:0]       wr_head;
+  logic [HEAD_W-1:0]       rd_head;
+
+  // Owner of the written and the reported word
+  if (HEAD_STRIDE > 0) begin : g_by_address
+    always_comb begin
+      wr_head = '0;
+      rd_head = '0;
+      for (int h = 1; h < NUM_HEADS_MAX; h++) begin
+        if (32'(wr_addr) >= 32'(h * HEAD_STRIDE)) begin
+          wr_head = HEAD_W'(h);
+        end
+        if (32'(rd_addr_q[READ_LATENCY-1]) >= 32'(h * HEAD_STRIDE)) begin
+          rd_head = HEAD_W'(h);
+        end
+      end
+    end
+  end else begin : g_fixed
+    logic unused_addr;
+
+    assign wr_head     = (OWNER_HEAD > 0) ? HEAD_W'(OWNER_HEAD) : '0;
+    assign rd_head     = wr_head;
+    assign unused_addr = ^wr_addr;
+  end
+
+  // Arm on a request for this group and, for a head RAM, this head
+  always_comb begin
+    select = (ctrl_ecc_control.flip_one || ctrl_ecc_control.flip_two)
+          && (ctrl_ecc_control.ram == ECC_RAM_W'(RAM_INDEX));
+    if (OWNER_HEAD >= 0) begin
+      select = select && (ctrl_ecc_control.head == HEAD_W'(OWNER_HEAD));
+    end
+  end
+
+  assign fire = wr_en && (arm_one_q || arm_two_q)
+             && ((HEAD_STRIDE == 0) || (wr_head == arm_head_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_one_q  <= 1'b0;
+      arm_two_q  <= 1'b0;
+      arm_head_q <= '0;
+    end else if (select) begin
+      arm_one_q  <= !ctrl_ecc_control.flip_two;
+      arm_two_q  <= ctrl_ecc_control.flip_two;
+      arm_head_q <= ctrl_ecc_control.head;
+    end else if (fire) begin
+      arm_one_q <= 1'b0;
+      arm_two_q <= 1'b0;
+    end
+  end
+
+  assign tap_ram_inject = {fire && arm_two_q, fire && arm_one_q};
+
+  // Follow each read's address to the wrapper's flags
+  always_ff @(posedge clk) begin
+    if (rd_en) begin
+      rd_addr_q[0] <= rd_addr;
+    end
+  end
+
+  for (genvar stage = 1; stage < READ_LATENCY; stage++) begin : g_addr
+    always_ff @(posedge clk) begin
+      rd_addr_q[stage] <= rd_addr_q[stage-1];
+    end
+  end
+
+  // Report
+  always_comb begin
+    tap_ctrl_event             = '0;
+    tap_ctrl_event.corrected   = ram_tap_corrected;
+    tap_ctrl_event.uncorrected = ram_tap_uncorrected;
+    tap_ctrl_event.shared      = SHARED;
+    tap_ctrl_event.head        = SHARED ? '0 : rd_head;
+    tap_ctrl_event.ram         = ECC_RAM_W'(RAM_INDEX);
+    tap_ctrl_event.addr        = ECC_ADDR_W'(rd_addr_q[READ_LATENCY-1]);
+  end
+
+endmodule

@@ -85,6 +85,12 @@ Only what runs in `make test` or `make model` is listed here.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
   cube writer, per-head address firewall, error attribution by ID.
+- SECDED on every RAM behind the wrapper: extended Hamming code words of at
+  most 64 data bits, corrected in the wrapper's second read stage without a
+  change of latency. `ECC_STATUS`, `ECC_FIRST`, `ECC_COUNT` and `ECC_INJECT`
+  report and inject errors in the RAMs that have a tap. An uncorrectable error
+  in a head's RAM halts that head, one in shared state raises the safety
+  interrupt.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -129,8 +135,14 @@ Features not built yet:
   case 5 is not tested.
 - Order-statistic CFAR is not built. The configuration check refuses
   `range_os` and `doppler_os`.
-- SECDED is not built. The RAM wrapper's error ports are tied off and
-  `ECC_STATUS` reads zero.
+- SECDED corrects and flags errors in every RAM, but only the cube writer's
+  chirp buffers and segment queue (RAM groups 2 and 3) report to control and
+  take `ECC_INJECT`. In every other RAM a single error is corrected without a
+  count, and a double error is passed on without stopping the head or raising
+  the safety line.
+- The synthesis stub replaces the whole RAM wrapper, so the SECDED encoder
+  and decoder are neither synthesized nor timed. The stub should replace the
+  array (`sfr_ram_array`) instead.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed. `make synth` did not finish detection, did not run
@@ -153,6 +165,9 @@ Tests not written yet:
 - Three cases found by the ownership model (a frame-end marker before the
   last fence, a second frame during the first frame's last writes, both slots
   written) have no top-level test of their own.
+- No top-level test injects a double error, neither into a head's RAM (head
+  drained and reported, other heads bit-identical) nor into shared state
+  (safety interrupt). `top_registers` injects single errors only.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
 - The Doppler engine's tile time is measured as the mean spacing of tile
