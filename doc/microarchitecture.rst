@@ -1068,9 +1068,9 @@ capture is armed, and sends an uncorrectable error of a head RAM into that
 head's error domain as a fatal event. The report ports of ``sfr_top`` are
 ordered by group, so the lowest port is the lowest group.
 
-Only the cube writer's RAMs (groups 2 and 3) have taps. The other RAMs
-correct single errors but report to no one, and ``ECC_INJECT`` does not reach
-them.
+Only the cube writer's RAMs (groups 2 and 3) and point output's RAMs
+(groups 15 and 16) have taps. The other RAMs correct single errors but report
+to no one, and ``ECC_INJECT`` does not reach them.
 
 Note that a read of a word that was never written returns whatever the
 array holds, and may report an error. Arrays are not cleared at reset, so a

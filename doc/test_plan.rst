@@ -305,12 +305,14 @@ and every ``DROP_COUNT`` to be zero.
        pages of heads the build lacks, read and written. A write to a busy
        table bank and to the other bank, a window write to a running head,
        ring size writes out of range and to a running head, an enable
-       refused for a head with no set. A single-bit injection into head 0's
-       chirp buffers, then one frame, then ``WINDOW_LOCK``
+       refused for a head with no set. Single-bit injections into head 0's
+       chirp buffers, head 0's record staging and the shared beat buffer of
+       point output, then one frame, then ``WINDOW_LOCK``
      - Reset values and field read-back exact, PSLVERR exactly where the
        register map says and nowhere else, ``SAFETY_STATUS`` reports the
        refused enable and clears by W1C. After the frame ``ECC_COUNT`` holds
-       8 corrected errors (one per bank) and no uncorrectable one,
+       10 corrected errors (one per chirp-buffer bank, one in each output
+       RAM) and no uncorrectable one,
        ``ECC_STATUS`` the corrected and captured bits, ``ECC_FIRST`` group 2
        of head 0, ``SAFETY_STATUS`` bit 13, and the head still runs. The
        frame matches the model. W1C clears the ECC status and capture but not

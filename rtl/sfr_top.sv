@@ -195,7 +195,9 @@ module sfr_top
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
   // SECDED reports in RAM group order, and the injection request
-  localparam int ECC_PORTS = NUM_HEADS * SAMPLES_PER_BEAT + 1;
+  localparam int ECC_CUBE_PORTS   = NUM_HEADS * SAMPLES_PER_BEAT + 1;
+  localparam int ECC_OUTPUT_PORTS = 2;
+  localparam int ECC_PORTS        = ECC_CUBE_PORTS + ECC_OUTPUT_PORTS;
 
   sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
   sfr_ecc_ctl_t                                  ctrl_ram_ecc;
@@ -411,7 +413,7 @@ module sfr_top
     .fabric_cube_bresp_valid  (fabric_client_bresp_valid[CLIENT_CUBE]),
     .fabric_cube_bresp        (fabric_client_bresp),
     .ctrl_cube_ecc            (ctrl_ram_ecc),
-    .cube_ctrl_ecc            (ram_ctrl_ecc)
+    .cube_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS-1:0])
   );
 
   assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;
@@ -538,7 +540,9 @@ module sfr_top
     .output_fabric_wdat_ready   (client_fabric_wdat_ready[CLIENT_OUTPUT]),
     .output_fabric_wdat         (client_fabric_wdat[CLIENT_OUTPUT]),
     .fabric_output_bresp_valid  (fabric_client_bresp_valid[CLIENT_OUTPUT]),
-    .fabric_output_bresp        (fabric_client_bresp)
+    .fabric_output_bresp        (fabric_client_bresp),
+    .ctrl_output_ecc            (ctrl_ram_ecc),
+    .output_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS +: ECC_OUTPUT_PORTS])
   );
 
   assign client_fabric_req_write[CLIENT_OUTPUT] = 1'b1;

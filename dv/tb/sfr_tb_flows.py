@@ -786,13 +786,16 @@ def flow_registers(case):
     s.add(f"apb_w {regs.sup('SAFETY_STATUS'):x} {1 << 10:x}")
     s.expect_sup("SAFETY_STATUS", 0, 1 << 10)
 
-    # one flipped bit in the first word of every chirp-buffer bank of the head:
-    # corrected, counted once per bank, and the records stay exact
-    s.add("print single-bit ECC injection in the chirp buffers")
-    ram_cube_chirp = 2
+    # one flipped bit in the first word of every chirp-buffer bank of the head, of
+    # the head's record staging and of the shared beat buffer: each corrected and
+    # counted once, and the records stay exact
+    s.add("print single-bit ECC injection in the chirp buffers and point output")
+    ram_cube_chirp, ram_output_stage, ram_output_beat = 2, 15, 16
     # eight chirp-buffer banks per head, one per 32-bit sample of a 256-bit beat
     banks = 8
-    s.add(f"apb_w {regs.sup('ECC_INJECT'):x} {ram_cube_chirp | (hs.head << 8) | (1 << 12):x}")
+    for ram in (ram_cube_chirp, ram_output_stage, ram_output_beat):
+        s.add(f"apb_w {regs.sup('ECC_INJECT'):x} {ram | (hs.head << 8) | (1 << 12):x}")
+    corrected = banks + 2
 
     s.add("print one frame with changed weights")
     s.ring("ring_h0_all.txt", frames)
@@ -801,7 +804,7 @@ def flow_registers(case):
 
     s.add("print ECC status after the frame")
     s.expect_sup("ECC_STATUS", 0x9)
-    s.expect_sup("ECC_COUNT", banks)
+    s.expect_sup("ECC_COUNT", corrected)
     s.expect_sup("ECC_FIRST", ram_cube_chirp << 16 | hs.head << 25, 0x173F0000)
     s.expect_sup("SAFETY_STATUS", 1 << 13, 0x3FFF)
     s.expect_sup("HEAD_STATE", 1 << (2 * hs.head), 0xFF)
@@ -809,7 +812,7 @@ def flow_registers(case):
     s.add(f"apb_w {regs.sup('ECC_STATUS'):x} f", f"apb_w {regs.sup('SAFETY_STATUS'):x} {1 << 13:x}")
     s.expect_sup("ECC_STATUS", 0)
     s.expect_sup("ECC_FIRST", 0)
-    s.expect_sup("ECC_COUNT", banks)
+    s.expect_sup("ECC_COUNT", corrected)
     s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
 
     s.add("print window lock")

@@ -30,7 +30,9 @@ module sfr_output
   input  logic                                                 output_fabric_wdat_ready,
   output sfr_mem_wdat_t                                        output_fabric_wdat,
   input  logic                                                 fabric_output_bresp_valid,
-  input  sfr_mem_bresp_t                                       fabric_output_bresp
+  input  sfr_mem_bresp_t                                       fabric_output_bresp,
+  input  sfr_ecc_ctl_t                                         ctrl_output_ecc,
+  output sfr_ecc_evt_t  [1:0]                                  output_ctrl_ecc
 );
   localparam int HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
   localparam int PTR_W      = $clog2(RECORD_STAGE_DEPTH) + 1;
@@ -94,7 +96,9 @@ module sfr_output
     .pack_stage_consume      (pack_stage_consume),
     .pack_stage_consume_slot (pack_stage_consume_slot),
     .stage_pack_count        (stage_pack_count),
-    .stage_busy              (stage_busy)
+    .stage_busy              (stage_busy),
+    .ctrl_stage_ecc          (ctrl_output_ecc),
+    .stage_ctrl_ecc          (output_ctrl_ecc[0])
   );
 
   sfr_output_pack #(
@@ -142,7 +146,9 @@ module sfr_output
     .wdata_pack_room          (wdata_pack_room),
     .output_fabric_wdat_valid (output_fabric_wdat_valid),
     .output_fabric_wdat_ready (output_fabric_wdat_ready),
-    .output_fabric_wdat       (output_fabric_wdat)
+    .output_fabric_wdat       (output_fabric_wdat),
+    .ctrl_wdata_ecc           (ctrl_output_ecc),
+    .wdata_ctrl_ecc           (output_ctrl_ecc[1])
   );
 
   sfr_output_cpl #(

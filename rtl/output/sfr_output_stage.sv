@@ -26,7 +26,10 @@ module sfr_output_stage
   input  logic                                                 pack_stage_consume,
   input  logic                                                 pack_stage_consume_slot,
   output logic          [NUM_HEADS-1:0][PTR_W-1:0]             stage_pack_count,
-  output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         stage_busy
+  output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         stage_busy,
+
+  input  sfr_ecc_ctl_t                                         ctrl_stage_ecc,
+  output sfr_ecc_evt_t                                         stage_ctrl_ecc
 );
 
   localparam int ENTRY_W   = $bits(sfr_rec_msg_t);
@@ -51,8 +54,9 @@ module sfr_output_stage
   logic                  in_keep;
   logic                  in_discard;
   logic [RAM_ADDR_W-1:0] ram_wr_addr;
-  logic                  ram_ecc_corrected;
-  logic                  ram_ecc_uncorrected;
+  logic [1:0]            ram_inject;
+  logic                  ram_corrected;
+  logic                  ram_uncorrected;
   logic [RAM_ADDR_W-1:0] ram_rd_addr;
   logic [ENTRY_W-1:0]    ram_rd_data;
 
@@ -84,9 +88,28 @@ module sfr_output_stage
     .rd_en           (pack_stage_read),
     .rd_addr         (ram_rd_addr),
     .rd_data         (ram_rd_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_corrected),
-    .ecc_uncorrected (ram_ecc_uncorrected)
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (RAM_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_OUTPUT_STAGE),
+    .HEAD_STRIDE  (1 << ENTRY_IDX_W)
+  ) u_stage_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_stage_ecc),
+    .wr_en               (in_keep),
+    .wr_addr             (ram_wr_addr),
+    .rd_en               (pack_stage_read),
+    .rd_addr             (ram_rd_addr),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (stage_ctrl_ecc)
   );
 
   assign stage_pack_msg = sfr_rec_msg_t'(ram_rd_data);
@@ -157,8 +180,6 @@ module sfr_output_stage
   end
 
   // Error correction reports are wired up with SECDED
-  logic unused_ok;
-  assign unused_ok = ram_ecc_corrected ^ ram_ecc_uncorrected;
 
   assign output_sched_room = room_q;
   assign stage_busy        = busy_q;

@@ -14,7 +14,10 @@ module sfr_output_wdata
 
   output logic                   output_fabric_wdat_valid,
   input  logic                   output_fabric_wdat_ready,
-  output sfr_mem_wdat_t          output_fabric_wdat
+  output sfr_mem_wdat_t          output_fabric_wdat,
+
+  input  sfr_ecc_ctl_t           ctrl_wdata_ecc,
+  output sfr_ecc_evt_t           wdata_ctrl_ecc
 );
 
   localparam int BUF_DEPTH   = 4 * BURST_BEATS_MAX;
@@ -38,8 +41,9 @@ module sfr_output_wdata
   logic [READ_LATENCY-1:0] inflight_q;
   logic                  read_issue;
   beat_t                 ram_wr_data;
-  logic                  ram_ecc_corrected;
-  logic                  ram_ecc_uncorrected;
+  logic [1:0]            ram_inject;
+  logic                  ram_corrected;
+  logic                  ram_uncorrected;
   beat_t                 ram_rd_data;
   logic                  prefetch_in_ready;
   logic                  prefetch_valid;
@@ -70,9 +74,27 @@ module sfr_output_wdata
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q[BUF_ADDR_W-1:0]),
     .rd_data         (ram_rd_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_corrected),
-    .ecc_uncorrected (ram_ecc_uncorrected)
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (BUF_DEPTH),
+    .READ_LATENCY (READ_LATENCY),
+    .RAM_INDEX    (ECC_RAM_OUTPUT_BEAT)
+  ) u_beat_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_wdata_ecc),
+    .wr_en               (pack_wdata_write),
+    .wr_addr             (wr_ptr_q[BUF_ADDR_W-1:0]),
+    .rd_en               (read_issue),
+    .rd_addr             (rd_ptr_q[BUF_ADDR_W-1:0]),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (wdata_ctrl_ecc)
   );
 
   // Pointers and room for one more burst
@@ -114,6 +136,6 @@ module sfr_output_wdata
   assign output_fabric_wdat.last  = prefetch_out.last;
 
   logic unused_ok;
-  assign unused_ok = prefetch_in_ready ^ ram_ecc_corrected ^ ram_ecc_uncorrected;
+  assign unused_ok = prefetch_in_ready;
 
 endmodule

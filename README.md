@@ -136,8 +136,9 @@ Features not built yet:
 - Order-statistic CFAR is not built. The configuration check refuses
   `range_os` and `doppler_os`.
 - SECDED corrects and flags errors in every RAM, but only the cube writer's
-  chirp buffers and segment queue (RAM groups 2 and 3) report to control and
-  take `ECC_INJECT`. In every other RAM a single error is corrected without a
+  chirp buffers and segment queue and point output's record staging and beat
+  buffer (RAM groups 2, 3, 15 and 16) report to control and take
+  `ECC_INJECT`. In every other RAM a single error is corrected without a
   count, and a double error is passed on without stopping the head or raising
   the safety line.
 - The synthesis stub replaces the whole RAM wrapper, so the SECDED encoder
