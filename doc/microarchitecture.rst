@@ -1033,8 +1033,9 @@ requested, because stage 0 holds its word between reads.
 Reports and injection
 ~~~~~~~~~~~~~~~~~~~~~
 
-The wrapper's ports are unchanged: ``ecc_inject`` flips stored bit 0 (bit
-[0]) or bits 0 and 1 (bit [1]) of the word written in the same cycle, and
+The wrapper's ports are unchanged: ``ecc_inject`` flips data bit 0 (bit [0])
+or the first two check bits (bit [1]) of the word written in the same cycle,
+and
 ``ecc_corrected`` and ``ecc_uncorrected`` report the read. A RAM that reports
 to control has an ``sfr_ram_ecc_tap`` next to it, connected to the same
 write and read requests. The tap holds the group, the owner and the

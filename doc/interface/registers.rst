@@ -217,8 +217,10 @@ the word may be wrong.
 A RAM group marked "by address" keeps every head's words in its own address
 range, and the head is taken from the failing address. ``ECC_INJECT`` arms
 every copy in the selected group (for head RAMs, only the copies of the
-selected head). Each armed copy flips stored bit 0 (one bit) or bits 0 and 1
-(two bits) of the next word written to it, and then disarms. The error is
+selected head). Each armed copy flips data bit 0 (one bit) or the first two
+check bits (two bits) of the next word written to it, and then disarms. A
+two-bit injection therefore reports an uncorrectable error but leaves the
+word's data as written. The error is
 seen when that word is read, so one injection can count once per copy and
 per read of the word. Injection has no effect on a RAM that is not written
 again. Writing ``ECC_INJECT`` with neither bit 12 nor 13 set cancels nothing

@@ -190,10 +190,13 @@ module sfr_ram_tb_lane #(
         write_word(a, data, (mode == 3) ? 2'b01 : (mode == 4) ? 2'b10 : 2'b00);
         reference = reference_word(data);
         if (mode == 3) reference[0] = !reference[0];
-        if (mode == 4) reference[1:0] = ~reference[1:0];
+        if (mode == 4) begin
+          reference[WIDTH]     = !reference[WIDTH];
+          reference[WIDTH + 1] = !reference[WIDTH + 1];
+        end
         check(MAX_W'(dut.u_array.mem[a]) === reference,
               $sformatf("stored word at %0d: %h, expected %h", a, dut.u_array.mem[a], reference));
-        expect_data[a]  = (mode == 4) ? {data[WIDTH-1:2], ~data[1:0]} : data;
+        expect_data[a]  = data;
         expect_flags[a] = (mode == 3) ? 2'b01 : (mode == 4) ? 2'b10 : 2'b00;
       end
       read_all();

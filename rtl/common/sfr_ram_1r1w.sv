@@ -122,11 +122,13 @@ module sfr_ram_1r1w #(
     end
   end
 
-  // Flip stored bit 0, or bits 0 and 1
+  // Flip data bit 0 for a single error. A double error flips the first two
+  // check bits instead, so the word is reported but its fields stay intact.
   always_comb begin
-    wr_flip    = '0;
-    wr_flip[0] = ecc_inject[0] || ecc_inject[1];
-    wr_flip[1] = ecc_inject[1];
+    wr_flip            = '0;
+    wr_flip[0]         = ecc_inject[0] && !ecc_inject[1];
+    wr_flip[WIDTH]     = ecc_inject[1];
+    wr_flip[WIDTH + 1] = ecc_inject[1];
   end
 
   sfr_ram_array #(

@@ -141,6 +141,12 @@ Features not built yet:
   `ECC_INJECT`. In every other RAM a single error is corrected without a
   count, and a double error is passed on without stopping the head or raising
   the safety line.
+- An uncorrectable error in shared state is passed on as read. Where a RAM
+  keeps control fields with the data (the `last`, strobe and half bits of the
+  cube writer's segment queue and of point output's beat buffer), a real
+  double error can break the AXI write framing, which the fabric's checker
+  reports. The injected double error flips check bits only, so it does not
+  show this.
 - The synthesis stub replaces the whole RAM wrapper, so the SECDED encoder
   and decoder are neither synthesized nor timed. The stub should replace the
   array (`sfr_ram_array`) instead.
