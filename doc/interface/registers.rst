@@ -146,9 +146,9 @@ RAM index is captured and both are counted.
 The RAM index names a RAM group in the table below. A group holds one RAM
 or several copies of one RAM (lanes, banks or one per head). An uncorrectable
 error in a head RAM is a fatal error of the head that owns the word: the head
-aborts, drains and halts, and its ``STATUS`` bits 10 and 14 are set. An
-uncorrectable error in shared state sets ``SAFETY_STATUS`` bit 12 and leaves
-every head running. Shared state holds the work of any head, one job at a
+aborts, drains and halts, and its ``STATUS`` bits 10 and 14 are set. A head
+that is not in RUN only reports the error. An uncorrectable error in shared
+state sets ``SAFETY_STATUS`` bit 12 and leaves every head running. Shared state holds the work of any head, one job at a
 time, and the RAM cannot tell whose word it read, so the error is raised on
 the safety line for the system to act on. The records of the job that read
 the word may be wrong.
