@@ -40,7 +40,7 @@ def test_list(build):
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
         ("model_interference", [sys.executable, "model/tests/test_interference.py"], 300),
     ]
-    for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect"):
+    for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect", "ram"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
                                        "test", f"BUILD={build / unit}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",

@@ -202,6 +202,14 @@ module sfr_top
 
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
+  // SECDED reports in RAM group order, and the injection request
+  localparam int ECC_CUBE_PORTS   = NUM_HEADS * SAMPLES_PER_BEAT + 1;
+  localparam int ECC_OUTPUT_PORTS = 2;
+  localparam int ECC_PORTS        = ECC_CUBE_PORTS + ECC_OUTPUT_PORTS;
+
+  sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
+  sfr_ecc_ctl_t                                  ctrl_ram_ecc;
+
   // Core reset release
   sfr_reset_sync u_core_reset_sync (
     .clk       (clk),
@@ -224,7 +232,8 @@ module sfr_top
     .RX_NUM           (RX_NUM),
     .TX_NUM           (TX_NUM),
     .POINTS_NUM       (POINTS_NUM),
-    .TILE_SIZE        (TILE_SIZE)
+    .TILE_SIZE        (TILE_SIZE),
+    .ECC_PORTS        (ECC_PORTS)
   ) u_ctrl (
     .clk                (clk),
     .rst_n              (core_rst_n),
@@ -261,6 +270,8 @@ module sfr_top
     .angle_sat          (angle_sat),
     .output_ctrl_wr_ptr (output_ctrl_wr_ptr),
     .unit_ctrl_evt      (unit_ctrl_evt),
+    .ram_ctrl_ecc       (ram_ctrl_ecc),
+    .ctrl_ram_ecc       (ctrl_ram_ecc),
     .irq_head           (irq_head),
     .irq_safety         (irq_safety)
   );
@@ -419,7 +430,9 @@ module sfr_top
     .fabric_cube_bresp        (fabric_client_bresp),
     .fabric_cube_stream_open  (fabric_cube_stream_open),
     .cube_fabric_stream_take  (cube_fabric_stream_take),
-    .cube_fabric_stream_len   (cube_fabric_stream_len)
+    .cube_fabric_stream_len   (cube_fabric_stream_len),
+    .ctrl_cube_ecc            (ctrl_ram_ecc),
+    .cube_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS-1:0])
   );
 
   assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;
@@ -553,7 +566,9 @@ module sfr_top
     .output_fabric_wdat_ready   (client_fabric_wdat_ready[CLIENT_OUTPUT]),
     .output_fabric_wdat         (client_fabric_wdat[CLIENT_OUTPUT]),
     .fabric_output_bresp_valid  (fabric_client_bresp_valid[CLIENT_OUTPUT]),
-    .fabric_output_bresp        (fabric_client_bresp)
+    .fabric_output_bresp        (fabric_client_bresp),
+    .ctrl_output_ecc            (ctrl_ram_ecc),
+    .output_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS +: ECC_OUTPUT_PORTS])
   );
 
   assign client_fabric_req_write[CLIENT_OUTPUT] = 1'b1;

@@ -33,7 +33,8 @@ it. The register section gives the counter and interrupt register fields.
      - Control aborts the head: both slots go ABORTING, the head drains, and
        the head halts until software starts it again. The fabric completes a
        refused request locally without holding other heads' requests
-     - Error status, head interrupt, drain-done event
+     - Error status, head interrupt, drain-done event. ECC adds ``STATUS``
+       bit 14 and the ECC registers
    * - Head soft reset
      - Head
      - As a fatal error, but the head returns to idle with its registers kept
@@ -56,6 +57,16 @@ it. The register section gives the counter and interrupt register fields.
      - The head's tiles and cells wait and its reserved turns idle. Its frames
        finish late and its later frames find no free slot
      - Deadline misses, drop cause 6
+   * - Uncorrectable ECC in shared state
+     - Safety
+     - No head is stopped. The word is used as read
+     - ``SAFETY_STATUS`` bit 12, ``ECC_STATUS``, ``ECC_FIRST``,
+       ``ECC_COUNT``, ``irq_safety`` where enabled
+   * - Corrected ECC in any RAM
+     - Report
+     - The corrected word is used
+     - ``SAFETY_STATUS`` bit 13, ``ECC_STATUS``, ``ECC_FIRST``,
+       ``ECC_COUNT``, ``irq_safety`` where enabled
    * - Deadline miss
      - Report
      - The slot's late flag is set and the frame continues

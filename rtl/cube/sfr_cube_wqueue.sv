@@ -36,7 +36,11 @@ module sfr_cube_wqueue
   output logic                    req_retire,
   output sfr_cube_req_t           req_accepted,
   output logic                    discard_busy,
-  output sfr_tag_t                discard_tag
+  output sfr_tag_t                discard_tag,
+
+  // SECDED
+  input  sfr_ecc_ctl_t            ctrl_wqueue_ecc,
+  output sfr_ecc_evt_t            wqueue_ctrl_ecc
 );
 
   localparam int PREFETCH_DEPTH = 4;
@@ -104,7 +108,9 @@ module sfr_cube_wqueue
   logic [2:0]              prefetch_count;
   logic                    wdat_pop;
   logic                    discard_pop;
-  logic [1:0]              ram_ecc_status;
+  logic [1:0]              ram_inject;
+  logic                    ram_corrected;
+  logic                    ram_uncorrected;
 
   assign read_issue = (stored_q != '0)
                    && ((32'(prefetch_count) + 32'(read_pipe_q[0]) + 32'(read_pipe_q[1]))
@@ -150,9 +156,27 @@ module sfr_cube_wqueue
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q),
     .rd_data         (read_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_status[0]),
-    .ecc_uncorrected (ram_ecc_status[1])
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (QUEUE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_CUBE_QUEUE)
+  ) u_data_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_wqueue_ecc),
+    .wr_en               (wdat_push),
+    .wr_addr             (wr_ptr_q),
+    .rd_en               (read_issue),
+    .rd_addr             (rd_ptr_q),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (wqueue_ctrl_ecc)
   );
 
   sfr_fifo #(
@@ -204,6 +228,6 @@ module sfr_cube_wqueue
   assign discard_tag  = discard_tag_q;
 
   logic unused_ok;
-  assign unused_ok = ^{ram_ecc_status, prefetch_in_ready, req_in_ready};
+  assign unused_ok = ^{prefetch_in_ready, req_in_ready};
 
 endmodule

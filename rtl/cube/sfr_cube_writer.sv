@@ -32,7 +32,9 @@ module sfr_cube_writer
   input  sfr_mem_bresp_t                                         fabric_cube_bresp,
   input  logic           [NUM_HEADS-1:0]                         fabric_cube_stream_open,
   output logic           [NUM_HEADS-1:0]                         cube_fabric_stream_take,
-  output logic           [NUM_HEADS-1:0][3:0]                    cube_fabric_stream_len
+  output logic           [NUM_HEADS-1:0][3:0]                    cube_fabric_stream_len,
+  input  sfr_ecc_ctl_t                                           ctrl_cube_ecc,
+  output sfr_ecc_evt_t   [NUM_HEADS*CUBE_BANKS:0]                cube_ctrl_ecc
 );
 
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
@@ -114,7 +116,8 @@ module sfr_cube_writer
   for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
     sfr_cube_head #(
       .RANGE_FFT_SIZE (RANGE_FFT_SIZE),
-      .RX_NUM         (RX_NUM)
+      .RX_NUM         (RX_NUM),
+      .HEAD           (head)
     ) u_head (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -143,7 +146,9 @@ module sfr_cube_writer
       .rd_data            (rd_data[head]),
       .head_sched_room    (cube_sched_room[head]),
       .head_sched_busy    (head_busy[head]),
-      .head_conflict      (head_conflict[head])
+      .head_conflict      (head_conflict[head]),
+      .ctrl_head_ecc      (ctrl_cube_ecc),
+      .head_ctrl_ecc      (cube_ctrl_ecc[head*CUBE_BANKS +: CUBE_BANKS])
     );
 
     sfr_cube_segment u_segment (
@@ -247,7 +252,9 @@ module sfr_cube_writer
     .req_retire             (req_retire),
     .req_accepted           (req_accepted),
     .discard_busy           (discard_busy),
-    .discard_tag            (discard_tag)
+    .discard_tag            (discard_tag),
+    .ctrl_wqueue_ecc        (ctrl_cube_ecc),
+    .wqueue_ctrl_ecc        (cube_ctrl_ecc[NUM_HEADS*CUBE_BANKS])
   );
 
   // Slot of every outstanding burst, per head in issue order

@@ -100,6 +100,12 @@ Only what runs in `make test` or `make model` is listed here.
   cube writer, per-head address firewall with local error completions that
   never hold another head's requests, per-head stream buckets on the cube
   writer's segments, error attribution by ID (SLVERR and DECERR alike).
+- SECDED on every RAM behind the wrapper: extended Hamming code words of at
+  most 64 data bits, corrected in the wrapper's second read stage without a
+  change of latency. `ECC_STATUS`, `ECC_FIRST`, `ECC_COUNT` and `ECC_INJECT`
+  report and inject errors in the RAMs that have a tap. An uncorrectable error
+  in a head's RAM halts that head, one in shared state raises the safety
+  interrupt.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -153,8 +159,6 @@ into the RAM wrapper: +198 ps at 92,001 cells.
 
 Features not built yet:
 
-- SECDED is not built. The RAM wrapper's error ports are tied off and
-  `ECC_STATUS` reads zero.
 - The coverage target and the formal proof of the scheduler's progress bound
   are not built. `make formal` covers only the firewall, and on the whole
   fabric only to a depth of 10 cycles from reset. `make pnr` has not been run.
@@ -162,6 +166,23 @@ Features not built yet:
   the engine-time counters yet. The hold reports of the Doppler and angle
   engines are checked only through the scheduler's testbench, which models
   the engines.
+- SECDED corrects and flags errors in every RAM, but only the cube writer's
+  chirp buffers and segment queue and point output's record staging and beat
+  buffer (RAM groups 2, 3, 15 and 16) report to control and take
+  `ECC_INJECT`. In every other RAM a single error is corrected without a
+  count, and a double error is passed on without stopping the head or raising
+  the safety line.
+- An uncorrectable error in shared state is passed on as read. Where a RAM
+  keeps control fields with the data (the `last`, strobe and half bits of the
+  cube writer's segment queue and of point output's beat buffer), a real
+  double error can break the AXI write framing, which the fabric's checker
+  reports. The injected double error flips check bits only, so it does not
+  show this.
+- The synthesis stub replaces the whole RAM wrapper, so the SECDED encoder
+  and decoder are neither synthesized nor timed. The stub should replace the
+  array (`sfr_ram_array`) instead.
+- The coverage and formal targets (SymbiYosys proofs of the scheduler's
+  progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed. `make synth` did not finish detection, did not run
   the whole top, and times RAM pins as flip-flops.
 
@@ -170,6 +191,9 @@ Tests not written yet:
 - Three cases found by the ownership model (a frame-end marker before the
   last fence, a second frame during the first frame's last writes, both slots
   written) have no top-level test of their own.
+- No top-level test injects a double error, neither into a head's RAM (head
+  drained and reported, other heads bit-identical) nor into shared state
+  (safety interrupt). `top_registers` injects single errors only.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
 - The Doppler engine's tile time is measured as the spacing of tile fences,
