@@ -12,7 +12,7 @@ BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
 
-.PHONY: all ci lint test elab mutants model synth clean
+.PHONY: all ci lint test elab mutants model synth synth-reduced clean
 
 all: ci
 
@@ -45,7 +45,10 @@ model:
 	@$(MAKE) --no-print-directory -C formal/murphi
 
 synth:
-	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --jobs $(JOBS)
+	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --config full --jobs $(JOBS)
+
+synth-reduced:
+	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --config reduced --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,11 +1,7 @@
-# Timing constraints for unit and top-level synthesis runs
+# Timing constraints for the units and the top
 
 set core_period 2350
 set apb_period  10000
-
-set apb_inputs  {psel penable pwrite paddr pwdata pstrb pprot}
-set apb_outputs {pready prdata pslverr}
-set reset_ports {rst_n presetn}
 
 # Clocks
 create_clock -name clk -period $core_period [get_ports clk]
@@ -17,32 +13,68 @@ if {$has_pclk} {
   set_clock_groups -asynchronous -group {clk} -group {pclk}
 }
 
-# Port delays at 30 percent of the period
+# Port delays in ps, as {max min} per class of port.
+#
+# axi: sensor streams, the AXI4 master and the interrupt lines. The link
+# receivers and the interconnect register these signals on their side, so
+# an input arrives after their clock-to-output plus a route across the SoC
+# (705 ps, 30 % of the period), and an output must reach their flip-flops
+# 705 ps before the edge. Hold is checked against the fastest case, a source
+# flip-flop's clock-to-output with no wire (50 ps) and a receiver with zero
+# hold time (0 ps).
+#
+# apb: the APB bridge of the host registers its outputs and samples its
+# inputs on pclk. The same 30 % share of the 10 ns period applies.
+#
+# unit: the ports between units, seen only when a unit is timed alone. Each
+# unit may use 30 % of the period on its side of a boundary. The paths that
+# cross a boundary are timed in full by the run of the top.
+set port_delays {
+  axi  {705 50 705 0}
+  apb  {3000 100 3000 0}
+  unit {705 50 705 0}
+}
+set apb_ports   {psel penable pwrite paddr pwdata pstrb pprot pready prdata pslverr}
+set axi_prefix  {s_axis_ m_axi_ irq_}
+set reset_ports {rst_n presetn}
+
+proc port_class {name apb_ports axi_prefix} {
+  set base [lindex [split $name {[}] 0]
+  if {[lsearch -exact $apb_ports $base] >= 0} {
+    return apb
+  }
+  foreach prefix $axi_prefix {
+    if {[string match "${prefix}*" $base]} {
+      return axi
+    }
+  }
+  return unit
+}
+
 foreach port [all_inputs] {
   set name [get_full_name $port]
   if {[lsearch -exact [concat clk pclk $reset_ports] $name] >= 0} {
     continue
   }
-  set base [lindex [split $name {[}] 0]
-  if {$has_pclk && [lsearch -exact $apb_inputs $base] >= 0} {
-    set_input_delay [expr {0.3 * $apb_period}] -clock pclk $port
-  } else {
-    set_input_delay [expr {0.3 * $core_period}] -clock clk $port
-  }
+  set class [port_class $name $apb_ports $axi_prefix]
+  lassign [dict get $port_delays $class] in_max in_min
+  set clock [expr {$class eq "apb" && $has_pclk ? "pclk" : "clk"}]
+  set_input_delay -max $in_max -clock $clock $port
+  set_input_delay -min $in_min -clock $clock $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
-  set base [lindex [split $name {[}] 0]
-  if {$has_pclk && [lsearch -exact $apb_outputs $base] >= 0} {
-    set_output_delay [expr {0.3 * $apb_period}] -clock pclk $port
-  } else {
-    set_output_delay [expr {0.3 * $core_period}] -clock clk $port
-  }
+  set class [port_class $name $apb_ports $axi_prefix]
+  lassign [dict get $port_delays $class] - - out_max out_min
+  set clock [expr {$class eq "apb" && $has_pclk ? "pclk" : "clk"}]
+  set_output_delay -max $out_max -clock $clock $port
+  set_output_delay -min $out_min -clock $clock $port
 }
 
 # Drive and load as seen by the mapper
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 3.898 [all_outputs]
 
-# Resets are unbuffered before placement, so only data pins are timed here
+# Resets are released by synchronizers inside the block and are unbuffered
+# before placement, so only data pins are timed here
 set_false_path -from [get_ports -quiet $reset_ports]

@@ -4,13 +4,13 @@
 import argparse
 import concurrent.futures
 import gzip
+import io
 import os
 import re
 import shutil
 import subprocess
 import sys
 import tarfile
-import io
 import time
 from pathlib import Path
 
@@ -29,25 +29,26 @@ LIBRARY_NAMES = [
 ]
 DFF_LIBRARY = "asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
 
-UNITS = [
-    ("sfr_fft", "MAX_LOG2=10"),
-    ("sfr_range", ""),
-    ("sfr_ingest", ""),
-    ("sfr_cube_writer", ""),
-    ("sfr_doppler", ""),
-    ("sfr_detect", ""),
-    ("sfr_angle", ""),
-    ("sfr_output", ""),
-    ("sfr_fabric", ""),
-    ("sfr_sched", ""),
-    ("sfr_ctrl", ""),
-]
-TOP = ("sfr_top", "")
+# Top parameters of the shipped builds
+BUILDS = {
+    "full": "",
+    "reduced": "NUM_HEADS=2 RANGE_FFT_SIZE=256",
+}
 
-# Zero-delay clocked boundary for a RAM black box. The access and setup times
-# of a real macro are not known here, so they are left out.
-RAM_OUTPUT_SLEW_PS = 20.0
-RAM_INPUT_CAP_FF = 1.0
+# Unit instances of the top, largest first so the long runs start early
+UNITS = [
+    ("u_range", "sfr_range"),
+    ("u_doppler", "sfr_doppler"),
+    ("u_angle", "sfr_angle"),
+    ("u_detect", "sfr_detect"),
+    ("u_ingest", "sfr_ingest"),
+    ("u_cube_writer", "sfr_cube_writer"),
+    ("u_ctrl", "sfr_ctrl"),
+    ("u_sched", "sfr_sched"),
+    ("u_fabric", "sfr_fabric"),
+    ("u_output", "sfr_output"),
+]
+TOP = "sfr_top"
 
 
 def log(message):
@@ -55,15 +56,23 @@ def log(message):
 
 
 def run(command, cwd, env, log_path, timeout):
+    # Run under GNU time to record the peak memory
+    timed = ["/usr/bin/time", "-v", "-o", str(log_path.with_suffix(".time"))] + command
     with open(log_path, "w") as log_file:
         try:
-            result = subprocess.run(command, cwd=cwd, env=env, stdout=log_file,
+            result = subprocess.run(timed, cwd=cwd, env=env, stdout=log_file,
                                     stderr=subprocess.STDOUT, timeout=timeout)
         except subprocess.TimeoutExpired:
             return f"timed out after {timeout} s"
     if result.returncode != 0:
         return f"exit code {result.returncode}, see {log_path}"
     return None
+
+
+def peak_memory_gb(log_path):
+    match = re.search(r"Maximum resident set size \(kbytes\): (\d+)",
+                      log_path.with_suffix(".time").read_text())
+    return int(match.group(1)) / 1e6 if match else None
 
 
 def prepare_sources(build_dir):
@@ -79,15 +88,6 @@ def prepare_sources(build_dir):
                              check=True, capture_output=True).stdout
     with tarfile.open(fileobj=io.BytesIO(archive)) as tar:
         tar.extractall(source_dir)
-
-    # Swap the RAM wrapper for the stub
-    lines = (source_dir / "rtl" / "sfr_top.f").read_text().splitlines()
-    wrapper = "rtl/common/sfr_ram_1r1w.sv"
-    if wrapper not in lines:
-        raise RuntimeError(f"{wrapper} is not in rtl/sfr_top.f")
-    lines = [str(SYN_DIR / "sfr_ram_1r1w_stub.sv") if line == wrapper else line
-             for line in lines]
-    (source_dir / "synth.f").write_text("\n".join(lines) + "\n")
     return commit, source_dir
 
 
@@ -114,101 +114,23 @@ def prepare_libraries(build_dir):
     return paths
 
 
-def ram_interfaces(rams_path):
-    modules = {}
-    current = None
-    for line in rams_path.read_text().splitlines():
-        line = line.strip()
-        match = re.match(r"module\s+\\?(\S+)", line)
-        if match:
-            current = match.group(1)
-            modules[current] = []
-            continue
-        match = re.match(r"(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;", line)
-        if match and current is not None:
-            direction, msb, lsb, name = match.groups()
-            width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 0
-            modules[current].append((direction, name, width, msb, lsb))
-    return modules
-
-
-def rename_rams(unit_dir, modules):
-    # Give the black boxes plain names, because the timer reads escaped names
-    # with brackets differently from the Liberty cell names
-    names = {}
-    for index, module in enumerate(sorted(modules)):
-        names[module] = f"sfr_ram_macro_{index}"
-    netlist_path = unit_dir / "netlist.v"
-    netlist = netlist_path.read_text()
-    for module, name in names.items():
-        netlist = netlist.replace(f"\\{module} ", f"{name} ")
-    netlist_path.write_text(netlist)
-    with open(unit_dir / "ram_names.txt", "w") as listing:
-        for module, name in names.items():
-            listing.write(f"{name} {module}\n")
-    return {names[module]: ports for module, ports in modules.items()}
-
-
-def ram_liberty(modules, path):
-    widths = sorted({port[2] for ports in modules.values() for port in ports if port[2]})
-    text = ["library (sfr_ram_boundary) {",
-            "  delay_model : table_lookup;",
-            "  time_unit : \"1ps\";",
-            "  voltage_unit : \"1V\";",
-            "  current_unit : \"1mA\";",
-            "  capacitive_load_unit (1, ff);",
-            "  pulling_resistance_unit : \"1kohm\";",
-            "  leakage_power_unit : \"1nW\";",
-            "  nom_voltage : 0.63;",
-            "  nom_temperature : 100;",
-            "  nom_process : 1;",
-            "  default_max_transition : 320;"]
-    for width in widths:
-        text += [f"  type (bus{width}) {{",
-                 "    base_type : array;",
-                 "    data_type : bit;",
-                 f"    bit_width : {width};",
-                 f"    bit_from : {width - 1};",
-                 "    bit_to : 0;",
-                 "    downto : true;",
-                 "  }"]
-
-    def pin_body(direction, name):
-        if name == "clk":
-            return ["      direction : input;", "      clock : true;",
-                    f"      capacitance : {RAM_INPUT_CAP_FF};"]
-        if direction == "input":
-            body = ["      direction : input;", f"      capacitance : {RAM_INPUT_CAP_FF};"]
-            if name == "rst_n":
-                return body
-            for kind in ("setup_rising", "hold_rising"):
-                body += ["      timing () {", "        related_pin : \"clk\";",
-                         f"        timing_type : {kind};",
-                         "        rise_constraint (scalar) { values (\"0\"); }",
-                         "        fall_constraint (scalar) { values (\"0\"); }",
-                         "      }"]
-            return body
-        return ["      direction : output;",
-                "      timing () {", "        related_pin : \"clk\";",
-                "        timing_type : rising_edge;",
-                "        cell_rise (scalar) { values (\"0\"); }",
-                "        cell_fall (scalar) { values (\"0\"); }",
-                f"        rise_transition (scalar) {{ values (\"{RAM_OUTPUT_SLEW_PS}\"); }}",
-                f"        fall_transition (scalar) {{ values (\"{RAM_OUTPUT_SLEW_PS}\"); }}",
-                "      }"]
-
-    for module, ports in modules.items():
-        text += [f"  cell (\"{module}\") {{", "    dont_use : true;", "    area : 0;"]
-        for direction, name, width, _, _ in ports:
-            if width:
-                text += [f"    bus ({name}) {{", f"      bus_type : bus{width};"]
-            else:
-                text += [f"    pin ({name}) {{"]
-            text += pin_body(direction, name)
-            text += ["    }"]
-        text += ["  }"]
-    text += ["}"]
-    path.write_text("\n".join(text) + "\n")
+def unit_env(unit, unit_dir, source_dir, params, libraries, netlists):
+    env = dict(os.environ)
+    env.update({
+        "TMPDIR": "/tmp",
+        "SFR_SYN_UNIT": unit,
+        "SFR_SYN_UNITS": " ".join(f"{instance} {name}" for instance, name in UNITS),
+        "SFR_SYN_PARAMS": params,
+        "SFR_SYN_FILELIST": str(source_dir / "rtl" / "sfr_top.f"),
+        "SFR_SYN_OUT": str(unit_dir),
+        "SFR_SYN_DIR": str(SYN_DIR),
+        "SFR_SYN_PERIOD_PS": str(CORE_PERIOD_PS),
+        "SFR_SYN_LIBS": " ".join(str(path) for path in libraries),
+        "SFR_SYN_DFF_LIB": str(libraries[LIBRARY_NAMES.index(DFF_LIBRARY)]),
+        "SFR_SYN_SDC": str(SYN_DIR / "constraints.sdc"),
+        "SFR_SYN_NETLISTS": " ".join(str(path) for path in netlists),
+    })
+    return env
 
 
 def parse_results(unit_dir):
@@ -219,128 +141,161 @@ def parse_results(unit_dir):
     area = re.search(r"Chip area for module .*: ([\d.]+)", stat)
     if cells is None or area is None:
         raise RuntimeError("no cell count or area in stat.txt")
+    return cells, float(area.group(1))
+
+
+def parse_timing(unit_dir):
     timing = dict(line.split() for line in (unit_dir / "timing.txt").read_text().splitlines())
-    worst = float(timing["worst_slack_ps"])
-    total = float(timing["total_negative_slack_ps"])
-    return cells, float(area.group(1)), worst, total
+    lines = (unit_dir / "worst_paths.txt").read_text().splitlines()
+    path = lines[0].split(None, 1)[1] if lines else "-"
+    return (float(timing["worst_slack_ps"]), float(timing["total_negative_slack_ps"]),
+            int(timing["instances"]), path)
 
 
-def synthesize(unit, unit_dir, source_dir, env, timeout):
-    log(f"{unit}: synthesis started")
-    error = run(["yosys", "-q", "-l", str(unit_dir / "yosys.log"), "-c", str(SYN_DIR / "synth.tcl")],
-                source_dir, env, unit_dir / "yosys.out", timeout)
+def time_netlists(unit, unit_dir, source_dir, libraries, macro_lists, netlists, timeout):
+    # Write the RAM macros' timing models, then time
+    macros = unit_dir / "macros_all.txt"
+    macros.write_text("".join(path.read_text() for path in macro_lists))
+    ram_library = unit_dir / "rams.lib"
+    error = run([sys.executable, str(SYN_DIR / "gen_ram_lib.py"), str(macros), str(ram_library)],
+                source_dir, dict(os.environ), unit_dir / "gen_ram_lib.log", 60)
     if error:
-        return f"synthesis {error}"
-
-    # A black box that kept its default widths would cut port bits
-    resized = [line for line in (unit_dir / "yosys.log").read_text().splitlines()
-               if "Resizing cell port" in line]
-    if resized:
-        return f"synthesis resized {len(resized)} ports, see yosys.log"
+        return f"RAM models {error}"
+    env = unit_env(unit, unit_dir, source_dir, "", list(libraries) + [ram_library], netlists)
+    error = run(["sta", "-no_init", "-no_splash", "-exit", str(SYN_DIR / "sta.tcl")],
+                source_dir, env, unit_dir / "sta.log", timeout)
+    if error:
+        return f"timing {error}"
+    unlinked = [line for line in (unit_dir / "sta.log").read_text().splitlines()
+                if "Creating black box" in line or "not found" in line]
+    if unlinked:
+        return f"timing found {len(unlinked)} unlinked cells, see sta.log"
     return None
 
 
-def run_unit(unit, params, build_dir, source_dir, libraries, timeout, sta_only):
+def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
     unit_dir = build_dir / unit
+    result = {"unit": unit, "cells": None, "area": None, "worst": None, "total": None,
+              "path": None, "memory": None, "error": None}
+
+    # Synthesize, or reuse the netlist of an earlier run
     if not sta_only:
         if unit_dir.exists():
             shutil.rmtree(unit_dir)
         unit_dir.mkdir(parents=True)
-    env = dict(os.environ)
-    env.update({
-        "TMPDIR": "/tmp",
-        "SFR_SYN_TOP": unit,
-        "SFR_SYN_PARAMS": params,
-        "SFR_SYN_FILELIST": str(source_dir / "synth.f"),
-        "SFR_SYN_OUT": str(unit_dir),
-        "SFR_SYN_PERIOD_PS": str(CORE_PERIOD_PS),
-        "SFR_SYN_LIBS": " ".join(str(path) for path in libraries),
-        "SFR_SYN_DFF_LIB": str(libraries[LIBRARY_NAMES.index(DFF_LIBRARY)]),
-        "SFR_SYN_SDC": str(SYN_DIR / "constraints.sdc"),
-    })
-    result = {"unit": unit, "cells": None, "area": None, "worst": None, "total": None, "error": None}
-
-    # Synthesize, or reuse the netlist of an earlier run
-    start = time.monotonic()
-    if sta_only:
-        if not (unit_dir / "netlist.v").exists():
-            result["error"] = "no netlist from an earlier run"
-            return result
-    else:
-        error = synthesize(unit, unit_dir, source_dir, env, timeout)
+        log(f"{unit}: synthesis started")
+        start = time.monotonic()
+        env = unit_env(unit, unit_dir, source_dir, params, libraries, [])
+        error = run(["yosys", "-q", "-l", str(unit_dir / "yosys.log"), "-c",
+                     str(SYN_DIR / "synth.tcl")], source_dir, env, unit_dir / "yosys.out", timeout)
+        result["memory"] = peak_memory_gb(unit_dir / "yosys.out")
         if error:
-            result["error"] = error
+            result["error"] = f"synthesis {error}"
             log(f"{unit}: {result['error']}")
             return result
-        log(f"{unit}: synthesis done in {time.monotonic() - start:.0f} s")
-
-    # Model the RAM black boxes as clocked boundaries
-    modules = rename_rams(unit_dir, ram_interfaces(unit_dir / "rams.v"))
-    ram_library = unit_dir / "rams.lib"
-    ram_liberty(modules, ram_library)
-    env["SFR_SYN_LIBS"] += f" {ram_library}"
-
-    # Time
-    start = time.monotonic()
-    error = run(["sta", "-no_init", "-no_splash", "-exit", str(SYN_DIR / "sta.tcl")],
-                source_dir, env, unit_dir / "sta.log", timeout)
-    if error:
-        result["error"] = f"timing {error}"
-        log(f"{unit}: {result['error']}")
-        return result
-    unlinked = [line for line in (unit_dir / "sta.log").read_text().splitlines()
-                if "Creating black box" in line]
-    if unlinked:
-        result["error"] = f"timing found {len(unlinked)} cells without a model, see sta.log"
-        log(f"{unit}: {result['error']}")
+        log(f"{unit}: synthesis done in {time.monotonic() - start:.0f} s, "
+            f"peak {result['memory']:.1f} GB")
+    elif not (unit_dir / "netlist.v").exists():
+        result["error"] = "no netlist from an earlier run"
         return result
     try:
-        (result["cells"], result["area"], result["worst"],
-         result["total"]) = parse_results(unit_dir)
-    except (OSError, KeyError, ValueError, RuntimeError) as exc:
+        result["cells"], result["area"] = parse_results(unit_dir)
+    except (OSError, RuntimeError) as exc:
         result["error"] = f"unreadable results: {exc}"
+        return result
+    if unit == TOP:
+        return result
+
+    # Time the unit alone
+    error = time_netlists(unit, unit_dir, source_dir, libraries, [unit_dir / "macros.txt"],
+                          [unit_dir / "netlist.v"], timeout)
+    if error:
+        result["error"] = error
         log(f"{unit}: {result['error']}")
+        return result
+    return finish_timing(result, unit_dir)
+
+
+def finish_timing(result, unit_dir):
+    try:
+        result["worst"], result["total"], _, result["path"] = parse_timing(unit_dir)
+    except (OSError, KeyError, ValueError, IndexError) as exc:
+        result["error"] = f"unreadable timing: {exc}"
+        log(f"{result['unit']}: {result['error']}")
         return result
     if result["worst"] > CORE_PERIOD_PS:
         result["error"] = "no constrained path was found"
-        log(f"{unit}: {result['error']}")
+        log(f"{result['unit']}: {result['error']}")
         return result
-    log(f"{unit}: timing done in {time.monotonic() - start:.0f} s, "
-        f"{result['cells']} cells, worst slack {result['worst']:.0f} ps")
+    log(f"{result['unit']}: {result['cells']} cells, worst slack {result['worst']:.0f} ps "
+        f"({result['path']})")
     return result
 
 
-def table(results, commit):
-    lines = [f"Synthesis on ASAP7 RVT slow corner, clk {CORE_PERIOD_PS} ps, commit {commit}",
+def run_top(top_result, unit_results, build_dir, source_dir, libraries, timeout):
+    # Link the top's own netlist with every unit netlist and time it whole
+    if top_result["error"]:
+        return top_result
+    failed = [result["unit"] for result in unit_results if not (build_dir / result["unit"]
+                                                               / "netlist.v").exists()]
+    if failed:
+        top_result["error"] = f"no netlist for {', '.join(failed)}"
+        return top_result
+    top_dir = build_dir / TOP
+    names = [result["unit"] for result in unit_results]
+    log(f"{TOP}: timing of the linked netlists started")
+    start = time.monotonic()
+    error = time_netlists(TOP, top_dir, source_dir, libraries,
+                          [build_dir / name / "macros.txt" for name in names],
+                          [build_dir / name / "netlist.v" for name in names]
+                          + [top_dir / "netlist.v"], timeout)
+    top_result["memory"] = max(filter(None, [top_result["memory"],
+                                             peak_memory_gb(top_dir / "sta.log")]), default=None)
+    if error:
+        top_result["error"] = error
+        log(f"{TOP}: {error}")
+        return top_result
+    log(f"{TOP}: timing done in {time.monotonic() - start:.0f} s, "
+        f"peak {top_result['memory']:.1f} GB")
+    top_result["cells"] += sum(result["cells"] or 0 for result in unit_results)
+    top_result["area"] += sum(result["area"] or 0 for result in unit_results)
+    return finish_timing(top_result, top_dir)
+
+
+def table(results, commit, build):
+    lines = [f"Synthesis on ASAP7 RVT slow corner, clk {CORE_PERIOD_PS} ps, "
+             f"{build} build, commit {commit}",
              "",
-             f"{'Unit':<18}{'Cells':>10}{'Area (um2)':>12}{'WNS (ps)':>10}{'TNS (ps)':>12}  Result",
-             "-" * 72]
+             f"{'Unit':<18}{'Cells':>10}{'Area (um2)':>12}{'WNS (ps)':>10}{'TNS (ps)':>12}"
+             f"{'Mem (GB)':>10}  Result, worst path",
+             "-" * 100]
     for result in results:
+        memory = f"{result['memory']:.1f}" if result["memory"] else "-"
         if result["error"]:
-            lines.append(f"{result['unit']:<18}{'-':>10}{'-':>12}{'-':>10}{'-':>12}"
+            lines.append(f"{result['unit']:<18}{'-':>10}{'-':>12}{'-':>10}{'-':>12}{memory:>10}"
                          f"  FAIL ({result['error']})")
             continue
         verdict = "pass" if result["worst"] >= 0 else "FAIL"
         lines.append(f"{result['unit']:<18}{result['cells']:>10}{result['area']:>12.0f}"
-                     f"{result['worst']:>10.0f}{result['total']:>12.0f}  {verdict}")
+                     f"{result['worst']:>10.0f}{result['total']:>12.0f}{memory:>10}"
+                     f"  {verdict}, {result['path']}")
     return "\n".join(lines)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/synth")
+    parser.add_argument("--config", choices=sorted(BUILDS), default="full",
+                        help="shipped build to measure")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=2400,
+    parser.add_argument("--timeout", type=int, default=3600,
                         help="limit in seconds for each synthesis or timing step")
-    parser.add_argument("--top-timeout", type=int, default=1800,
-                        help="limit in seconds for each step of the full build")
-    parser.add_argument("--units", nargs="*", help="run only these units")
+    parser.add_argument("--units", nargs="*", help="run only these units, without the top")
     parser.add_argument("--sta-only", action="store_true",
                         help="time the netlists of the last run again")
-    parser.add_argument("--no-top", action="store_true", help="leave out the full build")
     args = parser.parse_args()
 
-    build_dir = (REPO_DIR / args.build).resolve()
+    build_dir = (REPO_DIR / args.build / args.config).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     try:
         if args.sta_only:
@@ -353,21 +308,25 @@ def main():
     except (RuntimeError, OSError, subprocess.CalledProcessError) as exc:
         log(f"cannot start: {exc}")
         return 1
-    log(f"measuring commit {commit}")
+    params = BUILDS[args.config]
+    log(f"measuring the {args.config} build ({params or 'default parameters'}) "
+        f"at commit {commit}")
 
-    # Start the full build first, since it takes longest
-    jobs = [] if args.no_top else [TOP]
-    jobs += [unit for unit in UNITS if not args.units or unit[0] in args.units]
-    if args.units:
-        jobs = [unit for unit in jobs if unit[0] in args.units]
+    # Synthesize the units and the top around them
+    names = [name for _, name in UNITS if not args.units or name in args.units]
+    with_top = not args.units
+    jobs = names + ([TOP] if with_top else [])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_unit, unit, params, build_dir, source_dir, libraries,
-                               args.top_timeout if unit == TOP[0] else args.timeout,
-                               args.sta_only)
-                   for unit, params in jobs]
+        futures = [pool.submit(run_unit, name, build_dir, source_dir, params, libraries,
+                               args.timeout, args.sta_only) for name in jobs]
         results = [future.result() for future in futures]
 
-    summary = table(results, commit)
+    # Time the top from the unit netlists
+    if with_top:
+        results[-1] = run_top(results[-1], results[:-1], build_dir, source_dir, libraries,
+                              args.timeout)
+
+    summary = table(results, commit, args.config)
     (build_dir / "summary.txt").write_text(summary + "\n")
     print(summary, flush=True)
     failed = [result for result in results if result["error"] or result["worst"] < 0]

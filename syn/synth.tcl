@@ -1,18 +1,19 @@
-# Synthesis of one unit to the ASAP7 slow-corner cells
+# Synthesis of one unit of the top, or of the top around its units
 
 yosys -import
 
-set top        $::env(SFR_SYN_TOP)
+set unit       $::env(SFR_SYN_UNIT)
+set units      $::env(SFR_SYN_UNITS)
 set filelist   $::env(SFR_SYN_FILELIST)
 set out_dir    $::env(SFR_SYN_OUT)
 set period_ps  $::env(SFR_SYN_PERIOD_PS)
 set lib_files  $::env(SFR_SYN_LIBS)
 set dff_lib    $::env(SFR_SYN_DFF_LIB)
+set syn_dir    $::env(SFR_SYN_DIR)
 set flow_home  $::env(FLOW_HOME)
 
 set param_args {}
-set params [expr {[info exists ::env(SFR_SYN_PARAMS)] ? $::env(SFR_SYN_PARAMS) : ""}]
-foreach setting [split [string trim $params]] {
+foreach setting [split [string trim $::env(SFR_SYN_PARAMS)]] {
   if {$setting ne ""} {
     lappend param_args -G $setting
   }
@@ -28,27 +29,84 @@ foreach lib $lib_files {
   lappend liberty_args -liberty $lib
 }
 
+proc module_list {pattern} {
+  return [split [string trim [tee -q -s result.string select -list-mod $pattern]] "\n"]
+}
+
 # Standard cells as black boxes, so checks know their pin directions
 read_liberty -overwrite -setattr liberty_cell -lib {*}$lib_files
 
-# Elaborate with hierarchy kept so every RAM instance gets its own module
-read_slang -f $filelist --top $top --keep-hierarchy -D SYNTHESIS \
+# Elaborate the whole top at the build's parameters, one module per instance
+read_slang -f $filelist --top sfr_top --keep-hierarchy -D SYNTHESIS \
   --ignore-assertions {*}$param_args
 setattr -unset init
 
-# Turn the RAM stubs into black boxes, one per parameter set
-set ram_modules [tee -q -s result.string select -list-mod =sfr_ram_1r1w*]
-foreach module [split [string trim $ram_modules] "\n"] {
-  if {$module ne ""} {
-    blackbox =$module
+# Give the units plain names, then keep either one unit or the top around them
+foreach {instance type} $units {
+  yosys rename "${type}\$sfr_top.${instance}" $type
+}
+if {$unit eq "sfr_top"} {
+  foreach {instance type} $units {
+    blackbox $type
   }
 }
-hierarchy -check -top $top
-tee -q -o $out_dir/rams.txt select -list-mod =sfr_ram_1r1w*
+hierarchy -top $unit
+
+# Map each RAM wrapper's array and its first read register to a macro. The
+# other read stages, and any logic between them, stay in the netlist.
+set wrappers [module_list =sfr_ram_1r1w*]
+set macros {}
+if {[llength $wrappers] > 0} {
+  yosys proc sfr_ram_1r1w*
+  opt_clean sfr_ram_1r1w*
+  memory_collect sfr_ram_1r1w*
+  memory_map {sfr_ram_1r1w*/t:$mem_v2} {sfr_ram_1r1w*/mem} %d
+  opt -full sfr_ram_1r1w*
+  memory_dff sfr_ram_1r1w*
+  opt_clean sfr_ram_1r1w*
+  techmap -map $syn_dir/ram_map.v {sfr_ram_1r1w*/t:$mem_v2}
+  select -assert-none {sfr_ram_1r1w*/t:$mem_v2}
+  select -assert-count [llength $wrappers] {sfr_ram_1r1w*/t:sfr_ram_macro}
+
+  # Name each macro by its depth and width
+  foreach module $wrappers {
+    set depth [rtlil::get_param -uint $module mem DEPTH]
+    set width [rtlil::get_param -uint $module mem WIDTH]
+    set abits [rtlil::get_param -uint $module mem ABITS]
+    set name "sfr_ram_${depth}x${width}"
+    dict set macros $name [list $depth $width $abits]
+    set pattern [string map {[ ? ] ?} $module]
+    chtype -set $name "$pattern/mem"
+    setparam -unset DEPTH -unset WIDTH -unset ABITS "$pattern/mem"
+  }
+}
+
+# Declare the macros as black boxes and list them for their timing models
+set declarations [open $out_dir/macros.v w]
+set listing [open $out_dir/macros.txt w]
+dict for {name shape} $macros {
+  lassign $shape depth width abits
+  puts $listing "$name $depth $width $abits"
+  puts $declarations "module $name (clk, we_in, waddr_in, wd_in, ce_in, raddr_in, rd_out);"
+  puts $declarations "  input clk;"
+  puts $declarations "  input we_in;"
+  puts $declarations "  input \[[expr {$abits - 1}]:0\] waddr_in;"
+  puts $declarations "  input \[[expr {$width - 1}]:0\] wd_in;"
+  puts $declarations "  input ce_in;"
+  puts $declarations "  input \[[expr {$abits - 1}]:0\] raddr_in;"
+  puts $declarations "  output \[[expr {$width - 1}]:0\] rd_out;"
+  puts $declarations "endmodule"
+}
+close $listing
+close $declarations
+if {[dict size $macros] > 0} {
+  read_verilog -lib $out_dir/macros.v
+}
+hierarchy -check -top $unit
 
 # Generic synthesis with Booth multipliers and fast carry chains. The generic
 # ABC pass is skipped because the Liberty mapping below does the real work.
-synth -top $top -flatten -booth -noabc -run :fine
+synth -top $unit -flatten -booth -noabc -run :fine
 
 # List arrays left outside the RAM wrapper, which become flip-flops
 set memory_report [open $out_dir/memories.txt w]
@@ -64,7 +122,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   puts $memory_report "$cell $depth x $width = [expr {$width * $depth}] bits"
 }
 close $memory_report
-synth -top $top -flatten -booth -noabc -run fine: \
+synth -top $unit -flatten -booth -noabc -run fine: \
   -extra-map $flow_home/platforms/common/lcu_kogge_stone.v
 opt -purge
 
@@ -78,7 +136,15 @@ yosys rename -wire {t:$_*DFF*}
 dfflibmap -liberty $dff_lib {*}$dont_use_args
 opt
 setundef -zero
-abc -D $period_ps {*}$liberty_args {*}$dont_use_args -constr $out_dir/abc.constr
+# Map with the mapper's default delay script less its SAT sweep (&fraig -x),
+# which did not finish in 25 minutes on the Booth multipliers of the CFAR
+# thresholds once their adders are Kogge-Stone trees
+set abc_steps [list strash scorr dc2 dretime "retime -o -D $period_ps" strash \
+  "&get -n" "&dch -f" "&nf -D $period_ps" "&put" buffer "upsize -D $period_ps" \
+  "dnsize -D $period_ps" "stime -p"]
+set abc_script "+[string map {{ } ,} [join $abc_steps {;}]]"
+abc -D $period_ps -script $abc_script {*}$liberty_args {*}$dont_use_args \
+  -constr $out_dir/abc.constr
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -87,8 +153,3 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 tee -o $out_dir/check.txt check -mapped
 tee -o $out_dir/stat.txt stat {*}$liberty_args
 write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
-
-# Write the RAM interfaces, from which their timing models are made
-select =sfr_ram_1r1w*
-write_verilog -noattr -blackboxes -selected $out_dir/rams.v
-select -clear
