@@ -216,9 +216,24 @@ def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
     return finish_timing(result, unit_dir)
 
 
+def group_failures(unit_dir):
+    # Fold bit and flip-flop suffixes so each failing path shape is one line
+    groups = {}
+    for line in (unit_dir / "failing_paths.txt").read_text().splitlines():
+        slack, path = line.split(None, 1)
+        shape = re.sub(r"\$_\w+_(?=/)", "", re.sub(r"\[\d+\]", "[]", path))
+        worst, count = groups.get(shape, (float(slack), 0))
+        groups[shape] = (min(worst, float(slack)), count + 1)
+    lines = [f"{worst:8.1f} {count:6d}  {shape}"
+             for shape, (worst, count) in sorted(groups.items(), key=lambda item: item[1][0])]
+    (unit_dir / "failing_groups.txt").write_text("".join(line + "\n" for line in lines))
+    return len(groups)
+
+
 def finish_timing(result, unit_dir):
     try:
         result["worst"], result["total"], _, result["path"] = parse_timing(unit_dir)
+        group_failures(unit_dir)
     except (OSError, KeyError, ValueError, IndexError) as exc:
         result["error"] = f"unreadable timing: {exc}"
         log(f"{result['unit']}: {result['error']}")
@@ -232,17 +247,16 @@ def finish_timing(result, unit_dir):
     return result
 
 
-def run_top(top_result, unit_results, build_dir, source_dir, libraries, timeout):
+def run_top(top_result, build_dir, source_dir, libraries, timeout):
     # Link the top's own netlist with every unit netlist and time it whole
     if top_result["error"]:
         return top_result
-    failed = [result["unit"] for result in unit_results if not (build_dir / result["unit"]
-                                                               / "netlist.v").exists()]
+    names = [name for _, name in UNITS]
+    failed = [name for name in names if not (build_dir / name / "netlist.v").exists()]
     if failed:
         top_result["error"] = f"no netlist for {', '.join(failed)}"
         return top_result
     top_dir = build_dir / TOP
-    names = [result["unit"] for result in unit_results]
     log(f"{TOP}: timing of the linked netlists started")
     start = time.monotonic()
     error = time_netlists(TOP, top_dir, source_dir, libraries,
@@ -257,8 +271,10 @@ def run_top(top_result, unit_results, build_dir, source_dir, libraries, timeout)
         return top_result
     log(f"{TOP}: timing done in {time.monotonic() - start:.0f} s, "
         f"peak {top_result['memory']:.1f} GB")
-    top_result["cells"] += sum(result["cells"] or 0 for result in unit_results)
-    top_result["area"] += sum(result["area"] or 0 for result in unit_results)
+    for name in names:
+        cells, area = parse_results(build_dir / name)
+        top_result["cells"] += cells
+        top_result["area"] += area
     return finish_timing(top_result, top_dir)
 
 
@@ -290,7 +306,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600,
                         help="limit in seconds for each synthesis or timing step")
-    parser.add_argument("--units", nargs="*", help="run only these units, without the top")
+    parser.add_argument("--units", nargs="*",
+                        help="run only these units, and the top only if it is named")
     parser.add_argument("--sta-only", action="store_true",
                         help="time the netlists of the last run again")
     args = parser.parse_args()
@@ -314,7 +331,7 @@ def main():
 
     # Synthesize the units and the top around them
     names = [name for _, name in UNITS if not args.units or name in args.units]
-    with_top = not args.units
+    with_top = not args.units or TOP in args.units
     jobs = names + ([TOP] if with_top else [])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_unit, name, build_dir, source_dir, params, libraries,
@@ -323,8 +340,7 @@ def main():
 
     # Time the top from the unit netlists
     if with_top:
-        results[-1] = run_top(results[-1], results[:-1], build_dir, source_dir, libraries,
-                              args.timeout)
+        results[-1] = run_top(results[-1], build_dir, source_dir, libraries, args.timeout)
 
     summary = table(results, commit, args.config)
     (build_dir / "summary.txt").write_text(summary + "\n")

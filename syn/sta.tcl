@@ -26,9 +26,17 @@ puts $report "total_negative_slack_ps [format %.1f $total]"
 puts $report "instances [llength [get_cells -hierarchical *]]"
 close $report
 
-# List the worst endpoints, one line each
+# List the worst endpoints, one line each, and every failing endpoint
 set summary [open $out_dir/worst_paths.txt w]
 foreach path_end [find_timing_paths -path_delay max -group_path_count 40 -sort_by_slack] {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  puts $summary "[format %8.1f [get_property $path_end slack]]  $start -> $end"
+}
+close $summary
+set summary [open $out_dir/failing_paths.txt w]
+foreach path_end [find_timing_paths -path_delay max -group_path_count 100000 -slack_max 0 \
+                    -sort_by_slack] {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
   puts $summary "[format %8.1f [get_property $path_end slack]]  $start -> $end"

@@ -29,8 +29,15 @@ foreach lib $lib_files {
   lappend liberty_args -liberty $lib
 }
 
+# Names of the modules that match, without the warning of an empty match
 proc module_list {pattern} {
-  return [split [string trim [tee -q -s result.string select -list-mod $pattern]] "\n"]
+  set names {}
+  foreach line [split [tee -q -s result.string select -list-mod $pattern] "\n"] {
+    if {$line ne "" && ![string match "Warning:*" $line]} {
+      lappend names [string trim $line]
+    }
+  }
+  return $names
 }
 
 # Standard cells as black boxes, so checks know their pin directions
@@ -111,7 +118,7 @@ synth -top $unit -flatten -booth -noabc -run :fine
 # List arrays left outside the RAM wrapper, which become flip-flops
 set memory_report [open $out_dir/memories.txt w]
 foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v2]] "\n"] {
-  if {$path eq ""} {
+  if {$path eq "" || [string match "Warning:*" $path]} {
     continue
   }
   set slash [string first "/" $path]
