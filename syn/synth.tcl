@@ -51,6 +51,7 @@ setattr -unset init
 # Give the units plain names, then keep either one unit or the top around them
 foreach {instance type} $units {
   yosys rename "${type}\$sfr_top.${instance}" $type
+  chtype -set $type sfr_top/$instance
 }
 if {$unit eq "sfr_top"} {
   foreach {instance type} $units {
