@@ -980,20 +980,29 @@ Limits
 Synthesis
 ---------
 
-``make synth`` maps each unit and the full build to the ASAP7 standard cells
-of the OpenROAD flow and times the netlists with OpenSTA against the 2.35 ns
-core clock. It is run by hand before layout and is not part of CI. The target
-exits with an error if any run misses timing or cannot finish, and it prints
-the reason in the table.
+``make synth`` maps the full build to the ASAP7 standard cells of the
+OpenROAD flow and times it with OpenSTA against the 2.35 ns core clock.
+``make synth-reduced`` does the same for the reduced build. Both are run by
+hand before layout and are not part of CI. A target exits with an error if a
+run misses timing or cannot finish, and it prints the reason in its table.
+Use ``JOBS=2`` on a shared machine.
 
 Method
 ~~~~~~
 
 The run measures the committed ``HEAD``. It unpacks ``git archive HEAD rtl``
-into ``build/synth/src`` so that edits in your work tree are not picked up,
-and it records the commit in ``build/synth/commit.txt``. Each unit is
-elaborated by ``read_slang`` at the full-build parameters (``sfr_fft`` with
-``MAX_LOG2`` of 10) and flattened.
+into ``build/synth/<build>/src`` so that edits in your work tree are not
+picked up, and it records the commit in ``commit.txt`` beside it.
+
+The design is synthesized by hierarchy, because a flat full-size top was
+still in synthesis after 30 minutes. Every run elaborates the whole
+``sfr_top`` with ``read_slang`` at the build's parameters, so each unit sees
+exactly the parameters that the top passes it. A unit run then keeps one
+unit instance (``u_range`` becomes module ``sfr_range``) and flattens
+everything below it. The run of ``sfr_top`` keeps the top's own logic and
+turns the units into black boxes. The top is then timed by linking its
+netlist with the ten unit netlists in one OpenSTA session, so every path
+that crosses a unit boundary is timed in full.
 
 .. list-table:: Synthesis and timing settings
    :header-rows: 1
@@ -1003,44 +1012,99 @@ elaborated by ``read_slang`` at the full-build parameters (``sfr_fft`` with
    * - Cells
      - ASAP7 RVT NLDM libraries of the slow corner (SS, 0.63 V, 100 C) that
        the platform's ``config.mk`` names, with its ``dont_use`` list
+   * - Generic synthesis
+     - ``synth -booth -noabc`` with the flow's Kogge-Stone carry map
    * - Mapping
-     - ``synth -booth`` with the flow's Kogge-Stone carry map, ``dfflibmap``,
-       then ``abc -D 2350`` against the Liberty files
+     - ``dfflibmap``, then ``abc`` with the mapper's default delay script at
+       2,350 ps less its SAT sweep ``&fraig -x``
    * - Clocks
      - ``clk`` 2,350 ps, ``pclk`` 10,000 ps, asynchronous to each other
    * - Ports
-     - Input and output delays of 30 % of the period of the port's clock,
-       ``BUFx2`` drive, 3.898 fF load
+     - Separate minimum and maximum input and output delays per class of
+       port, listed below, ``BUFx2`` drive, 3.898 fF load
    * - Resets
      - ``rst_n`` and ``presetn`` are false paths and recovery and removal
        checks are off, because the reset tree is buffered only in layout
    * - Wires
-     - No wire load and no placement, with ideal clocks
+     - No wire load, no placement and no buffering after mapping, with
+       ideal clocks
 
-Every ``sfr_ram_1r1w`` is replaced by the stub ``syn/sfr_ram_1r1w_stub.sv``
-and each instance is turned into its own black box after elaboration. The
-stub does not carry the ``(* blackbox *)`` attribute, because ``read_slang``
-then keeps a single module with the default widths and the hierarchy pass
-cuts the ports of every other instance. The run fails if it sees such a
-resized port. For timing, each black box gets a Liberty cell that is written
-at run time into ``build/synth/<unit>/rams.lib``. Its outputs are launched by
-``clk`` with zero delay and a 20 ps slew, and its inputs are captured by
-``clk`` with zero setup and a 1 fF load. Paths therefore start and end at the
-RAM pins as they would at flip-flops. The access time and setup time of a
-real macro are not included, so paths into and out of the RAMs are
-optimistic by those amounts. The wrapper's output register is inside the
-black box.
+The SAT sweep is left out because it did not finish in 25 minutes on the
+two Booth multipliers of the CFAR thresholds in ``sfr_detect_cfar`` once
+their adders are Kogge-Stone trees, while the rest of the script maps all of
+``sfr_detect`` in under a minute. This is why detection never finished
+synthesis before. The layout flow maps with its own script and does not run
+this step.
+
+.. list-table:: Port delays (``syn/constraints.sdc``)
+   :header-rows: 1
+
+   * - Ports
+     - Input max / min (ps)
+     - Output max / min (ps)
+     - Reason
+   * - ``s_axis_*``, ``m_axi_*``, ``irq_*``
+     - 705 / 50
+     - 705 / 0
+     - The link receivers and the interconnect register their side. 30 % of
+       the period covers their clock-to-output and a route across the SoC.
+       The minimum is a flip-flop with no wire and a receiver with no hold
+       time
+   * - APB on ``pclk``
+     - 3,000 / 100
+     - 3,000 / 0
+     - The host's APB bridge registers its outputs and samples its inputs,
+       with the same 30 % share of the 10 ns period
+   * - Unit ports, when a unit is timed alone
+     - 705 / 50
+     - 705 / 0
+     - Each side of a unit boundary may use 30 % of the period. The run of
+       the top times these paths in full
+
+RAM macros
+~~~~~~~~~~
+
+Every ``sfr_ram_1r1w`` is synthesized from its own RTL. The script maps the
+wrapper's array, with the first read register merged into its read port, to
+a black-box macro named by depth and width (``sfr_ram_512x32``), and it fails
+if any wrapper is left without one. The wrapper's second read stage, and any
+logic that is placed before it, stay in the netlist as flip-flops and gates,
+so the macro's output register is the first stage of the read latency of
+two. ``syn/gen_ram_lib.py`` writes a Liberty cell for each macro at run time
+with the figures of the platform's fakeram7 macros:
+
+.. list-table:: Macro timing (``syn/gen_ram_lib.py``)
+   :header-rows: 1
+
+   * - Pins
+     - Figure
+   * - ``clk`` to ``rd_out``
+     - 218 ps, output slew 9 ps at 5 fF to 227 ps at 500 fF
+   * - ``we_in``, ``waddr_in``, ``wd_in``, ``ce_in``, ``raddr_in``
+     - Setup 50 ps and hold 50 ps to ``clk``, 5 fF each
+   * - ``clk``
+     - 25 fF
+
+Because the macros are black boxes to the mapper, it sees a net that drives
+many macro pins as a single light load and does not buffer it. Such nets
+show up with slews of several nanoseconds until layout buffers them, so read
+any failing path that ends in a long transition on a macro pin as a fanout
+to be buffered (layout) or registered close to the macros (RTL).
 
 Arrays that are not behind the RAM wrapper become flip-flops. Each run lists
-them in ``build/synth/<unit>/memories.txt``. Note that the layout flow refuses
-a memory over 4,096 bits, so every array in that list above this size must
-move behind the wrapper or be written as registers before ``make pnr`` can
-take the unit.
+them in ``memories.txt``. Note that the layout flow refuses a memory over
+4,096 bits, so every array in that list above this size must move behind the
+wrapper or be written as registers before ``make pnr`` can take the unit.
 
 Outputs
 ~~~~~~~
 
-.. list-table:: Files in ``build/synth/<unit>``
+Each run writes ``build/synth/<build>/summary.txt``, a table of cells, area,
+worst and total negative slack, peak memory and the worst path of every unit
+and of the top. The top's cell count is the sum of the unit netlists and its
+own logic.
+
+.. list-table:: Files in ``build/synth/<build>/<unit>``
    :header-rows: 1
 
    * - File
@@ -1050,114 +1114,126 @@ Outputs
    * - ``timing.txt``
      - Worst negative slack and total negative slack in ps
    * - ``worst_paths.txt``
-     - The ten worst endpoints, one line each
+     - The 40 worst endpoints, one line each
+   * - ``failing_paths.txt``, ``failing_groups.txt``
+     - Every failing endpoint, and the same folded over bit indices with
+       the count of endpoints in each group
    * - ``paths.txt``
-     - The ten worst paths in full
+     - The 20 worst paths in full
+   * - ``ram_paths.txt``
+     - Paths from a macro's read data into a macro's inputs within one cycle
    * - ``drv.txt``
      - Slew, capacitance and fanout violations
    * - ``memories.txt``
      - Arrays mapped to flip-flops
-   * - ``ram_names.txt``
-     - Black box names and the RAM instances they stand for
+   * - ``macros.txt``, ``rams.lib``
+     - The macros of the run and their Liberty cells
+   * - ``yosys.time``, ``sta.time``
+     - Run time and peak memory
 
 To time the netlists of the last run again without synthesis, run
-``python3 syn/run_synth.py --sta-only``.
+``python3 syn/run_synth.py --config full --sta-only``.
 
 Results
 ~~~~~~~
 
-The figures below were measured by ``make synth`` (synthesis at commit
-``d86d113``) and timed again with ``--sta-only`` after the RAM name handling
-was fixed. ``sfr_ctrl`` was measured separately at commit ``503e561``,
-because its submodules were not yet in the file list at ``d86d113``. Area
-excludes the RAM black boxes. Total negative slack was zero in every unit
-that finished.
+The figures below were measured by ``make synth`` on the RTL of commit
+``8233eff``. The units ``sfr_ctrl``, ``sfr_sched`` and ``sfr_fabric`` and the
+top's own logic were synthesized again at later commits that changed only
+the scripts in ``syn/``. Area excludes the RAM macros. The slack of a unit
+timed alone includes the 705 ps port budgets, and the slack of ``sfr_top``
+is that of the linked netlists.
 
-.. list-table:: Synthesis results at 2,350 ps, slow corner (``make synth``)
+.. list-table:: Full build at 2,350 ps, slow corner (``make synth``)
    :header-rows: 1
 
    * - Unit
      - Cells
      - Area (um\ :sup:`2`)
      - Worst slack (ps)
-     - Result
-   * - ``sfr_fft``
-     - 150,425
-     - 21,645
-     - 745
-     - pass
+     - Worst path
    * - ``sfr_range``
-     - 325,691
-     - 47,671
-     - 748
-     - pass
-   * - ``sfr_ingest``
-     - 95,574
-     - 14,401
-     - 130
-     - pass
-   * - ``sfr_cube_writer``
-     - 63,903
-     - 9,230
-     - 457
-     - pass
+     - 322,289
+     - 47,600
+     - 657
+     - Twiddle ROM register to the product register of the first twiddle
+       multiply (``g_stage[2]``)
    * - ``sfr_doppler``
-     - 282,720
-     - 40,387
-     - 350
-     - pass
-   * - ``sfr_detect``
-     - not finished
-     -
-     -
-     -
+     - 283,009
+     - 41,198
+     - -187
+     - ``u_feed`` beat register to the read address of the 64 tile-buffer
+       macros
    * - ``sfr_angle``
-     - 253,617
-     - 37,158
+     - 252,816
+     - 37,300
      - 681
-     - pass
-   * - ``sfr_output``
-     - 14,743
-     - 2,196
-     - 441
-     - pass
-   * - ``sfr_fabric``
-     - 20,587
-     - 2,910
-     - 518
-     - pass
-   * - ``sfr_sched``
-     - 29,673
-     - 4,073
-     - 562
-     - pass
+     - Twiddle ROM register to the product register of the azimuth FFT's
+       first twiddle multiply
+   * - ``sfr_detect``
+     - 93,054
+     - 13,493
+     - -252
+     - ``sched_slot_epoch`` input to the free count of a cell queue
+       (``push_line_queue_free``)
+   * - ``sfr_ingest``
+     - 96,298
+     - 14,700
+     - 223
+     - ``sched_range_dispatch`` input to a channel-chirp push register
+   * - ``sfr_cube_writer``
+     - 64,401
+     - 9,660
+     - 333
+     - ``sched_slot_epoch`` input to ``u_reader.quarter_three_q``
    * - ``sfr_ctrl``
-     - 52,834
-     - 7,724
-     - 573
-     - pass
+     - 52,912
+     - 7,732
+     - 555
+     - ``ingest_frame_accept`` input to a head counter
+   * - ``sfr_sched``
+     - 29,147
+     - 4,120
+     - 586
+     - ``detect_sched_cell`` input to the angle round robin's turn room
+   * - ``sfr_fabric``
+     - 20,673
+     - 2,918
+     - 428
+     - ``ctrl_sup`` input to a port's window end
+   * - ``sfr_output``
+     - 14,472
+     - 2,298
+     - 372
+     - ``fabric_output_bresp_valid`` input to a ring write pointer
    * - ``sfr_top``
-     - not run
-     -
-     -
-     -
+     - 1,229,171
+     - 180,992
+     - -187
+     - The same Doppler tile-buffer read address
 
-The synthesis of ``sfr_detect`` had not left its Liberty mapping step after
-more than 25 minutes when these figures were taken, so it has no result yet. The full
-build ``sfr_top`` was not run. Its units alone took about 55 minutes of
-synthesis on two shared cores, well past the 20 minutes allowed for it, so
-only the per-unit figures stand.
+In the linked top only the Doppler tile-buffer read address fails (384
+endpoints, total -37,356 ps). It is a logic depth of 435 ps followed by one
+inverter that drives the address pins of all 64 tile-buffer macros (320 fF),
+which takes 2,052 ps unbuffered. Layout buffers this net, so the path is
+expected to pass there, but it has not been shown by a run. The detection
+paths that fail in the unit run start at the ``sched_slot_epoch`` input,
+which is a scheduler register in the top. There every detection path passes,
+the least with 96 ps from a line buffer's ``front_q`` to a cell queue's free
+count, and that is the least slack of any other path in the top.
+The least slack across a unit boundary is 435 ps, from the ingest job
+counter to a drop counter of ``sfr_ctrl``. No path runs from a macro's read
+data to a macro's input within one cycle in any unit or in the top, because
+every wrapper has a read latency of two.
 
-No unit misses the clock at this stage. The tightest unit is ``sfr_ingest``
-(130 ps), on the path from the ``sched_range_dispatch`` input to the per-head
-buffer write pointer ``buf_wr_q``. The worst ``sfr_doppler`` paths run from
-``u_writer.ctx_q`` through about 20 gates to the ``doppler_fabric_req``
-output, which is not registered at the unit boundary. These margins exclude
-RAM access time, wires and the reset tree, so they must be read as estimates
-of logic depth only. Slew violations in ``drv.txt`` come from unbuffered
-reset nets and high-fanout nets that the layout flow repairs.
-
-Flip-flop arrays in two units exceed the flow's 4,096-bit memory limit and
-must be resolved before layout: the four ``g_head[*].u_head.meta_q`` arrays of
-``sfr_ingest`` (64 x 71) and ``u_writer.u_beats.mem_q`` of ``sfr_doppler``
-(32 x 266).
+Every multiply has a register on each operand, or a constant operand, and
+two register stages after it (the product register and one more) before its
+result is used. The multiplies are the window multiplies of the range
+pipelines, the Doppler feed and ingest's taper, the FFT twiddle products,
+the Doppler and angle squares, the angle calibration products, the CFAR
+thresholds, the address products of the cube writer, the Doppler engine and
+the angle gather, and the round robin quanta. One operand of the angle
+gather's tile offset (``tile_samples``) is a shift of two registers rather
+than a register, so that stage holds a shift and a multiply. The least
+slack of any multiply in the top is 408 ps, on the CFAR range threshold
+product (``u_cfar.s5_range_prod_q``).
