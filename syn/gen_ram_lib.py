@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write a Liberty timing model for each RAM macro that synthesis found."""
+"""Write a Liberty timing model and a LEF abstract for each RAM macro that synthesis found."""
 
 import argparse
 import sys
@@ -18,6 +18,9 @@ LOAD_INDEX_FF = (5.0, 500.0)
 OUTPUT_SLEW_PS = (9.0, 227.0)
 MAX_LOAD_FF = 500.0
 MIN_PERIOD_PS = 157.0
+
+# Abstract of a macro, only so that the buffering step can link it
+PIN_PITCH_UM = 0.048
 
 
 def header(name):
@@ -135,10 +138,30 @@ def cell(name, depth, width, address_width):
     return lines
 
 
+def abstract(name, width, address_width):
+    pins = [("clk", "INPUT"), ("we_in", "INPUT"), ("ce_in", "INPUT")]
+    for bus, bits, direction in (("waddr_in", address_width, "INPUT"),
+                                 ("raddr_in", address_width, "INPUT"),
+                                 ("wd_in", width, "INPUT"), ("rd_out", width, "OUTPUT")):
+        pins += [(f"{bus}[{bit}]", direction) for bit in range(bits)]
+    height = len(pins) * PIN_PITCH_UM
+    lines = [f"MACRO {name}", "  CLASS BLOCK ;", "  ORIGIN 0 0 ;",
+             f"  SIZE 10.000 BY {height:.3f} ;"]
+    for index, (pin, direction) in enumerate(pins):
+        low = index * PIN_PITCH_UM
+        lines += [f"  PIN {pin}", f"    DIRECTION {direction} ;", "    USE SIGNAL ;",
+                  "    PORT", "      LAYER M4 ;",
+                  f"      RECT 0.000 {low:.3f} 0.024 {low + 0.024:.3f} ;",
+                  "    END", f"  END {pin}"]
+    lines.append(f"END {name}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("macros", type=Path, help="lines of name, depth, width and address bits")
-    parser.add_argument("output", type=Path)
+    parser.add_argument("output", type=Path, help="Liberty file")
+    parser.add_argument("--lef", type=Path, help="LEF file of the abstracts")
     args = parser.parse_args()
 
     # Read every macro list given by the synthesis runs
@@ -160,6 +183,16 @@ def main():
     text.append("}")
     args.output.write_text("\n".join(text) + "\n")
     print(f"gen_ram_lib: {len(macros)} macro cells written to {args.output}")
+
+    # Write the abstracts for the buffering step
+    if args.lef:
+        text = ["VERSION 5.8 ;", "BUSBITCHARS \"[]\" ;", "DIVIDERCHAR \"/\" ;"]
+        for name in sorted(macros):
+            depth, width, address_width = macros[name]
+            text += abstract(name, width, address_width)
+        text.append("END LIBRARY")
+        args.lef.write_text("\n".join(text) + "\n")
+        print(f"gen_ram_lib: {len(macros)} abstracts written to {args.lef}")
     return 0
 
 

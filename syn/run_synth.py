@@ -152,16 +152,25 @@ def parse_timing(unit_dir):
             int(timing["instances"]), path)
 
 
-def time_netlists(unit, unit_dir, source_dir, libraries, macro_lists, netlists, timeout):
-    # Write the RAM macros' timing models, then time
+def time_netlists(unit, unit_dir, source_dir, libraries, macro_lists, netlists, timeout,
+                  buffer=False):
+    # Write the RAM macros' timing models and abstracts
     macros = unit_dir / "macros_all.txt"
     macros.write_text("".join(path.read_text() for path in macro_lists))
     ram_library = unit_dir / "rams.lib"
-    error = run([sys.executable, str(SYN_DIR / "gen_ram_lib.py"), str(macros), str(ram_library)],
+    error = run([sys.executable, str(SYN_DIR / "gen_ram_lib.py"), str(macros), str(ram_library),
+                 "--lef", str(unit_dir / "rams.lef")],
                 source_dir, dict(os.environ), unit_dir / "gen_ram_lib.log", 60)
     if error:
         return f"RAM models {error}"
     env = unit_env(unit, unit_dir, source_dir, "", list(libraries) + [ram_library], netlists)
+
+    # Buffer the unit netlist as layout would before placement, then time
+    if buffer:
+        error = run(["openroad", "-no_init", "-no_splash", "-exit", str(SYN_DIR / "buffer.tcl")],
+                    source_dir, env, unit_dir / "buffer.log", timeout)
+        if error:
+            return f"buffering {error}"
     error = run(["sta", "-no_init", "-no_splash", "-exit", str(SYN_DIR / "sta.tcl")],
                 source_dir, env, unit_dir / "sta.log", timeout)
     if error:
@@ -206,9 +215,10 @@ def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
     if unit == TOP:
         return result
 
-    # Time the unit alone
+    # Buffer and time the unit alone
+    log(f"{unit}: buffering and timing started")
     error = time_netlists(unit, unit_dir, source_dir, libraries, [unit_dir / "macros.txt"],
-                          [unit_dir / "netlist.v"], timeout)
+                          [unit_dir / "netlist_buffered.v"], timeout, buffer=True)
     if error:
         result["error"] = error
         log(f"{unit}: {result['error']}")
@@ -252,7 +262,7 @@ def run_top(top_result, build_dir, source_dir, libraries, timeout):
     if top_result["error"]:
         return top_result
     names = [name for _, name in UNITS]
-    failed = [name for name in names if not (build_dir / name / "netlist.v").exists()]
+    failed = [name for name in names if not (build_dir / name / "netlist_buffered.v").exists()]
     if failed:
         top_result["error"] = f"no netlist for {', '.join(failed)}"
         return top_result
@@ -261,7 +271,7 @@ def run_top(top_result, build_dir, source_dir, libraries, timeout):
     start = time.monotonic()
     error = time_netlists(TOP, top_dir, source_dir, libraries,
                           [build_dir / name / "macros.txt" for name in names],
-                          [build_dir / name / "netlist.v" for name in names]
+                          [build_dir / name / "netlist_buffered.v" for name in names]
                           + [top_dir / "netlist.v"], timeout)
     top_result["memory"] = max(filter(None, [top_result["memory"],
                                              peak_memory_gb(top_dir / "sta.log")]), default=None)

@@ -145,8 +145,8 @@ dfflibmap -liberty $dff_lib {*}$dont_use_args
 opt
 setundef -zero
 # Map with the mapper's default delay script less its SAT sweep (&fraig -x),
-# which did not finish in 25 minutes on the Booth multipliers of the CFAR
-# thresholds once their adders are Kogge-Stone trees
+# which does not finish on the Booth multipliers of the CFAR thresholds once
+# their adders are Kogge-Stone trees
 set abc_steps [list strash scorr dc2 dretime "retime -o -D $period_ps" strash \
   "&get -n" "&dch -f" "&nf -D $period_ps" "&put" buffer "upsize -D $period_ps" \
   "dnsize -D $period_ps" "stime -p"]
