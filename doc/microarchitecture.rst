@@ -1000,9 +1000,11 @@ still in synthesis after 30 minutes. Every run elaborates the whole
 exactly the parameters that the top passes it. A unit run then keeps one
 unit instance (``u_range`` becomes module ``sfr_range``) and flattens
 everything below it. The run of ``sfr_top`` keeps the top's own logic and
-turns the units into black boxes. The top is then timed by linking its
-netlist with the ten unit netlists in one OpenSTA session, so every path
-that crosses a unit boundary is timed in full.
+turns the units into black boxes. Each unit netlist is buffered by
+OpenROAD's ``repair_design -pre_placement``, the gain buffering that the
+layout flow runs before placement, and then timed alone. The top is timed by
+linking its netlist with the ten buffered unit netlists in one OpenSTA
+session, so every path that crosses a unit boundary is timed in full.
 
 .. list-table:: Synthesis and timing settings
    :header-rows: 1
@@ -1025,16 +1027,19 @@ that crosses a unit boundary is timed in full.
    * - Resets
      - ``rst_n`` and ``presetn`` are false paths and recovery and removal
        checks are off, because the reset tree is buffered only in layout
+   * - Buffering
+     - ``repair_design -pre_placement`` on each unit netlist, with the
+       platform's LEF files and a LEF abstract per RAM macro
    * - Wires
-     - No wire load, no placement and no buffering after mapping, with
-       ideal clocks
+     - No wire load and no placement, with ideal clocks
 
-The SAT sweep is left out because it did not finish in 25 minutes on the
-two Booth multipliers of the CFAR thresholds in ``sfr_detect_cfar`` once
-their adders are Kogge-Stone trees, while the rest of the script maps all of
-``sfr_detect`` in under a minute. This is why detection never finished
-synthesis before. The layout flow maps with its own script and does not run
-this step.
+The SAT sweep is left out because it is why detection never finished. With
+it, ``sfr_detect`` was still in synthesis when a run's 40-minute limit ended.
+``sfr_detect_cfar`` alone did not finish the sweep in 5 minutes, but it did
+in seconds once either the Kogge-Stone carry map or its two Booth threshold
+multipliers (16 x 37 bits) were taken out. Without the sweep the whole of
+``sfr_detect`` maps in under a minute. The layout flow maps with its own
+script, which does not run this step.
 
 .. list-table:: Port delays (``syn/constraints.sdc``)
    :header-rows: 1
@@ -1085,16 +1090,20 @@ with the figures of the platform's fakeram7 macros:
    * - ``clk``
      - 25 fF
 
-Because the macros are black boxes to the mapper, it sees a net that drives
-many macro pins as a single light load and does not buffer it. Such nets
-show up with slews of several nanoseconds until layout buffers them, so read
-any failing path that ends in a long transition on a macro pin as a fanout
-to be buffered (layout) or registered close to the macros (RTL).
+Because the macros are black boxes to the mapper, it sees a net into many
+macro pins as one light load and leaves it unbuffered. The buffering step
+sees the macro pins and builds the buffer trees. Without it the read address
+of the Doppler tile buffer, one net into 64 macros, missed the clock by
+187 ps although its logic takes only 435 ps. For this step the generator
+also writes a LEF abstract per macro (``rams.lef``), which carries the pin
+names and nothing that timing depends on.
 
 Arrays that are not behind the RAM wrapper become flip-flops. Each run lists
 them in ``memories.txt``. Note that the layout flow refuses a memory over
 4,096 bits, so every array in that list above this size must move behind the
 wrapper or be written as registers before ``make pnr`` can take the unit.
+The twiddle ROMs of the last stages of the 1,024-point and 512-point FFTs
+(256 x 36 bits per lane) are listed there too.
 
 Outputs
 ~~~~~~~
@@ -1126,10 +1135,12 @@ own logic.
      - Slew, capacitance and fanout violations
    * - ``memories.txt``
      - Arrays mapped to flip-flops
-   * - ``macros.txt``, ``rams.lib``
-     - The macros of the run and their Liberty cells
-   * - ``yosys.time``, ``sta.time``
-     - Run time and peak memory
+   * - ``macros.txt``, ``rams.lib``, ``rams.lef``
+     - The macros of the run, their Liberty cells and their abstracts
+   * - ``netlist.v``, ``netlist_buffered.v``
+     - The unit netlist as mapped, and after buffering
+   * - ``yosys.time``, ``buffer.time``, ``sta.time``
+     - Run time and peak memory of each step
 
 To time the netlists of the last run again without synthesis, run
 ``python3 syn/run_synth.py --config full --sta-only``.
@@ -1137,94 +1148,114 @@ To time the netlists of the last run again without synthesis, run
 Results
 ~~~~~~~
 
-The figures below were measured by ``make synth`` on the RTL of commit
-``8233eff``. The units ``sfr_ctrl``, ``sfr_sched`` and ``sfr_fabric`` and the
-top's own logic were synthesized again at later commits that changed only
-the scripts in ``syn/``. Area excludes the RAM macros. The slack of a unit
-timed alone includes the 705 ps port budgets, and the slack of ``sfr_top``
-is that of the linked netlists.
+The figures below were measured by ``make synth``. The units were
+synthesized from the RTL of commit ``8233eff`` (``sfr_ctrl``, ``sfr_sched``,
+``sfr_fabric`` and the top's own logic at later commits that changed only
+``syn/``), then buffered and timed again with ``--sta-only`` by the scripts
+of commit ``564db36``. Cells are those of synthesis, and instances include
+the buffers. Area excludes the RAM macros and the buffers. The slack of a
+unit timed alone includes the 705 ps port budgets.
 
 .. list-table:: Full build at 2,350 ps, slow corner (``make synth``)
    :header-rows: 1
 
    * - Unit
      - Cells
+     - Instances
      - Area (um\ :sup:`2`)
      - Worst slack (ps)
      - Worst path
    * - ``sfr_range``
      - 322,289
-     - 47,600
-     - 657
-     - Twiddle ROM register to the product register of the first twiddle
+     - 343,979
+     - 47,578
+     - 410
+     - Twiddle ROM register to a product register of the first twiddle
        multiply (``g_stage[2]``)
    * - ``sfr_doppler``
      - 283,009
+     - 308,031
      - 41,198
-     - -187
-     - ``u_feed`` beat register to the read address of the 64 tile-buffer
-       macros
+     - 321
+     - ``u_writer.ctx_q`` to the ``doppler_fabric_req`` output
    * - ``sfr_angle``
      - 252,816
-     - 37,300
-     - 681
-     - Twiddle ROM register to the product register of the azimuth FFT's
-       first twiddle multiply
+     - 274,845
+     - 37,298
+     - 490
+     - Twiddle ROM register to a product register of the azimuth FFT
    * - ``sfr_detect``
      - 93,054
+     - 103,250
      - 13,493
-     - -252
-     - ``sched_slot_epoch`` input to the free count of a cell queue
+     - -374
+     - ``sched_slot_epoch`` input to a cell queue's free count
        (``push_line_queue_free``)
    * - ``sfr_ingest``
      - 96,298
-     - 14,700
-     - 223
-     - ``sched_range_dispatch`` input to a channel-chirp push register
+     - 105,757
+     - 14,682
+     - 191
+     - ``sched_range_valid`` input to a chirp counter
    * - ``sfr_cube_writer``
      - 64,401
-     - 9,660
-     - 333
-     - ``sched_slot_epoch`` input to ``u_reader.quarter_three_q``
+     - 72,793
+     - 9,664
+     - 256
+     - ``sched_slot_epoch`` input to a segment index
    * - ``sfr_ctrl``
      - 52,912
+     - 56,923
      - 7,732
-     - 555
+     - 425
      - ``ingest_frame_accept`` input to a head counter
    * - ``sfr_sched``
      - 29,147
+     - 31,092
      - 4,120
-     - 586
-     - ``detect_sched_cell`` input to the angle round robin's turn room
+     - 538
+     - ``detect_sched_cell`` input to the angle round robin's turn
    * - ``sfr_fabric``
      - 20,673
+     - 22,248
      - 2,918
-     - 428
+     - 410
      - ``ctrl_sup`` input to a port's window end
    * - ``sfr_output``
      - 14,472
+     - 16,207
      - 2,298
-     - 372
+     - 244
      - ``fabric_output_bresp_valid`` input to a ring write pointer
    * - ``sfr_top``
      - 1,229,171
+     - 1,335,225
      - 180,992
-     - -187
-     - The same Doppler tile-buffer read address
+     - -18
+     - ``u_detect`` line buffer ``front_q`` to a cell queue's free count
 
-In the linked top only the Doppler tile-buffer read address fails (384
-endpoints, total -37,356 ps). It is a logic depth of 435 ps followed by one
-inverter that drives the address pins of all 64 tile-buffer macros (320 fF),
-which takes 2,052 ps unbuffered. Layout buffers this net, so the path is
-expected to pass there, but it has not been shown by a run. The detection
-paths that fail in the unit run start at the ``sched_slot_epoch`` input,
-which is a scheduler register in the top. There every detection path passes,
-the least with 96 ps from a line buffer's ``front_q`` to a cell queue's free
-count, and that is the least slack of any other path in the top.
-The least slack across a unit boundary is 435 ps, from the ingest job
-counter to a drop counter of ``sfr_ctrl``. No path runs from a macro's read
-data to a macro's input within one cycle in any unit or in the top, because
-every wrapper has a read latency of two.
+In the linked top one endpoint fails, by 18 ps: a path of about 60 cells
+inside ``sfr_detect`` from line buffer 0's ``front_q`` to the cell queue free
+count that ``sfr_detect_push`` computes and the line buffer reads back
+(``push_line_queue_free``). The detection paths that fail when the unit is
+timed alone start at the ``sched_slot_epoch`` input, which comes from a
+scheduler register in the top, and pass there. Detection is being reworked, so this path was not changed
+and is listed as a known issue. Every path outside ``sfr_detect`` passes. No
+path runs from a macro's read data to a macro's input within one cycle in
+any unit or in the top, because every wrapper has a read latency of two.
+
+Before the buffering step, the same netlists failed in ``sfr_doppler`` and
+in the top by 187 ps (384 endpoints) on the tile buffer's read address,
+while the detection path above had 96 ps of slack. Buffering builds the read
+address tree and costs other paths up to about 250 ps where they pass
+through high-fanout nets.
+
+The reduced build was measured by ``make synth-reduced``, synthesized at
+commit ``c8a3731`` (the same RTL) and timed at commit ``564db36``. Its
+linked top (1,013,644 cells, 144 macros, 1,100,727 instances after
+buffering) meets the clock with 221 ps, on the same detection path. Timed
+alone, ``sfr_detect`` misses by 93 ps on paths from the ``sched_slot_epoch``
+input and every other unit meets the clock. The README lists its units.
 
 Every multiply has a register on each operand, or a constant operand, and
 two register stages after it (the product register and one more) before its
@@ -1234,6 +1265,8 @@ the Doppler and angle squares, the angle calibration products, the CFAR
 thresholds, the address products of the cube writer, the Doppler engine and
 the angle gather, and the round robin quanta. One operand of the angle
 gather's tile offset (``tile_samples``) is a shift of two registers rather
-than a register, so that stage holds a shift and a multiply. The least
-slack of any multiply in the top is 408 ps, on the CFAR range threshold
-product (``u_cfar.s5_range_prod_q``).
+than a register, so that stage holds a shift and a multiply. Before the
+buffering step the least slack of any multiply in the top was 408 ps, on the
+CFAR range threshold product (``u_cfar.s5_range_prod_q``). After it, the
+worst paths of ``sfr_range`` and ``sfr_angle`` are still twiddle multiplies,
+with 410 ps and 490 ps, and no failing path runs through a multiply.

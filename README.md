@@ -48,7 +48,8 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
-| `make synth` | Yosys and OpenSTA per unit on ASAP7 at 2,350 ps (not in CI) |
+| `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
+| `make synth-reduced` | The same for the reduced build (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
 FFT (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`).
@@ -110,12 +111,55 @@ Only what runs in `make test` or `make model` is listed here.
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
 
-`make synth` (Yosys and OpenSTA, ASAP7 RVT slow corner, 2,350 ps) was run
-unit by unit on an earlier commit than the one described here. Every unit it
-finished met the clock, with the least slack in ingest (+130 ps) and the
-Doppler engine (+350 ps). These figures leave out RAM access times, wiring and
-the reset tree, so they are estimates of logic depth only. Detection did not
-finish synthesis and the whole top was not synthesized.
+Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
+buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
+macros with the fakeram7 timing of the platform) of the full build, measured
+by `make synth`. The units were synthesized from the RTL of commit `8233eff`
+and buffered and timed by the scripts of commit `564db36`. Each unit is
+synthesized at the parameters the top passes it. The top is timed by linking
+its own netlist with all ten buffered unit netlists, so paths across unit
+boundaries are timed in full. A unit timed alone has 705 ps port budgets on
+its inputs and outputs. Cells are counted after synthesis, before buffering.
+
+| Unit | Cells | Worst setup slack | Worst path | Make target |
+| --- | --- | --- | --- | --- |
+| `sfr_range` | 322,289 | +410 ps | twiddle ROM to a first-stage twiddle product | `make synth` |
+| `sfr_doppler` | 283,009 | +321 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
+| `sfr_angle` | 252,816 | +490 ps | twiddle ROM to an azimuth twiddle product | `make synth` |
+| `sfr_detect` | 93,054 | −374 ps | `sched_slot_epoch` input to a cell queue's free count | `make synth` |
+| `sfr_ingest` | 96,298 | +191 ps | `sched_range_valid` input to a chirp counter | `make synth` |
+| `sfr_cube_writer` | 64,401 | +256 ps | `sched_slot_epoch` input to a segment index | `make synth` |
+| `sfr_ctrl` | 52,912 | +425 ps | `ingest_frame_accept` input to a head counter | `make synth` |
+| `sfr_sched` | 29,147 | +538 ps | `detect_sched_cell` input to the angle round robin | `make synth` |
+| `sfr_fabric` | 20,673 | +410 ps | `ctrl_sup` input to a port's window end | `make synth` |
+| `sfr_output` | 14,472 | +244 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
+| `sfr_top` | 1,229,171 | −18 ps | detection line buffer to a cell queue's free count | `make synth` |
+
+In the top, one endpoint in detection fails by 18 ps and every other path
+passes. The detection paths that fail when the unit is timed alone start at
+an input that is a scheduler register in the top. No path runs from a RAM
+macro's read data into a macro within one cycle. The microarchitecture
+document gives the method, the path and the list of multiplies.
+
+The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`), measured by
+`make synth-reduced` (synthesized at commit `c8a3731`, which has the RTL of
+`8233eff`, and buffered and timed by the scripts of `564db36`), meets the
+clock in its linked top with +221 ps. Detection alone misses on its input
+budget.
+
+| Unit (reduced build) | Cells | Worst setup slack | Make target |
+| --- | --- | --- | --- |
+| `sfr_range` | 239,480 | +500 ps | `make synth-reduced` |
+| `sfr_doppler` | 281,944 | +259 ps | `make synth-reduced` |
+| `sfr_angle` | 251,312 | +536 ps | `make synth-reduced` |
+| `sfr_detect` | 76,445 | −93 ps | `make synth-reduced` |
+| `sfr_ingest` | 52,400 | +217 ps | `make synth-reduced` |
+| `sfr_cube_writer` | 40,134 | +542 ps | `make synth-reduced` |
+| `sfr_ctrl` | 26,965 | +375 ps | `make synth-reduced` |
+| `sfr_sched` | 15,402 | +395 ps | `make synth-reduced` |
+| `sfr_fabric` | 18,441 | +437 ps | `make synth-reduced` |
+| `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
+| `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
 ## Known issues
 
@@ -133,10 +177,15 @@ Features not built yet:
   `ECC_STATUS` reads zero.
 - The coverage and formal targets (SymbiYosys proofs of the scheduler's
   progress bound and the firewall) are not built. `make pnr` has not been run.
-- Timing is not closed. `make synth` did not finish detection, did not run
-  the whole top, and times RAM pins as flip-flops. Two arrays outside the RAM
-  wrapper exceed the 4,096 bits the layout flow accepts as flip-flops
-  (ingest's channel-chirp metadata and the Doppler write-back beat queue).
+- Timing is not closed in `make synth`. In the linked top, one detection
+  path misses by 18 ps (line buffer `front_q` to the cell queue free count
+  `push_line_queue_free`). Detection is being reworked, so it was left as it
+  is. Detection timed alone misses by 374 ps on paths from the
+  `sched_slot_epoch` input with its 705 ps budget.
+- Arrays outside the RAM wrapper exceed the 4,096 bits that the layout flow
+  accepts as flip-flops: ingest's channel-chirp metadata (64 x 71), the
+  Doppler write-back beat queue (32 x 266) and the last twiddle ROM of each
+  1,024-point and 512-point FFT (256 x 36 per lane).
 
 Tests not written yet:
 
