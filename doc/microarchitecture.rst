@@ -1239,8 +1239,8 @@ inside ``sfr_detect`` from line buffer 0's ``front_q`` to the cell queue free
 count that ``sfr_detect_push`` computes and the line buffer reads back
 (``push_line_queue_free``). The detection paths that fail when the unit is
 timed alone start at the ``sched_slot_epoch`` input, which comes from a
-scheduler register in the top, and pass there. Detection is being reworked, so this path was not changed
-and is listed as a known issue. Every path outside ``sfr_detect`` passes. No
+scheduler register in the top, and pass there. The failing path was not changed, because detection is
+being rebuilt for order-statistic CFAR, and it is listed as a known issue. Every path outside ``sfr_detect`` passes. No
 path runs from a macro's read data to a macro's input within one cycle in
 any unit or in the top, because every wrapper has a read latency of two.
 

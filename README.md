@@ -179,8 +179,8 @@ Features not built yet:
   progress bound and the firewall) are not built. `make pnr` has not been run.
 - Timing is not closed in `make synth`. In the linked top, one detection
   path misses by 18 ps (line buffer `front_q` to the cell queue free count
-  `push_line_queue_free`). Detection is being reworked, so it was left as it
-  is. Detection timed alone misses by 374 ps on paths from the
+  `push_line_queue_free`). It was not changed, because detection is being
+  rebuilt for order-statistic CFAR. Detection timed alone misses by 374 ps on paths from the
   `sched_slot_epoch` input with its 705 ps budget.
 - Arrays outside the RAM wrapper exceed the 4,096 bits that the layout flow
   accepts as flip-flops: ingest's channel-chirp metadata (64 x 71), the
