@@ -60,21 +60,22 @@ if {$unit eq "sfr_top"} {
 }
 hierarchy -top $unit
 
-# Map each RAM wrapper's array and its first read register to a macro. The
-# other read stages, and any logic between them, stay in the netlist.
-set wrappers [module_list =sfr_ram_1r1w*]
+# Map each RAM array (sfr_ram_array, inside the wrapper) and its read register
+# to a macro. The wrapper's second read stage with the SECDED decoder stays in
+# the netlist.
+set wrappers [module_list =sfr_ram_array*]
 set macros {}
 if {[llength $wrappers] > 0} {
-  yosys proc sfr_ram_1r1w*
-  opt_clean sfr_ram_1r1w*
-  memory_collect sfr_ram_1r1w*
-  memory_map {sfr_ram_1r1w*/t:$mem_v2} {sfr_ram_1r1w*/mem} %d
-  opt -full sfr_ram_1r1w*
-  memory_dff sfr_ram_1r1w*
-  opt_clean sfr_ram_1r1w*
-  techmap -map $syn_dir/ram_map.v {sfr_ram_1r1w*/t:$mem_v2}
-  select -assert-none {sfr_ram_1r1w*/t:$mem_v2}
-  select -assert-count [llength $wrappers] {sfr_ram_1r1w*/t:sfr_ram_macro}
+  yosys proc sfr_ram_array*
+  opt_clean sfr_ram_array*
+  memory_collect sfr_ram_array*
+  memory_map {sfr_ram_array*/t:$mem_v2} {sfr_ram_array*/mem} %d
+  opt -full sfr_ram_array*
+  memory_dff sfr_ram_array*
+  opt_clean sfr_ram_array*
+  techmap -map $syn_dir/ram_map.v {sfr_ram_array*/t:$mem_v2}
+  select -assert-none {sfr_ram_array*/t:$mem_v2}
+  select -assert-count [llength $wrappers] {sfr_ram_array*/t:sfr_ram_macro}
 
   # Name each macro by its depth and width
   foreach module $wrappers {
