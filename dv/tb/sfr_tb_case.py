@@ -781,7 +781,7 @@ def main():
         log(f"{case.name}: comparison could not run: {exc}")
         errors = 1
     ok = sim_ok and errors == 0
-    if case.spec.get("baseline"):
+    if case.spec.get("unchanged_run"):
         ok = run_baseline(Case, case, binary) and ok
     log(f"{case.name}: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
