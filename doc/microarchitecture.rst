@@ -803,6 +803,12 @@ metric. This equals the sum over the transmitter bands because the
 configuration check makes the transmitter bands distinct, so every band is
 either empty or holds exactly one transmitter.
 
+A vector is held for the whole of its evaluation. When a range bin has fewer
+bands than the bin before it, which happens only between tiles, the first
+``d'`` of the new bin waits until the last ``d'`` of the previous bin is
+evaluated, so that its vector does not replace one still in use. This costs
+at most three cycles per tile.
+
 Cells enter a 32-entry queue. The search starts a ``d'`` only when the queue
 and the cells already in the pipeline leave room for it, so it simply waits
 while detection holds ``doppler_detect_ready`` low. A range bin's cells are

@@ -37,6 +37,8 @@ module sfr_doppler_checker
   input logic [6:0]                          bins_used,
   input logic                                reader_active,
   input logic                                bresp_owner,
+  input logic                                nci_eval_busy,
+  input logic                                nci_vector_load,
   input logic                                nci_push,
   input logic                                nci_fifo_ready,
   input logic                                beat_push,
@@ -112,6 +114,10 @@ module sfr_doppler_checker
 
   a_bin_bound : assert property (@(posedge clk) disable iff (!rst_n)
     bins_used <= 7'd64);
+
+  // A band power vector stays until its last evaluation step
+  a_nci_vector_kept : assert property (@(posedge clk) disable iff (!rst_n)
+    nci_eval_busy |-> !nci_vector_load);
 
   a_nci_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
     nci_push |-> nci_fifo_ready);
@@ -191,6 +197,8 @@ bind sfr_doppler sfr_doppler_checker #(
   .bins_used                  (u_feed.bins_used_q),
   .reader_active              (u_reader.active_q),
   .bresp_owner                (u_writer.bresp_hit),
+  .nci_eval_busy              (u_search.vector_valid_q && !u_search.eval_last),
+  .nci_vector_load            (u_search.read_valid_s2 && u_search.read_meta_s2.group_last),
   .nci_push                   (u_search.push),
   .nci_fifo_ready             (u_search.fifo_in_ready),
   .beat_push                  (u_writer.vcgen_beat_valid),

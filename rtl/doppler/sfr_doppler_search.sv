@@ -83,6 +83,7 @@ module sfr_doppler_search
   logic                       load;
   logic                       credit_ok;
   logic                       issue;
+  logic [1:0]                 eval_hold_q;
   logic [NCI_COUNT_W:0]       inflight_q;
   logic [NCI_COUNT_W-1:0]     fifo_count;
   sfr_dop_bin_t               next_bin;
@@ -204,7 +205,7 @@ module sfr_doppler_search
   assign dprime_last = DPRIME_W'((1 << dprime_log2_q) - 1);
   assign step_last   = (group_q == group_last);
   assign credit_ok   = (32'(inflight_q) + 32'(fifo_count)) < NCI_DEPTH;
-  assign issue       = active_q && ((group_q != '0) || credit_ok);
+  assign issue       = active_q && ((group_q != '0) || (credit_ok && (eval_hold_q <= group_last)));
   assign bin_finish  = issue && step_last && (dprime_q == dprime_last);
   assign load        = (pending_q != '0) && (!active_q || bin_finish);
 
@@ -249,6 +250,19 @@ module sfr_doppler_search
           dprime_q <= dprime_q + 1'b1;
         end
       end
+    end
+  end
+
+  // Hold the first band group of a d' until the evaluation of the previous d' ends no later than
+  // its vector arrives. A bin with fewer bands than the one before would otherwise replace a
+  // vector that is still being evaluated, and its cell would be lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eval_hold_q <= '0;
+    end else if (issue && step_last) begin
+      eval_hold_q <= group_last;
+    end else if (eval_hold_q != '0) begin
+      eval_hold_q <= eval_hold_q - 1'b1;
     end
   end
 

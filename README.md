@@ -199,12 +199,6 @@ Tests not written yet:
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- The Doppler engine stops when tiles of 256 chirps (64 x 256 x 4, 5 TX in
-  8 bands) and of 32 chirps (512 x 32 x 4, 1 TX) are interleaved: no AXI
-  request follows after about 229,000 cycles (`top_doppler_mixed_sizes`).
-  The overrun test's faulted run (128-chirp tiles of one RX beside the other
-  heads) also stops, with no summary after about 131,000 cycles. It was not
-  analysed further.
 - At peak input head 2 (64 x 128, 16 RX) drops two frames for buffer
   overflow, and its aborted slot stays ABORTING (`top_peak_rate`). It does
   the same with 10 to 30 cycles of memory latency. Head 2 alone, and the
@@ -232,8 +226,12 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
 - The flood's growth against the fair baseline (the flooding head enabled
   and running its normal frames) is +58.3%, against +52% measured before
   against a run with that head disabled.
-- The starved-bucket and overrunning-head tests need the token buckets and
-  the engine time charged as used.
+- The starved-bucket test needs the token buckets and the engine time
+  charged as used.
+- The overrunning-head test (`top_isolation4_overrun`, 128-chirp tiles of one
+  RX beside the other heads) runs to the end and the other heads' records
+  are bit-identical to the baseline, but their latency per frame grows up to
+  +206.0% against the limit of 5%.
 
 Known weaknesses of the design:
 
