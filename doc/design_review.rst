@@ -91,10 +91,11 @@ run that covers it, or says that none exists yet.
      - ``unit_fabric`` (81.6% of write beats while backlogged).
        ``top_peak_rate`` (four heads at 16 RX and 40 Msps with write-back and
        gathers running) fails: head 2 at 64 x 128 drops two of its three
-       frames for buffer overflow and its slot stays ABORTING. The 80% share
-       is not checked there, since the cube writer's waiting state is not
-       visible at the ports. In windows with the W channel at least 90% busy
-       and other clients writing, the cube writer had 68.7% of the beats
+       frames for buffer overflow. The 80% share is not checked there, since
+       the cube writer's waiting state is not visible at the ports and the
+       testbench does not yet read the write arbiter's signals. In windows
+       with the W channel at least 90% busy and other clients writing, the
+       cube writer had 68.2% of the beats
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.

@@ -1340,6 +1340,39 @@ set, and reports each burst it takes on ``cube_fabric_stream_take[h]`` with
 its length on ``cube_fabric_stream_len[h]``, which the bucket debits at the
 next clock edge. Bursts already in the shared write queue are never held.
 
+Write share signals
+~~~~~~~~~~~~~~~~~~~
+
+The cube writer's share of write beats is defined over the cycles in which
+its request waits at the write arbiter, and that state is not visible at the
+ports. A testbench can measure the share from the signals below, named from
+the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
+``cube_beats`` to the cube writer's count when ``grant_cube`` is high, and add
+``port_arb_len[arb_grant_client] + 1`` to the other clients' count when
+``grant_other`` is high. Grants with ``arb_grant_pass`` low are local
+completions and carry no AXI beats.
+
+.. list-table:: Write arbiter signals
+   :header-rows: 1
+
+   * - Signal
+     - Meaning
+   * - ``u_fabric.u_wr_arb.cube_waiting``
+     - The cube writer's write request waits at the arbiter and will be
+       issued as an AXI burst
+   * - ``u_fabric.u_wr_arb.grant_cube``
+     - The cube writer's burst is granted in this cycle
+   * - ``u_fabric.u_wr_arb.cube_beats``
+     - Beats of the cube writer's waiting burst (``len + 1``)
+   * - ``u_fabric.u_wr_arb.grant_other``
+     - Another client's burst is granted in this cycle
+   * - ``u_fabric.u_wr_arb.arb_grant_client``
+     - Client of the grant (``sfr_client_e``)
+   * - ``u_fabric.u_wr_arb.port_arb_len``
+     - AXI ``len`` of each client's waiting burst
+   * - ``u_fabric.u_wr_arb.arb_grant_pass``
+     - The grant issues an AXI burst (low for a local completion)
+
 Cube writer bursts of a stale slot
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

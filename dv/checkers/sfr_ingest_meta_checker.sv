@@ -9,6 +9,11 @@ module sfr_ingest_meta_checker
   input logic             clk,
   input logic             rst_n,
   input logic             meta_push,
+  input logic             push_slot,
+  input logic             purge,
+  input logic             rollback,
+  input logic             keep_doomed,
+  input logic [NUM_SLOTS-1:0][CNT_W-1:0] slot_count,
   input logic             meta_pop,
   input logic             egress_pop,
   input logic [CNT_W-1:0] meta_count,
@@ -43,6 +48,10 @@ module sfr_ingest_meta_checker
   a_remove_keeps_head : assert property (@(posedge clk) disable iff (!rst_n)
     protect_head |-> (meta_remove < meta_count));
 
+  // A rollback leaves the dropped slot nothing but a kept head
+  a_rollback_clears_slot : assert property (@(posedge clk) disable iff (!rst_n)
+    rollback && !purge |=> (slot_count[$past(push_slot)] == CNT_W'($past(keep_doomed))));
+
   // No entry is pushed into a full FIFO
   a_no_overflow : assert property (@(posedge clk) disable iff (!rst_n)
     meta_push |-> (meta_count < CNT_W'(INGEST_META_DEPTH)) || meta_pop);
@@ -53,6 +62,11 @@ bind sfr_ingest_meta sfr_ingest_meta_checker u_sfr_ingest_meta_checker (
   .clk          (clk),
   .rst_n        (rst_n),
   .meta_push    (meta_push),
+  .push_slot    (push_slot),
+  .purge        (sched_head_purge),
+  .rollback     (rollback),
+  .keep_doomed  (keep_doomed),
+  .slot_count   (slot_count_q),
   .meta_pop     (meta_pop),
   .egress_pop   (egress_meta_pop),
   .meta_count   (meta_count_q),

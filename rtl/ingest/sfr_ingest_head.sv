@@ -390,9 +390,11 @@ module sfr_ingest_head
         job_left_q <= job_left_q - 1'b1;
       end
 
+      // Saturate the frame's push count. A frame has many more channel-chirps than the FIFO
+      // holds, and a wrapped count would roll back too few entries on a drop.
       if (restart_base) begin
         frame_pushed_q <= '0;
-      end else if (meta_push) begin
+      end else if (meta_push && (frame_pushed_q != '1)) begin
         frame_pushed_q <= frame_pushed_q + 1'b1;
       end
     end

@@ -206,9 +206,8 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   heads) also stops, with no summary after about 131,000 cycles. It was not
   analysed further.
 - At peak input head 2 (64 x 128, 16 RX) drops two frames for buffer
-  overflow, and its aborted slot stays ABORTING (`top_peak_rate`). It does
-  the same with 10 to 30 cycles of memory latency. Head 2 alone, and the
-  other three heads without it, drop nothing.
+  overflow (`top_peak_rate`). Both aborted slots are released and return to
+  FREE. Head 2 alone, and the other three heads without it, drop nothing.
 - Use case 2 misses the share target as given above. Its backlog windows
   end when the first head runs out of tiles, about four rounds after they
   open, so the partial rounds at the ends of each window count for some
