@@ -3,6 +3,7 @@
 BUILD ?= build/ingest
 SIM   := $(BUILD)/sim/Vtb_ingest
 SRCS  := rtl/sfr_pkg.sv \
+         rtl/common/sfr_ram_array.sv \
          rtl/common/sfr_ram_1r1w.sv \
          rtl/ingest/sfr_ingest_pkg.sv \
          rtl/ingest/sfr_ingest_frame.sv \
