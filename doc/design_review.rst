@@ -113,14 +113,11 @@ run that covers it, or says that none exists yet.
      - Shares are measured as engine time while the heads are backlogged,
        with backlog-gated counters.
      - ``unit_sched`` share measurements. ``top_uc2_four_heads`` (weights
-       4:2:1:1, ten frames) fails the share target. Its backlog windows end
-       when the first head runs out of tiles, about four rounds after they
-       open, and the Doppler shares are 0.4925, 0.2687, 0.1194 and 0.1194
-       (head 1 +7.5%), the angle shares 0.4283, 0.2933, 0.1462 and 0.1322.
-       The counters and the testbench's measurement at the ports agree
-       exactly. The tile order at the ports shows full rounds of four, two,
-       one and one tiles, so the miss comes from the partial rounds at the
-       ends of each backlog window
+       4:2:1:1, ten frames) fails the share target: the Doppler shares from
+       the counters are 0.5246, 0.2295, 0.1230 and 0.1230 (head 1 -8.2%).
+       Its backlog windows end when the first head runs out of tiles, about
+       four rounds after they open, so the partial rounds at the ends of each
+       window count for some heads and not for others
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000
@@ -129,8 +126,8 @@ run that covers it, or says that none exists yet.
      - Angle engine target of at most 200 cycles per cell at ``N_az = 64``
        with 8 occupied rows.
      - ``unit_angle`` (128 cycles per cell). ``top_uc2_four_heads``: the
-       worst of forty frames takes 196,369 cycles from last chirp to summary
-       (head 0 on the CI scene at most 155,262), against 600,000
+       worst of forty frames takes 141,545 cycles from last chirp to summary,
+       against 600,000
    * - C1
      - A head abort reports the drain while a Doppler tile of the head is
        still in the engine with nothing outstanding on AXI. The slot is
@@ -150,9 +147,12 @@ run that covers it, or says that none exists yet.
        fits in the rest of the turn, and nothing is lent to another head. The
        use case 2 budget already assumes quarter shares.
      - ``unit_sched`` (quiet head's latency +0.0% under another head's
-       flood). At the top level, ``top_isolation4_flood`` measures up to
-       +58.3% per frame against the flooding head's normal frames, and the
-       other use case 3 tests up to +49.9%
+       flood). At the top level the use case 3 tests fail: up to +53.1% per
+       frame in ``top_isolation4_flood`` against the flooding head's normal
+       frames, and up to +172.3% in the others. The cause is the phase of the
+       reserved round, which a halted head's missing turn and a dispatch's
+       early turn end move, and frames shorter than one round feel it (see
+       the README)
    * - C3
      - Settings written between a commit and the frame start that takes it
        mix into the frame, so a frame runs with half of the next set.

@@ -76,7 +76,9 @@ Verilator (``--binary --timing --assert``). It contains:
   gather that reads any VC word of a tile fails unless every VC word of that
   tile has its write response, which is the tile's fence. A head whose
   configuration sets differ in cube shape gets no tile map, and its gathers are
-  checked word by word only. Per-client extra latency of write responses and
+  checked word by word only. A planted fault that admits a cell one tile
+  before its fence, applied to a copy of the design, failed ``top_smallest_sizes``
+  and ``top_uc1_long_range`` on this check first. Per-client extra latency of write responses and
   read data, a log of read requests and a check that a head's summary record
   is written with none of its gathers or write-backs open can be switched on by
   a case. It also checks WLAST against the burst length

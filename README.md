@@ -114,38 +114,38 @@ Only what runs in `make test` or `make model` is listed here.
   (`sw/sfr_regs.h`).
 - Reference model in NumPy and SciPy, bit-accurate with a floating-point twin,
   and a top-level testbench with transceiver models, an AXI memory that checks
-  the two-phase cube invariant, an APB host and a ring host. Unit testbenches
-  for the FFT, the angle engine, the fabric, the scheduler and detection.
+  the two-phase cube invariant and every gather against its tile's fence, an
+  APB host and a ring host. Unit testbenches for the FFT, the angle engine,
+  the fabric, the scheduler, ingest, detection and the RAM wrapper.
 
 ## Measured results
+
+Every figure below was measured on the merged design of this release by the
+make target named, except the synthesis figures, which come from the RTL
+before the merges as the note under the second table says.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Range FFT SQNR, near-full-scale tone at 1,024 points, through the cube | 66 dB | 67.0 dB | `make test` (top_range_sqnr_1024) |
-| FFT core SQNR, full-scale tone on a bin at 1,024 points | 66 dB | 92.9 dB | `make test` (unit_fft) |
 | Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.015 bin | `make test` (top_angle_accuracy) |
 | Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
-| Cube writer's share of write beats while backlogged | 80% | 81.6% | `make test` (unit_fabric) |
-| Doppler engine shares, weights 4:2:1:1, all backlogged | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
-| Angle engine shares, weights 1:2:3:2, all backlogged | ±5% of weight | 0.121, 0.250, 0.376, 0.253 | `make test` (unit_sched) |
-| Quiet head's mean Doppler job latency while another head floods, against the other head idle (scheduler alone) | at most +5% | +0.0% | `make test` (unit_sched) |
-| Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.1 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each after the first, fixed-latency memory) | transform time, 4 samples per cycle | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 196,369 cycles (head 0: 155,262) | `make test` (top_uc2_four_heads) |
-| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, counters and ports alike | ±5% of weight | 0.4925, 0.2687, 0.1194, 0.1194 (missed) | `make test` (top_uc2_four_heads) |
-| Use case 2 angle shares while backlogged, weights 4:2:1:1, counters | ±5% of weight | 0.4283, 0.2933, 0.1462, 0.1322 (missed) | `make test` (top_uc2_four_heads) |
-| Four heads at 16 RX and 40 Msps with write-back running, frames dropped | none | 2 of 12 (head 2, overflow) | `make test` (top_peak_rate) |
-| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normally | at most +5% | markers +21.5%, stall +11.9%, SLVERR +46.5%, DECERR +46.5%, DECERR on the ring +49.9%, firewall +49.9%, flood +58.3% | `make test` (top_isolation4_*) |
-| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,090 cycles over 14 tiles | `make test` (top_uc1_long_range) |
-| Other heads' mean frame Doppler latency while head 0's tiles take three times their estimate, against nominal (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
-| Engine-time counters against the cycles the testbench's engines worked | equal | equal in every cycle of every run | `make test` (unit_sched) |
-| Other heads' mean latency with head 0's firewall violations (4 per client every 2,000 cycles), against none (fabric alone) | at most +5% | +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
-| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.8% (stream), 0.2% (job) | `make test` (unit_fabric) |
+| Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each, fixed-latency memory) | transform time (4 samples per cycle) | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
+| Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,153 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
+| Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
+| Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
+| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.377, 0.254 | `make test` (unit_sched) |
+| Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
+| Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
+| Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +1.8% (seed 1), +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
+| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.09% (job) on seed 1 | `make test` (unit_fabric) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
-| Doppler engine, full 16,384-sample tiles back to back, mean fence spacing | 4,096 cycles per tile | 4,075 cycles over 14 tiles | `make test` (top_uc1_long_range) |
+| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 27 killed, 2 waived (M01, M28), 1 survivor (M27) | `make mutants` |
+MUTANT_ROW_PENDING
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, engine-time counters | ±5% of weight | 0.5246, 0.2295, 0.1230, 0.1230 (missed) | `make test` (top_uc2_four_heads) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -197,159 +197,133 @@ budget.
 | `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
 | `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
+On the merged RTL of this release only `sfr_output` was synthesized again
+(`syn/run_synth.py --units sfr_output`, with its RAM arrays mapped inside
+the SECDED wrapper): 18,128 cells, +368 ps.
+
 ## Known issues
 
-Features not built yet:
+Features not built or not finished:
 
-- The coverage target and the formal proof of the scheduler's progress bound
-  are not built. `make formal` covers only the firewall, and on the whole
-  fabric only to a depth of 10 cycles from reset. `make pnr` has not been run.
-- No top-level test starves a bucket, overruns a head's engine time or checks
-  the engine-time counters yet. The hold reports of the Doppler and angle
-  engines are checked only through the scheduler's testbench, which models
-  the engines.
-- SECDED corrects and flags errors in every RAM, but only the cube writer's
-  chirp buffers and segment queue and point output's record staging and beat
-  buffer (RAM groups 2, 3, 15 and 16) report to control and take
-  `ECC_INJECT`. In every other RAM a single error is corrected without a
+- Use case 3 misses its latency limit (see the failing tests below). The
+  cause is in the reserved turns as the specification defines them, not in a
+  unit. A frame of another head lasts less than one Doppler round (5,000 to
+  24,000 cycles against about 28,700), so its latency depends on where in the
+  round it ends, and two rules move the round when one head is faulted. A
+  halted head's turn is dropped from the round, and a turn with a dispatch
+  ends sooner in wall-clock time than an idle one, because a dispatch takes
+  its whole charge in one decision cycle while an idle turn runs down one per
+  cycle. A trial in a copy of the design kept a halted head's turn and gave
+  every turn a fixed length in engine-ready cycles, with dispatches limited
+  by a separate budget per turn. The other heads then stayed within +0.3% in
+  the markers, stall, SLVERR, DECERR on the ring and flood cases. It is not in
+  the design, because it changes the specification's turn rules and their
+  progress bound, and needs the same review as any architecture change.
+- SECDED corrects and flags errors in every RAM behind the wrapper, but only
+  the cube writer's chirp buffers and segment queue and point output's record
+  staging and beat buffer (RAM groups 2, 3, 15 and 16) report to control and
+  take `ECC_INJECT`. In every other RAM a single error is corrected without a
   count, and a double error is passed on without stopping the head or raising
-  the safety line.
+  the safety line. Injection works on the next write only.
 - An uncorrectable error in shared state is passed on as read. Where a RAM
   keeps control fields with the data (the `last`, strobe and half bits of the
   cube writer's segment queue and of point output's beat buffer), a real
-  double error can break the AXI write framing, which the fabric's checker
-  reports. The injected double error flips check bits only, so it does not
-  show this.
-- The synthesis stub replaces the whole RAM wrapper, so the SECDED encoder
-  and decoder are neither synthesized nor timed. The stub should replace the
-  array (`sfr_ram_array`) instead.
-- The coverage and formal targets (SymbiYosys proofs of the scheduler's
-  progress bound and the firewall) are not built. `make pnr` has not been run.
-- Timing is not closed in `make synth`. In the linked top, one detection
-  path misses by 18 ps (line buffer `front_q` to the cell queue free count
-  `push_line_queue_free`). It was not changed, because detection is being
-  rebuilt for order-statistic CFAR. Detection timed alone misses by 374 ps on paths from the
-  `sched_slot_epoch` input with its 705 ps budget.
-- The synthesis figures were measured on the RTL before this release's
-  merges (order-statistic CFAR, interference mitigation, the Doppler
-  write-back, the buckets and charging, SECDED). `make synth` has not been
-  run on the merged RTL. Its RAM mapping expects the wrapper's array named
-  `mem` inside `sfr_ram_1r1w`, and SECDED moved the array into
-  `sfr_ram_array`, so the mapping script must follow before the next run.
-- The last twiddle ROM of each 1,024-point and 512-point FFT (256 x 36 per
-  lane) is a flip-flop array over the 4,096 bits that the layout flow
-  accepts.
-
-Tests not written yet:
-
-- Three cases found by the ownership model (a frame-end marker before the
-  last fence, a second frame during the first frame's last writes, both slots
-  written) have no top-level test of their own.
-- No top-level test injects a double error, neither into a head's RAM (head
-  drained and reported, other heads bit-identical) nor into shared state
-  (safety interrupt). `top_registers` injects single errors only.
-- Point output has no unit test. Its purge, stale-epoch and error-response
-  paths are exercised only as far as the top-level tests reach them.
-- The Doppler engine's tile time is measured as the spacing of tile fences,
-  which carries the memory model's response jitter. In top_uc1_long_range
-  single spacings reach 4,156 cycles.
-- The transceivers of all heads draw noise from one random stream, so a
-  head's noise depends on the other heads' traffic. The four-head
-  reconfiguration test therefore runs the unchanged heads without noise, which
-  is what lets it compare them bit for bit with a run without the changes.
-- The reconfiguration tests reject a frame that matches its set with one
-  register or one table taken from the neighbouring set. Mixes of single
-  fields inside one register (the two CFAR thresholds, for example) are not
-  told apart.
-- The detection testbench does not drive a frame whose epoch turns stale
-  without a purge, and it leaves three cycles between tile dispatches. With two cycles between
-  dispatches and each decision taken from the room flag of the cycle after
-  the previous dispatch, the line buffer overflowed (checker `a_held`),
-  because the flag shows a dispatch two cycles after the dispatch cycle.
-  The scheduler's own spacing against that flag is covered only by the
-  top-level tests.
-
-- Mutant M27 (the order in which the Doppler engine's write-back contexts of
-  one head take write responses) survives every test, including one with
-  overlapping write-backs. It may be equivalent, which is not proved. It is
-  listed in `dv/mutants/known_survivors.txt` and does not fail
-  `make mutants`.
+  double error can break the AXI write framing. The injected double error
+  flips check bits only, so it does not show this. RAM arrays are not cleared
+  at reset, so a unit that reads a word it never wrote can see a false error
+  in silicon (simulation starts them at zero, a valid code word).
+- Range OS-CFAR is limited to four training cells (2 per side), because every
+  range training value is read from the line buffer for each row. Doppler
+  OS-CFAR takes up to 32.
+- The coverage target and the formal proof of the scheduler's progress bound
+  are not built. `make formal` proves the firewall of one fabric port
+  (unbounded) and checks the whole fabric to a depth of 10 cycles from reset
+  only. `make pnr` has not been run.
+- Timing is not closed. `make synth` was run on the RTL before this
+  release's merges (figures above). In that run one detection path of the
+  linked top misses by 18 ps, and detection alone misses by 374 ps on paths
+  from its `sched_slot_epoch` input with its 705 ps budget. On the merged RTL
+  only `sfr_output` was run again. The last twiddle ROM of each 1,024-point
+  and 512-point FFT (256 x 36 per lane) is a flip-flop array over the 4,096
+  bits that the layout flow accepts.
+- The RTL is not formatted with Verible, and `make lint` does not check it.
+- The fabric testbench and the top-level testbench each have their own AXI
+  memory model, both named `sfr_tb_axi_mem`.
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- At peak input head 2 (64 x 128, 16 RX) drops two frames for buffer
-  overflow (`top_peak_rate`). Both aborted slots are released and return to
-  FREE. Head 2 alone, and the other three heads without it, drop nothing.
-- Use case 2 misses the share target as given above. Its backlog windows
-  end when the first head runs out of tiles, about four rounds after they
-  open, so the partial rounds at the ends of each window count for some
-  heads and not for others. The counters and the ports agree exactly, and
-  the tile order at the ports shows full rounds of four, two, one and one
-  tiles.
-- Use case 3 with four heads fails the requirement's 5% latency limit in
-  every case that changes the faulted head's load (figures under Measured
-  results). The other heads' records are bit-identical to the baseline run
-  in every case, and the faulted head is drained and reported as the
-  specification says. Frames that end before the fault show 0.0% growth, so
-  the growth comes from the fault and not from the memory's timing. Two
-  causes follow from the specification's turn rules (reasoned, not observed
-  inside the design). A halted or draining head has no turn, so the round
-  shortens and the other heads' turns move (SLVERR, DECERR, firewall). A turn
-  timer counts only cycles in which the engine is ready, so a head's turn
-  lasts longer in wall-clock time while its own jobs hold the engine, and a
-  head that stops sending work (dropped frames, a stall, a flood) shortens
-  its turns and moves the others'. The token-bucket and charged-as-used
-  specification keeps both rules.
-- The flood's growth against the fair baseline (the flooding head enabled
-  and running its normal frames) is +58.3%, against +52% measured before
-  against a run with that head disabled.
-- The starved-bucket test needs the token buckets and the engine time
-  charged as used.
-- The overrunning-head test (`top_isolation4_overrun`, 128-chirp tiles of one
-  RX beside the other heads) runs to the end and the other heads' records
-  are bit-identical to the baseline, but their latency per frame grows up to
-  +206.0% against the limit of 5%.
+- `top_full_rate_n64` (R9) fails its Doppler rate check by 6 cycles: 16,390
+  cycles over 4 full-height tiles against 16,384. It passed with 16,381
+  before engine time was charged as used. The check is on fence spacing,
+  which carries the memory's response latency, and the engine has no slack
+  at four samples per cycle. No frame is dropped and every record is exact.
+  This is a test that passed before and fails now.
+- Use case 3 with four heads (`top_isolation4_*`) misses the 5% latency limit
+  in every case (figures under Measured results) for the reason given at the
+  top of this list. The other heads' records are bit-identical to the
+  baseline run in every case, and the faulted head is drained and reported
+  as the specification says. Frames that end before the fault grow 0.0%.
+- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 141,545 cycles
+  against 600,000) and its records are exact, but the Doppler shares while
+  backlogged miss ±5% of 4:2:1:1 (counters 0.5246, 0.2295, 0.1230, 0.1230).
+  The test still compares the engine-time counters with job costs, which now
+  count the cycles the jobs hold the engines, so that comparison fails too
+  and the test's mode for hold counts has not been run.
+- At peak input (`top_peak_rate`, R8) head 2 (64 x 128, 16 RX) drops frames
+  for buffer overflow, for the reasons given under the weaknesses below. Its
+  aborted slot is now released (the ingest rollback fix of this release), but
+  its ring misses the dropped frames and the run ends at the watchdog.
+
+Tests not written yet:
+
+- No top-level test injects a double error, neither into a head's RAM (head
+  drained and reported, other heads bit-identical) nor into shared state
+  (safety interrupt). `top_registers` injects single errors only.
+- The testbench does not yet measure the cube writer's share of write beats
+  while it waits (R8); the fabric signals for it are listed in the
+  microarchitecture document.
+- Point output has no unit test. Its purge, stale-epoch and error-response
+  paths are exercised only as far as the top-level tests reach them.
+- No test runs a build with a `TILE_SIZE` other than 16,384. The reduced
+  build of `top_reduced_build` keeps it.
+- The four-head reconfiguration test runs the unchanged heads without noise,
+  so that their samples repeat between its two runs. The reconfiguration
+  tests reject a frame that matches its set with one register or one table
+  taken from the neighbouring set, but not mixes of single fields inside one
+  register.
+- The detection testbench does not drive a frame whose epoch turns stale
+  without a purge, and it leaves three cycles between tile dispatches. The
+  scheduler's own spacing against detection's room flag is covered only by
+  the top-level tests.
+- Mutant M27 (the order in which the Doppler engine's write-back contexts of
+  one head take write responses) survives every test. It may be equivalent,
+  which is not proved. It is listed in `dv/mutants/known_survivors.txt` and
+  does not fail `make mutants`.
 
 Known weaknesses of the design:
 
-- The chirp buffers are sized for the specification's fastest chirps
-  (40 Msps per channel) by a calculation that assumes the write channel
-  serves each head's segments within one chirp time. The four-head peak-rate
-  stress test that would measure this is not written.
-- The Doppler rate tests measure fence spacing with a fixed-latency memory
-  without backpressure. With the random memory of the other tests (70% ready,
-  10 to 100 cycles) the 16 RX case came out 28,682 cycles over 7 tiles
-  against 28,672, because the last write response of a tile moves with the
-  memory's latency. Configurations whose extraction exactly matches the
-  transform (`N_rx` of 2 or 3 with `B = 16`) have no slack, so a memory that
-  holds back write data for long stretches slows their tiles.
-- The reference model and the angle-case generator still assume 16,384
-  samples per tile, so no test runs a build with a smaller `TILE_SIZE`.
-- While a firewall error completion is pending, the fabric grants no new
-  request in that direction, and each client's requests are served in order.
-  The effect on other heads' latency is not measured.
+- At peak input the range dispatch keeps a head on the pipeline that still
+  holds its output, as the specification's dispatch order requires. With
+  four heads at 16 RX and 40 Msps three heads stay on one pipeline, which
+  then needs 1.13 beats per cycle, and the head with the shortest chirps
+  overflows. Choosing the pipeline by readiness alone (tried in a copy, not
+  in the design) is not enough either: the write arbiter's 80% credit for the
+  cube writer only acts while the cube writer has a request waiting, not
+  while its granted bursts wait behind other clients' write data.
+- The Doppler tile rate is checked on the spacing of tile fences, which also
+  carries the memory's response latency. The engine runs at exactly four
+  samples per cycle with no slack, so a check over a few tiles can fail by a
+  few cycles of memory jitter (see `top_full_rate_n64` if listed below). With
+  two or more enabled heads the spacing also includes the other heads' idle
+  reserved turns, so the multi-head limit tests leave the check off.
+- Interference detection takes its threshold from the level of the channel's
+  previous channel-chirp, disturbed samples included, as the specification
+  gives it. A channel-chirp that follows a wide burst can therefore miss a
+  burst of its own. Two bursts in one channel-chirp are zeroed as one span
+  with the gap between them, the guard never reaches back into the previous
+  chirp, and each channel's first channel-chirp after a head start is not
+  mitigated.
 - Two virtual channels that land in the same grid lane cost the angle engine
   one extra cycle. A geometry where every pair does so would bring a 192-VC
   cell near the 200-cycle target (reasoned, not measured).
-- Detection's RAMs are sized for four heads whatever `NUM_HEADS` is, and its
-  line buffers total about 1.18 Mbit against the architecture's 0.96 Mbit.
-- With three heads streaming (4 RX at 40 Msps each) while their Doppler tiles
-  run, the Doppler engine took 4,197 cycles per full tile on average over 10
-  tiles (target 4,096, at most 4,959) with the memory ready 70% of cycles and
-  10 to 80 cycles of latency, and its rate checker failed. With 90% and 10 to
-  60 cycles it took 4,056. `top_interference` runs with the faster memory.
-- Interference detection takes its threshold from the level of the channel's
-  previous channel-chirp, disturbed samples included, as the specification
-  gives it. A channel-chirp that follows a wide burst therefore has a high
-  threshold and can miss a burst of its own. In `top_interference_boundary`
-  a burst at the end of the chirp after a wide one is left in place (the
-  design and the model agree on it).
 - The FFT twiddle ROMs are full tables without symmetry folding.
-- Engine-time counters add each job's cost at dispatch instead of counting
-  engine cycles.
-- The memory model accepts a gather beat that mixes VC data with range data
-  not yet overwritten, and it does not check the tile fence itself.
-- `rtl/ingest/sfr_ingest_head.sv` has about 850 lines, past the 600-line
-  guideline. The RTL has not been run through Verible.
-- The fabric testbench and the top-level testbench each have their own AXI
-  memory model, both named `sfr_tb_axi_mem`, and they are not merged yet.
