@@ -122,7 +122,8 @@ Only what runs in `make test` or `make model` is listed here.
 
 Every figure below was measured on the merged design of this release by the
 make target named, except the synthesis figures, which come from the RTL
-before the merges as the note under the second table says.
+before the merges as the note under the second table says, and the ownership
+model's, which was not run again because the model did not change.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
