@@ -144,7 +144,7 @@ model's, which was not run again because the model did not change.
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-MUTANT_ROW_PENDING
+| Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares while backlogged, weights 4:2:1:1, engine-time counters | ±5% of weight | 0.5246, 0.2295, 0.1230, 0.1230 (missed) | `make test` (top_uc2_four_heads) |
 
