@@ -279,15 +279,16 @@ module sfr_sched_head
       cell_bytes_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
+        logic [3:0]  tile_log2;
         logic [15:0] feed_cycles;
         logic [31:0] vc_samples;
+        tile_log2       = sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE));
         // Extraction never takes longer than the transform of a range bin, so a tile's
         // estimate is its feed time
-        feed_cycles     = 16'((32'(snap_q[s].num_rx) << (sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE))
-                                                         + snap_q[s].chirp_log2)) >> 2);
+        feed_cycles     = 16'((32'(snap_q[s].num_rx) << (tile_log2 + snap_q[s].chirp_log2)) >> 2);
         vc_samples      = 32'(vc_count_q[s]) << (tile_log2_q[s] + sfr_dprime_log2(snap_q[s]));
-        tile_log2_q[s]  <= sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE));
-        tiles_log2_q[s] <= snap_q[s].range_log2 - sfr_tile_log2(snap_q[s], $clog2(TILE_SIZE));
+        tile_log2_q[s]  <= tile_log2;
+        tiles_log2_q[s] <= snap_q[s].range_log2 - tile_log2;
         tile_cost_q[s]  <= feed_cycles;
         cc_total_q[s]   <= CC_CNT_W'(32'(snap_q[s].num_rx) << snap_q[s].chirp_log2);
         range_cost_q[s] <= 16'((32'd1 << snap_q[s].range_log2) >> 2);
