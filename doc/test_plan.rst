@@ -935,9 +935,102 @@ interrupt lines high, and no open transaction or request of the head.
        head 1 in RUN with no fatal error
      - Use case 3, flood
 
+SECDED
+~~~~~~
+
+The tests below inject errors through ``ECC_INJECT`` while frames run and
+check the ECC registers, the head states and the records against the
+specification's SECDED section and error table. Each injection is written
+once the head's ``FRAMES_STARTED`` shows the frame under way, so the flipped
+word is written inside that frame. Because one injection counts once per copy
+of the RAM and per read of the word, a test requires only that the count it
+expects advances by at least one and that the other count does not move. The
+word address in ``ECC_FIRST`` is not predicted. For a shared group the head
+field is not checked, and the injection is written with head 0.
+
+Every test sets ``SAFETY_IRQ_ENABLE`` to all bits and reads the ECC
+registers after each frame's summary. A single-bit injection must leave
+every record equal to the model's, set ``ECC_STATUS`` bits 0 and 3 and
+``SAFETY_STATUS`` bit 13 alone, raise ``irq_safety`` until the bit is
+cleared, and leave the head in RUN with no fatal bit. A two-bit injection
+flips check bits only, so the records of every head that keeps running must
+still equal the model's.
+
+The two-bit tests into a head RAM run the four-head scene of the use case 3
+tests with head 1 faulted and follow the same comparison with a baseline run
+(records bit-identical, latency per frame within +5 %). The baseline writes
+``ECC_INJECT`` at the same point with neither flip bit set, which has no
+effect, so the two scripts differ only in that bit, and the baseline must end
+with every ECC register and ``SAFETY_STATUS`` at zero.
+
+Only groups 2, 3, 15 and 16 report to control in this release, so the tests
+of other groups fail until their taps are added and are listed in
+``dv/tests/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_ecc_single``
+     - Head 2 alone (64 x 32 x 4, 2 TX), four frames sent one at a time.
+       One flipped bit in each frame: the chirp buffers (group 2), then the
+       shared beat buffer (16) without arming the capture again, then, with
+       the capture armed through ``ECC_STATUS`` bit 3 before each, the
+       shared segment queue (3) and the record staging (15)
+     - Records exact. The corrected count advances in every frame and the
+       uncorrectable count stays at zero. ``ECC_FIRST`` gives group 2 with
+       head 2, holds that value unchanged through the second frame, reads
+       zero after each re-arm, then gives group 3 with the shared bit and
+       group 15 with head 2, never the uncorrectable bit
+     - SECDED single error in head and shared RAMs, capture and re-arm
+   * - ``top_ecc_single_more``
+     - As ``top_ecc_single``, re-arming before every frame, into the ingest
+       buffer (0), the Doppler tile buffers (4), the detection line buffers
+       (9) and the angle gather buffers (12)
+     - As ``top_ecc_single``
+     - The same for groups without a tap in this release
+   * - ``top_ecc_double_chirp``
+     - Two flipped check bits in head 1's chirp buffers (group 2) during
+       its first of 3 frames, while heads 0, 2 and 3 send 3 frames each
+     - Head 1 HALTED with both slots FREE and no open transaction,
+       ``STATUS`` fatal, drain done and bit 14, ``SAFETY_STATUS`` bit 1
+       alone, ``ECC_STATUS`` bits 1 and 3, ``ECC_FIRST`` group 2, head 1,
+       uncorrectable, not shared, no corrected error and at least one
+       uncorrectable one, ``irq_head[1]`` and ``irq_safety`` high, no drop
+       count other than cause 6. The other heads clean as in the use case 3
+       tests, with ``STATUS`` bit 14 clear, and compared with the baseline
+     - Use case 3 and SECDED, uncorrectable error in a head RAM
+   * - ``top_ecc_double_stage``
+     - As ``top_ecc_double_chirp``, into head 1's record staging (group 15)
+     - As ``top_ecc_double_chirp``
+     - The same for a RAM kept by address
+   * - ``top_ecc_double_ingest``
+     - As ``top_ecc_double_chirp``, into head 1's ingest buffer (group 0)
+     - As ``top_ecc_double_chirp``
+     - The same for a group without a tap in this release
+   * - ``top_ecc_double_shared``
+     - The four heads of the use case 3 scene send one frame each, twice.
+       Two flipped check bits in the shared segment queue (group 3) during
+       the first frames and in the shared beat buffer (16) during the
+       second, the capture armed again in between
+     - After each frame ``SAFETY_STATUS`` bit 12 alone, ``ECC_STATUS`` bits
+       2 and 3, ``ECC_FIRST`` the group with the uncorrectable and shared
+       bits, the uncorrectable count advanced and no corrected error,
+       ``irq_safety`` high until bit 12 is cleared. Every head in RUN with no
+       fatal bit, drop or drain and its interrupt low, every frame done and
+       every record exact
+     - SECDED, uncorrectable error in shared state
+   * - ``top_ecc_double_shared_more``
+     - As ``top_ecc_double_shared``, into the Doppler tile buffers (4) and
+       the angle gather buffers (12)
+     - As ``top_ecc_double_shared``
+     - The same for groups without a tap in this release
+
 Not covered yet
 ---------------
 
-These are not written yet and are listed in the README's known issues: a
-frame that turns stale without a purge in the detection testbench, and the
-top-level SECDED cases.
+A frame that turns stale without a purge is not driven in the detection
+testbench yet. It is listed in the README's known issues.

@@ -64,6 +64,10 @@ def test_list(build):
                         ("isolation4_bucket", 900), ("isolation4_overrun", 900),
                         ("isolation4_flood", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
+    for name, limit in (("ecc_single", 600), ("ecc_single_more", 600), ("ecc_double_chirp", 900),
+                        ("ecc_double_stage", 900), ("ecc_double_ingest", 900),
+                        ("ecc_double_shared", 900), ("ecc_double_shared_more", 900)):
+        tests.append((f"top_{name}", case_command(build, name), limit))
     return tests
 
 

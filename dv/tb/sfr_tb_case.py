@@ -20,6 +20,7 @@ from sfr_model.records import describe, pack_summary, unpack  # noqa: E402
 
 from sfr_tb_flows import FLOWS, check_plan  # noqa: E402
 from sfr_tb_corners import CORNER_FLOWS, run_baseline  # noqa: E402
+from sfr_tb_ecc import ECC_FLOWS  # noqa: E402
 from sfr_tb_four import FOUR_FLOWS, compare_with_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
 from sfr_tb_interference import INTERFERENCE_FLOWS  # noqa: E402
@@ -28,7 +29,7 @@ from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
 FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS, **CORNER_FLOWS,
-         **FOUR_FLOWS}
+         **FOUR_FLOWS, **ECC_FLOWS}
 
 
 def log(message):

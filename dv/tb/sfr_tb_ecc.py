@@ -1,0 +1,389 @@
+"""Top-level SECDED flows: single and double errors injected into head and shared RAMs."""
+
+from sfr_tb_flows import Batch, Script, read_probes
+from sfr_tb_four import on, start_all
+from sfr_tb_isolation import (HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE, STATUS_DRAIN_TIMEOUT,
+                              STATUS_DROPPED, STATUS_FATAL, expect_good_head_clean)
+
+# RAM groups of shared state (interface specification, SECDED), every other group a head's
+SHARED_GROUPS = (3, 4, 5, 6, 8, 12, 14, 16, 17)
+GROUP_COUNT = 18
+
+# ECC_STATUS bits
+ECC_CORRECTED = 1 << 0
+ECC_HEAD = 1 << 1
+ECC_SHARED = 1 << 2
+ECC_CAPTURED = 1 << 3
+ECC_STATUS_MASK = 0xF
+
+# ECC_FIRST fields
+FIRST_RAM_SHIFT = 16
+FIRST_RAM_MASK = 0x3F
+FIRST_UNCORRECTABLE = 1 << 24
+FIRST_HEAD_SHIFT = 25
+FIRST_SHARED = 1 << 28
+
+# ECC_INJECT bits
+INJECT_ONE = 1 << 12
+INJECT_TWO = 1 << 13
+
+# SAFETY_STATUS bits
+SAFETY_ECC_SHARED = 1 << 12
+SAFETY_ECC_CORRECTED = 1 << 13
+SAFETY_MASK = 0x3FFF
+
+STATUS_ECC_FATAL = 1 << 14
+STATUS_ERRORS = STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT \
+    | STATUS_ECC_FATAL
+
+
+def is_shared(ram):
+    return ram in SHARED_GROUPS
+
+
+def first_fields(value):
+    return {
+        "address": value & 0xFFFF,
+        "ram": (value >> FIRST_RAM_SHIFT) & FIRST_RAM_MASK,
+        "uncorrectable": (value >> 24) & 1,
+        "head": (value >> FIRST_HEAD_SHIFT) & 3,
+        "shared": (value >> 28) & 1,
+    }
+
+
+def describe_first(value):
+    f = first_fields(value)
+    return (f"{value:08x} (RAM {f['ram']}, address {f['address']:#x}, head {f['head']}, "
+            f"uncorrectable {f['uncorrectable']}, shared {f['shared']})")
+
+
+def probe_sup(s, tag, name):
+    s.add(f"apb_probe {tag} {s.sup(name):x}")
+
+
+def probe_ecc(s, tag):
+    for name in ("ECC_STATUS", "ECC_FIRST", "ECC_COUNT", "SAFETY_STATUS"):
+        probe_sup(s, f"{tag}_{name.lower()}", name)
+
+
+def inject_word(ram, head, bits):
+    # a shared RAM takes no head, so the field is left at zero
+    return ram | ((0 if is_shared(ram) else head) << 8) | bits
+
+
+def inject_in_frame(s, hs, frame, ram, bits):
+    """Arm the injection once the head's frame has started, so it lands inside the frame."""
+    s.add(f"apb_poll {s.regs.head(hs.head, 'FRAMES_STARTED'):x} {frame + 1:x} ffffffff 200000")
+    s.add(f"apb_w {s.sup('ECC_INJECT'):x} {inject_word(ram, hs.head, bits):x}")
+
+
+class EccCheck:
+    """Checks of the ECC registers, read from the probes after the simulation."""
+
+    def __init__(self, case):
+        self.case = case
+        self.errors = 0
+        self.probes = None
+
+    def value(self, tag):
+        if self.probes is None:
+            self.probes = read_probes(self.case)["reg"]
+        if tag not in self.probes:
+            self.fail(f"no probe {tag}")
+            return None
+        return self.probes[tag]
+
+    def fail(self, message):
+        self.case.log(f"  ECC: {message}")
+        self.errors += 1
+
+    def equal(self, label, got, want, mask=0xFFFFFFFF):
+        if got is None:
+            return
+        if got & mask != want & mask:
+            self.fail(f"{label} reads {got:#010x}, expected {want & mask:#010x} under {mask:#010x}")
+        else:
+            self.case.log(f"  {label} reads {got:#010x} as expected")
+
+    def first(self, tag, ram, head, uncorrectable):
+        """ECC_FIRST of one capture: RAM index, the uncorrectable flag, the head of a head RAM
+        and the shared flag of shared state. The word address is not predicted."""
+        got = self.value(tag)
+        if got is None:
+            return
+        want = {"ram": ram, "uncorrectable": int(uncorrectable), "shared": int(is_shared(ram))}
+        if not is_shared(ram):
+            want["head"] = head
+        fields = first_fields(got)
+        wrong = [k for k, v in want.items() if fields[k] != v]
+        reserved = got & ~(0xFFFF | (FIRST_RAM_MASK << FIRST_RAM_SHIFT) | FIRST_UNCORRECTABLE
+                           | (3 << FIRST_HEAD_SHIFT) | FIRST_SHARED)
+        if wrong or reserved:
+            self.fail(f"{tag} reads {describe_first(got)}, expected " + ", ".join(
+                f"{k} {v}" for k, v in want.items()))
+        else:
+            self.case.log(f"  {tag}: {describe_first(got)} as expected")
+
+    def count(self, label, before_tag, after_tag, corrected, uncorrected):
+        """Each count either stays, or advances by at least one. One injection counts once per
+        copy and per read of the word, so no upper bound is predicted."""
+        before = self.value(before_tag)
+        after = self.value(after_tag)
+        if before is None or after is None:
+            return
+        moved = {"corrected": (after & 0xFFFF) - (before & 0xFFFF),
+                 "uncorrectable": (after >> 16) - (before >> 16)}
+        self.case.log(f"  {label}: ECC_COUNT {before:#010x} to {after:#010x}, corrected "
+                      f"+{moved['corrected']}, uncorrectable +{moved['uncorrectable']}")
+        for name, advances in (("corrected", corrected), ("uncorrectable", uncorrected)):
+            if advances and moved[name] < 1:
+                self.fail(f"{label}: the {name} count did not advance")
+            if not advances and moved[name] != 0:
+                self.fail(f"{label}: the {name} count moved by {moved[name]}, expected no change")
+
+
+# single-bit errors during frames
+
+
+def flow_ecc_single(case):
+    """One head streams a frame per injection. Each injection flips one bit in a head RAM or in
+    shared state while the frame runs, and the records must stay exact. A step without re-arming
+    keeps the earlier capture."""
+    hs = case.heads[0]
+    s = start_all(case)
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} {SAFETY_MASK:x}")
+    steps = case.spec["injections"]
+    ring = f"ring_h{hs.head}_all.txt"
+    s.ring(ring, 0)
+    probe_ecc(s, "reset")
+    case.plan = []
+
+    for i, step in enumerate(steps):
+        ram = step["ram"]
+        rearm = step.get("rearm", True)
+        owner = "shared state" if is_shared(ram) else f"head {hs.head}"
+        if i and rearm:
+            s.add("print arming the capture again")
+            s.add(f"apb_w {s.sup('ECC_STATUS'):x} {ECC_CAPTURED | ECC_CORRECTED:x}")
+            s.expect_sup("ECC_STATUS", 0, ECC_STATUS_MASK)
+            s.expect_sup("ECC_FIRST", 0)
+        elif i:
+            s.add("print leaving the capture as it is")
+            s.add(f"apb_w {s.sup('ECC_STATUS'):x} {ECC_CORRECTED:x}")
+            s.expect_sup("ECC_STATUS", ECC_CAPTURED, ECC_STATUS_MASK)
+        probe_sup(s, f"s{i}_before_ecc_count", "ECC_COUNT")
+
+        s.add(f"print frame {i}: one flipped bit in RAM {ram} ({owner})")
+        s.stream(f"e{i}", 1, hs.cfg)
+        inject_in_frame(s, hs, i, ram, INJECT_ONE)
+        s.add(f"stream_wait {hs.head}", f"ring_start {hs.head} {i + 1}", f"ring_wait {hs.head}",
+              "wait 200")
+        probe_ecc(s, f"s{i}")
+        s.expect_sup("ECC_STATUS", ECC_CORRECTED | ECC_CAPTURED, ECC_STATUS_MASK)
+        s.expect_sup("SAFETY_STATUS", SAFETY_ECC_CORRECTED, SAFETY_MASK)
+        s.add("irq_safety_expect 1")
+        s.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
+        s.expect("STATUS", 0, STATUS_ERRORS)
+
+        # the safety line follows SAFETY_STATUS, not ECC_STATUS
+        s.add(f"apb_w {s.sup('SAFETY_STATUS'):x} {SAFETY_ECC_CORRECTED:x}")
+        s.expect_sup("SAFETY_STATUS", 0, SAFETY_MASK)
+        s.add("irq_safety_expect 0")
+        case.plan.append(Batch(hs.head, f"e{i}", 1, hs.cfg, ring, i))
+
+    case.frames_started = {hs.head: len(steps)}
+    case.frames_done = {hs.head: len(steps)}
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_single(case, hs, steps))
+    return s.ops
+
+
+def check_single(case, hs, steps):
+    c = EccCheck(case)
+    c.equal("ECC_STATUS after reset", c.value("reset_ecc_status"), 0)
+    c.equal("ECC_FIRST after reset", c.value("reset_ecc_first"), 0)
+    c.equal("ECC_COUNT after reset", c.value("reset_ecc_count"), 0)
+    captured = None
+    for i, step in enumerate(steps):
+        ram = step["ram"]
+        if step.get("rearm", True) or captured is None:
+            c.first(f"s{i}_ecc_first", ram, hs.head, False)
+            captured = c.value(f"s{i}_ecc_first")
+        else:
+            got = c.value(f"s{i}_ecc_first")
+            if got is not None and captured is not None and got != captured:
+                c.fail(f"step {i}: ECC_FIRST changed to {describe_first(got)} without re-arming, "
+                       f"held {describe_first(captured)}")
+            elif got is not None:
+                case.log(f"  s{i}_ecc_first: still {describe_first(got)} without re-arming")
+        c.count(f"step {i} (RAM {ram})", f"s{i}_before_ecc_count", f"s{i}_ecc_count", True, False)
+    return c.errors
+
+
+# double-bit error in one head's RAM, against a baseline
+
+
+def flow_ecc_head(case):
+    """Four heads run. In the faulted run two check bits of a word in one RAM of the faulty head
+    are flipped during its first frame; the baseline writes ECC_INJECT with no flip bit set,
+    which has no effect, so the two scripts differ only in that bit."""
+    faulty = next(hs for hs in case.heads if hs.head == case.spec["faulty_head"])
+    good = [hs for hs in case.heads if hs is not faulty]
+    faulted = case.run == "fault"
+    ram = case.spec["ram"]
+    good_frames = case.spec["good_frames"]
+    faulty_frames = case.spec.get("faulty_frames", 1)
+    h = faulty.head
+    s = start_all(case)
+    t = on(case, s, faulty)
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} {SAFETY_MASK:x}")
+
+    for hs in good:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", good_frames)
+    case.plan = [Batch(hs.head, "g", good_frames, hs.cfg, f"ring_h{hs.head}_all.txt", 0)
+                 for hs in good]
+    case.frames_started = {hs.head: good_frames for hs in case.heads}
+    case.frames_done = {hs.head: good_frames for hs in case.heads}
+    case.drops_expected = {}
+
+    s.add("print streaming the other heads")
+    for hs in good:
+        on(case, s, hs).stream("g", good_frames, hs.cfg)
+    if faulted:
+        t.add(f"print head {h} frames, two flipped check bits in RAM {ram} during the first")
+    else:
+        t.add(f"print head {h} frames, ECC_INJECT written with no flip bit")
+        t.ring(f"ring_h{h}_all.txt", faulty_frames)
+        case.plan.append(Batch(h, "f", faulty_frames, faulty.cfg, f"ring_h{h}_all.txt", 0))
+        case.frames_started[h] = faulty_frames
+        case.frames_done[h] = faulty_frames
+    t.stream("f", faulty_frames, faulty.cfg)
+    inject_in_frame(t, faulty, 0, ram, INJECT_TWO if faulted else 0)
+    if faulted:
+        t.poll_head_state(HEAD_HALTED, 150000)
+
+    s.add(*[f"stream_wait {hs.head}" for hs in good])
+    s.add(*[f"ring_wait {hs.head}" for hs in good])
+    t.add(f"stream_wait {h}")
+    if not faulted:
+        t.add(f"ring_wait {h}")
+
+    s.add("print checking that the other heads saw nothing of it")
+    for hs in good:
+        expect_good_head_clean(on(case, s, hs), hs)
+        on(case, s, hs).expect("STATUS", 0, STATUS_ECC_FATAL)
+        s.add(f"irq_expect {hs.head} 0")
+    probe_ecc(s, "end")
+    t.probe("frames_done", "FRAMES_DONE")
+    if faulted:
+        # head-fatal: abort, drain, halt, with the ECC cause in STATUS bit 14
+        t.add("wait 200", f"axi_quiet {h} 1")
+        t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * h), 3 << (2 * h))
+        t.expect("STATE", HEAD_HALTED, 0xFF)
+        t.expect_sup("SAFETY_STATUS", 1 << h, SAFETY_MASK)
+        t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_ECC_FATAL,
+                 STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | STATUS_ECC_FATAL)
+        t.expect_sup("ECC_STATUS", ECC_HEAD | ECC_CAPTURED, ECC_STATUS_MASK)
+        t.add(f"irq_expect {h} 1", "irq_safety_expect 1")
+        case.unchecked_heads = {h}
+        # later frame starts find the head draining (cause 6) or halted (not counted)
+        for cause in range(6):
+            t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
+    else:
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect("STATUS", 0, STATUS_ERRORS)
+        t.add(f"irq_expect {h} 0", "irq_safety_expect 0")
+    case.plan_checks.append(lambda: check_head(case, faulty, ram, faulted))
+    return s.ops
+
+
+def check_head(case, faulty, ram, faulted):
+    c = EccCheck(case)
+    if not faulted:
+        # ECC_INJECT without a flip bit has no effect
+        for name in ("status", "first", "count"):
+            c.equal(f"baseline ECC_{name.upper()}", c.value(f"end_ecc_{name}"), 0)
+        c.equal("baseline SAFETY_STATUS", c.value("end_safety_status"), 0, SAFETY_MASK)
+        return c.errors
+    c.first("end_ecc_first", ram, faulty.head, True)
+    count = c.value("end_ecc_count")
+    if count is not None:
+        case.log(f"  ECC_COUNT {count:#010x}: corrected {count & 0xFFFF}, uncorrectable "
+                 f"{count >> 16}")
+        if count & 0xFFFF or not count >> 16:
+            c.fail("expected no corrected error and at least one uncorrectable error")
+    done = c.value("frames_done")
+    if done is not None:
+        case.log(f"  head {faulty.head}: FRAMES_DONE {done}")
+    return c.errors
+
+
+# double-bit errors in shared state
+
+
+def flow_ecc_shared(case):
+    """Every head streams one frame per injection. Each injection flips two check bits of a word
+    in one shared RAM while the frames run. The safety line is raised, no head stops, and since
+    a two-bit injection leaves the data as written, every record stays exact."""
+    s = start_all(case)
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} {SAFETY_MASK:x}")
+    steps = case.spec["injections"]
+    trigger = case.heads[0]
+    case.plan = []
+    for hs in case.heads:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", 0)
+    probe_ecc(s, "reset")
+
+    for i, step in enumerate(steps):
+        ram = step["ram"]
+        if i:
+            s.add("print arming the capture again")
+            s.add(f"apb_w {s.sup('ECC_STATUS'):x} {ECC_CAPTURED | ECC_SHARED:x}")
+            s.expect_sup("ECC_STATUS", 0, ECC_STATUS_MASK)
+            s.expect_sup("ECC_FIRST", 0)
+        probe_sup(s, f"s{i}_before_ecc_count", "ECC_COUNT")
+        s.add(f"print frame {i} of every head: two flipped check bits in shared RAM {ram}")
+        for hs in case.heads:
+            on(case, s, hs).stream(f"e{i}", 1, hs.cfg)
+        inject_in_frame(s, trigger, i, ram, INJECT_TWO)
+        s.add(*[f"stream_wait {hs.head}" for hs in case.heads])
+        for hs in case.heads:
+            s.add(f"ring_start {hs.head} {i + 1}", f"ring_wait {hs.head}")
+        s.add("wait 200")
+        probe_ecc(s, f"s{i}")
+        s.expect_sup("ECC_STATUS", ECC_SHARED | ECC_CAPTURED, ECC_STATUS_MASK)
+        s.expect_sup("SAFETY_STATUS", SAFETY_ECC_SHARED, SAFETY_MASK)
+        s.add("irq_safety_expect 1")
+        for hs in case.heads:
+            t = on(case, s, hs)
+            t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
+            t.expect("STATUS", 0, STATUS_ERRORS)
+            s.add(f"irq_expect {hs.head} 0")
+        s.add(f"apb_w {s.sup('SAFETY_STATUS'):x} {SAFETY_ECC_SHARED:x}")
+        s.expect_sup("SAFETY_STATUS", 0, SAFETY_MASK)
+        s.add("irq_safety_expect 0")
+        for hs in case.heads:
+            case.plan.append(Batch(hs.head, f"e{i}", 1, hs.cfg, f"ring_h{hs.head}_all.txt", i))
+
+    case.frames_started = {hs.head: len(steps) for hs in case.heads}
+    case.frames_done = dict(case.frames_started)
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_shared(case, steps))
+    return s.ops
+
+
+def check_shared(case, steps):
+    c = EccCheck(case)
+    c.equal("ECC_COUNT after reset", c.value("reset_ecc_count"), 0)
+    for i, step in enumerate(steps):
+        c.first(f"s{i}_ecc_first", step["ram"], None, True)
+        c.count(f"step {i} (RAM {step['ram']})", f"s{i}_before_ecc_count", f"s{i}_ecc_count",
+                False, True)
+    return c.errors
+
+
+ECC_FLOWS = {
+    "ecc_single": flow_ecc_single,
+    "ecc_head": flow_ecc_head,
+    "ecc_shared": flow_ecc_shared,
+}

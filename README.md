@@ -143,6 +143,7 @@ model's, which was not run again because the model did not change.
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
+| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | chirp buffers +162.8%, record staging +169.9% (missed) | `make test` (top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
@@ -270,6 +271,16 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   The test still compares the engine-time counters with job costs, which now
   count the cycles the jobs hold the engines, so that comparison fails too
   and the test's mode for hold counts has not been run.
+- The SECDED tests of RAM groups without a tap (`top_ecc_single_more`,
+  `top_ecc_double_ingest`, `top_ecc_double_shared_more`, groups 0, 4, 9 and
+  12) fail because those groups report nothing: the ECC registers and
+  `SAFETY_STATUS` stay zero and a two-bit error in the ingest buffer does not
+  halt its head. Every record is exact.
+- A two-bit error in a head's RAM (`top_ecc_double_chirp`,
+  `top_ecc_double_stage`) halts the head with `STATUS` bits 10 and 14 and
+  the ECC registers as specified, and the other heads' records are
+  bit-identical to the baseline. Their latency per frame grows up to +162.8%
+  and +169.9% (limit 5%), for the reason given at the top of this list.
 - At peak input (`top_peak_rate`, R8) head 2 (64 x 128, 16 RX) drops frames
   for buffer overflow, for the reasons given under the weaknesses below. Its
   aborted slot is now released (the ingest rollback fix of this release), but
@@ -277,9 +288,6 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
 
 Tests not written yet:
 
-- No top-level test injects a double error, neither into a head's RAM (head
-  drained and reported, other heads bit-identical) nor into shared state
-  (safety interrupt). `top_registers` injects single errors only.
 - The testbench does not yet measure the cube writer's share of write beats
   while it waits (R8); the fabric signals for it are listed in the
   microarchitecture document.
