@@ -946,7 +946,8 @@ word is written inside that frame. Because one injection counts once per copy
 of the RAM and per read of the word, a test requires only that the count it
 expects advances by at least one and that the other count does not move. The
 word address in ``ECC_FIRST`` is not predicted. For a shared group the head
-field is not checked, and the injection is written with head 0.
+field is not checked, and the injection carries the number of the head
+whose frame it is timed on.
 
 Every test sets ``SAFETY_IRQ_ENABLE`` to all bits and reads the ECC
 registers after each frame's summary. A single-bit injection must leave

@@ -67,8 +67,8 @@ def probe_ecc(s, tag):
 
 
 def inject_word(ram, head, bits):
-    # a shared RAM takes no head, so the field is left at zero
-    return ram | ((0 if is_shared(ram) else head) << 8) | bits
+    # a shared group arms every copy whatever the head field holds
+    return ram | (head << 8) | bits
 
 
 def inject_in_frame(s, hs, frame, ram, bits):
