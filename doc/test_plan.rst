@@ -1001,8 +1001,10 @@ of other groups fail until their taps are added and are listed in
        alone, ``ECC_STATUS`` bits 1 and 3, ``ECC_FIRST`` group 2, head 1,
        uncorrectable, not shared, no corrected error and at least one
        uncorrectable one, ``irq_head[1]`` and ``irq_safety`` high, no drop
-       count other than cause 6. The other heads clean as in the use case 3
-       tests, with ``STATUS`` bit 14 clear, and compared with the baseline
+       count other than cause 6. The aborted frame writes no summary and at
+       most a prefix of its records. The other heads clean as in the use
+       case 3 tests, with ``STATUS`` bit 14 clear, and compared with the
+       baseline
      - Use case 3 and SECDED, uncorrectable error in a head RAM
    * - ``top_ecc_double_stage``
      - As ``top_ecc_double_chirp``, into head 1's record staging (group 15)

@@ -285,6 +285,12 @@ def flow_ecc_head(case):
                  STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | STATUS_ECC_FATAL)
         t.expect_sup("ECC_STATUS", ECC_HEAD | ECC_CAPTURED, ECC_STATUS_MASK)
         t.add(f"irq_expect {h} 1", "irq_safety_expect 1")
+
+        # collect what the aborted frame left in the ring once the head is quiet
+        aborted_ring = f"ring_h{h}_aborted.txt"
+        t.add(f"ring {h} {faulty.ring_base:x} {faulty.ring_log2} {case.out / aborted_ring}",
+              f"ring_start {h} 1", "wait 3000", f"ring_stop {h}")
+        case.plan.append(Batch(h, "f", 1, faulty.cfg, aborted_ring, 0, aborted=True))
         case.unchecked_heads = {h}
         # later frame starts find the head draining (cause 6) or halted (not counted)
         for cause in range(6):
