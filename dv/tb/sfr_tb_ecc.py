@@ -7,7 +7,6 @@ from sfr_tb_isolation import (HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE, STATUS_D
 
 # RAM groups of shared state (interface specification, SECDED), every other group a head's
 SHARED_GROUPS = (3, 4, 5, 6, 8, 12, 14, 16, 17)
-GROUP_COUNT = 18
 
 # ECC_STATUS bits
 ECC_CORRECTED = 1 << 0
@@ -225,7 +224,7 @@ def check_single(case, hs, steps):
 
 def flow_ecc_head(case):
     """Four heads run. In the faulted run two check bits of a word in one RAM of the faulty head
-    are flipped during its first frame; the baseline writes ECC_INJECT with no flip bit set,
+    are flipped during its first frame. The baseline writes ECC_INJECT with no flip bit set,
     which has no effect, so the two scripts differ only in that bit."""
     faulty = next(hs for hs in case.heads if hs.head == case.spec["faulty_head"])
     good = [hs for hs in case.heads if hs is not faulty]
