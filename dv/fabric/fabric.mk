@@ -18,6 +18,7 @@ SOURCES := \
   $(ROOT)/rtl/sched/sfr_sched_bucket.sv \
   $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
   $(ROOT)/dv/checkers/sfr_fabric_port_checker.sv \
+  $(ROOT)/dv/checkers/sfr_fabric_share_checker.sv \
   $(ROOT)/dv/fabric/sfr_tb_axi_mem.sv \
   $(ROOT)/dv/fabric/tb_fabric.sv
 
@@ -36,9 +37,9 @@ test: build
 	for seed in $(SEEDS); do \
 	  echo "fabric: seed $$seed"; \
 	  $(BUILD)/obj/Vtb_fabric +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +cycles=$(CYCLES) > $(BUILD)/seed$$seed.log 2>&1; \
+	    +cycles=$(CYCLES) +write_share_min=256 > $(BUILD)/seed$$seed.log 2>&1; \
 	  status=$$?; \
-	  grep -E "^(end of run|before reset|outstanding|cube|completed|FAILED|ERROR|%Error|.*passed)" $(BUILD)/seed$$seed.log | tail -16; \
+	  grep -E "^(end of run|before reset|outstanding|cube|Write arbiter|completed|FAILED|ERROR|%Error|.*passed)" $(BUILD)/seed$$seed.log | tail -16; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/seed$$seed.log | tail -1); \
 	  p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1/p'); \
 	  f=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\2/p'); \

@@ -541,6 +541,10 @@ class Case:
             args.append(f"+sensor_seed={self.spec['sensor_seed']}")
         if self.spec.get("axi_trace"):
             args.append(f"+axi_trace={self.out / 'axi_trace.txt'}")
+        # the cube writer's share of write beats is checked when the case names how many other
+        # beats must compete with it
+        if self.spec.get("write_share_min"):
+            args.append(f"+write_share_min={self.spec['write_share_min']}")
         label = self.name if self.run is None else f"{self.name} ({self.run})"
         log(f"{label}: simulating ({' '.join(args[1:])})")
         start = time.time()
@@ -551,7 +555,8 @@ class Case:
         lines = proc.stdout.splitlines()
         for line in lines:
             if " TB" in line or "ERROR" in line or "Assertion" in line or "SENSOR" in line \
-                    or line.startswith("TB") or "%Error" in line:
+                    or line.startswith("TB") or "%Error" in line \
+                    or line.startswith(("Write arbiter", "Doppler engine")):
                 log("  sim: " + line.strip())
         passed = proc.returncode == 0 and "TB RESULT: PASS" in lines
         log(f"{label}: simulation {'passed its own checks' if passed else 'FAILED'} "

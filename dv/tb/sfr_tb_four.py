@@ -1,5 +1,7 @@
 """Four-head top-level flows: use case 2, the peak input rate, and isolation against a baseline."""
 
+import re
+
 from sfr_tb_flows import Batch, Script, read_probes
 from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
@@ -382,16 +384,36 @@ def flow_peak(case):
     return s.ops
 
 
+WRITE_SHARE_LINE = re.compile(r"Write arbiter: (\d+) cube writer beats and (\d+) other beats granted "
+                              r"in (\d+) cycles with the cube writer waiting")
+
+
 def check_write_share(case):
-    """The cube writer's share of write beats while it has segments ready. Its ready state is
-    not seen at the ports and no internal signal for it is documented, so the condition is
-    reported as not checked, which fails the test. The port shares are printed."""
+    """The cube writer's share of the write beats granted while its request waits at the write
+    arbiter, as the fabric's share checker counts it, against the requirement's 80 %. The case
+    names how many beats of other clients must have competed."""
+    errors = 0
+    minimum = case.spec.get("write_share_min", 0)
+    sim_log = case.out / "sim.log"
+    found = WRITE_SHARE_LINE.search(sim_log.read_text()) if sim_log.exists() else None
+    if found is None:
+        case.log("  write share: no count from the fabric's share checker")
+        return 1
+    cube, other, waiting = (int(v) for v in found.groups())
+    share = cube / (cube + other) if cube + other else 1.0
+    case.log(f"  write share: {cube} cube writer beats and {other} other beats granted in {waiting} "
+             f"cycles with the cube writer waiting, share {share:.4f} (at least "
+             f"{WRITE_SHARE_MIN:.2f}, with at least {minimum} other beats)")
+    if minimum == 0 or other < minimum:
+        case.log("  write share: too few other beats competed to measure the share")
+        errors += 1
+    if share < WRITE_SHARE_MIN:
+        errors += 1
+
+    # for information, the share of W beats at the port in busy windows
     events = read_trace(case)
     if events is None:
-        case.log("  write share: no AXI trace")
-        return 1
-
-    # W beats follow the AW order, so each beat belongs to the oldest burst with beats left
+        return errors
     owners = []
     w_cycles = []
     for kind, cycle, ident, value in events:
@@ -401,26 +423,22 @@ def check_write_share(case):
             w_cycles.append(cycle)
     if len(owners) != len(w_cycles):
         case.log(f"  write share: {len(w_cycles)} W beats against {len(owners)} beats of AW bursts")
-        return 1
-
-    # shares in windows of 1,024 cycles in which the W channel carried a beat in most cycles
+        return errors + 1
     window = 1024
     busy = {}
     for cycle, client in zip(w_cycles, owners):
         counts = busy.setdefault(cycle // window, [0, 0])
         counts[0 if client == CLIENT_CUBE else 1] += 1
     full = [c for c in busy.values() if c[0] + c[1] >= 0.9 * window and c[1] > 0]
-    cube = sum(c[0] for c in full)
-    total = sum(c[0] + c[1] for c in full)
+    cube_w = sum(c[0] for c in full)
+    total_w = sum(c[0] + c[1] for c in full)
     all_cube = sum(1 for c in owners if c == CLIENT_CUBE)
     case.log(f"  W beats: {all_cube} of the cube writer, {len(owners) - all_cube} of other clients")
-    if total:
-        case.log(f"  cube writer's share of W beats in {len(full)} windows of {window} cycles with the "
-                 f"W channel at least 90 % busy and other clients writing: {cube / total:.3f}")
-    case.log(f"  write share: the cube writer's segments-ready state is not visible at the ports "
-             f"and no internal signal for it is documented, so its share of at least "
-             f"{WRITE_SHARE_MIN:.2f} while ready is not checked")
-    return 1
+    if total_w:
+        case.log(f"  cube writer's share of W beats in {len(full)} windows of {window} cycles with "
+                 f"the W channel at least 90 % busy and other clients writing: "
+                 f"{cube_w / total_w:.3f}")
+    return errors
 
 
 # use case 3 with four heads, against a baseline run
