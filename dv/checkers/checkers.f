@@ -27,3 +27,4 @@ dv/checkers/sfr_sched_checker.sv
 dv/checkers/sfr_doppler_rate_checker.sv
 dv/checkers/sfr_ram_checker.sv
 dv/checkers/sfr_fabric_share_checker.sv
+dv/checkers/sfr_sched_trace_checker.sv

@@ -541,6 +541,8 @@ class Case:
             args.append(f"+sensor_seed={self.spec['sensor_seed']}")
         if self.spec.get("axi_trace"):
             args.append(f"+axi_trace={self.out / 'axi_trace.txt'}")
+        if self.spec.get("sched_trace"):
+            args.append(f"+sched_trace={self.out / 'sched_trace.txt'}")
         # the cube writer's share of write beats is checked when the case names how many other
         # beats must compete with it
         if self.spec.get("write_share_min"):

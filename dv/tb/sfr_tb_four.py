@@ -1,6 +1,7 @@
 """Four-head top-level flows: use case 2, the peak input rate, and isolation against a baseline."""
 
 import re
+from bisect import bisect_right
 
 from sfr_tb_flows import Batch, Script, read_probes
 from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE,
@@ -13,22 +14,19 @@ SHARE_TOLERANCE = 0.05
 GROWTH_LIMIT = 5.0
 WRITE_SHARE_MIN = 0.80
 
-# share measured at the ports against the APB counters, absolute
-COUNTER_AGREEMENT = 0.02
-
 # engine costs (interface specification, Shares)
 DOPPLER_BASE = 4098
 ANGLE_BASE = 202
-ANGLE_CELL = 200
-ANGLE_MARKER = 16
 
 ENGINE_COUNTERS = ("RANGE_TIME", "DOPPLER_TIME", "DOPPLER_BACKLOG_TIME", "ANGLE_TIME",
                    "ANGLE_BACKLOG_TIME")
 IRQ_EVENTS = STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_TIMEOUT
 CLIENT_CUBE = 0
-CLIENT_DOPPLER = 1
 RESP_SLVERR = 2
 RESP_DECERR = 3
+SLOT_FILLING = 1
+SLOT_WRITTEN = 2
+SLOT_TRANSFORMING = 3
 
 
 def on(case, s, hs):
@@ -67,10 +65,6 @@ def weight_of(hs):
     return max(1, hs.spec.get("weight", 1))
 
 
-def tile_beats(cfg):
-    return cfg.tile_rows * cfg.n_chirps * cfg.num_rx * 4 // 32
-
-
 def tile_cost(cfg):
     return cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 4
 
@@ -94,34 +88,6 @@ def angle_hold(cfg):
         if word >> 15 & 1 and row < n_el and column < n_az:
             rows.add(row)
     return max(-(-cfg.n_vc // 2), len(rows) * n_az // 4)
-
-
-def engine_work(case, hs, frames, records):
-    """Doppler and angle engine time of a head's frames, in the counters' unit. The case names
-    the meaning it runs against: job costs at dispatch, or hold times charged as used."""
-    cfg = hs.cfg
-    tiles = frames * (cfg.n // cfg.tile_rows)
-    if case.spec.get("engine_time", "cost") == "hold":
-        return tiles * doppler_hold(cfg), records * angle_hold(cfg) + frames
-    return tiles * tile_cost(cfg), records * ANGLE_CELL + frames * ANGLE_MARKER
-
-
-def cube_bursts(hs, cfg):
-    """Write bursts of one frame's range data, each segment cut at 16 beats and 4 KB."""
-    rows = cfg.tile_rows
-    segment = rows * cfg.num_rx * 4
-    tile_bytes = rows * cfg.n_chirps * cfg.num_rx * 4
-    bursts = 0
-    for chirp in range(cfg.n_chirps):
-        for tile in range(cfg.n // rows):
-            start = hs.cube_base[0] + tile * tile_bytes + chirp * segment
-            beat = start // 32
-            last = (start + segment - 1) // 32
-            while beat <= last:
-                page_end = (beat * 32 // 4096 + 1) * 4096 // 32
-                beat = min(last + 1, beat + 16, page_end)
-                bursts += 1
-    return bursts
 
 
 def read_trace(case):
@@ -228,82 +194,215 @@ def share_errors(case, label, measured, floor):
     return errors, shares
 
 
-def port_doppler_time(case, frames):
-    """Doppler engine time per head while every head had a tile waiting, measured at the ports.
-    A frame's tiles wait from its last cube write response, and a tile is taken when its first
-    read burst is issued (tiles are read one at a time, in order)."""
-    events = read_trace(case)
-    if events is None:
-        raise ValueError("no AXI trace")
-    heads = {hs.head: hs for hs in case.heads}
-    bursts = {h: cube_bursts(hs, hs.cfg) for h, hs in heads.items()}
-    tiles = {h: hs.cfg.n // hs.cfg.tile_rows for h, hs in heads.items()}
-    beats = {h: tile_beats(hs.cfg) for h, hs in heads.items()}
-    responses = dict.fromkeys(heads, 0)
-    read_beats = dict.fromkeys(heads, 0)
-    written = dict.fromkeys(heads, 0)
-    measured = dict.fromkeys(heads, 0)
-    for kind, _, ident, value in events:
-        client, head = ident >> 2, ident & 3
-        if head not in heads:
+# cycles either side of a hold report in which a change of the backlog makes its gating
+# ambiguous, since the counters see the backlog through their own registers
+GATE_MARGIN = 2
+
+
+def read_sched_trace(case):
+    """Dispatches, hold reports, slot states and cell-queue flags that the scheduler's trace
+    checker logged, each with its cycle."""
+    path = case.out / "sched_trace.txt"
+    if not path.exists():
+        raise ValueError("no scheduler trace")
+    trace = {"ss": [], "cv": [], "dd": [], "dh": [], "df": [], "ap": [], "ah": []}
+    sizes = {"ss": 5, "cv": 3, "dd": 5, "dh": 5, "df": 5, "ap": 3, "ah": 6}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if not fields:
             continue
-        if kind == "b" and client == CLIENT_CUBE:
-            responses[head] += 1
-            if responses[head] % bursts[head] == 0:
-                written[head] += tiles[head]
-        elif kind == "ar" and client == CLIENT_DOPPLER:
-            if read_beats[head] % beats[head] == 0:
-                started = {h: -(-read_beats[h] // beats[h]) for h in heads}
-                if all(written[h] - started[h] >= 1 for h in heads):
-                    measured[head] += tile_cost(heads[head].cfg)
-            read_beats[head] += value + 1
-    for h in heads:
-        if responses[h] != frames * bursts[h] or read_beats[h] != frames * tiles[h] * beats[h]:
-            raise ValueError(f"head {h}: {responses[h]} cube write responses and {read_beats[h]} "
-                             f"Doppler read beats, expected {frames * bursts[h]} and "
-                             f"{frames * tiles[h] * beats[h]}")
-    return measured
+        if fields[0] not in sizes or len(fields) != sizes[fields[0]]:
+            raise ValueError(f"unparsed scheduler trace line: {line}")
+        trace[fields[0]].append(tuple(int(v) for v in fields[1:]))
+    return trace
+
+
+class Timeline:
+    """A flag over cycles, kept as the cycles at which it changes."""
+
+    def __init__(self, changes):
+        self.cycles = [c for c, _ in changes]
+        self.values = [v for _, v in changes]
+
+    def at(self, cycle):
+        i = bisect_right(self.cycles, cycle) - 1
+        return self.values[i] if i >= 0 else False
+
+    def always(self, first, last):
+        """True when the flag holds in every cycle from first to last."""
+        if not self.at(first):
+            return False
+        i = bisect_right(self.cycles, first)
+        while i < len(self.cycles) and self.cycles[i] <= last:
+            if not self.values[i]:
+                return False
+            i += 1
+        return True
+
+
+def doppler_backlog(case, trace):
+    """Cycles in which every enabled head has a tile waiting: a slot WRITTEN or TRANSFORMING with
+    tiles not yet dispatched. A dispatch takes its tile from the next cycle on."""
+    heads = [hs.head for hs in case.heads]
+    tiles = {hs.head: hs.cfg.n // hs.cfg.tile_rows for hs in case.heads}
+    events = [(c, 0, h, s, state) for c, h, s, state in trace["ss"]]
+    events += [(c + 1, 1, h, s, 0) for c, h, s, _ in trace["dd"]]
+    events.sort()
+    state = {(h, s): 0 for h in heads for s in range(2)}
+    taken = {(h, s): 0 for h in heads for s in range(2)}
+    changes = []
+    for i, (cycle, kind, h, s, value) in enumerate(events):
+        if h not in tiles:
+            continue
+        if kind == 0:
+            state[(h, s)] = value
+            if value == SLOT_FILLING:
+                taken[(h, s)] = 0
+        else:
+            taken[(h, s)] += 1
+        if i + 1 < len(events) and events[i + 1][0] == cycle:
+            continue
+        waiting = all(any(state[(h, s)] in (SLOT_WRITTEN, SLOT_TRANSFORMING)
+                          and taken[(h, s)] < tiles[h] for s in range(2)) for h in heads)
+        if not changes or changes[-1][1] != waiting:
+            changes.append((cycle, waiting))
+    return Timeline(changes)
+
+
+def angle_backlog(case, trace):
+    """Cycles in which every enabled head has an item in its cell queue."""
+    mask = sum(1 << hs.head for hs in case.heads)
+    changes = []
+    for cycle, value in trace["cv"]:
+        waiting = value & mask == mask
+        if not changes or changes[-1][1] != waiting:
+            changes.append((cycle, waiting))
+    return Timeline(changes)
+
+
+def pair_reports(label, dispatches, reports):
+    """Match each hold report to its dispatch. Both engines report in the order they accepted
+    the jobs, and a dispatch is accepted at once."""
+    if len(dispatches) != len(reports):
+        raise ValueError(f"{label}: {len(dispatches)} dispatches and {len(reports)} hold reports")
+    for n, (d, r) in enumerate(zip(dispatches, reports)):
+        if d[1] != r[1]:
+            raise ValueError(f"{label}: dispatch {n} of head {d[1]} at cycle {d[0]} reported for "
+                             f"head {r[1]} at cycle {r[0]}")
+    return list(zip(dispatches, reports))
+
+
+def round_shares(case, label, pairs, backlog, floor):
+    """Engine time per head over whole rounds in which every head was backlogged. The round
+    visits the heads in order 0 to 3, so a dispatch of a lower head than the one before starts
+    a round. A round counts when every head had work waiting from its first dispatch up to the
+    first dispatch of the next round, so that no turn in it ended for want of work."""
+    rounds = []
+    for d, r in pairs:
+        if not rounds or d[1] < rounds[-1][-1][0][1]:
+            rounds.append([])
+        rounds[-1].append((d, r))
+    measured = {hs.head: 0 for hs in case.heads}
+    counted = 0
+    for i in range(len(rounds) - 1):
+        first = rounds[i][0][0][0]
+        last = rounds[i + 1][0][0][0]
+        if not backlog.always(first, last):
+            continue
+        counted += 1
+        for d, r in rounds[i]:
+            measured[d[1]] += r[-1]
+    case.log(f"  {label}: {counted} of {len(rounds)} rounds with every head backlogged throughout, "
+             f"engine time {', '.join(f'head {h} {v}' for h, v in measured.items())}")
+    return share_errors(case, label, measured, floor)
+
+
+def gated_sum(case, pairs, backlog):
+    """Hold times per head of the reports made while every head was backlogged, as a range: the
+    reports whose backlog changes within GATE_MARGIN cycles may fall either way."""
+    low = {hs.head: 0 for hs in case.heads}
+    high = dict(low)
+    for _, r in pairs:
+        cycle, head, value = r[0], r[1], r[-1]
+        seen = {backlog.at(c) for c in range(cycle - GATE_MARGIN, cycle + GATE_MARGIN + 1)}
+        if seen == {True}:
+            low[head] += value
+        if True in seen:
+            high[head] += value
+    return low, high
+
+
+def check_holds(case, doppler, angle):
+    """Every hold report against the specification's hold time of its job."""
+    errors = 0
+    heads = {hs.head: hs for hs in case.heads}
+    for d, r in doppler:
+        cfg = heads[r[1]].cfg
+        # a whole tile holds the engine for F, or F + 1 when the extraction ends last
+        feed = tile_cost(cfg)
+        most = max(feed + 1, doppler_hold(cfg))
+        if not feed <= r[-1] <= most:
+            case.log(f"  head {r[1]}: Doppler tile {d[3]} reported {r[-1]} cycles at cycle {r[0]}, "
+                     f"expected {feed} to {most}")
+            errors += 1
+    for _, r in angle:
+        cfg = heads[r[1]].cfg
+        want = angle_hold(cfg) if r[3] else 1
+        if r[-1] != want:
+            case.log(f"  head {r[1]}: angle item reported {r[-1]} cycles at cycle {r[0]} "
+                     f"({'cell' if r[3] else 'marker or empty'}), expected {want}")
+            errors += 1
+    return errors
 
 
 def check_shares(case, frames):
-    """Doppler and angle shares while backlogged, against the weights and between the APB
-    counters and the port measurement. The counters are also checked against the work done."""
+    """Doppler and angle shares over the rounds in which every head was backlogged, measured
+    from the dispatches and hold reports, against the weights. The engine-time counters are
+    checked against the same hold reports."""
     values = counters(case)
-    errors = 0
+    trace = read_sched_trace(case)
     weights = sum(weight_of(hs) for hs in case.heads)
+    doppler = pair_reports("Doppler", trace["dd"], trace["dh"])
+    angle = pair_reports("angle", trace["ap"], trace["ah"])
+    doppler_wait = doppler_backlog(case, trace)
+    angle_wait = angle_backlog(case, trace)
+    errors = check_holds(case, doppler, angle)
 
-    # the counters against the work that the ports and rings show
+    # the counters against the hold reports that the trace shows
+    tiles = {hs.head: frames * (hs.cfg.n // hs.cfg.tile_rows) for hs in case.heads}
+    d_low, d_high = gated_sum(case, doppler, doppler_wait)
+    a_low, a_high = gated_sum(case, angle, angle_wait)
     for hs in case.heads:
         h = hs.head
-        records = sum(1 for line in (case.out / f"ring_h{h}_all.txt").read_text().split()
-                      if int(line, 16) & 3 == 1)
-        doppler, angle = engine_work(case, hs, frames, records)
-        got_doppler = values[(h, "DOPPLER_TIME")]
-        got_angle = values[(h, "ANGLE_TIME")]
-        case.log(f"  head {h} engine time: Doppler {got_doppler} (work {doppler}), angle "
-                 f"{got_angle} (work {angle}, {records} records), Doppler while backlogged "
-                 f"{values[(h, 'DOPPLER_BACKLOG_TIME')]}, angle while backlogged "
-                 f"{values[(h, 'ANGLE_BACKLOG_TIME')]}, range {values[(h, 'RANGE_TIME')]}")
-        if got_doppler != doppler or got_angle != angle:
-            case.log(f"  head {h}: engine-time counters differ from the work done, counted as "
-                     f"{case.spec.get('engine_time', 'cost')}")
+        reported = sum(r[-1] for _, r in doppler if r[1] == h)
+        count = sum(1 for _, r in doppler if r[1] == h)
+        items = sum(r[-1] for _, r in angle if r[1] == h)
+        case.log(f"  head {h}: {count} Doppler tiles (expected {tiles[h]}) reporting {reported} cycles, "
+                 f"DOPPLER_TIME {values[(h, 'DOPPLER_TIME')]}, DOPPLER_BACKLOG_TIME "
+                 f"{values[(h, 'DOPPLER_BACKLOG_TIME')]} (trace {d_low[h]} to {d_high[h]}); angle "
+                 f"items reporting {items} cycles, ANGLE_TIME {values[(h, 'ANGLE_TIME')]}, "
+                 f"ANGLE_BACKLOG_TIME {values[(h, 'ANGLE_BACKLOG_TIME')]} (trace {a_low[h]} to "
+                 f"{a_high[h]}); RANGE_TIME {values[(h, 'RANGE_TIME')]}")
+        if count != tiles[h]:
+            errors += 1
+        if values[(h, "DOPPLER_TIME")] != reported or values[(h, "ANGLE_TIME")] != items:
+            case.log(f"  head {h}: engine-time counters differ from the hold reports")
+            errors += 1
+        if not d_low[h] <= values[(h, "DOPPLER_BACKLOG_TIME")] <= d_high[h] \
+                or not a_low[h] <= values[(h, "ANGLE_BACKLOG_TIME")] <= a_high[h]:
+            case.log(f"  head {h}: backlog-gated counters outside the range the trace gives")
             errors += 1
 
-    doppler_apb = {hs.head: values[(hs.head, "DOPPLER_BACKLOG_TIME")] for hs in case.heads}
-    angle_apb = {hs.head: values[(hs.head, "ANGLE_BACKLOG_TIME")] for hs in case.heads}
-    e, apb_shares = share_errors(case, "Doppler (APB counters)", doppler_apb,
-                                 4 * weights * DOPPLER_BASE)
+    # shares as the counters give them, which gate each report on its own cycle
+    for name in ("DOPPLER_BACKLOG_TIME", "ANGLE_BACKLOG_TIME"):
+        total = sum(values[(hs.head, name)] for hs in case.heads) or 1
+        case.log(f"  {name} shares (counters): " + ", ".join(
+            f"head {hs.head} {values[(hs.head, name)] / total:.4f}" for hs in case.heads))
+
+    e, _ = round_shares(case, "Doppler share", doppler, doppler_wait, 4 * weights * DOPPLER_BASE)
     errors += e
-    e, _ = share_errors(case, "angle (APB counters)", angle_apb, 4 * weights * ANGLE_BASE)
+    e, _ = round_shares(case, "angle share", angle, angle_wait, 4 * weights * ANGLE_BASE)
     errors += e
-    port = port_doppler_time(case, frames)
-    e, port_shares = share_errors(case, "Doppler (ports)", port, 4 * weights * DOPPLER_BASE)
-    errors += e
-    for h, share in port_shares.items():
-        if h in apb_shares and abs(share - apb_shares[h]) > COUNTER_AGREEMENT:
-            case.log(f"  head {h}: Doppler share at the ports {share:.4f} and from the counters "
-                     f"{apb_shares[h]:.4f} differ by more than {COUNTER_AGREEMENT}")
-            errors += 1
     return errors
 
 

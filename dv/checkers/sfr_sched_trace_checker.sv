@@ -1,0 +1,103 @@
+// Scheduler event trace for share measurements
+
+module sfr_sched_trace_checker
+  import sfr_pkg::*;
+#(
+  parameter int NUM_HEADS = NUM_HEADS_MAX
+) (
+  input logic                                          clk,
+  input logic                                          rst_n,
+  input sfr_slot_state_e [NUM_HEADS-1:0][NUM_SLOTS-1:0] sched_slot_state,
+  input logic                                          sched_doppler_valid,
+  input sfr_doppler_job_t                              sched_doppler_job,
+  input logic                                          doppler_sched_hold_valid,
+  input sfr_doppler_hold_t                             doppler_sched_hold,
+  input logic                                          doppler_sched_fence_valid,
+  input sfr_doppler_job_t                              doppler_sched_fence,
+  input logic                                          sched_detect_pop_valid,
+  input logic [HEAD_W-1:0]                             sched_detect_pop_head,
+  input logic [NUM_HEADS-1:0]                          detect_sched_cell_valid,
+  input logic                                          angle_sched_hold_valid,
+  input sfr_angle_hold_t                               angle_sched_hold
+);
+
+  int                                           trace;
+  longint unsigned                              cycle;
+  sfr_slot_state_e [NUM_HEADS-1:0][NUM_SLOTS-1:0] state_seen;
+  logic [NUM_HEADS-1:0]                         cell_seen;
+
+  // Open the trace only when a file is named. The cycle count starts at time zero like the
+  // testbench's, so the lines line up with its AXI trace.
+  initial begin
+    string path;
+    cycle = 0;
+    state_seen = '{default: '{default: SLOT_FREE}};
+    cell_seen = '0;
+    if ($value$plusargs("sched_trace=%s", path)) trace = $fopen(path, "w");
+    else trace = 0;
+  end
+
+  always @(posedge clk) begin
+    if (trace != 0 && rst_n) begin
+      // Log slot states and cell queues when they change
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          if (sched_slot_state[h][s] != state_seen[h][s]) begin
+            $fdisplay(trace, "ss %0d %0d %0d %0d", cycle, h, s, sched_slot_state[h][s]);
+          end
+        end
+      end
+      if (detect_sched_cell_valid != cell_seen) begin
+        $fdisplay(trace, "cv %0d %0d", cycle, detect_sched_cell_valid);
+      end
+
+      // Log dispatches, hold reports and fences
+      if (sched_doppler_valid) begin
+        $fdisplay(trace, "dd %0d %0d %0d %0d", cycle, sched_doppler_job.tag.head,
+                  sched_doppler_job.tag.slot, sched_doppler_job.tile);
+      end
+      if (doppler_sched_hold_valid) begin
+        $fdisplay(trace, "dh %0d %0d %0d %0d", cycle, doppler_sched_hold.tag.head,
+                  doppler_sched_hold.tag.slot, doppler_sched_hold.cycles);
+      end
+      if (doppler_sched_fence_valid) begin
+        $fdisplay(trace, "df %0d %0d %0d %0d", cycle, doppler_sched_fence.tag.head,
+                  doppler_sched_fence.tag.slot, doppler_sched_fence.tile);
+      end
+      if (sched_detect_pop_valid) begin
+        $fdisplay(trace, "ap %0d %0d", cycle, sched_detect_pop_head);
+      end
+      if (angle_sched_hold_valid) begin
+        $fdisplay(trace, "ah %0d %0d %0d %0d %0d", cycle, angle_sched_hold.head,
+                  angle_sched_hold.slot, angle_sched_hold.data, angle_sched_hold.cycles);
+      end
+    end
+    state_seen <= sched_slot_state;
+    cell_seen  <= detect_sched_cell_valid;
+    cycle      <= cycle + 1;
+  end
+
+  final begin
+    if (trace != 0) $fclose(trace);
+  end
+
+endmodule
+
+bind sfr_sched sfr_sched_trace_checker #(
+  .NUM_HEADS (NUM_HEADS)
+) u_sfr_sched_trace_checker (
+  .clk                       (clk),
+  .rst_n                     (rst_n),
+  .sched_slot_state          (sched_slot_state),
+  .sched_doppler_valid       (sched_doppler_valid),
+  .sched_doppler_job         (sched_doppler_job),
+  .doppler_sched_hold_valid  (doppler_sched_hold_valid),
+  .doppler_sched_hold        (doppler_sched_hold),
+  .doppler_sched_fence_valid (doppler_sched_fence_valid),
+  .doppler_sched_fence       (doppler_sched_fence),
+  .sched_detect_pop_valid    (sched_detect_pop_valid),
+  .sched_detect_pop_head     (sched_detect_pop_head),
+  .detect_sched_cell_valid   (detect_sched_cell_valid),
+  .angle_sched_hold_valid    (angle_sched_hold_valid),
+  .angle_sched_hold          (angle_sched_hold)
+);
