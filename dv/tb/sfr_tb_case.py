@@ -524,6 +524,8 @@ class Case:
         # a memory slower than the engine makes the tile rate a memory figure
         if self.spec.get("tile_rate_unchecked"):
             args.append("+tile_rate_unchecked")
+        if self.spec.get("tile_hold_rate"):
+            args.append("+tile_hold_rate")
         if self.spec.get("tile_rate_min"):
             args.append(f"+tile_rate_min={self.spec['tile_rate_min']}")
         for kind in ("b", "r"):
@@ -543,6 +545,8 @@ class Case:
             args.append(f"+axi_trace={self.out / 'axi_trace.txt'}")
         if self.spec.get("sched_trace"):
             args.append(f"+sched_trace={self.out / 'sched_trace.txt'}")
+        if self.spec.get("doppler_trace"):
+            args.append(f"+doppler_trace={self.out / 'doppler_trace.txt'}")
         # the cube writer's share of write beats is checked when the case names how many other
         # beats must compete with it
         if self.spec.get("write_share_min"):
