@@ -91,21 +91,27 @@ run that covers it, or says that none exists yet.
      - The write arbiter counts beats and guarantees the cube writer 80% of
        write beats while it has segments ready. The other clients hold at
        most 8 of the 32 write slots.
-     - ``unit_fabric`` (81.6% of write beats while backlogged).
+     - ``unit_fabric`` (81.6% of write beats while backlogged at the ports,
+       and at least 80% of the beats granted while the cube writer waits,
+       counted on the write arbiter's signals by the fabric's share checker).
        ``top_peak_rate`` (four heads at 16 RX and 40 Msps with write-back and
-       gathers running) fails: head 2 at 64 x 128 drops two of its three
-       frames for buffer overflow. The 80% share is not checked there, since
-       the cube writer's waiting state is not visible at the ports and the
-       testbench does not yet read the write arbiter's signals. In windows
-       with the W channel at least 90% busy and other clients writing, the
-       cube writer had 68.2% of the beats
+       gathers running) fails: head 2 at 64 x 128 drops frames for buffer
+       overflow. The fabric's share checker finds no cycle in which another
+       client was granted while the cube writer waited (10,316 waiting
+       cycles, one per burst), so the 80% is not measured there and the test
+       fails on that too. The contention is on the W channel, behind
+       granted bursts, which the arbiter's credit does not cover
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
      - serious
      - A head's range lock covers only its job's input. The next job follows
        into the same pipeline directly.
-     - ``top_full_rate_n64``
+     - ``top_full_rate_n64``: no frame dropped and every record exact. It
+       fails the rate checker's fence spacing by 6 cycles (16,390 against
+       16,384 over 4 tiles). The hold reports of the same tiles are exactly
+       4,096 cycles apart, so the 6 cycles are the spread of the write-back's
+       response latency that each fence waits for
    * - R10
      - A work-conserving DWRR cannot hold every head within 5% of its weight
        when the heads are not all backlogged.
@@ -113,11 +119,15 @@ run that covers it, or says that none exists yet.
      - Shares are measured as engine time while the heads are backlogged,
        with backlog-gated counters.
      - ``unit_sched`` share measurements. ``top_uc2_four_heads`` (weights
-       4:2:1:1, ten frames) fails the share target: the Doppler shares from
-       the counters are 0.5246, 0.2295, 0.1230 and 0.1230 (head 1 -8.2%).
-       Its backlog windows end when the first head runs out of tiles, about
-       four rounds after they open, so the partial rounds at the ends of each
-       window count for some heads and not for others
+       4:2:1:1, ten frames) measures the shares from a scheduler trace over
+       the whole rounds in which every head was backlogged. Its Doppler
+       shares are 0.4947, 0.2526, 0.1263 and 0.1263 over 12 such rounds
+       (within 1.1%). The backlog-gated counters, which gate each report on
+       the cycle it arrives in, give 0.5246, 0.2295, 0.1230 and 0.1230,
+       because a window that ends inside a round counts the heads before the
+       first head that ran out and not those after it. The test fails
+       because the scene never has all four cell queues occupied at once, so
+       no angle share is measured
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000

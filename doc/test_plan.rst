@@ -215,7 +215,9 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
      - R3 (``R_t`` capped at ``N``), multi-head operation
    * - ``top_full_rate_n64``
      - One head at N = 64 with 16 RX at 40 Msps, 4 frames back to back
-     - Records exact, ``DROP_COUNT`` zero
+     - Records exact, ``DROP_COUNT`` zero. The rate checker's fence spacing
+       and hold report spacing each within the transform time of the
+       measured tiles
      - R9
    * - ``top_uc1_long_range``
      - Use case 1: N = 256, N_c = 64, 8 RX, 6 TX, B = 8, 2 frames. One target
@@ -290,6 +292,16 @@ latency, backpressure on every request channel, reordering across IDs and the
 cube invariant checker. The rate tests keep the checker and reordering but use
 a fixed latency of 60 cycles and no backpressure, so that the fence spacing
 measures the engine rather than the memory's response jitter.
+
+The rate checker (``sfr_doppler_rate_checker``) also measures the engine
+without the fence. Two hold reports of one head's full-height tiles are
+measured when the later tile's read data had all returned by the earlier
+report, because the engine then feeds the later tile's columns right after
+the earlier tile's. The sum of their spacings is printed in every run, and a
+case that sets ``tile_hold_rate`` (``+tile_hold_rate``) fails when it exceeds
+the transform time of the measured tiles or when no spacing was measured. A
+case can also ask for a trace of the engine's dispatches, read bursts, last
+read beats, hold reports and fences (``+doppler_trace``).
 
 Slot ownership, limits and the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,7 +805,8 @@ transceivers draw samples and pacing from generators of their own
 (``+sensor_seed``), restarted for each scene, so a head's stimulus does not
 depend on the traffic of the others. The testbench writes a trace of every
 AXI handshake and of the chirp ends of every head (``+axi_trace``), from
-which the measurements below are taken at the ports. In the use case 3
+which the port figures below are taken. The shares come from the monitors of
+`Share measurement`_. In the use case 3
 tests the memory also draws its ready, latency and ordering choices from
 hashes of the cycle and of each ID's own transaction count
 (``+mem_hashed``), so a head's memory timing changes only when its own
@@ -802,6 +815,40 @@ summary record, which follows its last point record. The Doppler tile-rate
 checker is switched off in these tests (``+tile_rate_unchecked``), because
 four heads sharing a memory with random ready make the tile rate a memory
 figure. It fired in the first runs of the use case 2 and peak-rate scenes.
+
+Share measurement
+^^^^^^^^^^^^^^^^^
+
+Two bound monitors give the testbench the engine and write shares. The
+scheduler's trace checker (``sfr_sched_trace_checker``, ``+sched_trace``)
+logs every Doppler dispatch, angle pop, hold report and fence, the slot
+states and the cell-queue flags, each with the testbench's cycle. The
+fabric's share checker (``sfr_fabric_share_checker``) counts the write beats
+granted in the cycles in which the cube writer's request waits, from the
+write arbiter signals that the microarchitecture document lists, and prints
+them at the end of every top-level run. A case that sets
+``write_share_min`` passes ``+write_share_min`` to it. The run then fails
+when fewer beats of other clients than that were granted while the cube
+writer waited, or when the cube writer's share of the beats is below four
+fifths. The fabric testbench runs every seed with the same checker and
+``+write_share_min=256``. A planted change in a copy of the arbiter that
+charged other clients two credits per beat instead of four failed both
+seeds that were run (share 0.79).
+
+An engine share is engine time, the sum of the hold reports, over whole
+rounds in which every head was backlogged. Hold reports are matched to the
+dispatches in order. Because the round visits the heads in order 0 to 3, a
+dispatch for a lower head than the one before it starts a new round. A head
+is backlogged for the Doppler engine while one of its slots is WRITTEN or
+TRANSFORMING with tiles not yet dispatched, and for the angle engine while
+its cell queue is not empty. A round counts only when every head was
+backlogged in every cycle from the round's first dispatch to the next
+round's first dispatch. A round in which a head runs out of work is left out
+whole, because the heads after it in the round order would otherwise be
+measured for a shorter time than the heads before it. The measurement fails
+when the counted rounds hold less engine time than four rounds at the
+weights.
+
 
 Each use case 3 test runs the scene twice. The baseline run is the same
 scene with the faulted head enabled, with the same weight, running its normal
@@ -861,14 +908,16 @@ interrupt lines high, and no open transaction or request of the head.
        then five with starts 43,000 cycles apart. Memory with 70 % ready and 10 to 80 cycles of
        latency
      - Records exact. Every frame of every head within 600,000 cycles from
-       last chirp to summary. Doppler and angle shares from the backlog-gated
-       counters within ±5 % of the weight's share. The Doppler share measured
-       at the ports (a head's tiles wait from its frame's last cube write
-       response, a tile is taken at its first read burst, a tile counts when
-       every head has one waiting) within ±5 % of the weight's share and
-       within 0.02 of the counters' share. ``DOPPLER_TIME`` and
-       ``ANGLE_TIME`` equal to the work done (tiles, and records from the
-       rings), counted as the case's ``engine_time`` names
+       last chirp to summary. Doppler and angle shares within ±5 % of the
+       weight's share, measured from the scheduler trace over whole rounds in
+       which every head was backlogged (see `Share measurement`_).
+       ``DOPPLER_TIME`` and ``ANGLE_TIME`` equal to the sum of the head's
+       hold reports, ``DOPPLER_BACKLOG_TIME`` and ``ANGLE_BACKLOG_TIME``
+       between the sums of the reports that the trace places in a backlogged
+       cycle with and without those within two cycles of a backlog change.
+       Every hold report against the specification's hold time of its job:
+       ``F`` to the largest extraction count for a whole tile, ``max(P, A)``
+       for a cell with data and one for a frame-end marker
      - Use case 2, R10, R11
    * - ``top_peak_rate``
      - Four heads at 16 RX and 40 Msps (256 x 32, 128 x 64, 64 x 128 and
@@ -876,13 +925,12 @@ interrupt lines high, and no open transaction or request of the head.
        frames, so that each frame's Doppler write-back and gathers run during
        the next frame's chirps. Memory always ready with 10 to 80 cycles of
        latency
-     - No frame dropped, records exact. The cube writer's share of W beats
-       while it has segments ready must be at least 80 %, but its ready
-       state is not visible at the ports and no internal signal for it is
-       documented, so this condition is reported as not checked and fails the
-       test. For information the test prints the cube writer's share of W
-       beats in windows of 1,024 cycles with the W channel at least 90 % busy
-       and other clients writing
+     - No frame dropped, records exact. The cube writer's share of the write
+       beats granted while its request waits at the write arbiter at least
+       80 %, with at least 256 beats of other clients granted in those
+       cycles (see `Share measurement`_). For information the test prints
+       the cube writer's share of W beats in windows of 1,024 cycles with the
+       W channel at least 90 % busy and other clients writing
      - R8
    * - ``top_doppler_mixed_sizes``
      - Two heads, one frame each with aligned starts: 64 x 256 x 4 (5 TX in 8

@@ -133,7 +133,11 @@ model's, which was not run again because the model did not change.
 | Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
 | Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each, fixed-latency memory) | transform time (4 samples per cycle) | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
 | Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,153 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
+| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, fence spacing | 4,096 cycles per tile | 16,390 cycles over 4 tiles (16,384, missed) | `make test` (top_full_rate_n64) |
+| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, hold report spacing | 4,096 cycles per tile | 16,384 cycles over 4 tiles (16,384) | `make test` (top_full_rate_n64) |
 | Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
+| Cube writer's share of the write beats granted while it waits at the write arbiter, whole run (fabric alone, 4 seeds) | 80% | 87.6% to 87.7% | `make test` (unit_fabric) |
+| Cube writer's share of the write beats granted while it waits at the write arbiter, four heads at peak input | 80% | not measured, no beat of another client granted in the 10,316 cycles in which the cube writer waited (missed) | `make test` (top_peak_rate) |
 | Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.377, 0.254 | `make test` (unit_sched) |
 | Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
@@ -146,7 +150,8 @@ model's, which was not run again because the model did not change.
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
-| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, engine-time counters | ±5% of weight | 0.5246, 0.2295, 0.1230, 0.1230 (missed) | `make test` (top_uc2_four_heads) |
+| Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
+| Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -254,35 +259,42 @@ Features not built or not finished:
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
 - `top_full_rate_n64` (R9) fails its Doppler rate check by 6 cycles: 16,390
-  cycles over 4 full-height tiles against 16,384. It passed with 16,381
-  before engine time was charged as used. The check is on fence spacing,
-  which carries the memory's response latency, and the engine has no slack
-  at four samples per cycle. No frame is dropped and every record is exact.
-  This is a test that passed before and fails now.
+  cycles of fence spacing over 4 full-height tiles against 16,384. It passed
+  with 16,381 before engine time was charged as used. The hold reports of
+  the same tiles are exactly 4,096 cycles apart (16,384 in all), each later
+  tile's reads returned more than 1,700 cycles before the earlier tile's
+  hold report, and the two tiles of a frame were dispatched two cycles
+  apart. The 6 cycles are therefore the
+  spread of the write-back's response latency (37 to 80 cycles from a hold
+  report to its fence), which the fence spacing carries. The hold report
+  spacing passes. No frame is dropped and every record is exact. This is a
+  test that passed before and fails now.
 - Use case 3 with four heads (`top_isolation4_*`) misses the 5% latency limit
   in every case (figures under Measured results) for the reason given at the
   top of this list. The other heads' records are bit-identical to the
   baseline run in every case, and the faulted head is drained and reported
   as the specification says. Frames that end before the fault grow 0.0%.
 - Use case 2 (`top_uc2_four_heads`) meets its latency (worst 141,545 cycles
-  against 600,000) and its records are exact, but the Doppler shares while
-  backlogged miss ±5% of 4:2:1:1 (counters 0.5246, 0.2295, 0.1230, 0.1230).
-  The test still compares the engine-time counters with job costs, which now
-  count the cycles the jobs hold the engines, so that comparison fails too
-  and the test's mode for hold counts has not been run.
+  against 600,000), its records are exact, its Doppler shares over whole
+  backlogged rounds are within 1.1% of 4:2:1:1, and its engine-time counters
+  equal the hold reports. It fails because no angle share is measured: no
+  cycle of the run has all four heads' cell queues occupied, since the
+  scene's cells take 4 to 24 cycles and the queues empty as fast as the
+  Doppler engine fills them. The scene has to change to hold the angle
+  engine contended.
 - At peak input (`top_peak_rate`, R8) head 2 (64 x 128, 16 RX) drops frames
   for buffer overflow, for the reasons given under the weaknesses below. Its
   aborted slot is now released (the ingest rollback fix of this release), but
   its ring misses the dropped frames and the run ends at the watchdog.
+  The write share check also fails there: the cube writer waited at the
+  write arbiter in 10,316 cycles, one per burst, and no other client was
+  granted in any of them, so there is no share to measure.
 
 Tests not written yet:
 
 - No top-level test injects a double error, neither into a head's RAM (head
   drained and reported, other heads bit-identical) nor into shared state
   (safety interrupt). `top_registers` injects single errors only.
-- The testbench does not yet measure the cube writer's share of write beats
-  while it waits (R8); the fabric signals for it are listed in the
-  microarchitecture document.
 - Point output has no unit test. Its purge, stale-epoch and error-response
   paths are exercised only as far as the top-level tests reach them.
 - No test runs a build with a `TILE_SIZE` other than 16,384. The reduced
@@ -314,9 +326,31 @@ Known weaknesses of the design:
 - The Doppler tile rate is checked on the spacing of tile fences, which also
   carries the memory's response latency. The engine runs at exactly four
   samples per cycle with no slack, so a check over a few tiles can fail by a
-  few cycles of memory jitter (see `top_full_rate_n64` if listed below). With
+  few cycles of memory jitter (see `top_full_rate_n64` above). The rate
+  checker also measures the spacing of hold reports, which leaves the
+  write responses out, but only `top_full_rate_n64` checks it. With
   two or more enabled heads the spacing also includes the other heads' idle
   reserved turns, so the multi-head limit tests leave the check off.
+- The backlog-gated counters (`DOPPLER_BACKLOG_TIME`, `ANGLE_BACKLOG_TIME`)
+  gate each hold report on the cycle it arrives in, as the specification
+  defines them. Their shares are biased toward the heads that come first in
+  the round whenever a backlog window ends inside a round (0.5246, 0.2295,
+  0.1230 and 0.1230 in use case 2, where the shares over whole rounds are
+  within 1.1%). Software that reads them sees shares off by up to a round
+  per backlog window.
+- The cube writer's write share is defined over the cycles in which its
+  request waits at the write arbiter. In use case 2 it waited 40,968
+  cycles, one per burst, and was granted at once every time, so the
+  guarantee was never exercised there. At peak input (`top_peak_rate`) it
+  waited 10,316 cycles, again one per burst. The same holds in
+  `top_backpressure` and `top_full_rate_n64`, the other top-level tests
+  whose count was looked at, so the 80% credit is exercised only in
+  `unit_fabric`. The contention is on the W channel
+  instead, where a granted cube burst waits behind other clients' write
+  data. From the AXI trace, the cube writer had 77.3% of the W beats sent
+  while one of its issued bursts waited for its data in use case 2, and
+  82.3% at peak input (measured by a script outside the project on the
+  traces of those runs, not by a test).
 - Interference detection takes its threshold from the level of the channel's
   previous channel-chirp, disturbed samples included, as the specification
   gives it. A channel-chirp that follows a wide burst can therefore miss a
