@@ -275,7 +275,9 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        pair rule allows
      - The Doppler rate checker measures at least six full-height tiles, and
        their fence spacings add up to at most their transform time
-       (``R_t x N_rx x N_c / 4`` cycles each). Records exact
+       (``R_t x N_rx x N_c / 4`` cycles each). The 1 RX, 3 RX split-pair and
+       16 RX tests also check the hold report spacing against the same
+       time. Records exact
      - Doppler engine at four samples per cycle
    * - ``top_fast_chirps``
      - One head at N = 64, N_c = 32 and 4 RX at 100 Msps per channel, four
