@@ -40,9 +40,12 @@ def test_list(build):
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
         ("model_interference", [sys.executable, "model/tests/test_interference.py"], 300),
     ]
-    for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect", "ram"):
+    for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect", "ram", "output"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
                                        "test", f"BUILD={build / unit}"], 900))
+    # point output cases that fail against the current design, in a build folder of their own
+    tests.append(("unit_output_known", ["make", "--no-print-directory", "-f", "dv/output/output.mk",
+                                        "known", f"BUILD={build / 'output_known'}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
