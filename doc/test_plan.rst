@@ -717,6 +717,109 @@ and no queue item may be left. The unit's bound checkers run throughout.
        show any prefix of its cells and no marker, and every later frame must
        be exact
 
+Point output testbench
+~~~~~~~~~~~~~~~~~~~~~~
+
+``unit_output`` (``make -f dv/output/output.mk test``) drives ``sfr_output``
+at its ports alone, with its bound checkers, from random initial state. The
+testbench ``dv/output/sfr_output_tb.sv`` plays the scheduler, the angle
+engine, the memory fabric and the host around the unit, and its scoreboard is
+written from "Point ring", "Records" and "Point ring writes" of the interface
+specification:
+
+* Each head runs a list of frames in its two slots, the lower free slot first.
+  A frame's slot flags (``sched_slot_sat``, ``sched_slot_late``,
+  ``ingest_slot_wide``) are set when it takes the slot and held until the slot
+  is released. A slot is released only once the frame's marker has been taken
+  and ``output_sched_busy`` of the slot reads low after that, so a busy bit
+  that clears before the summary is built gives the summary the next frame's
+  flags.
+* Pops are made at random, at least two cycles apart, only for a head whose
+  ``output_sched_room`` is high. The angle model offers each popped item 2 to
+  6 cycles later in pop order, holds it until taken, and turns a point item
+  whose epoch has gone stale into a record built from zero data.
+* The fabric model takes requests and write beats with separate random
+  ready, pairs them in request order, and returns each burst's response
+  after a random latency, in order per head and interleaved across heads,
+  with SLVERR or DECERR on chosen bursts.
+* The host moves ``rd_ptr`` up to the acknowledged ``RING_WR_PTR`` at once,
+  after random delays, or holds it.
+
+Every ring entry must be the next entry of its head, at
+``ring_base + (entry mod size) x 16``, with a whole record's strobes in its
+half, and equal to the next message taken or, for a marker, to the summary
+computed from the frame's own entries, excess and slot flags. A message may be
+missing only when it was stale when taken, when its frame was aborted, or when
+the ring had no room for it with the ``rd_ptr`` in force when it was taken.
+An entry written with too little room for the ``rd_ptr`` in force when its beat
+or request was first offered fails, and so does a burst that runs past 16
+beats, a 4 KB boundary or the end of the ring, or goes on after a summary.
+``RING_WR_PTR`` may only move to the end of a burst whose response has been
+delivered, within four cycles. Every entry's slot must show busy from the
+cycle after the message is taken until its write response. Each summary must
+be reported once, in order per head and not before its response, and the
+``ring_drop``, ``summary_drop`` and ``frame_done`` events must add up to the
+records and summaries dropped and the summaries written without an error.
+No other event and no ECC report may be raised, and at the end no busy bit
+may be set and every room flag must be high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Drives
+     - Covers
+   * - ``basic``
+     - 12 frames per head of up to 40 points, rings of 64 to 512 entries,
+       fabric always ready, responses after 2 to 6 cycles
+     - Records and summaries in order, ring wrap, truncated frames
+   * - ``backpressure``
+     - 20 frames per head, request and write data ready 40% and 50% of
+       cycles, responses after 1 to 80 cycles, a host that lags behind
+     - Backpressure on both channels, drops on a nearly full ring while
+       ``rd_ptr`` moves
+   * - ``ring_full``
+     - Heads 0 and 1 hold ``rd_ptr`` at 0 with 64-entry rings (head 1 with
+       ``size_log2`` 3, which is limited to 6). Their first frame has 70
+       points and an excess of 8,190, the second 5 points, then the host
+       catches up and a frame of 20 points follows
+     - 63 records and the summary written, 7 dropped, ``points_dropped``
+       saturated at 8,191, the second frame's records and summary dropped,
+       the third frame whole
+   * - ``abort``
+     - 24 frames per head, 12 head aborts in mid-frame: the epochs of the
+       head's slots in use advance, the purge rises 0 to 3 cycles later and
+       is held until the head's busy bits clear. Fabric stalled for 300 of
+       every 1,000 cycles
+     - Purge, stale messages discarded, an aborted frame writes only a prefix
+       of what was taken before the abort, the slot reused with its new epoch
+   * - ``errors``
+     - 15% of bursts answered with an error
+     - ``RING_WR_PTR`` advances over errored bursts, their summaries are
+       reported without ``frame_done``
+   * - ``stall``
+     - Fabric stalled for 2,000 of every 3,000 cycles, pops whenever a head
+       has room
+     - The room flag of a head with items left falls during every stall,
+       and nothing is lost
+   * - ``reset``
+     - Core reset at cycle 1,500 in mid-traffic, then 12 new frames per head
+     - No ready, valid, report or busy bit and write pointers at zero during
+       reset, normal operation after it
+
+``make -f dv/output/output.mk known`` (``unit_output_known``) runs two cases
+that fail against the current design and are listed in
+``dv/tests/known_failures.txt``. ``ring_full_slow`` is ``ring_full`` with
+responses after 150 to 200 cycles, so that a summary is dropped while the
+head's previous burst waits for its response. ``stale_epoch`` is ``abort``
+with the epoch of one slot advanced and no purge, as a frame drop does it.
+
+The testbench does not check the exact cycle of a room flag, the pop to
+message latency, or which cycle a written summary's report comes in. It
+cannot tell when an entry was allocated, so an aborted frame's entries that
+were taken before the abort may be written or discarded. ECC injection is
+not driven.
+
 Order-statistic CFAR
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -116,7 +116,8 @@ Only what runs in `make test` or `make model` is listed here.
   and a top-level testbench with transceiver models, an AXI memory that checks
   the two-phase cube invariant and every gather against its tile's fence, an
   APB host and a ring host. Unit testbenches for the FFT, the angle engine,
-  the fabric, the scheduler, ingest, detection and the RAM wrapper.
+  the fabric, the scheduler, ingest, detection, point output and the RAM
+  wrapper.
 
 ## Measured results
 
@@ -274,6 +275,17 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   for buffer overflow, for the reasons given under the weaknesses below. Its
   aborted slot is now released (the ingest rollback fix of this release), but
   its ring misses the dropped frames and the run ends at the watchdog.
+- Point output's unit test has two failing cases (`unit_output_known`). In
+  `ring_full_slow` the bound checker's `a_bresp_expected` stops the run when
+  a summary is dropped on a full ring while the head's previous burst still
+  waits for its write response. The checker reads the completion unit's
+  `marker_q`, which is set while a dropped summary is anywhere in the head's
+  completion queue, not only at its front. With assertions off the ports pass
+  every check of the testbench. In `stale_epoch` a slot's epoch advances
+  without a purge, and the head's next summary counts the stale frame's
+  records already written in its `points_written`. At the top level every
+  epoch change of a slot that point output holds comes with a purge, which
+  clears the count.
 
 Tests not written yet:
 
@@ -283,8 +295,6 @@ Tests not written yet:
 - The testbench does not yet measure the cube writer's share of write beats
   while it waits (R8); the fabric signals for it are listed in the
   microarchitecture document.
-- Point output has no unit test. Its purge, stale-epoch and error-response
-  paths are exercised only as far as the top-level tests reach them.
 - No test runs a build with a `TILE_SIZE` other than 16,384. The reduced
   build of `top_reduced_build` keeps it.
 - The four-head reconfiguration test runs the unchanged heads without noise,
