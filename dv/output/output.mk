@@ -4,7 +4,7 @@ SHELL := /bin/bash
 BUILD ?= build/output
 JOBS  ?= 2
 
-# The testbench drives its inputs from clocked processes with blocking assignments
+# Random initial state comes from --x-initial unique and +verilator+rand+reset+2
 TB_FLAGS := --quiet --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -j $(JOBS) \
             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
