@@ -821,12 +821,17 @@ may be set and every room flag must be high.
      - No ready, valid, report or busy bit and write pointers at zero during
        reset, normal operation after it
 
-``make -f dv/output/output.mk known`` (``unit_output_known``) runs two cases
-that fail against the current design and are listed in
-``dv/tests/known_failures.txt``. ``ring_full_slow`` is ``ring_full`` with
+``unit_output`` also runs ``ring_full_slow``, which is ``ring_full`` with
 responses after 150 to 200 cycles, so that a summary is dropped while the
-head's previous burst waits for its response. ``stale_epoch`` is ``abort``
-with the epoch of one slot advanced and no purge, as a frame drop does it.
+head's previous burst waits for its response, and ``backpressure`` with
+seeds 17, 19 and 30. These stopped on the bound checker's response
+assertion until it was changed to look at the front of the head's
+completion queue.
+
+``make -f dv/output/output.mk known`` (``unit_output_known``) runs
+``stale_epoch``, which fails against the current design and is listed in
+``dv/tests/known_failures.txt``. It is ``abort`` with the epoch of one slot
+advanced and no purge, as a frame drop does it.
 
 The testbench does not check the exact cycle of a room flag, the pop to
 message latency, or which cycle a written summary's report comes in. It

@@ -3,7 +3,8 @@
 module sfr_output_checker
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int NUM_HEADS   = NUM_HEADS_MAX,
+  parameter int CPL_COUNT_W = 4
 ) (
   input logic                                          clk,
   input logic                                          rst_n,
@@ -26,7 +27,8 @@ module sfr_output_checker
   input logic                                          pack_wdata_write,
   input logic                                          wdata_pack_room,
   input logic [NUM_HEADS-1:0]                          cpl_fifo_valid,
-  input logic [NUM_HEADS-1:0]                          cpl_marker
+  input logic [NUM_HEADS-1:0]                          cpl_marker,
+  input logic [NUM_HEADS-1:0][CPL_COUNT_W-1:0]         cpl_fifo_count
 );
 
   default clocking cb @(posedge clk);
@@ -58,10 +60,12 @@ module sfr_output_checker
   // Consume only what is staged
   a_consume_staged: assert property (pack_stage_consume |-> (stage_pack_count[pack_stage_head] != '0));
 
-  // A write response always has its burst waiting, never a dropped summary
+  // A write response always finds a burst at the front, never a dropped summary
+  // A dropped summary is the last entry of its queue, so it is at the front only when alone
   a_bresp_expected: assert property (fabric_output_bresp_valid
                                      |-> cpl_fifo_valid[fabric_output_bresp.head]
-                                         && !cpl_marker[fabric_output_bresp.head]);
+                                         && !(cpl_marker[fabric_output_bresp.head]
+                                              && (cpl_fifo_count[fabric_output_bresp.head] == CPL_COUNT_W'(1))));
 
   logic unused_ok;
   assign unused_ok = ^{angle_output_valid, angle_output_ready, angle_output_msg, fabric_output_bresp.err,
@@ -93,5 +97,6 @@ bind sfr_output sfr_output_checker #(
   .pack_wdata_write           (pack_wdata_write),
   .wdata_pack_room            (wdata_pack_room),
   .cpl_fifo_valid             (u_cpl.fifo_valid),
-  .cpl_marker                 (u_cpl.marker_q)
+  .cpl_marker                 (u_cpl.marker_q),
+  .cpl_fifo_count             (u_cpl.fifo_count)
 );

@@ -17,8 +17,9 @@ TB_BIN       := $(BUILD)/obj/sfr_output_tb
 
 # name:test:seed. The cases in KNOWN fail against the current design, see the known failures list.
 TESTS := basic:basic:1 backpressure:backpressure:2 ring_full:ring_full:3 abort:abort:4 \
-         errors:errors:5 stall:stall:6 reset:reset:7
-KNOWN := ring_full_slow:ring_full_slow:3 stale_epoch:stale_epoch:8
+         errors:errors:5 stall:stall:6 reset:reset:7 ring_full_slow:ring_full_slow:3 \
+         backpressure_17:backpressure:17 backpressure_19:backpressure:19 backpressure_30:backpressure:30
+KNOWN := stale_epoch:stale_epoch:8
 
 .PHONY: test known build
 

@@ -302,17 +302,11 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   The write share check also fails there: the cube writer waited at the
   write arbiter in 10,316 cycles, one per burst, and no other client was
   granted in any of them, so there is no share to measure.
-- Point output's unit test has two failing cases (`unit_output_known`). In
-  `ring_full_slow` the bound checker's `a_bresp_expected` stops the run when
-  a summary is dropped on a full ring while the head's previous burst still
-  waits for its write response. The checker reads the completion unit's
-  `marker_q`, which is set while a dropped summary is anywhere in the head's
-  completion queue, not only at its front. With assertions off the ports pass
-  every check of the testbench. In `stale_epoch` a slot's epoch advances
-  without a purge, and the head's next summary counts the stale frame's
-  records already written in its `points_written`. At the top level every
-  epoch change of a slot that point output holds comes with a purge, which
-  clears the count.
+- Point output's unit test has one failing case (`unit_output_known`). In
+  `stale_epoch` a slot's epoch advances without a purge, and the head's next
+  summary counts the stale frame's records already written in its
+  `points_written`. At the top level every epoch change of a slot that point
+  output holds comes with a purge, which clears the count.
 
 Tests not written yet:
 
