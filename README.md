@@ -151,7 +151,7 @@ model's, which was not run again because the model did not change.
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | chirp buffers +162.8%, record staging +169.9% (missed) | `make test` (top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
+| Mutants killed by their tests | 30, at most 2 waived | 28 killed and 2 known survivors (M27, M36) in partial runs before M36 was given `unit_output`, which kills it (`dv/mutants/run.py --only M36`); a whole run is pending | `make mutants` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
