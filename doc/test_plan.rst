@@ -81,9 +81,21 @@ Verilator (``--binary --timing --assert``). It contains:
   and ``top_uc1_long_range`` on this check first. Per-client extra latency of write responses and
   read data, a log of read requests and a check that a head's summary record
   is written with none of its gathers or write-backs open can be switched on by
-  a case. It also checks WLAST against the burst length
-  and that no write strobe covers part of a sample. The memory is reset with
-  the core, as the specification requires of the interconnect.
+  a case. It also checks WLAST against the burst length, the attributes of
+  every burst (32-byte INCR beats, ``AxCACHE`` 0011, ``AxPROT`` 000, at most 16
+  beats, aligned), that no burst crosses 4 KB, and that no write strobe covers
+  part of a sample. The memory is reset with the core, as the specification
+  requires of the interconnect.
+
+  The fabric testbench (``unit_fabric``) uses the same model from
+  ``dv/tb/sfr_tb_axi_mem.sv`` with the cube checks off and the window check
+  on, which fails a burst that leaves the window of the head in its ID. It
+  sets ``REPLAY_TIMING``, so the memory draws from its own generator, which
+  the testbench restarts to replay an isolation phase with exactly the same
+  memory timing, and can fix every latency at its maximum. The top-level
+  testbench picks its responses among transactions in arrival order instead,
+  and the fabric testbench among IDs in ID order, because the figures of each
+  were measured that way.
 * An APB host (``sfr_tb_apb_host``) on ``pclk``, asynchronous to ``clk``, that
   checks PSLVERR on every access and fails an access that waits more than 4,000
   cycles for PREADY.

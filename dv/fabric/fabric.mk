@@ -18,7 +18,7 @@ SOURCES := \
   $(ROOT)/rtl/sched/sfr_sched_bucket.sv \
   $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
   $(ROOT)/dv/checkers/sfr_fabric_port_checker.sv \
-  $(ROOT)/dv/fabric/sfr_tb_axi_mem.sv \
+  $(ROOT)/dv/tb/sfr_tb_axi_mem.sv \
   $(ROOT)/dv/fabric/tb_fabric.sv
 
 .PHONY: test build

@@ -564,20 +564,21 @@ module tb_fabric;
   );
 
   sfr_tb_axi_mem #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS     (NUM_HEADS),
+    .REPLAY_TIMING (1'b1),
+    .CHECK_CUBE    (1'b0),
+    .CHECK_WINDOWS (1'b1)
   ) u_mem (
     .clk                (clk),
     .rst_n              (rst_n),
     .seed               (seed),
-    .ready_percent      (ready_percent),
-    .delay_max          (delay_max),
     .reseed             (mem_reseed),
+    .ready_percent      (ready_percent),
+    .latency_min        (0),
+    .latency_max        (delay_max),
     .fixed_timing       (mem_fixed),
     .window_base        (window_base),
     .window_size        (window_size),
-    .slverr_base        (slverr_base),
-    .decerr_base        (decerr_base),
-    .error_size         (ERROR_SIZE),
     .awid               (awid),
     .awaddr             (awaddr),
     .awlen              (awlen),
@@ -611,13 +612,16 @@ module tb_fabric;
     .rlast              (rlast),
     .rvalid             (rvalid),
     .rready             (rready),
+    .error_count        (),
     .protocol_errors    (mem_protocol_errors),
     .window_errors      (mem_window_errors),
-    .max_reads          (mem_max_reads),
-    .max_writes         (mem_max_writes),
-    .max_other_writes   (mem_max_other_writes),
-    .reads_outstanding  (mem_reads_outstanding),
+    .write_bursts       (),
+    .read_bursts        (),
     .writes_outstanding (mem_writes_outstanding),
+    .reads_outstanding  (mem_reads_outstanding),
+    .max_writes         (mem_max_writes),
+    .max_reads          (mem_max_reads),
+    .max_other_writes   (mem_max_other_writes),
     .aw_count           (mem_aw_count),
     .ar_count           (mem_ar_count)
   );
@@ -670,6 +674,10 @@ module tb_fabric;
       window_size[head] = WINDOW_SIZE;
       slverr_base[head] = window_base[head] + NORMAL_SIZE;
       decerr_base[head] = window_base[head] + NORMAL_SIZE + ERROR_SIZE;
+      u_mem.add_error_range(longint'(slverr_base[head]),
+                            longint'(slverr_base[head] + ERROR_SIZE) - 1, 2'b10);
+      u_mem.add_error_range(longint'(decerr_base[head]),
+                            longint'(decerr_base[head] + ERROR_SIZE) - 1, 2'b11);
       ctrl_sup.window_base[head] = window_base[head];
       ctrl_sup.window_size[head] = window_size[head];
       alloc_ptr[head] = window_base[head];

@@ -1,43 +1,83 @@
-// Testbench AXI memory with cube invariant checks
+// Testbench AXI memory with protocol and cube invariant checks
 
 module sfr_tb_axi_mem
   import sfr_pkg::*;
-(
-  input  logic                  clk,
-  input  logic                  rst_n,
+#(
+  parameter int NUM_HEADS     = NUM_HEADS_MAX,
+  // The fabric testbench replays a phase with exactly the same memory timing. With
+  // REPLAY_TIMING the model draws from its own generator, restarted from seed by reseed, picks
+  // the next response among IDs in ID order, times write responses from the last beat and
+  // fills error read data with random bits. Otherwise it draws from $urandom (or a hash with
+  // +mem_hashed) and picks among transactions in arrival order.
+  parameter bit REPLAY_TIMING = 1'b0,
+  parameter bit CHECK_CUBE    = 1'b1,
+  parameter bit CHECK_WINDOWS = 1'b0
+) (
+  input  logic                                 clk,
+  input  logic                                 rst_n,
 
-  input  logic [AXI_ID_W-1:0]   awid,
-  input  logic [AXI_ADDR_W-1:0] awaddr,
-  input  logic [AXI_LEN_W-1:0]  awlen,
-  input  logic [2:0]            awsize,
-  input  logic [1:0]            awburst,
-  input  logic                  awvalid,
-  output logic                  awready,
-  input  logic [AXI_DATA_W-1:0] wdata,
-  input  logic [AXI_STRB_W-1:0] wstrb,
-  input  logic                  wlast,
-  input  logic                  wvalid,
-  output logic                  wready,
-  output logic [AXI_ID_W-1:0]   bid,
-  output logic [1:0]            bresp,
-  output logic                  bvalid,
-  input  logic                  bready,
-  input  logic [AXI_ID_W-1:0]   arid,
-  input  logic [AXI_ADDR_W-1:0] araddr,
-  input  logic [AXI_LEN_W-1:0]  arlen,
-  input  logic [2:0]            arsize,
-  input  logic [1:0]            arburst,
-  input  logic                  arvalid,
-  output logic                  arready,
-  output logic [AXI_ID_W-1:0]   rid,
-  output logic [AXI_DATA_W-1:0] rdata,
-  output logic [1:0]            rresp,
-  output logic                  rlast,
-  output logic                  rvalid,
-  input  logic                  rready
+  // Timing and windows from the testbench
+  input  int unsigned                          seed,
+  input  logic                                 reseed,
+  input  int unsigned                          ready_percent,
+  input  int unsigned                          latency_min,
+  input  int unsigned                          latency_max,
+  input  logic                                 fixed_timing,
+  input  logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0] window_base,
+  input  logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0] window_size,
+
+  input  logic [AXI_ID_W-1:0]                  awid,
+  input  logic [AXI_ADDR_W-1:0]                awaddr,
+  input  logic [AXI_LEN_W-1:0]                 awlen,
+  input  logic [2:0]                           awsize,
+  input  logic [1:0]                           awburst,
+  input  logic [3:0]                           awcache,
+  input  logic [2:0]                           awprot,
+  input  logic                                 awvalid,
+  output logic                                 awready,
+  input  logic [AXI_DATA_W-1:0]                wdata,
+  input  logic [AXI_STRB_W-1:0]                wstrb,
+  input  logic                                 wlast,
+  input  logic                                 wvalid,
+  output logic                                 wready,
+  output logic [AXI_ID_W-1:0]                  bid,
+  output logic [1:0]                           bresp,
+  output logic                                 bvalid,
+  input  logic                                 bready,
+  input  logic [AXI_ID_W-1:0]                  arid,
+  input  logic [AXI_ADDR_W-1:0]                araddr,
+  input  logic [AXI_LEN_W-1:0]                 arlen,
+  input  logic [2:0]                           arsize,
+  input  logic [1:0]                           arburst,
+  input  logic [3:0]                           arcache,
+  input  logic [2:0]                           arprot,
+  input  logic                                 arvalid,
+  output logic                                 arready,
+  output logic [AXI_ID_W-1:0]                  rid,
+  output logic [AXI_DATA_W-1:0]                rdata,
+  output logic [1:0]                           rresp,
+  output logic                                 rlast,
+  output logic                                 rvalid,
+  input  logic                                 rready,
+
+  // Results for the testbench
+  output int unsigned                          error_count,
+  output int unsigned                          protocol_errors,
+  output int unsigned                          window_errors,
+  output int unsigned                          write_bursts,
+  output int unsigned                          read_bursts,
+  output int unsigned                          writes_outstanding,
+  output int unsigned                          reads_outstanding,
+  output int unsigned                          max_writes,
+  output int unsigned                          max_reads,
+  output int unsigned                          max_other_writes,
+  output int unsigned                          aw_count [1 << AXI_ID_W],
+  output int unsigned                          ar_count [1 << AXI_ID_W]
 );
 
-  localparam logic [1:0] RESP_OKAY   = 2'b00;
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   // Cube word states, one per 4-byte sample
   localparam byte unsigned CUBE_EMPTY         = 8'd0;
@@ -48,6 +88,16 @@ module sfr_tb_axi_mem
   localparam byte unsigned CUBE_VC_ACKED      = 8'd5;
 
   localparam int WORDS_PER_BEAT = AXI_DATA_W / 32;
+
+  // Draw channels of the hashed generator
+  localparam int DRAW_AWREADY = 0;
+  localparam int DRAW_WREADY  = 1;
+  localparam int DRAW_ARREADY = 2;
+  localparam int DRAW_RVALID  = 3;
+  localparam int DRAW_BVALID  = 4;
+  localparam int DRAW_B_PICK  = 5;
+  localparam int DRAW_R_PICK  = 6;
+  localparam int DRAW_RDATA   = 7;
 
   typedef struct {
     logic [AXI_ID_W-1:0]   id;
@@ -65,7 +115,6 @@ module sfr_tb_axi_mem
     logic [AXI_ID_W-1:0]   id;
     logic [1:0]            resp;
     longint unsigned       due;
-    longint unsigned       seq;
     longint unsigned       first_key;
     logic [1:0]            client;
     bit                    complete;
@@ -79,7 +128,6 @@ module sfr_tb_axi_mem
     int unsigned           beat;
     logic [1:0]            resp;
     longint unsigned       due;
-    longint unsigned       seq;
   } rburst_t;
 
   typedef struct {
@@ -108,43 +156,30 @@ module sfr_tb_axi_mem
   tile_map_t  tile_maps [$];
   bit         tile_fenced [longint unsigned];
 
-  int unsigned     ready_percent;
-  int unsigned     latency_min;
-  int unsigned     latency_max;
   bit              allow_rewrite;
-  bit              check_cube;
   longint unsigned ignore_lo [$];
   longint unsigned ignore_hi [$];
   int              cube_log;
   int              summary_log;
+  int              ar_log;
   longint unsigned cycle;
-  longint unsigned seq_counter;
-  int unsigned     error_count;
-  int unsigned     write_bursts;
-  int unsigned     read_bursts;
-  int unsigned     outstanding_writes;
-  int unsigned     outstanding_reads;
+  int unsigned     w_beat_index;
+  int unsigned     other_writes;
+  int              b_pick;
+  int              r_pick;
+  int unsigned     b_extra [4];
+  int unsigned     r_extra [4];
+  bit              summary_after_gathers;
+  logic [31:0]     replay_state;
 
   // With +mem_hashed every random choice is a hash of the cycle, or of the ID and its own
   // transaction count, so one head's traffic never changes another head's memory timing.
   bit              hashed;
-  longint unsigned hash_seed;
   int unsigned     id_writes [longint unsigned];
   int unsigned     id_reads [longint unsigned];
 
-  int unsigned w_beat_index;
-  int          b_pick;
-  int          r_pick;
-  int unsigned b_extra [4];
-  int unsigned r_extra [4];
-  bit          summary_after_gathers;
-  int          ar_log;
-
+  // Options of a run
   initial begin
-    int seed;
-    if (!$value$plusargs("mem_ready_pct=%d", ready_percent)) ready_percent = 70;
-    if (!$value$plusargs("mem_lat_min=%d", latency_min)) latency_min = 10;
-    if (!$value$plusargs("mem_lat_max=%d", latency_max)) latency_max = 80;
     foreach (b_extra[client]) begin
       string name;
       name = client_name(2'(client));
@@ -157,18 +192,15 @@ module sfr_tb_axi_mem
       string path;
       if ($value$plusargs("mem_ar_log=%s", path)) ar_log = $fopen(path, "w");
     end
-    allow_rewrite = $test$plusargs("mem_allow_rewrite");
-    check_cube = !$test$plusargs("mem_no_cube_check");
-    if ($value$plusargs("mem_seed=%d", seed)) void'($urandom(seed));
-    hashed = $test$plusargs("mem_hashed");
-    hash_seed = 64'(seed);
-    cube_log = 0;
-    summary_log = 0;
-    error_count = 0;
-    write_bursts = 0;
-    read_bursts = 0;
-    seq_counter = 0;
-    w_beat_index = 0;
+    allow_rewrite   = $test$plusargs("mem_allow_rewrite");
+    hashed          = $test$plusargs("mem_hashed");
+    cube_log        = 0;
+    summary_log     = 0;
+    error_count     = 0;
+    protocol_errors = 0;
+    window_errors   = 0;
+    write_bursts    = 0;
+    read_bursts     = 0;
   end
 
   function automatic string client_name(input logic [1:0] client);
@@ -202,21 +234,38 @@ module sfr_tb_axi_mem
     if (error_count <= 20) $display("%t MEM ERROR: %s", $time, message);
   endfunction
 
+  function automatic void protocol_fail(input string message);
+    protocol_errors++;
+    fail(message);
+  endfunction
+
   function automatic int unsigned mix(input longint unsigned a, input longint unsigned b);
     longint unsigned z;
-    z = hash_seed * 64'h9e37_79b9_7f4a_7c15 + a * 64'hbf58_476d_1ce4_e5b9 + b;
+    z = 64'(seed) * 64'h9e37_79b9_7f4a_7c15 + a * 64'hbf58_476d_1ce4_e5b9 + b;
     z = (z ^ (z >> 30)) * 64'hbf58_476d_1ce4_e5b9;
     z = (z ^ (z >> 27)) * 64'h94d0_49bb_1331_11eb;
     return 32'(z ^ (z >> 31));
   endfunction
 
-  // Draw for a channel in this cycle
+  // Draw 32 random bits for a channel in this cycle
   function automatic int unsigned draw(input int unsigned channel);
+    if (REPLAY_TIMING) begin
+      replay_state = replay_state ^ (replay_state << 13);
+      replay_state = replay_state ^ (replay_state >> 17);
+      replay_state = replay_state ^ (replay_state << 5);
+      return replay_state;
+    end
     return hashed ? mix(cycle, 64'(channel)) : $urandom;
   endfunction
 
+  function automatic int unsigned draw_below(input int unsigned range, input int unsigned channel);
+    int unsigned value;
+    value = draw(channel);
+    return (range == 0) ? 0 : value % range;
+  endfunction
+
   function automatic bit chance(input int unsigned percent, input int unsigned channel);
-    return (draw(channel) % 100) < percent;
+    return draw_below(100, channel) < percent;
   endfunction
 
   // Latency of a transaction, hashed from its ID and its count within that ID and direction
@@ -224,9 +273,10 @@ module sfr_tb_axi_mem
     int unsigned span;
     int unsigned value;
     int unsigned count;
+    if (fixed_timing) return longint'(latency_max);
     span = latency_max - latency_min + 1;
     if (!hashed) begin
-      value = latency_min + $urandom % span;
+      value = latency_min + draw_below(span, 0);
       return longint'(value);
     end
     if (write) begin
@@ -269,6 +319,32 @@ module sfr_tb_axi_mem
       if (first <= err_ranges[i].hi && last >= err_ranges[i].lo) return err_ranges[i].resp;
     end
     return RESP_OKAY;
+  endfunction
+
+  // Check a request's attributes, its 4 KB page and its head's window
+  function automatic void check_request(input string channel, input logic [AXI_ID_W-1:0] id,
+                                        input logic [AXI_ADDR_W-1:0] addr,
+                                        input logic [AXI_LEN_W-1:0] len, input logic [2:0] size,
+                                        input logic [1:0] burst, input logic [3:0] cache,
+                                        input logic [2:0] prot);
+    int unsigned head;
+    logic [AXI_ADDR_W:0] last_byte;
+    head      = int'(id[HEAD_W-1:0]);
+    last_byte = {1'b0, addr} + ((AXI_ADDR_W + 1)'(len) + 1) * BEAT_BYTES - 1;
+    if ((size != 3'd5) || (burst != 2'b01) || (cache != 4'b0011) || (prot != 3'b000)
+        || (32'(len) >= BURST_BEATS_MAX) || (addr[4:0] != 0)) begin
+      protocol_fail($sformatf("%s id %0d addr %h len %0d has wrong attributes", channel, id, addr,
+                              len));
+    end
+    if (addr[AXI_ADDR_W-1:12] != last_byte[AXI_ADDR_W-1:12]) begin
+      protocol_fail($sformatf("%s id %0d addr %h len %0d crosses 4 KB", channel, id, addr, len));
+    end
+    if (CHECK_WINDOWS && ((head >= NUM_HEADS) || (addr < window_base[head])
+        || (last_byte >= {1'b0, window_base[head]} + {1'b0, window_size[head]}))) begin
+      window_errors++;
+      fail($sformatf("%s id %0d addr %h len %0d leaves the window of head %0d", channel, id,
+                     addr, len, head));
+    end
   endfunction
 
   // Backdoor access for the host model
@@ -377,7 +453,7 @@ module sfr_tb_axi_mem
     return open;
   endfunction
 
-  // Reset the invariant when the interconnect is reset with the core
+  // Drop every transaction when the interconnect is reset with the core
   function automatic void clear_transactions();
     aw_queue.delete();
     w_queue.delete();
@@ -385,9 +461,15 @@ module sfr_tb_axi_mem
     r_pending.delete();
     cube_state.delete();
     tile_fenced.delete();
-    w_beat_index = 0;
-    outstanding_writes = 0;
-    outstanding_reads = 0;
+    w_beat_index       = 0;
+    writes_outstanding = 0;
+    reads_outstanding  = 0;
+    other_writes       = 0;
+    max_writes         = 0;
+    max_reads          = 0;
+    max_other_writes   = 0;
+    foreach (aw_count[id]) aw_count[id] = 0;
+    foreach (ar_count[id]) ar_count[id] = 0;
   endfunction
 
   // Apply one write beat to memory and to the cube state
@@ -425,6 +507,7 @@ module sfr_tb_axi_mem
         end
       end
     end
+    if (!CHECK_CUBE) return;
     for (int w = 0; w < WORDS_PER_BEAT; w++) begin
       logic [3:0] strobes;
       longint unsigned word;
@@ -433,7 +516,7 @@ module sfr_tb_axi_mem
       if (strobes != 4'h0 && strobes != 4'hf) begin
         fail($sformatf("client %0d writes part of a sample at %h", client, word << 2));
       end
-      if (strobes != 4'h0 && check_cube && !ignored(word)
+      if (strobes != 4'h0 && !ignored(word)
           && (client == CLIENT_CUBE || client == CLIENT_DOPPLER)) begin
         byte unsigned state;
         state = cube_state.exists(word) ? cube_state[word] : CUBE_EMPTY;
@@ -460,7 +543,7 @@ module sfr_tb_axi_mem
 
   // Apply a write response to the cube state
   function automatic void ack_write(input bresp_t pend);
-    if (!check_cube || !(pend.client == CLIENT_CUBE || pend.client == CLIENT_DOPPLER)) return;
+    if (!CHECK_CUBE || !(pend.client == CLIENT_CUBE || pend.client == CLIENT_DOPPLER)) return;
     for (int i = 0; i < BURST_BEATS_MAX * WORDS_PER_BEAT; i++) begin
       longint unsigned word;
       word = pend.first_key * WORDS_PER_BEAT + longint'(i);
@@ -480,7 +563,7 @@ module sfr_tb_axi_mem
   function automatic void check_read(input addr_cmd_t cmd);
     logic [1:0] client;
     client = cmd.id[AXI_ID_W-1 -: 2];
-    if (!check_cube) return;
+    if (!CHECK_CUBE) return;
     for (int beat = 0; beat <= int'(cmd.len); beat++) begin
       longint unsigned key;
       int vc_words;
@@ -525,7 +608,7 @@ module sfr_tb_axi_mem
   endfunction
 
   function automatic void mark_read(input longint unsigned key, input logic [1:0] client);
-    if (!check_cube || client != CLIENT_DOPPLER) return;
+    if (!CHECK_CUBE || client != CLIENT_DOPPLER) return;
     for (int w = 0; w < WORDS_PER_BEAT; w++) begin
       longint unsigned word;
       word = key * WORDS_PER_BEAT + longint'(w);
@@ -536,33 +619,74 @@ module sfr_tb_axi_mem
     end
   endfunction
 
-  // Pick a random entry that is due and oldest of its ID
-  function automatic int pick_b();
-    int candidates [$];
-    foreach (b_pending[i]) begin
-      bit oldest;
-      oldest = 1'b1;
-      for (int j = 0; j < i; j++) begin
-        if (b_pending[j].id == b_pending[i].id) oldest = 1'b0;
-      end
-      if (oldest && b_pending[i].complete && b_pending[i].due <= cycle) candidates.push_back(i);
-    end
-    if (candidates.size() == 0) return -1;
-    return candidates[draw(5) % candidates.size()];
+  function automatic logic [AXI_ID_W-1:0] pending_id(input bit is_read, input int index);
+    return is_read ? r_pending[index].id : b_pending[index].id;
   endfunction
 
-  function automatic int pick_r();
+  function automatic longint unsigned pending_due(input bit is_read, input int index);
+    return is_read ? r_pending[index].due : b_pending[index].due;
+  endfunction
+
+  function automatic bit pending_ready(input bit is_read, input int index);
+    return (is_read || b_pending[index].complete) && pending_due(is_read, index) <= cycle;
+  endfunction
+
+  // Pick a random transaction that is due and the oldest of its ID
+  function automatic int pick(input bit is_read);
     int candidates [$];
-    foreach (r_pending[i]) begin
-      bit oldest;
-      oldest = 1'b1;
-      for (int j = 0; j < i; j++) begin
-        if (r_pending[j].id == r_pending[i].id) oldest = 1'b0;
+    int oldest [NUM_IDS];
+    int count;
+    int choice;
+    count = is_read ? r_pending.size() : b_pending.size();
+    foreach (oldest[id]) oldest[id] = -1;
+    for (int i = 0; i < count; i++) begin
+      if (oldest[pending_id(is_read, i)] < 0) begin
+        oldest[pending_id(is_read, i)] = i;
+        if (!REPLAY_TIMING && pending_ready(is_read, i)) candidates.push_back(i);
       end
-      if (oldest && r_pending[i].due <= cycle) candidates.push_back(i);
+    end
+    if (REPLAY_TIMING) begin
+      foreach (oldest[id]) begin
+        if (oldest[id] >= 0 && pending_ready(is_read, oldest[id])) candidates.push_back(oldest[id]);
+      end
     end
     if (candidates.size() == 0) return -1;
-    return candidates[draw(6) % candidates.size()];
+
+    // Fixed timing answers the earliest due first
+    if (fixed_timing) begin
+      choice = candidates[0];
+      foreach (candidates[i]) begin
+        if (pending_due(is_read, candidates[i]) < pending_due(is_read, choice)) choice = candidates[i];
+      end
+      return choice;
+    end
+    return candidates[draw_below(candidates.size(), is_read ? DRAW_R_PICK : DRAW_B_PICK)];
+  endfunction
+
+  // Accept a read address
+  function automatic void accept_read();
+    addr_cmd_t cmd;
+    rburst_t burst;
+    cmd.id   = arid;
+    cmd.addr = araddr;
+    cmd.len  = int'(arlen);
+    check_request("AR", arid, araddr, arlen, arsize, arburst, arcache, arprot);
+    check_read(cmd);
+    burst.id   = arid;
+    burst.addr = araddr;
+    burst.len  = int'(arlen);
+    burst.beat = 0;
+    burst.resp = response_for(araddr, int'(arlen));
+    burst.due  = cycle + latency(arid, 1'b0) + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
+    if (ar_log != 0) begin
+      $fdisplay(ar_log, "%0d %0d %h %0d %0d", arid[AXI_ID_W-1 -: 2], arid[HEAD_W-1:0], araddr,
+                arlen, cycle);
+    end
+    r_pending.push_back(burst);
+    read_bursts++;
+    ar_count[arid]++;
+    reads_outstanding++;
+    if (reads_outstanding > max_reads) max_reads = reads_outstanding;
   endfunction
 
   // Channel behaviour
@@ -585,19 +709,26 @@ module sfr_tb_axi_mem
       b_pick  <= -1;
       r_pick  <= -1;
       clear_transactions();
+      replay_state = seed | 32'h1;
       cycle   <= 0;
     end else begin
       cycle <= cycle + 1;
+      if (reseed) replay_state = seed | 32'h1;
 
       // accept write addresses
       if (awvalid && awready) begin
         addr_cmd_t cmd;
+        check_request("AW", awid, awaddr, awlen, awsize, awburst, awcache, awprot);
         cmd.id   = awid;
         cmd.addr = awaddr;
         cmd.len  = int'(awlen);
         aw_queue.push_back(cmd);
         write_bursts++;
-        outstanding_writes++;
+        aw_count[awid]++;
+        writes_outstanding++;
+        if (awid[AXI_ID_W-1 -: 2] != CLIENT_CUBE) other_writes++;
+        if (writes_outstanding > max_writes) max_writes = writes_outstanding;
+        if (other_writes > max_other_writes) max_other_writes = other_writes;
       end
 
       // accept write data
@@ -614,6 +745,7 @@ module sfr_tb_axi_mem
         addr_cmd_t cmd;
         wbeat_t beat;
         logic [1:0] resp;
+        longint unsigned delay;
         cmd = aw_queue[0];
         beat = w_queue.pop_front();
         resp = response_for(cmd.addr, cmd.len);
@@ -621,23 +753,26 @@ module sfr_tb_axi_mem
           bresp_t pend;
           pend.id = cmd.id;
           pend.resp = resp;
-          // Slow responses of one client alone make its transactions overlap
-          pend.due = cycle + latency(cmd.id, 1'b1) + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
-          pend.seq = seq_counter;
           pend.first_key = longint'(cmd.addr) >> 5;
           pend.client = cmd.id[AXI_ID_W-1 -: 2];
           pend.complete = 1'b0;
           pend.strobes = '0;
-          seq_counter++;
+          pend.due = 0;
           b_pending.push_back(pend);
+        end
+
+        // Slow responses of one client alone make its transactions overlap
+        if (w_beat_index == (REPLAY_TIMING ? cmd.len : 0)) begin
+          delay = latency(cmd.id, 1'b1) + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
+          b_pending[b_pending.size() - 1].due = cycle + delay;
         end
         write_beat(cmd, beat, resp);
         if (w_beat_index < BURST_BEATS_MAX) begin
           b_pending[b_pending.size() - 1].strobes[w_beat_index] = beat.strb;
         end
         if (beat.last != (w_beat_index == cmd.len)) begin
-          fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last,
-                         w_beat_index, cmd.len + 1, cmd.addr));
+          protocol_fail($sformatf("WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last,
+                                  w_beat_index, cmd.len + 1, cmd.addr));
         end
         if (w_beat_index == cmd.len) begin
           b_pending[b_pending.size() - 1].complete = 1'b1;
@@ -648,20 +783,25 @@ module sfr_tb_axi_mem
         end
       end
 
+      // The two testbenches drew their read latency before and after the write response
+      if (REPLAY_TIMING && arvalid && arready) accept_read();
+
       // write responses, reordered across IDs
       if (bvalid && bready) begin
         ack_write(b_pending[b_pick]);
+        if (b_pending[b_pick].client != CLIENT_CUBE) other_writes--;
         b_pending.delete(b_pick);
-        outstanding_writes--;
+        writes_outstanding--;
       end
       if (!bvalid || bready) begin
-        int pick;
-        pick = pick_b();
-        if (pick >= 0) begin
+        int choice;
+        choice = pick(1'b0);
+        if (REPLAY_TIMING && choice >= 0 && !chance(ready_percent, DRAW_BVALID)) choice = -1;
+        if (choice >= 0) begin
           bvalid <= 1'b1;
-          bid    <= b_pending[pick].id;
-          bresp  <= b_pending[pick].resp;
-          b_pick <= pick;
+          bid    <= b_pending[choice].id;
+          bresp  <= b_pending[choice].resp;
+          b_pick <= choice;
         end else begin
           bvalid <= 1'b0;
           b_pick <= -1;
@@ -669,29 +809,7 @@ module sfr_tb_axi_mem
       end
 
       // accept read addresses
-      if (arvalid && arready) begin
-        addr_cmd_t cmd;
-        rburst_t burst;
-        cmd.id   = arid;
-        cmd.addr = araddr;
-        cmd.len  = int'(arlen);
-        check_read(cmd);
-        burst.id   = arid;
-        burst.addr = araddr;
-        burst.len  = int'(arlen);
-        burst.beat = 0;
-        burst.resp = response_for(araddr, int'(arlen));
-        burst.due  = cycle + latency(arid, 1'b0) + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
-        if (ar_log != 0) begin
-          $fdisplay(ar_log, "%0d %0d %h %0d %0d", arid[AXI_ID_W-1 -: 2], arid[HEAD_W-1:0], araddr,
-                    arlen, cycle);
-        end
-        burst.seq  = seq_counter;
-        seq_counter++;
-        r_pending.push_back(burst);
-        read_bursts++;
-        outstanding_reads++;
-      end
+      if (!REPLAY_TIMING && arvalid && arready) accept_read();
 
       // read data, interleaved across IDs
       if (rvalid && rready) begin
@@ -699,23 +817,32 @@ module sfr_tb_axi_mem
                   r_pending[r_pick].id[AXI_ID_W-1 -: 2]);
         if (r_pending[r_pick].beat == r_pending[r_pick].len) begin
           r_pending.delete(r_pick);
-          outstanding_reads--;
+          reads_outstanding--;
         end else begin
           r_pending[r_pick].beat++;
         end
       end
       if (!rvalid || rready) begin
-        int pick;
-        pick = chance(ready_percent, 3) ? pick_r() : -1;
-        if (pick >= 0) begin
+        int choice;
+        if (REPLAY_TIMING) begin
+          choice = pick(1'b1);
+          if (choice >= 0 && !chance(ready_percent, DRAW_RVALID)) choice = -1;
+        end else begin
+          choice = chance(ready_percent, DRAW_RVALID) ? pick(1'b1) : -1;
+        end
+        if (choice >= 0) begin
           longint unsigned key;
-          key = (longint'(r_pending[pick].addr) >> 5) + longint'(r_pending[pick].beat);
+          key = (longint'(r_pending[choice].addr) >> 5) + longint'(r_pending[choice].beat);
           rvalid <= 1'b1;
-          rid    <= r_pending[pick].id;
-          rresp  <= r_pending[pick].resp;
-          rdata  <= mem.exists(key) ? mem[key] : '0;
-          rlast  <= (r_pending[pick].beat == r_pending[pick].len);
-          r_pick <= pick;
+          rid    <= r_pending[choice].id;
+          rresp  <= r_pending[choice].resp;
+          if (REPLAY_TIMING && r_pending[choice].resp != RESP_OKAY) begin
+            rdata <= {WORDS_PER_BEAT{draw_below(32'hFFFF_FFFF, DRAW_RDATA)}};
+          end else begin
+            rdata <= mem.exists(key) ? mem[key] : '0;
+          end
+          rlast  <= (r_pending[choice].beat == r_pending[choice].len);
+          r_pick <= choice;
         end else begin
           rvalid <= 1'b0;
           r_pick <= -1;
@@ -723,15 +850,12 @@ module sfr_tb_axi_mem
       end
 
       // random ready on the request channels
-      awready <= chance(ready_percent, 0);
-      wready  <= chance(ready_percent, 1);
-      arready <= chance(ready_percent, 2);
+      awready <= chance(ready_percent, DRAW_AWREADY);
+      wready  <= chance(ready_percent, DRAW_WREADY);
+      arready <= chance(ready_percent, DRAW_ARREADY);
     end
   end
 
   /* verilator lint_on BLKSEQ */
-
-  // Unused request fields are checked at the top's ports
-  wire unused_ok = &{1'b0, awsize, awburst, arsize, arburst};
 
 endmodule

@@ -175,38 +175,81 @@ module sfr_tb_top
   );
 
   // Memory behind the AXI master
-  sfr_tb_axi_mem u_mem (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .awid    (m_axi_awid),
-    .awaddr  (m_axi_awaddr),
-    .awlen   (m_axi_awlen),
-    .awsize  (m_axi_awsize),
-    .awburst (m_axi_awburst),
-    .awvalid (m_axi_awvalid),
-    .awready (m_axi_awready),
-    .wdata   (m_axi_wdata),
-    .wstrb   (m_axi_wstrb),
-    .wlast   (m_axi_wlast),
-    .wvalid  (m_axi_wvalid),
-    .wready  (m_axi_wready),
-    .bid     (m_axi_bid),
-    .bresp   (m_axi_bresp),
-    .bvalid  (m_axi_bvalid),
-    .bready  (m_axi_bready),
-    .arid    (m_axi_arid),
-    .araddr  (m_axi_araddr),
-    .arlen   (m_axi_arlen),
-    .arsize  (m_axi_arsize),
-    .arburst (m_axi_arburst),
-    .arvalid (m_axi_arvalid),
-    .arready (m_axi_arready),
-    .rid     (m_axi_rid),
-    .rdata   (m_axi_rdata),
-    .rresp   (m_axi_rresp),
-    .rlast   (m_axi_rlast),
-    .rvalid  (m_axi_rvalid),
-    .rready  (m_axi_rready)
+  int unsigned mem_seed;
+  int unsigned mem_ready_percent;
+  int unsigned mem_latency_min;
+  int unsigned mem_latency_max;
+  int unsigned mem_errors;
+  int unsigned mem_write_bursts;
+  int unsigned mem_read_bursts;
+
+  // Read the memory's timing, and seed every $urandom draw of the testbench with it
+  initial begin
+    if (!$value$plusargs("mem_seed=%d", mem_seed)) mem_seed = 1;
+    void'($urandom(mem_seed));
+    if (!$value$plusargs("mem_ready_pct=%d", mem_ready_percent)) mem_ready_percent = 70;
+    if (!$value$plusargs("mem_lat_min=%d", mem_latency_min)) mem_latency_min = 10;
+    if (!$value$plusargs("mem_lat_max=%d", mem_latency_max)) mem_latency_max = 80;
+  end
+
+  sfr_tb_axi_mem #(
+    .NUM_HEADS (NUM_HEADS)
+  ) u_mem (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .seed               (mem_seed),
+    .reseed             (1'b0),
+    .ready_percent      (mem_ready_percent),
+    .latency_min        (mem_latency_min),
+    .latency_max        (mem_latency_max),
+    .fixed_timing       (1'b0),
+    .window_base        ('0),
+    .window_size        ('0),
+    .awid               (m_axi_awid),
+    .awaddr             (m_axi_awaddr),
+    .awlen              (m_axi_awlen),
+    .awsize             (m_axi_awsize),
+    .awburst            (m_axi_awburst),
+    .awcache            (m_axi_awcache),
+    .awprot             (m_axi_awprot),
+    .awvalid            (m_axi_awvalid),
+    .awready            (m_axi_awready),
+    .wdata              (m_axi_wdata),
+    .wstrb              (m_axi_wstrb),
+    .wlast              (m_axi_wlast),
+    .wvalid             (m_axi_wvalid),
+    .wready             (m_axi_wready),
+    .bid                (m_axi_bid),
+    .bresp              (m_axi_bresp),
+    .bvalid             (m_axi_bvalid),
+    .bready             (m_axi_bready),
+    .arid               (m_axi_arid),
+    .araddr             (m_axi_araddr),
+    .arlen              (m_axi_arlen),
+    .arsize             (m_axi_arsize),
+    .arburst            (m_axi_arburst),
+    .arcache            (m_axi_arcache),
+    .arprot             (m_axi_arprot),
+    .arvalid            (m_axi_arvalid),
+    .arready            (m_axi_arready),
+    .rid                (m_axi_rid),
+    .rdata              (m_axi_rdata),
+    .rresp              (m_axi_rresp),
+    .rlast              (m_axi_rlast),
+    .rvalid             (m_axi_rvalid),
+    .rready             (m_axi_rready),
+    .error_count        (mem_errors),
+    .protocol_errors    (),
+    .window_errors      (),
+    .write_bursts       (mem_write_bursts),
+    .read_bursts        (mem_read_bursts),
+    .writes_outstanding (),
+    .reads_outstanding  (),
+    .max_writes         (),
+    .max_reads          (),
+    .max_other_writes   (),
+    .aw_count           (),
+    .ar_count           ()
   );
 
   // APB host
@@ -424,15 +467,15 @@ module sfr_tb_top
   // End the run with a result line
   task automatic finish_test(input int forced_failure);
     int unsigned total;
-    total = tb_errors + u_apb.error_count + u_mem.error_count + forced_failure;
+    total = tb_errors + u_apb.error_count + mem_errors + forced_failure;
     foreach (ring_file[h]) begin
       if (ring_file[h] != 0) $fclose(ring_file[h]);
     end
     if (latency_log != 0) $fclose(latency_log);
     if (axi_trace != 0) $fclose(axi_trace);
     $display("TB: %0d cycles, APB errors %0d, memory errors %0d, testbench errors %0d",
-             cycle, u_apb.error_count, u_mem.error_count, tb_errors);
-    $display("TB: write bursts %0d, read bursts %0d", u_mem.write_bursts, u_mem.read_bursts);
+             cycle, u_apb.error_count, mem_errors, tb_errors);
+    $display("TB: write bursts %0d, read bursts %0d", mem_write_bursts, mem_read_bursts);
     if (total == 0) $display("TB RESULT: PASS");
     else $display("TB RESULT: FAIL");
     $finish;

@@ -248,8 +248,11 @@ Features not built or not finished:
   and 512-point FFT (256 x 36 per lane) is a flip-flop array over the 4,096
   bits that the layout flow accepts.
 - The RTL is not formatted with Verible, and `make lint` does not check it.
-- The fabric testbench and the top-level testbench each have their own AXI
-  memory model, both named `sfr_tb_axi_mem`.
+- The fabric testbench and the top-level testbench share one AXI memory
+  model (`dv/tb/sfr_tb_axi_mem.sv`), but it keeps the two response timings
+  they had, chosen by its `REPLAY_TIMING` parameter, so that the figures of
+  both stay reproducible. The top-level testbench does not give the memory
+  the head windows, so there only `sfr_top_window_checker` checks them.
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
