@@ -12,7 +12,11 @@ BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
 
-.PHONY: all ci lint test elab mutants model formal synth synth-reduced clean
+# Verible formatting of every RTL file
+FORMAT       := verible-verilog-format --flagfile=syn/verible_format.flags
+FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
+
+.PHONY: all ci lint format test elab mutants model formal synth synth-reduced clean
 
 all: ci
 
@@ -27,7 +31,33 @@ lint:
 	@slang --quiet -f $(FILELIST) --top $(TOP)
 	@echo "lint: slang reduced build"
 	@slang --quiet -f $(FILELIST) --top $(TOP) -G NUM_HEADS=2 -G RANGE_FFT_SIZE=256
+	@echo "lint: verible format check of $(words $(FORMAT_FILES)) files"
+	@command -v verible-verilog-format > /dev/null || { echo "lint: verible-verilog-format not found"; exit 1; }
+	@# --verify exits 0 on a file it cannot parse, so any message without a failure is an error too
+	@unformatted=""; unparsed=""; \
+	for file in $(FORMAT_FILES); do \
+	  message=$$($(FORMAT) --verify $$file 2>&1 > /dev/null); status=$$?; \
+	  if [ $$status -ne 0 ]; then unformatted="$$unformatted $$file"; \
+	  elif [ -n "$$message" ]; then unparsed="$$unparsed $$file"; echo "$$message"; fi; \
+	done; \
+	for file in $$unparsed; do echo "lint: verible cannot check $$file"; done; \
+	for file in $$unformatted; do echo "lint: not formatted: $$file"; done; \
+	if [ -n "$$unformatted$$unparsed" ]; then echo "lint: run make format"; exit 1; fi
 	@echo "lint: passed"
+
+# Format the RTL in place, then follow the mutant table with dv/mutants/run.py --follow.
+# A file is replaced only when its text without whitespace is unchanged.
+format:
+	@echo "format: verible on $(words $(FORMAT_FILES)) files"
+	@mkdir -p $(BUILD)/format
+	@for file in $(FORMAT_FILES); do \
+	  output=$(BUILD)/format/$$(basename $$file); \
+	  $(FORMAT) $$file > $$output || { echo "format: verible refused $$file"; exit 1; }; \
+	  if [ "$$(tr -d ' \t\n' < $$file)" != "$$(tr -d ' \t\n' < $$output)" ]; then \
+	    echo "format: verible changed more than whitespace in $$file"; exit 1; fi; \
+	  cmp -s $$file $$output || cp $$output $$file; \
+	done
+	@echo "format: done"
 
 test:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)

@@ -21,6 +21,103 @@ def load(table):
     return rows
 
 
+def squeeze(text):
+    return "".join(text.split())
+
+
+def code_of(line):
+    return line.partition("//")[0]
+
+
+def follow_row(row, old_lines, new_lines):
+    """Find a row's line after a change of whitespace only. Returns (line index, None) or
+    (None, reason)."""
+    index = locate(row, old_lines)
+    if index is None:
+        return None, "line not found in the base version"
+
+    # Map the line's characters through the file with all whitespace removed
+    old_stream = squeeze("".join(old_lines))
+    if old_stream != squeeze("".join(new_lines)):
+        return None, "file changed beyond whitespace"
+    start = len(squeeze("".join(old_lines[:index])))
+    code = squeeze(code_of(old_lines[index]))
+    if not code:
+        return None, "line holds no code"
+    owner = []
+    for number, line in enumerate(new_lines):
+        owner.extend([number] * len(squeeze(line)))
+    target = owner[start]
+    if owner[start + len(code) - 1] != target:
+        return None, "code now split over several lines"
+
+    # The fault must apply to the new line exactly as it did to the old one
+    new_code = code_of(new_lines[target])
+    if row["old"] not in new_code:
+        return None, f"'{row['old']}' no longer in the line"
+    offset = start - len(squeeze("".join(new_lines[:target])))
+    if offset + len(code) > len(squeeze(new_code)):
+        return None, "code now runs into a comment"
+    line = squeeze(new_code)
+    expected = line[:offset] + squeeze(code_of(old_lines[index]).replace(row["old"], row["new"], 1)) \
+        + line[offset + len(code):]
+    if squeeze(new_code.replace(row["old"], row["new"], 1)) != expected:
+        return None, "the fault would change another part of the line"
+    return target, None
+
+
+def follow(table, base):
+    """Move every row of the table to its line after reformatting, or list the rows that
+    cannot follow and leave the table as it is."""
+    path = pathlib.Path(table)
+    lines = path.read_text().splitlines()
+    keys = [x for x in lines if not x.startswith("#")][0].split("\t")
+    out = []
+    refused = []
+    moved = 0
+    kept = 0
+    for text in lines:
+        if text.startswith("#") or not text.strip() or text.split("\t")[0] == keys[0]:
+            out.append(text)
+            continue
+        row = dict(zip(keys, text.split("\t")))
+        new_lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+        number = int(row["line"]) - 1
+        if number < len(new_lines) and code_of(new_lines[number]).strip() == row["line_text"] \
+                and locate(row, new_lines) == number:
+            out.append(text)
+            kept += 1
+            continue
+        shown = subprocess.run(["git", "show", f"{base}:{row['file']}"], cwd=ROOT,
+                               capture_output=True, text=True)
+        if shown.returncode != 0:
+            refused.append((row, f"not in {base}"))
+            continue
+        target, reason = follow_row(row, shown.stdout.splitlines(keepends=True), new_lines)
+        if reason:
+            refused.append((row, reason))
+            continue
+        new_text = code_of(new_lines[target]).strip()
+        followed = dict(row, line=str(target + 1), line_text=new_text)
+        if locate(followed, new_lines) != target:
+            refused.append((row, "the followed row does not find its own line"))
+            continue
+        print(f"follow: {row['id']} {row['file']}:{row['line']} -> {target + 1}"
+              f"{'' if new_text == row['line_text'] else ', text now ' + repr(new_text)}", flush=True)
+        row = followed
+        out.append("\t".join(row[k] for k in keys))
+        moved += 1
+    for row, reason in refused:
+        print(f"follow: {row['id']} {row['file']}:{row['line']} '{row['line_text']}' "
+              f"cannot follow: {reason}", flush=True)
+    if refused:
+        print(f"follow: {len(refused)} rows cannot follow, table left as it was")
+        return 1
+    path.write_text("\n".join(out) + "\n")
+    print(f"follow: {moved} rows moved, {kept} rows already in place")
+    return 0
+
+
 def copy_repo(dest):
     if dest.exists():
         shutil.rmtree(dest)
@@ -32,19 +129,27 @@ def copy_repo(dest):
         shutil.copy2(ROOT / name, target)
 
 
-def apply(copy, row):
-    path = copy / row["file"]
-    text = path.read_text().splitlines(keepends=True)
+def locate(row, text):
+    """Index of a row's line in a file's lines, or None when the line is gone."""
     number = int(row["line"]) - 1
     if number >= len(text) or row["line_text"] not in text[number]:
         # The line may have moved with edits above it; it is gone only if not found once
         matches = [i for i, line in enumerate(text) if line.strip() == row["line_text"]]
         if len(matches) != 1:
-            return "line gone"
+            return None
         number = matches[0]
-    code, sep, comment = text[number].partition("//")
-    if row["old"] not in code:
+    if row["old"] not in text[number].partition("//")[0]:
+        return None
+    return number
+
+
+def apply(copy, row):
+    path = copy / row["file"]
+    text = path.read_text().splitlines(keepends=True)
+    number = locate(row, text)
+    if number is None:
         return "line gone"
+    code, sep, comment = text[number].partition("//")
     text[number] = code.replace(row["old"], row["new"], 1) + sep + comment
     path.write_text("".join(text))
     return None
@@ -84,7 +189,13 @@ def main():
     parser.add_argument("--tests", nargs="*", default=None, help="run only mutants of these tests")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--follow", action="store_true",
+                        help="move every row to its line after a change of whitespace, such as "
+                             "make format, against the version in --base, and run nothing")
+    parser.add_argument("--base", default="HEAD", help="git revision the rows were last placed in")
     args = parser.parse_args()
+    if args.follow:
+        return follow(args.table, args.base)
 
     rows = [r for r in load(args.table)
             if (args.only is None or r["id"] in args.only)

@@ -37,13 +37,16 @@ and a head's faults are contained to that head.
 
 ## Building and testing
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, Python 3 with NumPy
-and SciPy (`model/requirements.txt`), and rumur for the protocol model.
+The tools are Verilator 5, slang, Yosys with `read_slang`, Verible's
+formatter, Python 3 with NumPy and SciPy (`model/requirements.txt`), and rumur
+for the protocol model.
 
 | Command | What it does |
 | --- | --- |
 | `make ci` | The CI checks: lint, test, elab and mutants. `.ci/run` installs the Python packages and runs this |
-| `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build |
+| `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build, then Verible's format check of every file under `rtl/`, which lists the files that are not formatted |
+| `make format` | Formats every file under `rtl/` in place with Verible and the flags of `syn/verible_format.flags`, and stops at a file that Verible refuses or would change in more than whitespace |
+| `python3 dv/mutants/run.py --follow` | After `make format`, moves every row of `dv/mutants/mutants.tsv` to its reformatted line, or lists the rows that cannot follow and leaves the table as it is |
 | `make test` | Unit and top-level testbenches, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
@@ -247,7 +250,16 @@ Features not built or not finished:
   only `sfr_output` was run again. The last twiddle ROM of each 1,024-point
   and 512-point FFT (256 x 36 per lane) is a flip-flop array over the 4,096
   bits that the layout flow accepts.
-- The RTL is not formatted with Verible, and `make lint` does not check it.
+- Verible formats the RTL, with these departures from the house style. It
+  does not align `localparam` groups, so their hand-aligned columns are lost.
+  It puts a function's arguments on one line where they fit in 100 columns.
+  It wrote `sample ++` in one `for` loop of the Doppler write-back. The bound
+  checker modules under `dv/checkers` are neither formatted nor checked,
+  because Verible breaks their concurrent assertions inside system function
+  calls such as `$stable`.
+- `verible-verilog-format --verify` exits 0 on a file that it cannot parse,
+  so the check in `make lint` also fails a file for which Verible prints any
+  message.
 - The fabric testbench and the top-level testbench share one AXI memory
   model (`dv/tb/sfr_tb_axi_mem.sv`), but it keeps the two response timings
   they had, chosen by its `REPLAY_TIMING` parameter, so that the figures of
