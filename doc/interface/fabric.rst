@@ -77,18 +77,21 @@ cycle.
 The read arbiter is a round robin over the clients with a read waiting (the
 Doppler and angle engines).
 
-The write arbiter counts beats. While the cube writer has a request waiting,
-it earns one credit per beat granted to it, up to 68 credits, and another
-client may be granted only when the credits cover four credits per beat of
-its burst plus four for the burst itself. The grant spends those credits.
-When the cube writer has nothing waiting, the credits are cleared and the
-other clients are granted freely. The cube writer therefore receives at least
-four fifths of the write beats granted while it waits (81.6 % with 4-beat cube
-segments against 16-beat Doppler bursts, measured by
-``make -f dv/fabric/fabric.mk test``). Between the Doppler engine and point
-output the write arbiter is a round robin. Every client makes progress: the
-cube writer is never held back by credits, and the others are granted as soon
-as the cube writer has earned enough credit or has nothing waiting.
+The write arbiter counts beats. The cube writer waits while it has a write
+request at the arbiter or a granted burst whose write data has not all been
+taken. A granted burst counts because its data can sit behind other clients'
+write data, and the cube writer's next request follows only once its write
+queue has drained. While the cube writer waits it earns one credit per beat
+granted to it, up to 68 credits, and another client may be granted only when
+the credits cover four credits per beat of its burst plus four for the burst
+itself. The grant spends those credits. When the cube writer stops waiting,
+the credits are cleared and the other clients are granted freely. The cube
+writer therefore receives at least four fifths of the write beats granted
+while it waits. Between the Doppler engine and point output the write
+arbiter is a round robin. Every client makes progress: the cube writer is
+never held back by credits, its granted data leaves in grant order, and the
+others are granted as soon as the cube writer has earned enough credit or
+stops waiting.
 
 Each client holds its requests in order, so a client's later request waits
 behind its earlier one even when the two belong to different heads.
@@ -358,5 +361,8 @@ Ordering
        grant cycle, and by at most 16 write data cycles for a refused write
    * - Cube writer and another client both waiting to write
      - The cube writer is granted unless the other client has enough credit
+   * - Another client's write request while the cube writer's granted data
+       is still queued and the cube writer has no request at the arbiter
+     - The other client is granted only when the credits cover it
    * - Doppler and angle engine both waiting to read
      - Round robin

@@ -61,9 +61,14 @@ Dispatch order
 ~~~~~~~~~~~~~~
 
 Range work is one channel-chirp per dispatch. A head has at most one
-channel-chirp entering a range pipeline at a time. Its next channel-chirp may
-follow into the same pipeline at once, and goes to the other pipeline only
-after every earlier output of the head has left the pipelines. Channel-chirps
+channel-chirp entering a range pipeline at a time: its next channel-chirp is
+dispatched only after ingest has sent the last beat of the previous one. A
+dispatch goes to a pipeline whose ingest egress can take a job, pipeline 0
+when both can, whatever pipeline the head's earlier channel-chirps took. The
+path from ingest through either pipeline to the cube writer has the same
+fixed latency for every job size, so a head's channel-chirps reach the cube
+writer in dispatch order, one after the other, and never from both pipelines
+in the same cycle. Channel-chirps
 are tagged with the head's older FILLING slot until that slot has received all
 ``N_c x N_rx`` of its channel-chirps, and with the newer one after that.
 
