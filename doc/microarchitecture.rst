@@ -1270,6 +1270,26 @@ robin of ``sfr_sched_range``, and runs one reserved round robin
 sit in ``sfr_sched_bucket`` and the engine-time counters in
 ``sfr_sched_stats``.
 
+Range dispatch
+~~~~~~~~~~~~~~
+
+``sfr_sched_range`` keeps one input lock per head. A dispatch sets the head's
+lock, and ingest's input-done pulse for the head (or the head's drain) clears
+it. A locked head is not offered to the range round robin. The dispatch takes
+pipeline 0 when its ingest egress is ready and pipeline 1 otherwise. Input-done
+is pulsed with the last beat leaving ingest's egress, and the egress (7
+stages) and the range pipeline (``LATENCY + 5`` cycles) have the same latency
+on both sides and for every job size. A head's next job therefore enters a
+pipeline after the last beat of its previous job, and its output follows the
+previous output in the same order, whichever pipelines the two jobs took. The
+scheduler does not use the pipelines' done pulses.
+
+The bound checker ``sfr_top_range_checker`` asserts that a head's input
+enters one pipeline at a time and one job after the other, and that a head's
+jobs leave the pipelines in the order in which they entered (tag, chirp and
+receive channel of every job's first beat, checked against a queue of 32 per
+head).
+
 Turn timer and debt
 ~~~~~~~~~~~~~~~~~~~
 

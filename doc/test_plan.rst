@@ -143,6 +143,15 @@ the window of the head in its ID, as the window registers hold it in the cycle
 the burst is offered. ``make formal`` proves the same property of the fabric
 alone (see the README).
 
+A third checker, ``sfr_top_range_checker``, watches the range beats that
+enter and leave the two range pipelines. Its ``a_input_one_pipe`` and
+``a_input_serial`` check that a head's input enters one pipeline at a time and
+one channel-chirp after the other, and ``a_output_order`` that a head's
+channel-chirps reach the cube writer in the order in which they entered,
+whichever pipelines they took. Its cover point ``c_pipe_switch`` is a head's
+channel-chirp entering the other pipeline while its previous output is still
+inside.
+
 Test flow
 ---------
 

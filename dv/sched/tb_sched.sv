@@ -326,8 +326,6 @@ module tb_sched;
     longint out_cycle;
   } range_job_t;
   range_job_t pipe_jobs [2][$];
-  int     head_pipe_last [NH];
-  int     head_in_pipe   [NH];
   bit     head_locked    [NH];
 
   // Cube writer model
@@ -578,7 +576,6 @@ module tb_sched;
         j = pipe_jobs[p].pop_front();
         rdone_n[p] = 1'b1;
         rdone_head_n[p] = HEAD_W'(j.head);
-        head_in_pipe[j.head]--;
         // Cube writer counts only current-epoch chirps and restarts on a new epoch
         if (int'(sched_slot_epoch[j.head][j.slot]) == j.epoch) begin
           if (cube_epoch[j.head][j.slot] != j.epoch) begin
@@ -604,7 +601,7 @@ module tb_sched;
       end
     end
 
-    // Range dispatch: admission, tag and pipe rule
+    // Range dispatch: admission, pipe and tag
     if (sched_range_valid) begin
       int h;
       int p;
@@ -612,21 +609,18 @@ module tb_sched;
       p = int'(sched_range_dispatch.pipe);
       check(cc_ready_q[h] && cube_room_q[h] && pipe_ready_q[p] && !locked_q[h],
             $sformatf("range dispatch of head %0d without admission", h));
+      check(p == (pipe_ready_q[0] ? 0 : 1),
+            $sformatf("range dispatch of head %0d to pipe %0d while pipe 0 was ready", h, p));
       if (cc_q[h].size() > 0) begin
         check(cc_q[h][0].slot == int'(sched_range_dispatch.tag.slot)
               && cc_q[h][0].epoch == int'(sched_range_dispatch.tag.epoch),
               $sformatf("range tag of head %0d is slot %0d epoch %0d, chirp is slot %0d epoch %0d",
                         h, sched_range_dispatch.tag.slot, sched_range_dispatch.tag.epoch,
                         cc_q[h][0].slot, cc_q[h][0].epoch));
-        if (head_in_pipe[h] > 0) begin
-          check(head_pipe_last[h] == p, $sformatf("head %0d switched pipe with output inside", h));
-        end
         pipe_input_left[p]  = fast_range ? 1 : (1 << geom_range[h]) / 4;
         pipe_input_head[p]  = h;
         pipe_input_slot[p]  = cc_q[h][0].slot;
         pipe_input_epoch[p] = cc_q[h][0].epoch;
-        head_pipe_last[h]   = p;
-        head_in_pipe[h]++;
         head_locked[h]      = 1'b1;
         void'(cc_q[h].pop_front());
       end else begin
@@ -1226,7 +1220,6 @@ module tb_sched;
         cube_epoch[h][s] = -1;
         state_q[h][s] = SLOT_FREE;
       end
-      head_pipe_last[h] = 0;
       frame_count[h] = 0;
       tiles_pending[h] = 0;
       hold_sum_doppler[h] = 0;

@@ -2,6 +2,7 @@
 -f dv/checkers/checkers.f
 dv/checkers/sfr_top_checker.sv
 dv/checkers/sfr_top_window_checker.sv
+dv/checkers/sfr_top_range_checker.sv
 dv/tb/sfr_tb_apb_host.sv
 dv/tb/sfr_tb_axi_mem.sv
 dv/tb/sfr_tb_sensor.sv

@@ -268,8 +268,6 @@ module sfr_sched
     .ingest_pipe_ready (ingest_sched_pipe_ready),
     .ingest_input_done (ingest_sched_input_done),
     .cube_room         (cube_sched_room),
-    .range_done_valid  (range_sched_done_valid),
-    .range_done_head   (range_sched_done_head),
     .head_drained      (head_drained),
     .range_valid_q     (sched_range_valid),
     .range_dispatch_q  (sched_range_dispatch),
@@ -468,7 +466,8 @@ module sfr_sched
   assign unused_ok = ^{doppler_sent_cost, angle_sent_cost, angle_sent, dop_estimate_valid,
                        ang_estimate_valid, dop_estimate_room, ang_estimate_room,
                        ang_hold_data_q.slot, ang_hold_data_q.data, dop_hold_data_q.tag.slot,
-                       dop_hold_data_q.tag.epoch, dop_estimate_count, ang_estimate_count};
+                       dop_hold_data_q.tag.epoch, dop_estimate_count, ang_estimate_count,
+                       range_sched_done_valid, range_sched_done_head};
 
   // Events into the register block
   always_comb begin

@@ -16,8 +16,6 @@ module sfr_sched_range
   input  logic     [1:0]                        ingest_pipe_ready,
   input  logic     [NUM_HEADS-1:0]              ingest_input_done,
   input  logic     [NUM_HEADS-1:0]              cube_room,
-  input  logic     [1:0]                        range_done_valid,
-  input  logic     [1:0][HEAD_W-1:0]            range_done_head,
   input  logic     [NUM_HEADS-1:0]              head_drained,
   output logic                                  range_valid_q,
   output sfr_range_dispatch_t                   range_dispatch_q,
@@ -25,32 +23,26 @@ module sfr_sched_range
   output logic     [NUM_HEADS-1:0]              head_sent
 );
 
-  localparam int INFLIGHT_W = 6;
-  localparam int INDEX_W    = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+  localparam int INDEX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
 
   logic [NUM_HEADS-1:0]                  lock_q;
-  logic [NUM_HEADS-1:0][INFLIGHT_W-1:0]  inflight_q;
-  logic [NUM_HEADS-1:0]                  last_pipe_q;
-  logic [NUM_HEADS-1:0]                  pipe_ok;
-  logic [NUM_HEADS-1:0]                  pipe_sel;
+  logic                                  pipe_ok;
+  logic                                  pipe_sel;
   logic [NUM_HEADS-1:0]                  job_ready;
   logic                                  decide_grant;
   logic [INDEX_W-1:0]                    decide_head;
   logic                                  grant_valid_q;
   logic [HEAD_W-1:0]                     grant_head_q;
 
-  // Pick the pipe: the same one while the head's earlier output is still inside
+  // Pick any ready pipe. Both paths to the cube writer have one fixed latency, so a
+  // head's jobs keep their order across pipes as long as its input lock holds.
+  assign pipe_ok  = |ingest_pipe_ready;
+  assign pipe_sel = !ingest_pipe_ready[0];
+
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
-      if (inflight_q[h] != '0) begin
-        pipe_sel[h] = last_pipe_q[h];
-        pipe_ok[h]  = ingest_pipe_ready[last_pipe_q[h]];
-      end else begin
-        pipe_sel[h] = !ingest_pipe_ready[0];
-        pipe_ok[h]  = |ingest_pipe_ready;
-      end
       job_ready[h] = head_enable[h] && tag_valid[h] && ingest_cc_ready[h] && !lock_q[h]
-                  && cube_room[h] && pipe_ok[h];
+                  && cube_room[h] && pipe_ok;
     end
   end
 
@@ -90,7 +82,7 @@ module sfr_sched_range
       range_dispatch_q <= '0;
     end else if (decide_grant) begin
       range_dispatch_q.tag  <= tag[decide_head];
-      range_dispatch_q.pipe <= pipe_sel[decide_head];
+      range_dispatch_q.pipe <= pipe_sel;
     end
   end
 
@@ -102,33 +94,16 @@ module sfr_sched_range
     end
   end
 
-  // Input locks and jobs whose output has not left
+  // Input locks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_q      <= '0;
-      inflight_q  <= '0;
-      last_pipe_q <= '0;
+      lock_q <= '0;
     end else begin
       for (int h = 0; h < NUM_HEADS; h++) begin
-        logic [1:0] leaving;
-        leaving = 2'd0;
-        for (int p = 0; p < 2; p++) begin
-          if (range_done_valid[p] && (range_done_head[p] == HEAD_W'(h))) begin
-            leaving = leaving + 1'b1;
-          end
-        end
         if (head_sent[h]) begin
-          lock_q[h]      <= 1'b1;
-          last_pipe_q[h] <= range_dispatch_q.pipe;
+          lock_q[h] <= 1'b1;
         end else if (ingest_input_done[h] || head_drained[h]) begin
           lock_q[h] <= 1'b0;
-        end
-
-        // A dispatch that found ingest empty never leaves a pipe, so a drained head restarts
-        if (head_drained[h]) begin
-          inflight_q[h] <= '0;
-        end else begin
-          inflight_q[h] <= inflight_q[h] + INFLIGHT_W'(head_sent[h]) - INFLIGHT_W'(leaving);
         end
       end
     end

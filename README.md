@@ -90,7 +90,7 @@ Only what runs in `make test` or `make model` is listed here.
 - Point output: 16-byte records two per beat, per-head rings with one entry
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
-  dispatch with the input-only lock, deficit-weighted round robins for the
+  dispatch to any ready pipeline under the input lock, deficit-weighted round robins for the
   Doppler and angle engines with reserved turns charged with the engine time
   the jobs actually hold (per-slot estimates at dispatch, hold reports from
   the engines, debts carried into the head's own turns), per-head job buckets
