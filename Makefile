@@ -44,7 +44,7 @@ mutants:
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi
 
-# Firewall proofs of the memory fabric (SymbiYosys), not part of ci
+# Firewall and write share proofs of the memory fabric (SymbiYosys), not part of ci
 formal:
 	@mkdir -p $(BUILD)/formal
 	@echo "formal: firewall of one request port, unbounded"
@@ -53,6 +53,9 @@ formal:
 	@echo "formal: firewall of the whole fabric on the AXI port, bounded to 10 cycles from reset"
 	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/fabric fabric.sby fabric > /dev/null \
 	  && echo "formal: fabric passed to depth 10" || (echo "formal: fabric failed, see $(BUILD)/formal/fabric"; exit 1)
+	@echo "formal: cube writer's share in the write arbiter, unbounded"
+	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/wr_arb fabric.sby wr_arb > /dev/null \
+	  && echo "formal: write arbiter proved" || (echo "formal: write arbiter not proved, see $(BUILD)/formal/wr_arb"; exit 1)
 	@echo "formal: passed"
 
 synth:

@@ -1370,7 +1370,8 @@ Write share signals
 ~~~~~~~~~~~~~~~~~~~
 
 The cube writer's share of write beats is defined over the cycles in which
-its request waits at the write arbiter, and that state is not visible at the
+it waits, that is while its request is at the write arbiter or a burst
+granted to it still has write data queued. That state is not visible at the
 ports. A testbench can measure the share from the signals below, named from
 the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
 ``cube_beats`` to the cube writer's count when ``grant_cube`` is high, and add
@@ -1378,14 +1379,26 @@ the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
 ``grant_other`` is high. Grants with ``arb_grant_pass`` low are local
 completions and carry no AXI beats.
 
+The arbiter keeps its credit for the whole wait. The bound checker
+``sfr_fabric_wr_arb_checker`` asserts that another client is granted during a
+wait only when the credit covers it, that the credit holds while nothing is
+granted and is clear after a cycle without a wait, and that over every wait
+the other clients' charges (four per beat plus four per burst) never exceed
+the cube writer's granted beats.
+
 .. list-table:: Write arbiter signals
    :header-rows: 1
 
    * - Signal
      - Meaning
    * - ``u_fabric.u_wr_arb.cube_waiting``
+     - The cube writer waits: ``cube_request`` or ``cube_data_queued``
+   * - ``u_fabric.u_wr_arb.cube_request``
      - The cube writer's write request waits at the arbiter and will be
        issued as an AXI burst
+   * - ``u_fabric.u_wr_arb.cube_data_queued``
+     - A write granted to the cube writer has beats that the fabric has not
+       yet taken
    * - ``u_fabric.u_wr_arb.grant_cube``
      - The cube writer's burst is granted in this cycle
    * - ``u_fabric.u_wr_arb.cube_beats``

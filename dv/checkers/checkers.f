@@ -14,6 +14,7 @@ dv/checkers/sfr_detect_seq_checker.sv
 dv/checkers/sfr_doppler_beatq_checker.sv
 dv/checkers/sfr_doppler_checker.sv
 dv/checkers/sfr_fabric_checker.sv
+dv/checkers/sfr_fabric_wr_arb_checker.sv
 dv/checkers/sfr_fabric_port_checker.sv
 dv/checkers/sfr_fft_checker.sv
 dv/checkers/sfr_ingest_checker.sv

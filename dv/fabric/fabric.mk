@@ -17,6 +17,7 @@ SOURCES := \
   $(ROOT)/rtl/fabric/sfr_fabric.sv \
   $(ROOT)/rtl/sched/sfr_sched_bucket.sv \
   $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
+  $(ROOT)/dv/checkers/sfr_fabric_wr_arb_checker.sv \
   $(ROOT)/dv/checkers/sfr_fabric_port_checker.sv \
   $(ROOT)/dv/fabric/sfr_tb_axi_mem.sv \
   $(ROOT)/dv/fabric/tb_fabric.sv

@@ -1,22 +1,28 @@
 [tasks]
 port
 fabric
+wr_arb
 
 [options]
 port: mode prove
 port: depth 8
 fabric: mode bmc
 fabric: depth 10
+wr_arb: mode prove
+wr_arb: depth 4
 
 [engines]
 port: smtbmc yices
 fabric: abc bmc3
+wr_arb: smtbmc yices
 
 [script]
 port: read_slang --top sfr_fabric_port_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fabric_port.sv sfr_fabric_port_formal.sv
 port: prep -top sfr_fabric_port_formal
 fabric: read_slang --top sfr_fabric_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_bucket.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric.sv sfr_fabric_formal.sv
 fabric: prep -top sfr_fabric_formal
+wr_arb: read_slang --top sfr_fabric_wr_arb_formal sfr_pkg.sv sfr_fabric_wr_arb.sv sfr_fabric_wr_arb_formal.sv
+wr_arb: prep -top sfr_fabric_wr_arb_formal
 
 [files]
 ../../rtl/sfr_pkg.sv
@@ -30,3 +36,4 @@ fabric: prep -top sfr_fabric_formal
 ../../rtl/fabric/sfr_fabric.sv
 sfr_fabric_formal.sv
 sfr_fabric_port_formal.sv
+sfr_fabric_wr_arb_formal.sv

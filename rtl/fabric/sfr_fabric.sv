@@ -330,6 +330,7 @@ module sfr_fabric
     .port_arb_valid   (port_valid_s3 & port_write_s3 & bucket_open),
     .port_arb_pass    (port_issue_s3),
     .port_arb_len     (port_len_s3),
+    .cube_data_queued (client_wr_valid[CLIENT_CUBE]),
     .issue_ok         (wr_issue_ok),
     .others_ok        (wr_others_ok),
     .local_ok         (wr_local_ok),

@@ -9,6 +9,7 @@ module sfr_fabric_wr_arb
   input  logic [NUM_CLIENTS-1:0]      port_arb_valid,
   input  logic [NUM_CLIENTS-1:0]      port_arb_pass,
   input  logic [NUM_CLIENTS-1:0][3:0] port_arb_len,
+  input  logic                        cube_data_queued,
 
   input  logic                        issue_ok,
   input  logic                        others_ok,
@@ -36,6 +37,7 @@ module sfr_fabric_wr_arb
   logic [1:0]             other_client;
   logic [CREDIT_W-1:0]    other_cost;
   logic [CREDIT_W-1:0]    cube_beats;
+  logic                   cube_request;
   logic                   cube_waiting;
   logic                   cube_eligible;
   logic                   other_affordable;
@@ -77,8 +79,11 @@ module sfr_fabric_wr_arb
     end
   end
 
-  assign cube_waiting     = port_arb_valid[CLIENT_CUBE] && port_arb_pass[CLIENT_CUBE];
-  assign cube_eligible    = cube_waiting && issue_ok;
+  // The cube writer also waits while its granted data queues behind other clients' data,
+  // because its next request needs room in its own write queue
+  assign cube_request     = port_arb_valid[CLIENT_CUBE] && port_arb_pass[CLIENT_CUBE];
+  assign cube_waiting     = cube_request || cube_data_queued;
+  assign cube_eligible    = cube_request && issue_ok;
   assign cube_beats       = CREDIT_W'(port_arb_len[CLIENT_CUBE]) + 1'b1;
   assign other_cost       = (CREDIT_W'(port_arb_len[other_client]) + CREDIT_W'(2)) << OTHER_SHIFT;
   assign other_affordable = !cube_waiting || (credit_q >= other_cost);

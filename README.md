@@ -48,7 +48,7 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
-| `make formal` | SymbiYosys proofs of the fabric's firewall (not in CI) |
+| `make formal` | SymbiYosys proofs of the fabric's firewall and of the write arbiter's share (not in CI) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 
@@ -98,9 +98,10 @@ Only what runs in `make test` or `make model` is listed here.
   drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
-  cube writer, per-head address firewall with local error completions that
-  never hold another head's requests, per-head stream buckets on the cube
-  writer's segments, error attribution by ID (SLVERR and DECERR alike).
+  cube writer while it has a request or granted data waiting, per-head
+  address firewall with local error completions that never hold another
+  head's requests, per-head stream buckets on the cube writer's segments,
+  error attribution by ID (SLVERR and DECERR alike).
 - SECDED on every RAM behind the wrapper: extended Hamming code words of at
   most 64 data bits, corrected in the wrapper's second read stage without a
   change of latency. `ECC_STATUS`, `ECC_FIRST`, `ECC_COUNT` and `ECC_INJECT`
@@ -142,6 +143,7 @@ model's, which was not run again because the model did not change.
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.09% (job) on seed 1 | `make test` (unit_fabric) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
+| While the cube writer waits (request or granted data queued), every other client's write grant is covered by the cube writer's granted beats at four credits per beat plus four per burst | proved | proved by k-induction, unbounded | `make formal` |
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
@@ -238,8 +240,9 @@ Features not built or not finished:
   OS-CFAR takes up to 32.
 - The coverage target and the formal proof of the scheduler's progress bound
   are not built. `make formal` proves the firewall of one fabric port
-  (unbounded) and checks the whole fabric to a depth of 10 cycles from reset
-  only. `make pnr` has not been run.
+  (unbounded) and the write arbiter's share rule alone (unbounded), and
+  checks the whole fabric to a depth of 10 cycles from reset only. `make pnr`
+  has not been run.
 - Timing is not closed. `make synth` was run on the RTL before this
   release's merges (figures above). In that run one detection path of the
   linked top misses by 18 ps, and detection alone misses by 374 ps on paths
