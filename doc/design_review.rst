@@ -89,23 +89,27 @@ run that covers it, or says that none exists yet.
        arbitration the cube writer gets too little and ingest overflows.
      - serious
      - The write arbiter counts beats and guarantees the cube writer 80% of
-       write beats while it has segments ready. The other clients hold at
-       most 8 of the 32 write slots.
-     - ``unit_fabric`` (81.6% of write beats while backlogged).
-       ``top_peak_rate`` (four heads at 16 RX and 40 Msps with write-back and
-       gathers running) fails: head 2 at 64 x 128 drops two of its three
-       frames for buffer overflow. The 80% share is not checked there, since
-       the cube writer's waiting state is not visible at the ports and the
-       testbench does not yet read the write arbiter's signals. In windows
-       with the W channel at least 90% busy and other clients writing, the
-       cube writer had 68.2% of the beats
+       write beats while it waits. The other clients hold at most 8 of the
+       32 write slots. Revised after the first build: the wait also covers
+       granted cube bursts whose data is still queued, and range dispatch
+       may use either pipeline, so that three heads no longer share one.
+     - ``unit_fabric`` (81.6% of write beats while backlogged). The share
+       rule of the arbiter is proved by ``make formal`` and asserted by its
+       bound checker in every test. ``top_peak_rate`` (four heads at 16 RX
+       and 40 Msps with write-back and gathers running) drops no frame and
+       its records are exact, but it fails because it does not yet measure
+       the share from the write arbiter's signals. In windows with the W
+       channel at least 90% busy and other clients writing, the cube writer
+       had 76.1% of the beats
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
      - serious
-     - A head's range lock covers only its job's input. The next job follows
-       into the same pipeline directly.
-     - ``top_full_rate_n64``
+     - A head's range lock covers only its job's input. The next job may
+       enter either pipeline once the previous input has been sent, because
+       both paths to the cube writer have one fixed latency.
+     - ``top_full_rate_n64``. ``sfr_top_range_checker`` asserts each head's
+       order in every top-level test
    * - R10
      - A work-conserving DWRR cannot hold every head within 5% of its weight
        when the heads are not all backlogged.

@@ -256,12 +256,6 @@ Features not built or not finished:
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- `top_full_rate_n64` (R9) fails its Doppler rate check by 6 cycles: 16,390
-  cycles over 4 full-height tiles against 16,384. It passed with 16,381
-  before engine time was charged as used. The check is on fence spacing,
-  which carries the memory's response latency, and the engine has no slack
-  at four samples per cycle. No frame is dropped and every record is exact.
-  This is a test that passed before and fails now.
 - Use case 3 with four heads (`top_isolation4_*`) misses the 5% latency limit
   in every case (figures under Measured results) for the reason given at the
   top of this list. The other heads' records are bit-identical to the
@@ -273,10 +267,12 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   The test still compares the engine-time counters with job costs, which now
   count the cycles the jobs hold the engines, so that comparison fails too
   and the test's mode for hold counts has not been run.
-- At peak input (`top_peak_rate`, R8) head 2 (64 x 128, 16 RX) drops frames
-  for buffer overflow, for the reasons given under the weaknesses below. Its
-  aborted slot is now released (the ingest rollback fix of this release), but
-  its ring misses the dropped frames and the run ends at the watchdog.
+- At peak input (`top_peak_rate`, R8) no frame is dropped and every record
+  matches the model (657,541 cycles for three frames of four heads), but the
+  test still fails, because it does not yet measure the cube writer's share
+  of write beats while it waits and reports that condition as not checked.
+  The write arbiter's bound checker asserts the share over every wait in the
+  same run.
 
 Tests not written yet:
 
@@ -306,18 +302,21 @@ Tests not written yet:
 
 Known weaknesses of the design:
 
-- At peak input the range dispatch keeps a head on the pipeline that still
-  holds its output, as the specification's dispatch order requires. With
-  four heads at 16 RX and 40 Msps three heads stay on one pipeline, which
-  then needs 1.13 beats per cycle, and the head with the shortest chirps
-  overflows. Choosing the pipeline by readiness alone (tried in a copy, not
-  in the design) is not enough either: the write arbiter's 80% credit for the
-  cube writer only acts while the cube writer has a request waiting, not
-  while its granted bursts wait behind other clients' write data.
+- Range dispatch keeps a head's channel-chirps in order only because both
+  paths from ingest to the cube writer have one fixed latency. A change to
+  either pipeline's latency, or an egress that can stall, would break the
+  order. `sfr_top_range_checker` asserts the order in every top-level test.
+- The cube writer's four-fifths share holds over each wait. Up to 8 writes
+  of other clients (128 beats) granted just before a wait starts still go
+  out ahead of the cube writer's data. `top_peak_rate` drops nothing with
+  this, at 10 to 80 cycles of memory latency, but its margin was not
+  measured.
 - The Doppler tile rate is checked on the spacing of tile fences, which also
   carries the memory's response latency. The engine runs at exactly four
   samples per cycle with no slack, so a check over a few tiles can fail by a
-  few cycles of memory jitter (see `top_full_rate_n64` if listed below). With
+  few cycles of memory jitter. `top_full_rate_n64` measures 16,360 cycles
+  over 4 full-height tiles against 16,384, and failed with 16,390 before
+  range dispatch could use either pipeline. With
   two or more enabled heads the spacing also includes the other heads' idle
   reserved turns, so the multi-head limit tests leave the check off.
 - Interference detection takes its threshold from the level of the channel's
