@@ -1270,6 +1270,26 @@ robin of ``sfr_sched_range``, and runs one reserved round robin
 sit in ``sfr_sched_bucket`` and the engine-time counters in
 ``sfr_sched_stats``.
 
+Range dispatch
+~~~~~~~~~~~~~~
+
+``sfr_sched_range`` keeps one input lock per head. A dispatch sets the head's
+lock, and ingest's input-done pulse for the head (or the head's drain) clears
+it. A locked head is not offered to the range round robin. The dispatch takes
+pipeline 0 when its ingest egress is ready and pipeline 1 otherwise. Input-done
+is pulsed with the last beat leaving ingest's egress, and the egress (7
+stages) and the range pipeline (``LATENCY + 5`` cycles) have the same latency
+on both sides and for every job size. A head's next job therefore enters a
+pipeline after the last beat of its previous job, and its output follows the
+previous output in the same order, whichever pipelines the two jobs took. The
+scheduler does not use the pipelines' done pulses.
+
+The bound checker ``sfr_top_range_checker`` asserts that a head's input
+enters one pipeline at a time and one job after the other, and that a head's
+jobs leave the pipelines in the order in which they entered (tag, chirp and
+receive channel of every job's first beat, checked against a queue of 32 per
+head).
+
 Turn timer and debt
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1350,7 +1370,8 @@ Write share signals
 ~~~~~~~~~~~~~~~~~~~
 
 The cube writer's share of write beats is defined over the cycles in which
-its request waits at the write arbiter, and that state is not visible at the
+it waits, that is while its request is at the write arbiter or a burst
+granted to it still has write data queued. That state is not visible at the
 ports. A testbench can measure the share from the signals below, named from
 the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
 ``cube_beats`` to the cube writer's count when ``grant_cube`` is high, and add
@@ -1358,14 +1379,26 @@ the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
 ``grant_other`` is high. Grants with ``arb_grant_pass`` low are local
 completions and carry no AXI beats.
 
+The arbiter keeps its credit for the whole wait. The bound checker
+``sfr_fabric_wr_arb_checker`` asserts that another client is granted during a
+wait only when the credit covers it, that the credit holds while nothing is
+granted and is clear after a cycle without a wait, and that over every wait
+the other clients' charges (four per beat plus four per burst) never exceed
+the cube writer's granted beats.
+
 .. list-table:: Write arbiter signals
    :header-rows: 1
 
    * - Signal
      - Meaning
    * - ``u_fabric.u_wr_arb.cube_waiting``
+     - The cube writer waits: ``cube_request`` or ``cube_data_queued``
+   * - ``u_fabric.u_wr_arb.cube_request``
      - The cube writer's write request waits at the arbiter and will be
        issued as an AXI burst
+   * - ``u_fabric.u_wr_arb.cube_data_queued``
+     - A write granted to the cube writer has beats that the fabric has not
+       yet taken
    * - ``u_fabric.u_wr_arb.grant_cube``
      - The cube writer's burst is granted in this cycle
    * - ``u_fabric.u_wr_arb.cube_beats``

@@ -51,7 +51,7 @@ for the protocol model.
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
-| `make formal` | SymbiYosys proofs of the fabric's firewall (not in CI) |
+| `make formal` | SymbiYosys proofs of the fabric's firewall and of the write arbiter's share (not in CI) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 
@@ -93,7 +93,7 @@ Only what runs in `make test` or `make model` is listed here.
 - Point output: 16-byte records two per beat, per-head rings with one entry
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
-  dispatch with the input-only lock, deficit-weighted round robins for the
+  dispatch to any ready pipeline under the input lock, deficit-weighted round robins for the
   Doppler and angle engines with reserved turns charged with the engine time
   the jobs actually hold (per-slot estimates at dispatch, hold reports from
   the engines, debts carried into the head's own turns), per-head job buckets
@@ -101,9 +101,10 @@ Only what runs in `make test` or `make model` is listed here.
   drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
-  cube writer, per-head address firewall with local error completions that
-  never hold another head's requests, per-head stream buckets on the cube
-  writer's segments, error attribution by ID (SLVERR and DECERR alike).
+  cube writer while it has a request or granted data waiting, per-head
+  address firewall with local error completions that never hold another
+  head's requests, per-head stream buckets on the cube writer's segments,
+  error attribution by ID (SLVERR and DECERR alike).
 - SECDED on every RAM behind the wrapper: extended Hamming code words of at
   most 64 data bits, corrected in the wrapper's second read stage without a
   change of latency. `ECC_STATUS`, `ECC_FIRST`, `ECC_COUNT` and `ECC_INJECT`
@@ -151,6 +152,7 @@ model's, which was not run again because the model did not change.
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.09% (job) on seed 1 | `make test` (unit_fabric) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
+| While the cube writer waits (request or granted data queued), every other client's write grant is covered by the cube writer's granted beats at four credits per beat plus four per burst | proved | proved by k-induction, unbounded | `make formal` |
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | chirp buffers +162.8%, record staging +169.9% (missed) | `make test` (top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
@@ -249,8 +251,9 @@ Features not built or not finished:
   OS-CFAR takes up to 32.
 - The coverage target and the formal proof of the scheduler's progress bound
   are not built. `make formal` proves the firewall of one fabric port
-  (unbounded) and checks the whole fabric to a depth of 10 cycles from reset
-  only. `make pnr` has not been run.
+  (unbounded) and the write arbiter's share rule alone (unbounded), and
+  checks the whole fabric to a depth of 10 cycles from reset only. `make pnr`
+  has not been run.
 - Timing is not closed. `make synth` was run on the RTL before this
   release's merges (figures above). In that run one detection path of the
   linked top misses by 18 ps, and detection alone misses by 374 ps on paths
@@ -310,13 +313,11 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   the ECC registers as specified, and the other heads' records are
   bit-identical to the baseline. Their latency per frame grows up to +162.8%
   and +169.9% (limit 5%), for the reason given at the top of this list.
-- At peak input (`top_peak_rate`, R8) head 2 (64 x 128, 16 RX) drops frames
-  for buffer overflow, for the reasons given under the weaknesses below. Its
-  aborted slot is now released (the ingest rollback fix of this release), but
-  its ring misses the dropped frames and the run ends at the watchdog.
-  The write share check also fails there: the cube writer waited at the
-  write arbiter in 10,316 cycles, one per burst, and no other client was
-  granted in any of them, so there is no share to measure.
+- At peak input (`top_peak_rate`, R8) no frame is dropped and every record
+  matches the model (657,541 cycles for three frames of four heads), but the
+  test fails on its write share check, which finds no cycle in which the
+  cube writer waited at the write arbiter while another client was granted,
+  so the 80% share is not measured there.
 - Point output's unit test has one failing case (`unit_output_known`). In
   `stale_epoch` a slot's epoch advances without a purge, and the head's next
   summary counts the stale frame's records already written in its
@@ -343,21 +344,21 @@ Tests not written yet:
 
 Known weaknesses of the design:
 
-- At peak input the range dispatch keeps a head on the pipeline that still
-  holds its output, as the specification's dispatch order requires. With
-  four heads at 16 RX and 40 Msps three heads stay on one pipeline, which
-  then needs 1.13 beats per cycle, and the head with the shortest chirps
-  overflows. Choosing the pipeline by readiness alone (tried in a copy, not
-  in the design) is not enough either: the write arbiter's 80% credit for the
-  cube writer only acts while the cube writer has a request waiting, not
-  while its granted bursts wait behind other clients' write data.
+- Range dispatch keeps a head's channel-chirps in order only because both
+  paths from ingest to the cube writer have one fixed latency. A change to
+  either pipeline's latency, or an egress that can stall, would break the
+  order. `sfr_top_range_checker` asserts the order in every top-level test.
+- The cube writer's four-fifths share holds over each wait. Up to 8 writes
+  of other clients (128 beats) granted just before a wait starts still go
+  out ahead of the cube writer's data. `top_peak_rate` drops nothing with
+  this, at 10 to 80 cycles of memory latency, but its margin was not
+  measured.
 - The Doppler tile rate is checked on the spacing of tile fences, which also
   carries the memory's response latency. The engine runs at exactly four
   samples per cycle with no slack, so a check over a few tiles can fail by a
-  few cycles of memory jitter (see `top_full_rate_n64` above). The rate
-  checker also measures the spacing of hold reports, which leaves the
-  write responses out. `top_full_rate_n64` and the 1 RX, 3 RX split-pair
-  and 16 RX rate tests check it. With
+  few cycles of memory jitter. The rate checker also measures the spacing of
+  hold reports, which leaves the write responses out. `top_full_rate_n64`
+  and the 1 RX, 3 RX split-pair and 16 RX rate tests check it. With
   two or more enabled heads the spacing also includes the other heads' idle
   reserved turns, so the multi-head limit tests leave the check off.
 - At 2 RX with 12 TX and at 3 RX with 12 TX (`top_doppler_rate_2rx` and
