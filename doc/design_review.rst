@@ -7,7 +7,8 @@ resets in mid-operation, and its budgets. A second review of the plan added
 the cases C1 to C5, and the first build showed C6. The revised scheduling (engine time
 charged as used, with the overrun carried) and the token buckets were reviewed
 in the same way before their RTL was written, by working their specification
-through cases with only the requirements beside it, which added S1 to S13. This table keeps each
+through cases with only the requirements beside it, which added S1 to S13, and the
+four-head isolation tests showed S14. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -295,3 +296,18 @@ run that covers it, or says that none exists yet.
      - minor
      - The order is stated and the queue is sized for it.
      - Specification text only, no directed test
+   * - S14
+     - One head halts on a fatal error while three others run frames shorter
+       than one Doppler round. The halted head's turn leaves the round and
+       every later turn of the others moves. A turn with a dispatch also ends
+       sooner in wall-clock time than an idle one, because the dispatch takes
+       its whole charge in one decision cycle. The other heads' latency grows
+       by up to +172% against the run without the fault, and the phase of
+       the round moves with the other faults too (up to +206%).
+     - serious
+     - A head holds its turns in RUN, DRAINING and HALTED, and leaves the
+       round only in IDLE. This replaces the fix of S6. Every turn lasts
+       exactly its quantum in counted cycles (engine-ready cycles, and every
+       cycle after the head's first dispatch of the turn), and a separate
+       budget per turn limits the dispatches and carries the overdraw as debt.
+     - ``top_isolation4_*`` (nine faults on one of four heads)

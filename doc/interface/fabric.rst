@@ -294,9 +294,9 @@ A starved head's tiles and cells wait. Its frames finish late, each late frame
 is reported as a deadline miss, and its slots stay busy, so its later frames
 find no free slot and are dropped at frame start with cause 6. The other heads
 are not affected, because a head without an admitted job idles its own
-reserved turn (its timer runs down one per cycle in which the engine is
-ready), so the other heads' turns keep their length and their place, and no
-shared engine ever waits inside a job for a bucket.
+reserved turn, which keeps its length in counted cycles, so the other heads'
+turns keep their length and their place, and no shared engine ever waits
+inside a job for a bucket.
 
 Outstanding work per slot
 ~~~~~~~~~~~~~~~~~~~~~~~~~

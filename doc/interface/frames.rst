@@ -92,18 +92,21 @@ Shares
 
 The Doppler and angle engines each have one weighted round robin over the
 heads, with every share reserved. The round visits the heads in order 0 to 3.
-Every enabled, running head that is not draining gets one turn per round. A
-head that is disabled, stopped or draining has no turn, and the round passes
-it in one cycle. A turn that is running when its head leaves RUN ends in the
-cycle after, its remainder is dropped, and the round moves on.
+A head is a member of both rounds while it is in RUN, DRAINING or HALTED, and
+gets one turn per round in each of these states. Only a head in RUN that is
+not draining dispatches in its turn, so the turns of a draining or halted head
+run idle. A head in IDLE has no turn, and the round passes it in one cycle. A
+turn that is running when its head enters IDLE ends in that cycle, and the
+next turn starts in the cycle after. A fault, a frame drop or an abort of one
+head therefore never changes the round. Only software changes the other
+heads' turns, by taking a head into or out of IDLE or by writing a weight. A
+halted head keeps its share reserved until the soft reset takes it to IDLE.
 
-A turn is measured in engine time by a turn timer, and each head carries a
-signed debt ``D_h`` in the same unit. Head ``h``'s quantum is
-``Q_h = max(w_h, 1) x base``, where ``w_h`` is its weight for the engine and
-the base is 4,098 for the Doppler engine and 202 for the angle engine. The
-quantum is computed from the ``WEIGHT`` register as it was three cycles
-before the turn starts, so a weight written while the head runs applies from
-its next turn start.
+Each head has a quantum ``Q_h = max(w_h, 1) x base`` in engine cycles, where
+``w_h`` is its weight for the engine and the base is 4,098 for the Doppler
+engine and 202 for the angle engine. The quantum is computed from the
+``WEIGHT`` register as it was three cycles before the turn starts, so a weight
+written while the head runs applies from its next turn start.
 
 Estimates
 ^^^^^^^^^
@@ -144,38 +147,45 @@ dispatch and their report.
 Turns
 ^^^^^
 
-When head ``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
-decreases by ``Q_h`` and the round moves to the next head in the next cycle,
-as for a head without a turn. Otherwise the timer is loaded with
-``Q_h - max(D_h, -Q_h)``, using the current quantum, and ``D_h`` is set to
-zero. The timer therefore never starts above ``2 Q_h``, also after a weight
-decrease. The rule uses the debt as it stands in the last cycle before the
-turn starts, after the remainder of the turn that ends in that cycle has been
-added. A report that changes ``D_h`` at the same clock edge is added after the
-rule.
+A turn has a timer that sets its length and a budget that limits its
+dispatches, and each head carries a signed debt ``D_h`` in engine cycles.
+When head ``h``'s turn starts, the timer is loaded with ``Q_h`` and the budget
+with ``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to
+zero. A negative debt is forgiven at this point, because the engine time it
+stands for was reserved for the head and lay idle. The rule uses the debt as
+it stands in the last cycle before the turn starts, after the remainder of the
+turn that ends in that cycle has been added. A report that changes ``D_h`` at
+the same clock edge is added after the rule.
+
+The timer decreases by one in every counted cycle of the turn. A cycle is
+counted when the engine is ready (``doppler_sched_ready`` or
+``angle_sched_ready`` high), and once the head has dispatched in the turn
+every later cycle of the turn is counted. The cycles that are not counted are
+therefore those before the head's first dispatch in which the engine is not
+ready, which happens only while it holds jobs of earlier turns. Jobs left over from earlier turns delay the start of
+a turn's count but never shorten the turn. The turn ends in the cycle in which
+the timer reaches zero, and the next turn starts in the cycle after. Every
+turn of ``h`` lasts exactly ``Q_h`` counted cycles, whether ``h`` dispatches,
+has no admitted job, drains or is halted.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
-apart. In each decision cycle in which the engine is ready, the turn does one
-of two things:
+apart. A job of the head is dispatched in a decision cycle in which the engine
+is ready, the head is in RUN and not draining, the job is admitted and the
+budget is above zero. The budget then decreases by ``e + 2`` (the estimate
+plus the decision cycle and the output cycle). Otherwise nothing is
+dispatched. Time left in a turn is never lent to another head, because lending
+it would let one head's load change another head's latency.
 
-* If the head has an admitted job and the timer is above zero, the job is
-  dispatched and the timer decreases by ``e + 2`` (the estimate plus the
-  decision cycle and the output cycle).
-* Otherwise the timer decreases by one, whether the head has no admitted job
-  or nothing else stops it. This idle time is never lent to another head,
-  because lending it would let one head's load change another head's
-  latency.
+When the turn ends with a negative budget, the remainder is added to ``D_h``,
+so a job may be dispatched with any budget left and its excess is paid from the
+head's next turns. A positive remainder is dropped. A turn that starts with
+``D_h >= Q_h`` has a budget of zero or below, dispatches nothing and returns
+its whole budget to ``D_h`` at its end, so ``D_h`` falls by ``Q_h`` per turn
+until a turn has budget again. A job whose estimate is larger than the quantum
+is paid in this way.
 
-Cycles in which the engine is not ready, and the cycle after a dispatch,
-leave the timer unchanged. The turn ends in the cycle in which the timer
-reaches zero or below, and the next head's turn starts in the cycle after. A
-negative remainder of the timer is added to ``D_h``, so a job may be
-dispatched with any time left in the turn and its excess over the time left
-is paid from the head's next turn. A job whose estimate is larger than the
-quantum is therefore paid by skipped turns.
-
-When exactly one head is enabled, the end of its turn is followed at once by
+When exactly one head is a member, the end of its turn is followed at once by
 its own next turn, with the same start rule.
 
 Engine time charged as used
@@ -190,7 +200,7 @@ jobs in each engine in dispatch order, because both engines report in the
 order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and
 at ``-(2^23 - 1)``. A
 report that arrives during the head's own turn changes ``D_h`` and not the
-running timer, so it applies at the head's next turn start.
+running budget, so it applies at the head's next turn start.
 
 A job holds its engine for as many cycles as the busier of the engine's two
 serial stages works on it. Each stage counts the cycles in which it does work
@@ -234,44 +244,50 @@ channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's
 estimate starts at 96, so the cells dispatched before the first report add 32
 each to the debt, and later cells are charged 128.
 
-While a head is not running, or is draining, its debt is held at zero. An
+While a head is not in RUN, or is draining, its debt is held at zero. An
 abort, a soft reset, a fatal error or clearing the head's enable therefore
 forgives the debt of the jobs still in the engines, and a restarted head
 starts without debt. Its jobs are still reported and still counted in its
-engine-time counters. The rest of such a job's hold is absorbed once by the
-other heads, at most one tile and the items in the angle engine.
+engine-time counters. The rest of such a job's hold falls into the turns that
+follow, at most one tile and the items in the angle engine.
 
 Bounds
 ^^^^^^
 
-The bound is counted in cycles in which the engine is ready or a head is
-passed or skipped. Let ``h`` be a head with an admitted job at every decision
-of its turns. Between the end of one of its turns and the start of the next,
-every other head ``g`` either runs a turn of at most ``2 Q_g + 1`` counted
-cycles or is passed or skipped in one cycle. Head ``h``'s next turn therefore
-starts within
+The bound is counted in the counted cycles of the turns as defined above,
+and a head in IDLE that the round passes counts as one cycle. Let ``h`` be a
+member with an admitted job at every decision of its turns. Between the end of
+one of its turns and the start of the next, every other member ``g`` runs a
+turn of exactly ``Q_g`` counted cycles and every head in IDLE is passed in one
+cycle. Head ``h``'s next turn therefore starts within
 
 .. code-block:: text
 
-   W_h = sum over g != h of (2 Q_g + 1)
+   W_h = sum over members g != h of Q_g  +  number of heads in IDLE
 
-counted cycles. If ``D_h < Q_h`` at that start, ``h`` dispatches within the
-first two counted cycles of its turn (the first may be the output cycle of the
-previous head's last dispatch). A debt ``D_h >= Q_h`` makes ``h`` skip
-``floor(D_h / Q_h)`` turns first, each adding one round of at most
-``W_h + 1`` counted cycles. Cycles in which the engine is not ready come on
-top in wall-clock time. They occur only while the engine is full of jobs
-already dispatched. The formal check and the scheduler's testbench use
-``W_h`` in counted cycles.
+counted cycles, exactly ``W_h`` while no weight and no membership changes. If
+``D_h < Q_h`` at that start, ``h`` dispatches in one of the first two counted
+cycles of its turn (the first may be the output cycle of the previous head's
+last dispatch). A debt ``D_h >= Q_h`` makes ``h`` dispatch nothing in
+``floor(D_h / Q_h)`` turns first, each adding one round of ``Q_h + W_h``
+counted cycles. Cycles that are not counted come on top in wall-clock time.
+They occur only before a turn's first dispatch, while the engine is not ready
+with jobs of earlier turns. The bound checker asserts that every turn of a member lasts
+exactly its quantum in counted cycles and that a head in IDLE is passed in one
+cycle, which together give ``W_h``.
 
-A head whose jobs take longer than their estimate pays the difference from its
-own later turns, and the other heads' turns keep their length and their
-order. Because whole Doppler tiles take exactly their estimate, the only
-uncorrected engine time that another head can wait for in wall-clock time is
-that of the angle cells dispatched before their slot's first report, at most
-32 items of at most 256 cycles each, once per frame of the head. A head's
-settings therefore slow its own frames, and another head's frames by at most
-that amount.
+Because the round keeps its members and every turn its length, the turns of a
+head start at the same counted cycles whether another head works, idles,
+drains or is halted. In wall-clock time a halted or idle head only makes the
+engine ready sooner, so the other heads' turns start no later than with that
+head working. Another head's work can still delay them in three ways. A job
+dispatched with budget left may hold the engine up to its estimate past the
+end of its turn, once per turn. A job that holds the engine longer than its
+estimate delays the next turns until the head's debt has paid for it, from the
+head's own later turns. The angle cells dispatched before their slot's first
+report are charged less than they hold, at most 32 items of at most 256
+cycles, once per frame of the head. A head's settings therefore slow its own
+frames, and another head's frames by at most these amounts.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
@@ -279,16 +295,19 @@ Use case 2 latency
 Reserved turns make the latency of a head depend on the other heads'
 weights, because idle turns are not lent. For the CI scene (16 tiles and 256
 cells per head) the head of smallest weight ``w_min`` gets ``w_min`` tiles
-per Doppler round of ``sum(w) x 4,098`` cycles and ``w_min`` cells per angle
-round of ``sum(w) x 202`` cycles, whatever the other heads still have to do.
-With ``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
-``16 / w_min`` rounds, ``65,568 r`` cycles, and its cells ``256 / w_min``
-rounds, ``51,712 r`` cycles, even if none of its cells can be processed
-during its Doppler phase. The 600,000-cycle target from last chirp to last
-record therefore holds when ``r <= 5`` for both engines (at most 586,400
-cycles), for example weights 1:1:1:1, 2:1:1:1 or 3:3:2:2, with cells of at
-most 200 cycles as in the CI scene. Weights with a larger spread, such as
-1:2:3:4 (``r = 10``), are outside the target.
+per Doppler round of ``sum(w) x 4,098`` counted cycles and ``w_min`` cells
+per angle round of ``sum(w) x 202`` counted cycles, whatever the other heads
+still have to do. The sum runs over the members, halted heads included. With
+``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
+``16 / w_min`` rounds, ``65,568 r`` counted cycles, and its cells ``256 /
+w_min`` rounds, ``51,712 r`` counted cycles, even if none of its cells can be
+processed during its Doppler phase. The 600,000-cycle target from last chirp
+to last record therefore holds when ``r <= 5`` for both engines (at most
+586,400 counted cycles), for example weights 1:1:1:1, 2:1:1:1 or 3:3:2:2, with
+cells of at most 200 cycles as in the CI scene. Weights with a larger spread,
+such as 1:2:3:4 (``r = 10``), are outside the target. Cycles that are not
+counted come on top, and ``top_uc2_four_heads`` measures the latency in
+wall-clock cycles.
 
 Range round robin
 ^^^^^^^^^^^^^^^^^

@@ -556,6 +556,9 @@ Head states
      - After a fatal error, stream discarded
      - The soft reset (IDLE)
 
+A head in RUN, DRAINING or HALTED holds its turns in the Doppler and angle
+round robins (see `Shares`_), and only a head in IDLE leaves the round.
+
 Enabling a head is refused when its window is empty, when its window overlaps
 the window of another head that is not IDLE, or when the head has neither an
 active set nor a pending commit that passes the check. A refused enable leaves
