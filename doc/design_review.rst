@@ -306,8 +306,9 @@ run that covers it, or says that none exists yet.
        the round moves with the other faults too (up to +206%).
      - serious
      - A head holds its turns in RUN, DRAINING and HALTED, and leaves the
-       round only in IDLE. This replaces the fix of S6. Every turn lasts
-       exactly its quantum in counted cycles (engine-ready cycles, and every
-       cycle after the head's first dispatch of the turn), and a separate
-       budget per turn limits the dispatches and carries the overdraw as debt.
+       round only in IDLE. This replaces the fix of S6. A turn runs down in
+       counted cycles (engine-ready cycles, and every cycle after the head's
+       first dispatch of the turn), whether or not it dispatches. A separate
+       budget per turn limits the dispatches, and its overdraw and the hold
+       reports are paid by shortening the head's own later turns.
      - ``top_isolation4_*`` (nine faults on one of four heads)

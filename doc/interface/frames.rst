@@ -148,12 +148,16 @@ Turns
 ^^^^^
 
 A turn has a timer that sets its length and a budget that limits its
-dispatches, and each head carries a signed debt ``D_h`` in engine cycles.
-When head ``h``'s turn starts, the timer is loaded with ``Q_h`` and the budget
-with ``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to
-zero. A negative debt is forgiven at this point, because the engine time it
-stands for was reserved for the head and lay idle. The rule uses the debt as
-it stands in the last cycle before the turn starts, after the remainder of the
+dispatches, and each head carries a signed debt ``D_h`` in engine cycles. The
+debt is the engine time that the head's jobs took outside the head's own
+turns, and the head pays it by shortening its own later turns. When head
+``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
+decreases by ``Q_h`` and the round moves to the next head in the next cycle,
+as for a head in IDLE. Otherwise the timer and the budget are both loaded with
+``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to zero.
+A negative debt is forgiven at this point, because the engine time it stands
+for was reserved for the head and lay idle. The rule uses the debt as it
+stands in the last cycle before the turn starts, after the remainder of the
 turn that ends in that cycle has been added. A report that changes ``D_h`` at
 the same clock edge is added after the rule.
 
@@ -164,9 +168,10 @@ every later cycle of the turn is counted. The cycles that are not counted are
 therefore those before the head's first dispatch in which the engine is not
 ready, which happens only while it holds jobs of earlier turns. Jobs left over from earlier turns delay the start of
 a turn's count but never shorten the turn. The turn ends in the cycle in which
-the timer reaches zero, and the next turn starts in the cycle after. Every
-turn of ``h`` lasts exactly ``Q_h`` counted cycles, whether ``h`` dispatches,
-has no admitted job, drains or is halted.
+the timer reaches zero, and the next turn starts in the cycle after. A turn of
+``h`` therefore lasts exactly as many counted cycles as its timer was loaded
+with, whether ``h`` dispatches, has no admitted job, drains or is halted, and
+never more than ``Q_h``.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
@@ -178,12 +183,10 @@ dispatched. Time left in a turn is never lent to another head, because lending
 it would let one head's load change another head's latency.
 
 When the turn ends with a negative budget, the remainder is added to ``D_h``,
-so a job may be dispatched with any budget left and its excess is paid from the
-head's next turns. A positive remainder is dropped. A turn that starts with
-``D_h >= Q_h`` has a budget of zero or below, dispatches nothing and returns
-its whole budget to ``D_h`` at its end, so ``D_h`` falls by ``Q_h`` per turn
-until a turn has budget again. A job whose estimate is larger than the quantum
-is paid in this way.
+so a job may be dispatched with any budget left and its excess over the
+budget, which the job holds the engine after the turn, is paid from the
+head's next turns. A positive remainder is dropped. A job whose estimate is
+larger than the quantum is paid by skipped turns.
 
 When exactly one head is a member, the end of its turn is followed at once by
 its own next turn, with the same start rule.
@@ -255,39 +258,42 @@ Bounds
 ^^^^^^
 
 The bound is counted in the counted cycles of the turns as defined above,
-and a head in IDLE that the round passes counts as one cycle. Let ``h`` be a
-member with an admitted job at every decision of its turns. Between the end of
-one of its turns and the start of the next, every other member ``g`` runs a
-turn of exactly ``Q_g`` counted cycles and every head in IDLE is passed in one
-cycle. Head ``h``'s next turn therefore starts within
+and a turn that is skipped or a head in IDLE that the round passes counts as
+one cycle. Let ``h`` be a member with an admitted job at every decision of its
+turns. Between the end of one of its turns and the start of the next, every
+other member ``g`` runs a turn of at most ``Q_g`` counted cycles or is
+skipped in one cycle, and every head in IDLE is passed in one cycle. Head
+``h``'s next turn therefore starts within
 
 .. code-block:: text
 
-   W_h = sum over members g != h of Q_g  +  number of heads in IDLE
+   W_h = sum over g != h of Q_g
 
-counted cycles, exactly ``W_h`` while no weight and no membership changes. If
-``D_h < Q_h`` at that start, ``h`` dispatches in one of the first two counted
-cycles of its turn (the first may be the output cycle of the previous head's
-last dispatch). A debt ``D_h >= Q_h`` makes ``h`` dispatch nothing in
-``floor(D_h / Q_h)`` turns first, each adding one round of ``Q_h + W_h``
-counted cycles. Cycles that are not counted come on top in wall-clock time.
-They occur only before a turn's first dispatch, while the engine is not ready
-with jobs of earlier turns. The bound checker asserts that every turn of a member lasts
-exactly its quantum in counted cycles and that a head in IDLE is passed in one
-cycle, which together give ``W_h``.
+counted cycles. If ``D_h < Q_h`` at that start, ``h`` dispatches in one of
+the first two counted cycles of its turn (the first may be the output cycle of
+the previous head's last dispatch). A debt ``D_h >= Q_h`` makes ``h`` skip
+``floor(D_h / Q_h)`` turns first, each adding one round of at most ``W_h +
+1`` counted cycles. Cycles that are not counted come on top in wall-clock
+time. They occur only before a turn's first dispatch, while the engine is not
+ready with jobs of earlier turns. The bound checker asserts that every turn
+lasts exactly the counted cycles its timer was loaded with, never more than
+its quantum, that a skipped turn or a head in IDLE is passed in one cycle,
+and that every member's next turn starts within ``W_h``.
 
-Because the round keeps its members and every turn its length, the turns of a
-head start at the same counted cycles whether another head works, idles,
-drains or is halted. In wall-clock time a halted or idle head only makes the
-engine ready sooner, so the other heads' turns start no later than with that
-head working. Another head's work can still delay them in three ways. A job
-dispatched with budget left may hold the engine up to its estimate past the
-end of its turn, once per turn. A job that holds the engine longer than its
-estimate delays the next turns until the head's debt has paid for it, from the
-head's own later turns. The angle cells dispatched before their slot's first
-report are charged less than they hold, at most 32 items of at most 256
-cycles, once per frame of the head. A head's settings therefore slow its own
-frames, and another head's frames by at most these amounts.
+A fault of one head does not move the other heads' turns. A halted or
+draining head keeps its turns, and a turn lasts its counted cycles whether
+its head dispatches or not. In wall-clock time a halted or idle head only
+makes the engine ready sooner, so the other heads' turns start no later than
+with that head working. The engine time that a head's jobs hold outside its
+own turns (a job dispatched with little budget left, or a job that holds the
+engine longer than its estimate) delays the turns that follow it, and the
+head's debt gives the same time back by shortening or skipping the head's own
+later turns. Over a few rounds the other heads therefore keep their place.
+The exception is the hold that is not charged: the rest of a job whose head
+left RUN, and the angle cells dispatched before their slot's first report, at
+most 32 items of at most 256 cycles once per frame of the head. A head's
+settings therefore slow its own frames, and another head's frames only for
+the round or two in which its debt is paid, or by the uncharged hold.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
