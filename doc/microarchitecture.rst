@@ -1273,14 +1273,25 @@ sit in ``sfr_sched_bucket`` and the engine-time counters in
 Turn timer and debt
 ~~~~~~~~~~~~~~~~~~~
 
-Each reserved round robin keeps the turn position, a signed 22-bit turn timer
-and a signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are
-computed in a three-stage pipeline from the weight registers, so a weight
-reaches the start rule three cycles after it is written. The start rule is
-evaluated in the last cycle of the previous turn, from the registered debt of
-the next head and the remainder of the ending turn, and the timer and debt are
+Each reserved round robin keeps the turn position, a signed 25-bit turn
+timer, a signed 25-bit budget, a flag that the turn has dispatched and a
+signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are computed in a
+three-stage pipeline from the weight registers, so a weight reaches the start
+rule three cycles after it is written. The start rule is evaluated in the last
+cycle of the previous turn, from the registered debt of the next head and the
+budget remainder of the ending turn, and the timer, budget and debt are
 loaded at the clock edge that starts the turn. A skipped turn holds the
 position for one cycle, like a head without a turn.
+
+Round membership comes from control as ``ctrl_sched_member``, which is set for
+a head in every state but IDLE. The dispatch enable is separate and is the
+head's RUN state without a purge. The timer decrements on
+``engine_ready || worked_q``, where ``worked_q`` is set by the turn's first
+grant and cleared at the turn end. The turn end is decoded from the registered
+timer and the counted flag alone, so the grant path (decision, engine ready,
+run, admitted job, budget sign) does not feed it. The range round robin uses
+the work-conserving variant of the same module, with its run enable as
+membership.
 
 The estimates of each slot are computed in ``sfr_sched_head`` from the
 snapshot when the slot takes its frame, with each product registered twice.
@@ -1298,6 +1309,15 @@ azimuth feeder: at most four pops in flight to the input queue of 8, the
 gather stage's 8 descriptors, and placement with its queue of 4. The bound
 checker asserts that neither queue is pushed when full or popped when empty. A debt is
 held at zero while its head is not enabled for dispatch.
+
+The round robin's own checker, ``sfr_sched_dwrr_checker``, asserts that a turn
+starts with timer and budget equal and at most the quantum (or is skipped),
+that the timer falls by one in exactly the counted cycles and the turn ends
+when it reaches zero, that a skipped turn or a head outside the round is
+passed in one cycle, that every cycle is counted after the turn's first
+grant, that a grant needs a positive budget, a ready engine, a running member
+and an admitted job, and that a member's next turn starts within the sum of
+the other heads' largest quanta in counted cycles.
 
 Job buckets
 ~~~~~~~~~~~

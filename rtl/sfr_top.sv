@@ -82,6 +82,7 @@ module sfr_top
   sfr_sup_cfg_t                                  ctrl_sup;
   sfr_ring_cfg_t [NUM_HEADS-1:0]                 ctrl_ring;
   logic          [NUM_HEADS-1:0]                 ctrl_head_run;
+  logic          [NUM_HEADS-1:0]                 ctrl_sched_member;
   logic          [NUM_HEADS-1:0]                 ctrl_sched_abort;
   logic                                          ctrl_tbl_wr_valid;
   sfr_tbl_wr_t                                   ctrl_tbl_wr;
@@ -253,6 +254,7 @@ module sfr_top
     .ctrl_sup           (ctrl_sup),
     .ctrl_ring          (ctrl_ring),
     .ctrl_head_run      (ctrl_head_run),
+    .ctrl_sched_member  (ctrl_sched_member),
     .ctrl_sched_abort   (ctrl_sched_abort),
     .ctrl_tbl_wr_valid  (ctrl_tbl_wr_valid),
     .ctrl_tbl_wr        (ctrl_tbl_wr),
@@ -285,6 +287,7 @@ module sfr_top
     .ctrl_cfg_next                (ctrl_cfg_next),
     .ctrl_sup                     (ctrl_sup),
     .ctrl_head_run                (ctrl_head_run),
+    .ctrl_sched_member            (ctrl_sched_member),
     .ctrl_sched_abort             (ctrl_sched_abort),
     .sched_snap                   (sched_snap),
     .sched_slot_epoch             (sched_slot_epoch),

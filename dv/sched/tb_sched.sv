@@ -21,6 +21,7 @@ module tb_sched;
   sfr_cfg_t        [NH-1:0]                          ctrl_cfg_next;
   sfr_sup_cfg_t                                      ctrl_sup;
   logic            [NH-1:0]                          ctrl_head_run;
+  logic            [NH-1:0]                          ctrl_sched_member;
   logic            [NH-1:0]                          ctrl_sched_abort;
   sfr_cfg_t        [NH-1:0][NS-1:0]                  sched_snap;
   logic            [NH-1:0][NS-1:0][EPOCH_W-1:0]     sched_slot_epoch;
@@ -91,6 +92,7 @@ module tb_sched;
     .ctrl_cfg_next                (ctrl_cfg_next),
     .ctrl_sup                     (ctrl_sup),
     .ctrl_head_run                (ctrl_head_run),
+    .ctrl_sched_member            (ctrl_sched_member),
     .ctrl_sched_abort             (ctrl_sched_abort),
     .sched_snap                   (sched_snap),
     .sched_slot_epoch             (sched_slot_epoch),
@@ -153,6 +155,9 @@ module tb_sched;
     .output_sched_busy            (output_sched_busy),
     .fabric_sched_busy            (fabric_sched_busy)
   );
+
+  // A running head holds its turns, as the control block's every state but IDLE
+  assign ctrl_sched_member = ctrl_sup.head_enable[NH-1:0] & ctrl_head_run;
 
   // Next-cycle values of the unit models, applied right after the clock edge
   logic            [NH-1:0]                          n_ctrl_sched_abort;

@@ -30,6 +30,7 @@ module sfr_ctrl
   output sfr_sup_cfg_t                                       ctrl_sup,
   output sfr_ring_cfg_t   [NUM_HEADS-1:0]                    ctrl_ring,
   output logic            [NUM_HEADS-1:0]                    ctrl_head_run,
+  output logic            [NUM_HEADS-1:0]                    ctrl_sched_member,
   output logic            [NUM_HEADS-1:0]                    ctrl_sched_abort,
   output logic                                               ctrl_tbl_wr_valid,
   output sfr_tbl_wr_t                                        ctrl_tbl_wr,
@@ -586,6 +587,13 @@ module sfr_ctrl
           end
         end
       end
+    end
+  end
+
+  // Round membership, every state but IDLE
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      ctrl_sched_member[h] = (head_state[h] != HEAD_IDLE);
     end
   end
 

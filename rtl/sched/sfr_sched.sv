@@ -14,6 +14,7 @@ module sfr_sched
   input  sfr_sup_cfg_t                                             ctrl_sup,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic            [NUM_HEADS-1:0]                          ctrl_head_run,
+  input  logic            [NUM_HEADS-1:0]                          ctrl_sched_member,
   input  logic            [NUM_HEADS-1:0]                          ctrl_sched_abort,
   output sfr_cfg_t        [NUM_HEADS-1:0][NUM_SLOTS-1:0]           sched_snap,
   output logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0][EPOCH_W-1:0] sched_slot_epoch,
@@ -293,6 +294,7 @@ module sfr_sched
   ) u_doppler_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
+    .head_member   (ctrl_sched_member),
     .head_enable   (head_enable),
     .job_ready     (doppler_ready),
     .job_cost      (doppler_cost),
@@ -342,6 +344,7 @@ module sfr_sched
   ) u_angle_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
+    .head_member   (ctrl_sched_member),
     .head_enable   (head_enable),
     .job_ready     (angle_ready),
     .job_cost      (angle_cost),

@@ -13,6 +13,7 @@ module sfr_sched_dwrr
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
+  input  logic [NUM_HEADS-1:0]                head_member,
   input  logic [NUM_HEADS-1:0]                head_enable,
   input  logic [NUM_HEADS-1:0]                job_ready,
   input  logic [NUM_HEADS-1:0][COST_W-1:0]    job_cost,
@@ -32,6 +33,7 @@ module sfr_sched_dwrr
   // A dispatch holds the engine for two cycles beyond its cost: the decision and the valid
   localparam int DISPATCH_CYCLES = 2;
   localparam int DEBT_MAX        = (1 << (DEBT_W - 1)) - 1;
+  localparam int ROOM_W          = DEFICIT_W + 1;
 
   logic [TURN_W-1:0]                   turn_q;
   logic [TURN_W-1:0]                   turn_next;
@@ -44,6 +46,16 @@ module sfr_sched_dwrr
   logic [DEFICIT_W-1:0]                turn_cost;
   logic                                turn_enable;
   logic                                turn_ready;
+  logic                                turn_run;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The work-conserving variant leaves these to the bound checker alone
+  logic                                turn_over;
+  logic                                turn_counted;
+  logic signed [ROOM_W-1:0]            timer_q;
+  logic signed [ROOM_W-1:0]            budget_q;
+  logic                                worked_q;
+  logic                                skip_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Quantum per head, a zero weight counts as one
   always_ff @(posedge clk or negedge rst_n) begin
@@ -61,7 +73,8 @@ module sfr_sched_dwrr
   end
 
   assign turn_cost   = DEFICIT_W'(job_cost[turn_q]);
-  assign turn_enable = head_enable[turn_q];
+  assign turn_enable = head_member[turn_q];
+  assign turn_run    = head_enable[turn_q];
   assign turn_ready  = job_ready[turn_q];
 
   // No decision while a grant is on the output, so grants are at least two cycles apart
@@ -77,44 +90,44 @@ module sfr_sched_dwrr
   end
 
   if (RESERVED) begin : g_timed
-    localparam int ROOM_W = DEFICIT_W + 1;
-
     typedef logic signed [DEBT_W-1:0] debt_t;
     typedef logic signed [DEBT_W:0]   debt_wide_t;
 
-    // Turn timer, debt per head and the skip of a turn whose head owes a whole quantum
-    logic signed [ROOM_W-1:0]                   timer_q;
+    // Turn timer, dispatch budget, debt per head and the skip of a turn whose head owes a quantum
     logic signed [ROOM_W-1:0]                   timer_next;
     logic signed [ROOM_W-1:0]                   timer_after;
+    logic signed [ROOM_W-1:0]                   budget_next;
+    logic signed [ROOM_W-1:0]                   budget_after;
+    logic                                       worked_next;
+    logic                                       skip_next;
     debt_t      [NUM_HEADS-1:0]                 debt_q;
     debt_t      [NUM_HEADS-1:0]                 debt_next;
     debt_wide_t [NUM_HEADS-1:0]                 debt_sum;
-    logic                                       skip_q;
-    logic                                       skip_next;
     logic                                       turn_solo;
-    logic                                       turn_over;
-    logic                                       overdraw;
     logic [TURN_W-1:0]                          start_head;
     logic signed [DEBT_W:0]                     start_debt;
     logic signed [DEBT_W:0]                     start_quantum;
-    logic signed [DEBT_W:0]                     start_credit;
+    logic signed [DEBT_W:0]                     start_owed;
 
-    assign turn_solo = (head_enable == (NUM_HEADS'(1) << turn_q));
+    assign turn_solo = (head_member == (NUM_HEADS'(1) << turn_q));
 
-    // Running turn: dispatch with any time left, otherwise run down by one
+    // Count the cycle when the engine is ready, or every cycle once the head has dispatched
+    assign turn_counted = engine_ready || worked_q;
+
+    // Running turn: dispatch while budget is left, run the timer down in counted cycles
     always_comb begin
-      grant       = 1'b0;
-      turn_over   = 1'b0;
-      overdraw    = 1'b0;
-      timer_after = timer_q;
+      grant        = 1'b0;
+      turn_over    = 1'b0;
+      timer_after  = timer_q;
+      budget_after = budget_q;
       if (!turn_enable || skip_q) begin
         turn_over = 1'b1;
-      end else if (decide && engine_ready) begin
-        if (turn_ready && (timer_q > 0)) begin
-          grant       = 1'b1;
-          timer_after = timer_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
-          overdraw    = (timer_after < 0);
-        end else begin
+      end else begin
+        if (decide && engine_ready && turn_run && turn_ready && (budget_q > 0)) begin
+          grant        = 1'b1;
+          budget_after = budget_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
+        end
+        if (turn_counted) begin
           timer_after = timer_q - 1'b1;
         end
         turn_over = (timer_after <= 0);
@@ -123,31 +136,36 @@ module sfr_sched_dwrr
 
     // Debt after the ending turn's overdraw, then the start rule of the next turn
     always_comb begin
-      advance   = turn_over && !(turn_enable && turn_solo);
+      advance    = turn_over && !(turn_enable && turn_solo);
       start_head = advance ? turn_next : turn_q;
       for (int h = 0; h < NUM_HEADS; h++) begin
         debt_sum[h] = debt_wide_t'(debt_q[h]);
-        if (overdraw && (TURN_W'(h) == turn_q)) begin
-          debt_sum[h] = debt_sum[h] - (DEBT_W + 1)'(timer_after);
+        if (turn_over && (budget_after < 0) && (TURN_W'(h) == turn_q)) begin
+          debt_sum[h] = debt_sum[h] - (DEBT_W + 1)'(budget_after);
         end
       end
       start_debt    = debt_sum[start_head];
       start_quantum = debt_wide_t'(quantum_s3[start_head]);
-      start_credit  = (start_debt < -start_quantum) ? -start_quantum : start_debt;
+      start_owed    = (start_debt > 0) ? start_debt : '0;
       timer_next    = timer_after;
+      budget_next   = budget_after;
+      worked_next   = worked_q || grant;
       skip_next     = 1'b0;
       if (turn_over) begin
-        if (head_enable[start_head] && (start_debt >= start_quantum)) begin
-          skip_next  = 1'b1;
-          timer_next = '0;
+        worked_next = 1'b0;
+        if (head_member[start_head] && (start_debt >= start_quantum)) begin
+          skip_next            = 1'b1;
+          timer_next           = '0;
+          budget_next          = '0;
           debt_sum[start_head] = start_debt - start_quantum;
         end else begin
-          timer_next = ROOM_W'(start_quantum - start_credit);
+          timer_next           = ROOM_W'(start_quantum - start_owed);
+          budget_next          = ROOM_W'(start_quantum - start_owed);
           debt_sum[start_head] = '0;
         end
       end
 
-      // Reports are added after the start rule, and a head without a turn owes nothing
+      // Reports are added after the start rule, and a head that may not dispatch owes nothing
       for (int h = 0; h < NUM_HEADS; h++) begin
         logic signed [DEBT_W+1:0] total;
         total = (DEBT_W + 2)'(debt_sum[h]);
@@ -168,13 +186,17 @@ module sfr_sched_dwrr
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        timer_q <= '0;
-        debt_q  <= '0;
-        skip_q  <= 1'b0;
+        timer_q  <= '0;
+        budget_q <= '0;
+        worked_q <= 1'b0;
+        skip_q   <= 1'b0;
+        debt_q   <= '0;
       end else begin
-        timer_q <= timer_next;
-        debt_q  <= debt_next;
-        skip_q  <= skip_next;
+        timer_q  <= timer_next;
+        budget_q <= budget_next;
+        worked_q <= worked_next;
+        skip_q   <= skip_next;
+        debt_q   <= debt_next;
       end
     end
 
@@ -192,7 +214,7 @@ module sfr_sched_dwrr
       advance      = 1'b0;
       deficit_next = deficit_q;
       if (decide) begin
-        if (!turn_enable || !turn_ready) begin
+        if (!turn_run || !turn_ready) begin
           deficit_next[turn_q] = '0;
           advance              = 1'b1;
         end else if (turn_deficit >= turn_cost) begin
@@ -221,10 +243,16 @@ module sfr_sched_dwrr
       end
     end
 
-    assign debt_out = '0;
+    assign debt_out     = '0;
+    assign timer_q      = '0;
+    assign budget_q     = '0;
+    assign worked_q     = 1'b0;
+    assign skip_q       = 1'b0;
+    assign turn_over    = advance;
+    assign turn_counted = 1'b0;
 
     logic unused_settle_ok;
-    assign unused_settle_ok = ^{settle_valid, settle_head, settle_delta};
+    assign unused_settle_ok = ^{settle_valid, settle_head, settle_delta, turn_enable, head_member};
   end
 
   assign decide_grant = grant;

@@ -68,6 +68,7 @@ module sfr_sched_range
   ) u_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
+    .head_member   (head_enable),
     .head_enable   (head_enable),
     .job_ready     (job_ready),
     .job_cost      (cost),
