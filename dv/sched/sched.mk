@@ -11,6 +11,7 @@ SRCS  := rtl/sfr_pkg.sv \
          rtl/sched/sfr_sched_stats.sv \
          rtl/sched/sfr_sched.sv \
          dv/checkers/sfr_sched_checker.sv \
+         dv/checkers/sfr_sched_dwrr_checker.sv \
          dv/sched/tb_sched.sv
 
 .PHONY: test build

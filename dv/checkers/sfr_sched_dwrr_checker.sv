@@ -1,0 +1,124 @@
+// Reserved round robin assertions
+
+module sfr_sched_dwrr_checker
+  import sfr_pkg::*;
+#(
+  parameter int  NUM_HEADS = NUM_HEADS_MAX,
+  parameter int  DEFICIT_W = 24,
+  parameter bit  RESERVED  = 1'b1,
+  localparam int TURN_W    = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
+  localparam int ROOM_W    = DEFICIT_W + 1,
+  localparam int COUNT_W   = 32
+) (
+  input logic                                clk,
+  input logic                                rst_n,
+  input logic        [NUM_HEADS-1:0]         head_member,
+  input logic        [NUM_HEADS-1:0]         head_enable,
+  input logic                                engine_ready,
+  input logic                                decide,
+  input logic                                grant,
+  input logic                                advance,
+  input logic        [TURN_W-1:0]            turn_q,
+  input logic        [TURN_W-1:0]            turn_next,
+  input logic                                turn_enable,
+  input logic                                turn_ready,
+  input logic                                turn_over,
+  input logic                                turn_counted,
+  input logic signed [ROOM_W-1:0]            timer_q,
+  input logic signed [ROOM_W-1:0]            budget_q,
+  input logic                                worked_q,
+  input logic                                skip_q,
+  input logic        [NUM_HEADS-1:0][DEFICIT_W-1:0] quantum_s3
+);
+
+  if (RESERVED) begin : g_reserved
+    logic        [TURN_W-1:0]                   start_head;
+    logic        [DEFICIT_W-1:0]                start_quantum;
+    logic        [NUM_HEADS-1:0][DEFICIT_W-1:0] quantum_max_q;
+    logic        [NUM_HEADS-1:0][COUNT_W-1:0]   wait_q;
+    logic        [NUM_HEADS-1:0][COUNT_W-1:0]   wait_bound;
+    logic                                       wait_step;
+
+    assign start_head    = advance ? turn_next : turn_q;
+    assign start_quantum = quantum_s3[start_head];
+    assign wait_step     = !turn_enable || skip_q || turn_counted;
+
+    // Largest quantum of each head so far (one for a pass while the quanta are still zero after
+    // reset), and the other heads' counted cycles since each head's turn
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        quantum_max_q <= '0;
+        wait_q        <= '0;
+      end else begin
+        for (int h = 0; h < NUM_HEADS; h++) begin
+          if (quantum_s3[h] > quantum_max_q[h]) begin
+            quantum_max_q[h] <= quantum_s3[h];
+          end
+          if (turn_over && (turn_q == TURN_W'(h))) begin
+            wait_q[h] <= '0;
+          end else if ((turn_q != TURN_W'(h)) && wait_step) begin
+            wait_q[h] <= wait_q[h] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        wait_bound[h] = '0;
+        for (int g = 0; g < NUM_HEADS; g++) begin
+          if (g != h) begin
+            wait_bound[h] = wait_bound[h] + ((quantum_max_q[g] == '0) ? COUNT_W'(1)
+                                                                      : COUNT_W'(quantum_max_q[g]));
+          end
+        end
+      end
+    end
+
+    // A turn starts with timer and budget equal, positive and at most the quantum, or is skipped.
+    // The quanta are zero for the first cycles after reset, and a turn loaded then ends at once.
+    a_turn_load: assert property (@(posedge clk) disable iff (!rst_n)
+      turn_over |=> skip_q ? ((timer_q == 0) && (budget_q == 0))
+                           : ((timer_q == budget_q) && (timer_q <= $signed({1'b0, $past(start_quantum)}))
+                              && ((timer_q > 0) || ($past(start_quantum) == 0))));
+
+    // The timer runs down in counted cycles and the turn ends when it reaches zero
+    a_timer_step: assert property (@(posedge clk) disable iff (!rst_n)
+      turn_enable && !skip_q && !turn_over |=> (timer_q == $past(timer_q) - ROOM_W'($past(turn_counted))));
+    a_turn_end: assert property (@(posedge clk) disable iff (!rst_n)
+      turn_enable && !skip_q && (timer_q > 0) |-> (turn_over == (turn_counted && (timer_q == 1))));
+
+    // A skipped turn or a head outside the round is passed in one cycle
+    a_pass: assert property (@(posedge clk) disable iff (!rst_n)
+      !turn_enable |-> turn_over && advance);
+    a_skip: assert property (@(posedge clk) disable iff (!rst_n)
+      skip_q |-> turn_over && !grant);
+
+    // Every cycle counts once the head has dispatched in its turn
+    a_worked: assert property (@(posedge clk) disable iff (!rst_n)
+      grant && !turn_over |=> worked_q);
+    a_worked_counted: assert property (@(posedge clk) disable iff (!rst_n)
+      worked_q |-> turn_counted);
+
+    // Dispatch only with budget left, for a running member, into a ready engine
+    a_grant_budget: assert property (@(posedge clk) disable iff (!rst_n)
+      grant |-> (budget_q > 0) && engine_ready && decide && turn_ready
+                && head_enable[turn_q] && head_member[turn_q]);
+    a_budget_falls: assert property (@(posedge clk) disable iff (!rst_n)
+      !turn_over |=> (budget_q <= $past(budget_q)));
+
+    // Progress: a member's next turn starts within the other heads' quanta
+    for (genvar h = 0; h < NUM_HEADS; h++) begin : g_wait
+      a_wait_bound: assert property (@(posedge clk) disable iff (!rst_n)
+        turn_over && (start_head == TURN_W'(h)) && (turn_q != TURN_W'(h)) && head_member[h]
+          |-> (wait_q[h] + COUNT_W'(wait_step) <= wait_bound[h]));
+    end
+  end
+
+endmodule
+
+bind sfr_sched_dwrr sfr_sched_dwrr_checker #(
+  .NUM_HEADS (NUM_HEADS),
+  .DEFICIT_W (DEFICIT_W),
+  .RESERVED  (RESERVED)
+) u_sfr_sched_dwrr_checker (.*);
