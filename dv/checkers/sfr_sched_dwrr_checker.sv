@@ -44,7 +44,7 @@ module sfr_sched_dwrr_checker
     assign wait_step     = !turn_enable || skip_q || turn_counted;
 
     // Largest quantum of each head so far (one for a pass while the quanta are still zero after
-    // reset), and the other heads' counted cycles since each head's turn
+    // reset), and the other heads' counted cycles since each member's turn or since it joined
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         quantum_max_q <= '0;
@@ -54,7 +54,7 @@ module sfr_sched_dwrr_checker
           if (quantum_s3[h] > quantum_max_q[h]) begin
             quantum_max_q[h] <= quantum_s3[h];
           end
-          if (turn_over && (turn_q == TURN_W'(h))) begin
+          if ((turn_over && (turn_q == TURN_W'(h))) || !head_member[h]) begin
             wait_q[h] <= '0;
           end else if ((turn_q != TURN_W'(h)) && wait_step) begin
             wait_q[h] <= wait_q[h] + 1'b1;
