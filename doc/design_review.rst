@@ -148,12 +148,8 @@ run that covers it, or says that none exists yet.
        fits in the rest of the turn, and nothing is lent to another head. The
        use case 2 budget already assumes quarter shares.
      - ``unit_sched`` (quiet head's latency +0.0% under another head's
-       flood). At the top level the use case 3 tests fail: up to +53.1% per
-       frame in ``top_isolation4_flood`` against the flooding head's normal
-       frames, and up to +172.3% in the others. The cause is the phase of the
-       reserved round, which a halted head's missing turn and a dispatch's
-       early turn end move, and frames shorter than one round feel it (see
-       the README)
+       flood) and ``top_isolation4_flood`` (+0.6% per frame against the
+       flooding head's normal frames). See S14 for the other faults
    * - C3
      - Settings written between a commit and the frame start that takes it
        mix into the frame, so a frame runs with half of the next set.
@@ -311,4 +307,7 @@ run that covers it, or says that none exists yet.
        first dispatch of the turn), whether or not it dispatches. A separate
        budget per turn limits the dispatches, and its overdraw and the hold
        reports are paid by shortening the head's own later turns.
-     - ``top_isolation4_*`` (nine faults on one of four heads)
+     - ``top_isolation4_*``: at most +0.6% per frame with a halted, stalled,
+       starved or flooding head or malformed markers. The overrun case still
+       fails (+124.3%), with hold reports equal to the charges, so its cause
+       is outside the turn rules (see the README)

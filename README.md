@@ -91,9 +91,12 @@ Only what runs in `make test` or `make model` is listed here.
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
   dispatch with the input-only lock, deficit-weighted round robins for the
-  Doppler and angle engines with reserved turns charged with the engine time
-  the jobs actually hold (per-slot estimates at dispatch, hold reports from
-  the engines, debts carried into the head's own turns), per-head job buckets
+  Doppler and angle engines with reserved turns that draining and halted
+  heads keep, run down in engine-ready cycles and every cycle after the
+  turn's first dispatch, with a dispatch budget per turn and the engine time
+  the jobs actually hold charged to the head (per-slot estimates at dispatch,
+  hold reports from the engines, debts that shorten the head's own later
+  turns), per-head job buckets
   debited at admission, deadline monitors, engine-time counters, abort and
   drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
@@ -135,18 +138,18 @@ model's, which was not run again because the model did not change.
 | Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,153 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
 | Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
 | Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
-| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.377, 0.254 | `make test` (unit_sched) |
+| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.378, 0.252 | `make test` (unit_sched) |
 | Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
 | Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +1.8% (seed 1), +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.09% (job) on seed 1 | `make test` (unit_fabric) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
-| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
+| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +0.6%, overrun +124.3% (missed) | `make test` (top_isolation4_*) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed, 2 known survivors (M27, M36), none waived | `make mutants` |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
-| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, engine-time counters | ±5% of weight | 0.5246, 0.2295, 0.1230, 0.1230 (missed) | `make test` (top_uc2_four_heads) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 143,085 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2 Doppler shares while backlogged, weights 4:2:1:1, engine-time counters | ±5% of weight | 0.5333, 0.2250, 0.1167, 0.1250 (missed) | `make test` (top_uc2_four_heads) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -206,20 +209,6 @@ the SECDED wrapper): 18,128 cells, +368 ps.
 
 Features not built or not finished:
 
-- Use case 3 misses its latency limit (see the failing tests below). The
-  cause is in the reserved turns as the specification defines them, not in a
-  unit. A frame of another head lasts less than one Doppler round (5,000 to
-  24,000 cycles against about 28,700), so its latency depends on where in the
-  round it ends, and two rules move the round when one head is faulted. A
-  halted head's turn is dropped from the round, and a turn with a dispatch
-  ends sooner in wall-clock time than an idle one, because a dispatch takes
-  its whole charge in one decision cycle while an idle turn runs down one per
-  cycle. A trial in a copy of the design kept a halted head's turn and gave
-  every turn a fixed length in engine-ready cycles, with dispatches limited
-  by a separate budget per turn. The other heads then stayed within +0.3% in
-  the markers, stall, SLVERR, DECERR on the ring and flood cases. It is not in
-  the design, because it changes the specification's turn rules and their
-  progress bound, and needs the same review as any architecture change.
 - SECDED corrects and flags errors in every RAM behind the wrapper, but only
   the cube writer's chirp buffers and segment queue and point output's record
   staging and beat buffer (RAM groups 2, 3, 15 and 16) report to control and
@@ -248,6 +237,11 @@ Features not built or not finished:
   and 512-point FFT (256 x 36 per lane) is a flip-flop array over the 4,096
   bits that the layout flow accepts.
 - The RTL is not formatted with Verible, and `make lint` does not check it.
+- Mutant M31 (the old turn timer's dispatch test) left the mutant table
+  because the reserved turns were rewritten and its line is gone. The table
+  holds 29 rows until a new draw adds one, and `make mutants` has not been
+  run on the whole table since (M12 and M32, whose lines moved, were run and
+  killed).
 - The fabric testbench and the top-level testbench each have their own AXI
   memory model, both named `sfr_tb_axi_mem`.
 
@@ -259,14 +253,20 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   which carries the memory's response latency, and the engine has no slack
   at four samples per cycle. No frame is dropped and every record is exact.
   This is a test that passed before and fails now.
-- Use case 3 with four heads (`top_isolation4_*`) misses the 5% latency limit
-  in every case (figures under Measured results) for the reason given at the
-  top of this list. The other heads' records are bit-identical to the
-  baseline run in every case, and the faulted head is drained and reported
-  as the specification says. Frames that end before the fault grow 0.0%.
-- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 141,545 cycles
+- Use case 3 with four heads misses the 5% latency limit in
+  `top_isolation4_overrun` only: the other heads' first frame grows by up to
+  +124.3% and their later frames shrink by up to 66.9%. Head 1's hold reports
+  equal its charges in both runs (its `DOPPLER_TIME` reads 6,144 cycles for 3
+  tiles in each, probed by rerunning the case's scripts with an extra read),
+  so the scheduler's turns see the same charges and no debt. The delay must
+  come from time that is not counted as hold, such as head 1's write-back
+  waiting for the write port while its 160 Msps input keeps the cube writer
+  busy, with the other heads' tiles behind it in the engine. This was not
+  traced further. The other heads' records are bit-identical to the
+  baseline run, as in every other case.
+- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 143,085 cycles
   against 600,000) and its records are exact, but the Doppler shares while
-  backlogged miss ±5% of 4:2:1:1 (counters 0.5246, 0.2295, 0.1230, 0.1230).
+  backlogged miss ±5% of 4:2:1:1 (counters 0.5333, 0.2250, 0.1167, 0.1250).
   The test still compares the engine-time counters with job costs, which now
   count the cycles the jobs hold the engines, so that comparison fails too
   and the test's mode for hold counts has not been run.
@@ -303,6 +303,16 @@ Tests not written yet:
 
 Known weaknesses of the design:
 
+- A halted head keeps its Doppler and angle turns until software takes it to
+  IDLE with the soft reset. Its turns run idle, so at weight 255 the Doppler
+  engine idles for about a million cycles per round. Taking a head to IDLE or
+  back moves the other heads' turns.
+- A job that holds an engine longer than its charge delays the turns that
+  follow it, and its head's debt gives the time back only in later rounds by
+  shortening or skipping that head's turns. Time a job spends waiting inside
+  an engine is not charged at all. Frames of other heads that are shorter
+  than one round can feel either as a change of up to a round in wall-clock
+  time.
 - At peak input the range dispatch keeps a head on the pipeline that still
   holds its output, as the specification's dispatch order requires. With
   four heads at 16 RX and 40 Msps three heads stay on one pipeline, which
