@@ -98,9 +98,10 @@ not draining dispatches in its turn, so the turns of a draining or halted head
 run idle. A head in IDLE has no turn, and the round passes it in one cycle. A
 turn that is running when its head enters IDLE ends in that cycle, and the
 next turn starts in the cycle after. A fault, a frame drop or an abort of one
-head therefore never changes the round. Only software changes the other
-heads' turns, by taking a head into or out of IDLE or by writing a weight. A
-halted head keeps its share reserved until the soft reset takes it to IDLE.
+head therefore never takes it out of the round. Only software changes the
+members or their quanta, by taking a head into or out of IDLE or by writing a
+weight. A halted head keeps its share reserved until the soft reset takes it
+to IDLE.
 
 Each head has a quantum ``Q_h = max(w_h, 1) x base`` in engine cycles, where
 ``w_h`` is its weight for the engine and the base is 4,098 for the Doppler
