@@ -167,9 +167,10 @@ counted when the engine is ready (``doppler_sched_ready`` or
 ``angle_sched_ready`` high), and once the head has dispatched in the turn
 every later cycle of the turn is counted. The cycles that are not counted are
 therefore those before the head's first dispatch in which the engine is not
-ready, which happens only while it holds jobs of earlier turns. Jobs left over from earlier turns delay the start of
-a turn's count but never shorten the turn. The turn ends in the cycle in which
-the timer reaches zero, and the next turn starts in the cycle after. A turn of
+ready, which happens only while it holds jobs of earlier turns. Jobs left over
+from earlier turns delay the start of a turn's count but never shorten the
+turn. The turn ends in the cycle in which the timer reaches zero, and the next
+turn starts in the cycle after. A turn of
 ``h`` therefore lasts exactly as many counted cycles as its timer was loaded
 with, whether ``h`` dispatches, has no admitted job, drains or is halted, and
 never more than ``Q_h``.
@@ -184,9 +185,9 @@ dispatched. Time left in a turn is never lent to another head, because lending
 it would let one head's load change another head's latency.
 
 When the turn ends with a negative budget, the remainder is added to ``D_h``,
-so a job may be dispatched with any budget left and its excess over the
-budget, which the job holds the engine after the turn, is paid from the
-head's next turns. A positive remainder is dropped. A job whose estimate is
+so a job may be dispatched with any budget left. Its excess over the budget,
+which it holds the engine after the turn has ended, is paid from the head's
+next turns. A positive remainder is dropped. A job whose estimate is
 larger than the quantum is paid by skipped turns.
 
 When exactly one head is a member, the end of its turn is followed at once by
