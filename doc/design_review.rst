@@ -7,7 +7,8 @@ resets in mid-operation, and its budgets. A second review of the plan added
 the cases C1 to C5, and the first build showed C6. The revised scheduling (engine time
 charged as used, with the overrun carried) and the token buckets were reviewed
 in the same way before their RTL was written, by working their specification
-through cases with only the requirements beside it, which added S1 to S13. This table keeps each
+through cases with only the requirements beside it, which added S1 to S13, and the
+four-head isolation tests showed S14. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -157,12 +158,8 @@ run that covers it, or says that none exists yet.
        fits in the rest of the turn, and nothing is lent to another head. The
        use case 2 budget already assumes quarter shares.
      - ``unit_sched`` (quiet head's latency +0.0% under another head's
-       flood). At the top level the use case 3 tests fail: up to +53.1% per
-       frame in ``top_isolation4_flood`` against the flooding head's normal
-       frames, and up to +172.3% in the others. The cause is the phase of the
-       reserved round, which a halted head's missing turn and a dispatch's
-       early turn end move, and frames shorter than one round feel it (see
-       the README)
+       flood) and ``top_isolation4_flood`` (+0.6% per frame against the
+       flooding head's normal frames). See S14 for the other faults
    * - C3
      - Settings written between a commit and the frame start that takes it
        mix into the frame, so a frame runs with half of the next set.
@@ -305,3 +302,22 @@ run that covers it, or says that none exists yet.
      - minor
      - The order is stated and the queue is sized for it.
      - Specification text only, no directed test
+   * - S14
+     - One head halts on a fatal error while three others run frames shorter
+       than one Doppler round. The halted head's turn leaves the round and
+       every later turn of the others moves. A turn with a dispatch also ends
+       sooner in wall-clock time than an idle one, because the dispatch takes
+       its whole charge in one decision cycle. The other heads' latency grows
+       by up to +172% against the run without the fault, and the phase of
+       the round moves with the other faults too (up to +206%).
+     - serious
+     - A head holds its turns in RUN, DRAINING and HALTED, and leaves the
+       round only in IDLE. This replaces the fix of S6. A turn runs down in
+       counted cycles (engine-ready cycles, and every cycle after the head's
+       first dispatch of the turn), whether or not it dispatches. A separate
+       budget per turn limits the dispatches, and its overdraw and the hold
+       reports are paid by shortening the head's own later turns.
+     - ``top_isolation4_*``: at most +0.6% per frame with a halted, stalled,
+       starved or flooding head or malformed markers. The overrun case still
+       fails (+124.3%), with hold reports equal to the charges, so its cause
+       is outside the turn rules (see the README)

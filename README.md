@@ -94,9 +94,12 @@ Only what runs in `make test` or `make model` is listed here.
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
   dispatch to any ready pipeline under the input lock, deficit-weighted round robins for the
-  Doppler and angle engines with reserved turns charged with the engine time
-  the jobs actually hold (per-slot estimates at dispatch, hold reports from
-  the engines, debts carried into the head's own turns), per-head job buckets
+  Doppler and angle engines with reserved turns that draining and halted
+  heads keep, run down in engine-ready cycles and every cycle after the
+  turn's first dispatch, with a dispatch budget per turn and the engine time
+  the jobs actually hold charged to the head (per-slot estimates at dispatch,
+  hold reports from the engines, debts that shorten the head's own later
+  turns), per-head job buckets
   debited at admission, deadline monitors, engine-time counters, abort and
   drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
@@ -145,7 +148,7 @@ model's, which was not run again because the model did not change.
 | Cube writer's share of the write beats granted while it waits at the write arbiter, whole run (fabric alone, 4 seeds) | 80% | 87.6% to 87.7% | `make test` (unit_fabric) |
 | Cube writer's share of the write beats granted while it waits at the write arbiter, four heads at peak input | 80% | not measured, no beat of another client granted in the 10,316 cycles in which the cube writer waited (missed) | `make test` (top_peak_rate) |
 | Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
-| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.377, 0.254 | `make test` (unit_sched) |
+| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.378, 0.252 | `make test` (unit_sched) |
 | Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
 | Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +1.8% (seed 1), +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
@@ -153,11 +156,11 @@ model's, which was not run again because the model did not change.
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
 | While the cube writer waits (request or granted data queued), every other client's write grant is covered by the cube writer's granted beats at four credits per beat plus four per burst | proved | proved by k-induction, unbounded | `make formal` |
-| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +15.0%, stall +22.6%, SLVERR +169.7%, DECERR +169.7%, DECERR on the ring +172.3%, firewall +172.3%, starved bucket +36.3%, overrun +206.0%, flood +53.1% (missed) | `make test` (top_isolation4_*) |
+| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +0.6%, overrun +124.3% (missed) | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | chirp buffers +162.8%, record staging +169.9% (missed) | `make test` (top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed and 2 known survivors (M27, M36) in partial runs before M36 was given `unit_output`, which kills it (`dv/mutants/run.py --only M36`); a whole run is pending | `make mutants` |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 143,085 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
 
@@ -219,20 +222,6 @@ the SECDED wrapper): 18,128 cells, +368 ps.
 
 Features not built or not finished:
 
-- Use case 3 misses its latency limit (see the failing tests below). The
-  cause is in the reserved turns as the specification defines them, not in a
-  unit. A frame of another head lasts less than one Doppler round (5,000 to
-  24,000 cycles against about 28,700), so its latency depends on where in the
-  round it ends, and two rules move the round when one head is faulted. A
-  halted head's turn is dropped from the round, and a turn with a dispatch
-  ends sooner in wall-clock time than an idle one, because a dispatch takes
-  its whole charge in one decision cycle while an idle turn runs down one per
-  cycle. A trial in a copy of the design kept a halted head's turn and gave
-  every turn a fixed length in engine-ready cycles, with dispatches limited
-  by a separate budget per turn. The other heads then stayed within +0.3% in
-  the markers, stall, SLVERR, DECERR on the ring and flood cases. It is not in
-  the design, because it changes the specification's turn rules and their
-  progress bound, and needs the same review as any architecture change.
 - SECDED corrects and flags errors in every RAM behind the wrapper, but only
   the cube writer's chirp buffers and segment queue and point output's record
   staging and beat buffer (RAM groups 2, 3, 15 and 16) report to control and
@@ -276,6 +265,11 @@ Features not built or not finished:
   they had, chosen by its `REPLAY_TIMING` parameter, so that the figures of
   both stay reproducible. The top-level testbench does not give the memory
   the head windows, so there only `sfr_top_window_checker` checks them.
+- Mutant M31 (the old turn timer's dispatch test) left the mutant table
+  because the reserved turns were rewritten and its line is gone. The table
+  holds 29 rows until a new draw adds one, and `make mutants` has not been
+  run on the whole table since (M12 and M32, whose lines moved, were run and
+  killed).
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
@@ -290,11 +284,17 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   report to its fence), which the fence spacing carries. The hold report
   spacing passes. No frame is dropped and every record is exact. This is a
   test that passed before and fails now.
-- Use case 3 with four heads (`top_isolation4_*`) misses the 5% latency limit
-  in every case (figures under Measured results) for the reason given at the
-  top of this list. The other heads' records are bit-identical to the
-  baseline run in every case, and the faulted head is drained and reported
-  as the specification says. Frames that end before the fault grow 0.0%.
+- Use case 3 with four heads misses the 5% latency limit in
+  `top_isolation4_overrun` only: the other heads' first frame grows by up to
+  +124.3% and their later frames shrink by up to 66.9%. Head 1's hold reports
+  equal its charges in both runs (its `DOPPLER_TIME` reads 6,144 cycles for 3
+  tiles in each, probed by rerunning the case's scripts with an extra read),
+  so the scheduler's turns see the same charges and no debt. The delay must
+  come from time that is not counted as hold, such as head 1's write-back
+  waiting for the write port while its 160 Msps input keeps the cube writer
+  busy, with the other heads' tiles behind it in the engine. This was not
+  traced further. The other heads' records are bit-identical to the
+  baseline run, as in every other case.
 - Use case 2 (`top_uc2_four_heads`) meets its latency (worst 141,545 cycles
   against 600,000), its records are exact, its Doppler shares over whole
   backlogged rounds are within 1.1% of 4:2:1:1, and its engine-time counters
@@ -353,6 +353,16 @@ Known weaknesses of the design:
   out ahead of the cube writer's data. `top_peak_rate` drops nothing with
   this, at 10 to 80 cycles of memory latency, but its margin was not
   measured.
+- A halted head keeps its Doppler and angle turns until software takes it to
+  IDLE with the soft reset. Its turns run idle, so at weight 255 the Doppler
+  engine idles for about a million cycles per round. Taking a head to IDLE or
+  back moves the other heads' turns.
+- A job that holds an engine longer than its charge delays the turns that
+  follow it, and its head's debt gives the time back only in later rounds by
+  shortening or skipping that head's turns. Time a job spends waiting inside
+  an engine is not charged at all. Frames of other heads that are shorter
+  than one round can feel either as a change of up to a round in wall-clock
+  time.
 - The Doppler tile rate is checked on the spacing of tile fences, which also
   carries the memory's response latency. The engine runs at exactly four
   samples per cycle with no slack, so a check over a few tiles can fail by a
