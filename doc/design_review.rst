@@ -8,7 +8,10 @@ the cases C1 to C5, and the first build showed C6. The revised scheduling (engin
 charged as used, with the overrun carried) and the token buckets were reviewed
 in the same way before their RTL was written, by working their specification
 through cases with only the requirements beside it, which added S1 to S13, and the
-four-head isolation tests showed S14. This table keeps each
+four-head isolation tests showed S14. The revised turn rules and the revised
+range dispatch and write credit were reviewed the same way, from the
+specification alone, which added T1 to T8 and P1 to P6. Most of those are
+open, because the review came after the RTL had been started. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -321,3 +324,115 @@ run that covers it, or says that none exists yet.
        starved or flooding head or malformed markers. The overrun case still
        fails (+124.3%), with hold reports equal to the charges, so its cause
        is outside the turn rules (see the README)
+   * - T1
+     - A head's job is admitted late in its turn and dispatched with its full
+       budget. It leaves no debt, yet holds the Doppler engine almost a
+       tile past the turn, and the next turn waits for a tile buffer in
+       cycles that are not counted. With four weight-1 heads on CI tiles
+       about 2,000 cycles move every later turn, and a job bucket that
+       refills about once a round can repeat it (+12% on the other
+       heads' Doppler phase).
+     - serious
+     - Open. The proposed fix dispatches only while the estimate fits in the
+       cycles left in the turn.
+     - None. ``top_isolation4_bucket`` passes (+0.0%) but does not place an
+       admission late in a turn
+   * - T2
+     - Counting every cycle starts only at a dispatch, so a halted head's angle
+       turn can last longer in wall-clock time than a working one when
+       items popped just before the turn make the angle engine not ready
+       (up to about 1,024 cycles in a round).
+     - moderate
+     - Open. The proposed fix counts every cycle from the turn's first ready
+       decision cycle.
+     - None
+   * - T3
+     - The turn length depends on the engines' ready signals, which the
+       specification does not define, and no progress bound is given in
+       wall-clock cycles.
+     - moderate
+     - Partly. The round robin's bound checker asserts that each member's next
+       turn starts within the other heads' quanta in counted cycles. The
+       ready signals and a wall-clock bound are not in the specification
+       yet.
+     - ``sfr_sched_dwrr_checker`` in every test that builds the scheduler
+   * - T4
+     - The use case 2 latency derivation (117,280 r cycles) leaves out the time
+       from the last chirp to WRITTEN, the wait for the head's first
+       turn, the last cell and summary, uncounted cycles, and the
+       condition that frames are at least 65,568 r cycles apart.
+     - moderate
+     - Open in the text. The measured latency is far inside the limit.
+     - ``top_uc2_four_heads`` (latency against 600,000 cycles)
+   * - T5
+     - The overdraw at the end of a turn was written as a remainder added to
+       the debt, which reads as lowering it.
+     - minor
+     - The text now adds the overdraw. The budget's width is not stated.
+     - Specification text only
+   * - T6
+     - A turn cut short when its head enters IDLE is not an exception of the
+       turn-length assertion, and writing 0 to ``HEAD_ENABLE`` while
+       HALTED is not described.
+     - minor
+     - Open.
+     - None
+   * - T7
+     - A halted head keeps its share until software resets it. One head at R9's
+       full rate needs 37.6% of the Doppler engine, which three or four
+       equal members do not leave it.
+     - minor
+     - Listed as a known weakness in the README. The rate condition is not in
+       the specification.
+     - None
+   * - T8
+     - S14 was listed as covered before its RTL had run.
+     - minor
+     - The isolation tests have since run on the RTL (S14).
+     - ``top_isolation4_*``
+   * - P1
+     - The 80% write credit belongs to the cube writer as a whole. A flooding
+       head without a stream bucket can take it, so the other heads'
+       Doppler write-back and ring writes get at most about 19% of the
+       write beats, their write-back time grows in cycles that are not
+       charged, and their own segments can back up until their ingest
+       overflows.
+     - serious
+     - Open. The proposed fix gives the credit only to segments of heads within
+       their stream bucket. It may be the cause of the overrun failure
+       of use case 3, which is not traced.
+     - ``top_isolation4_flood`` passes (+0.6%) with its scene.
+       ``top_isolation4_overrun`` fails
+   * - P2
+     - Nothing shows that R8's 24.1 bytes per cycle is met. While the cube
+       writer forms its next burst it is not waiting, its credits clear,
+       and other clients can get up to 128 write beats ahead of it.
+     - moderate
+     - Open. Listed as a known weakness in the README.
+     - ``top_peak_rate`` drops no frame and its records are exact
+   * - P3
+     - The wait of the other clients' writes is bounded but the bound is not
+       given in cycles.
+     - minor
+     - Open.
+     - None
+   * - P4
+     - The microarchitecture still defined ``cube_waiting`` the old way.
+     - minor
+     - The write share signals were redefined with the rule.
+     - ``sfr_fabric_share_checker`` reads the new signals
+   * - P5
+     - The order of a head's channel-chirps rests on both paths having one
+       fixed latency, with no check, and a channel-chirp being sent when
+       a purge arrives is not stated to be sent whole.
+     - moderate
+     - Partly. ``sfr_top_range_checker`` asserts one pipeline at a time per
+       head and the order of its jobs. The purge rule is not in the
+       specification yet.
+     - ``sfr_top_range_checker`` in every top-level test
+   * - P6
+     - When an egress can take a job is not defined, and it sets the peak rate
+       at N = 64.
+     - minor
+     - Open.
+     - None

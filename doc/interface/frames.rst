@@ -189,8 +189,9 @@ plus the decision cycle and the output cycle). Otherwise nothing is
 dispatched. Time left in a turn is never lent to another head, because lending
 it would let one head's load change another head's latency.
 
-When the turn ends with a negative budget, the remainder is added to ``D_h``,
-so a job may be dispatched with any budget left. Its excess over the budget,
+When the turn ends with a negative budget, the overdraw (the budget's
+magnitude) is added to ``D_h``, so a job may be dispatched with any budget
+left. Its excess over the budget,
 which it holds the engine after the turn has ended, is paid from the head's
 next turns. A positive remainder is dropped. A job whose estimate is
 larger than the quantum is paid by skipped turns.
