@@ -464,13 +464,22 @@ package sfr_pkg;
   localparam int ECC_RAM_OUTPUT_BEAT    = 16;
   localparam int ECC_RAM_FFT_DELAY      = 17;
 
+  // Report stages from a RAM's flags to its unit's port, and inputs per stage
+  localparam int ECC_COPY_W       = 8;
+  localparam int ECC_MERGE_STAGES = 3;
+  localparam int ECC_MERGE_FAN_IN = 8;
+
+  // Counts of the copies that failed, and the lowest failing copy's word
   typedef struct packed {
-    logic                  corrected;
-    logic                  uncorrected;
-    logic                  shared;
-    logic [HEAD_W-1:0]     head;
-    logic [ECC_RAM_W-1:0]  ram;
-    logic [ECC_ADDR_W-1:0] addr;
+    logic [ECC_COPY_W-1:0]    corrected;
+    logic [ECC_COPY_W-1:0]    uncorrected;
+    logic [NUM_HEADS_MAX-1:0] fatal_head;
+    logic                     fatal_shared;
+    logic                     first_uncorrected;
+    logic                     shared;
+    logic [HEAD_W-1:0]        head;
+    logic [ECC_RAM_W-1:0]     ram;
+    logic [ECC_ADDR_W-1:0]    addr;
   } sfr_ecc_evt_t;
 
   typedef struct packed {

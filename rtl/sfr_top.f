@@ -2,6 +2,7 @@ rtl/sfr_pkg.sv
 rtl/common/sfr_ram_array.sv
 rtl/common/sfr_ram_1r1w.sv
 rtl/common/sfr_ram_ecc_tap.sv
+rtl/common/sfr_ram_ecc_merge.sv
 rtl/common/sfr_sync.sv
 rtl/common/sfr_reset_sync.sv
 rtl/common/sfr_fifo.sv

@@ -203,9 +203,10 @@ module sfr_top
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
   // SECDED reports in RAM group order, and the injection request
-  localparam int ECC_CUBE_PORTS   = NUM_HEADS * SAMPLES_PER_BEAT + 1;
-  localparam int ECC_OUTPUT_PORTS = 2;
-  localparam int ECC_PORTS        = ECC_CUBE_PORTS + ECC_OUTPUT_PORTS;
+  localparam int ECC_PORT_RANGE_FFT   = ECC_RAM_FFT_DELAY;
+  localparam int ECC_PORT_DOPPLER_FFT = ECC_RAM_FFT_DELAY + 1;
+  localparam int ECC_PORT_ANGLE_FFT   = ECC_RAM_FFT_DELAY + 2;
+  localparam int ECC_PORTS            = ECC_RAM_FFT_DELAY + 3;
 
   sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
   sfr_ecc_ctl_t                                  ctrl_ram_ecc;
@@ -381,7 +382,9 @@ module sfr_top
     .ingest_range_valid        (ingest_range_valid),
     .ingest_range_beat         (ingest_range_beat),
     .ingest_ctrl_evt           (ingest_ctrl_evt),
-    .ingest_slot_wide          (ingest_slot_wide)
+    .ingest_slot_wide          (ingest_slot_wide),
+    .ctrl_ingest_ecc           (ctrl_ram_ecc),
+    .ingest_ctrl_ecc           (ram_ctrl_ecc[ECC_RAM_INGEST_WINDOW:ECC_RAM_INGEST_BUFFER])
   );
 
   sfr_range #(
@@ -398,7 +401,9 @@ module sfr_top
     .range_sched_done_head  (range_sched_done_head),
     .range_sat_valid        (range_sat_valid),
     .range_sat              (range_sat),
-    .range_sched_busy       (range_sched_busy)
+    .range_sched_busy       (range_sched_busy),
+    .ctrl_range_ecc         (ctrl_ram_ecc),
+    .range_ctrl_ecc         (ram_ctrl_ecc[ECC_PORT_RANGE_FFT])
   );
 
   sfr_cube_writer #(
@@ -432,7 +437,7 @@ module sfr_top
     .cube_fabric_stream_take  (cube_fabric_stream_take),
     .cube_fabric_stream_len   (cube_fabric_stream_len),
     .ctrl_cube_ecc            (ctrl_ram_ecc),
-    .cube_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS-1:0])
+    .cube_ctrl_ecc            (ram_ctrl_ecc[ECC_RAM_CUBE_QUEUE:ECC_RAM_CUBE_CHIRP])
   );
 
   assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;
@@ -472,7 +477,10 @@ module sfr_top
     .fabric_doppler_rdat_valid  (fabric_client_rdat_valid[CLIENT_DOPPLER]),
     .fabric_doppler_rdat        (fabric_client_rdat),
     .fabric_doppler_bresp_valid (fabric_client_bresp_valid[CLIENT_DOPPLER]),
-    .fabric_doppler_bresp       (fabric_client_bresp)
+    .fabric_doppler_bresp       (fabric_client_bresp),
+    .ctrl_doppler_ecc           (ctrl_ram_ecc),
+    .doppler_ctrl_ecc           (ram_ctrl_ecc[ECC_RAM_DOPPLER_RING:ECC_RAM_DOPPLER_TILE]),
+    .doppler_ctrl_fft_ecc       (ram_ctrl_ecc[ECC_PORT_DOPPLER_FFT])
   );
 
   sfr_detect #(
@@ -498,7 +506,9 @@ module sfr_top
     .detect_angle_valid      (detect_angle_valid),
     .detect_angle_cell       (detect_angle_cell),
     .detect_sched_busy       (detect_sched_busy),
-    .detect_ctrl_evt         (detect_ctrl_evt)
+    .detect_ctrl_evt         (detect_ctrl_evt),
+    .ctrl_detect_ecc         (ctrl_ram_ecc),
+    .detect_ctrl_ecc         (ram_ctrl_ecc[ECC_RAM_DETECT_QUEUE:ECC_RAM_DETECT_LINE])
   );
 
   sfr_angle #(
@@ -530,7 +540,10 @@ module sfr_top
     .angle_fabric_req_ready       (client_fabric_req_ready[CLIENT_ANGLE]),
     .angle_fabric_req             (client_fabric_req[CLIENT_ANGLE]),
     .fabric_angle_rdat_valid      (fabric_client_rdat_valid[CLIENT_ANGLE]),
-    .fabric_angle_rdat            (fabric_client_rdat)
+    .fabric_angle_rdat            (fabric_client_rdat),
+    .ctrl_angle_ecc               (ctrl_ram_ecc),
+    .angle_ctrl_ecc               (ram_ctrl_ecc[ECC_RAM_ANGLE_GRID:ECC_RAM_ANGLE_GATHER]),
+    .angle_ctrl_fft_ecc           (ram_ctrl_ecc[ECC_PORT_ANGLE_FFT])
   );
 
   assign client_fabric_req_write[CLIENT_ANGLE]  = 1'b0;
@@ -568,7 +581,7 @@ module sfr_top
     .fabric_output_bresp_valid  (fabric_client_bresp_valid[CLIENT_OUTPUT]),
     .fabric_output_bresp        (fabric_client_bresp),
     .ctrl_output_ecc            (ctrl_ram_ecc),
-    .output_ctrl_ecc            (ram_ctrl_ecc[ECC_CUBE_PORTS +: ECC_OUTPUT_PORTS])
+    .output_ctrl_ecc            (ram_ctrl_ecc[ECC_RAM_OUTPUT_BEAT:ECC_RAM_OUTPUT_STAGE])
   );
 
   assign client_fabric_req_write[CLIENT_OUTPUT] = 1'b1;

@@ -13,9 +13,10 @@ TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKS
             --x-assign unique --x-initial unique -j $(JOBS) \
             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt dv/angle/tb.vlt
 
-ANGLE_FILES := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_fifo.sv \
+ANGLE_FILES := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_ram_ecc_tap.sv rtl/common/sfr_ram_ecc_merge.sv rtl/common/sfr_fifo.sv \
                $(shell cat rtl/fft/sfr_fft.f) $(shell grep '^rtl/angle/' rtl/sfr_top.f)
-CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv) $(wildcard dv/checkers/sfr_fft_checker.sv)
+CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv) $(wildcard dv/checkers/sfr_fft_checker.sv) \
+               dv/checkers/sfr_ram_ecc_tap_checker.sv
 TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
 
 # name case seed plusargs

@@ -56,6 +56,9 @@ module sfr_angle_tb;
   logic                                                 fabric_angle_rdat_valid;
   sfr_mem_rdat_t                                        fabric_angle_rdat;
 
+  sfr_ecc_evt_t [2:0] angle_ecc;
+  sfr_ecc_evt_t       angle_fft_ecc;
+
   sfr_angle #(
     .NUM_HEADS (NUM_HEADS)
   ) u_dut (
@@ -84,8 +87,19 @@ module sfr_angle_tb;
     .angle_fabric_req_ready       (angle_fabric_req_ready),
     .angle_fabric_req             (angle_fabric_req),
     .fabric_angle_rdat_valid      (fabric_angle_rdat_valid),
-    .fabric_angle_rdat            (fabric_angle_rdat)
+    .fabric_angle_rdat            (fabric_angle_rdat),
+    .ctrl_angle_ecc               ('0),
+    .angle_ctrl_ecc               (angle_ecc),
+    .angle_ctrl_fft_ecc           (angle_fft_ecc)
   );
+
+  // No RAM reports an error, none was injected
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_no_ecc_report: assert (angle_ecc == '0 && angle_fft_ecc == '0)
+        else $error("angle engine reports a RAM error without an injection");
+    end
+  end
 
   initial begin
     clk               = 1'b0;

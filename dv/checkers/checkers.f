@@ -26,3 +26,4 @@ dv/checkers/sfr_range_pipe_checker.sv
 dv/checkers/sfr_sched_checker.sv
 dv/checkers/sfr_doppler_rate_checker.sv
 dv/checkers/sfr_ram_checker.sv
+dv/checkers/sfr_ram_ecc_tap_checker.sv

@@ -45,6 +45,8 @@ module sfr_detect_tb;
   logic         [NUM_HEADS-1:0][NUM_SLOTS-1:0]          detect_sched_busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                        detect_ctrl_evt;
 
+  sfr_ecc_evt_t [2:0] detect_ecc;
+
   sfr_detect #(
     .NUM_HEADS  (NUM_HEADS),
     .POINTS_NUM (POINTS_MAX)
@@ -67,8 +69,18 @@ module sfr_detect_tb;
     .detect_angle_valid      (detect_angle_valid),
     .detect_angle_cell       (detect_angle_cell),
     .detect_sched_busy       (detect_sched_busy),
-    .detect_ctrl_evt         (detect_ctrl_evt)
+    .detect_ctrl_evt         (detect_ctrl_evt),
+    .ctrl_detect_ecc         ('0),
+    .detect_ctrl_ecc         (detect_ecc)
   );
+
+  // No RAM reports an error, none was injected
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_no_ecc_report: assert (detect_ecc == '0)
+        else $error("detection reports a RAM error without an injection");
+    end
+  end
 
   string        case_dir;
   string        out_path;

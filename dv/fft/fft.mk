@@ -14,9 +14,10 @@ TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKS
             --x-assign unique --x-initial unique -j $(JOBS) \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt
 
-CORE_FILES  := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv $(shell cat rtl/fft/sfr_fft.f)
+CORE_FILES  := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_ram_ecc_tap.sv rtl/common/sfr_ram_ecc_merge.sv $(shell cat rtl/fft/sfr_fft.f)
 RANGE_FILES := $(CORE_FILES) rtl/range/sfr_range_pipe.sv rtl/range/sfr_range.sv
-CHECKERS    := dv/checkers/sfr_fft_checker.sv dv/checkers/sfr_range_pipe_checker.sv
+CHECKERS    := dv/checkers/sfr_fft_checker.sv dv/checkers/sfr_range_pipe_checker.sv \
+               dv/checkers/sfr_ram_ecc_tap_checker.sv
 
 BENCH_BIN := $(BUILD)/obj_bench/sfr_fft_bench
 BENCH_SRC := dv/fft/sfr_fft_tb.sv dv/fft/sfr_range_tb.sv dv/fft/sfr_fft_bench.sv

@@ -30,26 +30,51 @@ module sfr_fft_tb
   sfr_cplx_fft_t [LANES-1:0] out_data;
   logic [MAX_LOG2-1:0]       out_sat;
 
+  sfr_ecc_evt_t [MAX_LOG2-3:0] fft_ecc;
+  sfr_ecc_ctl_t                fft_ecc_control;
+
   sfr_fft #(
     .MAX_LOG2 (MAX_LOG2),
     .TAG_W    (TAG_W)
   ) dut (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (in_valid),
-    .in_first  (in_first),
-    .in_last   (in_last),
-    .in_log2   (in_log2),
-    .in_scale  (in_scale),
-    .in_tag    (in_tag),
-    .in_data   (in_data),
-    .out_valid (out_valid),
-    .out_first (out_first),
-    .out_last  (out_last),
-    .out_tag   (out_tag),
-    .out_data  (out_data),
-    .out_sat   (out_sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (in_valid),
+    .in_first     (in_first),
+    .in_last      (in_last),
+    .in_log2      (in_log2),
+    .in_scale     (in_scale),
+    .in_tag       (in_tag),
+    .in_data      (in_data),
+    .out_valid    (out_valid),
+    .out_first    (out_first),
+    .out_last     (out_last),
+    .out_tag      (out_tag),
+    .out_data     (out_data),
+    .out_sat      (out_sat),
+    .ctrl_fft_ecc (fft_ecc_control),
+    .fft_ctrl_ecc (fft_ecc)
   );
+
+  // Count the corrected reads of each delay line, the single injection must give one per RAM
+  int           ecc_count [MAX_LOG2-2];
+  logic         unused_ecc;
+
+  assign unused_ecc = ^fft_ecc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < MAX_LOG2 - 2; stage++) begin
+        ecc_count[stage] <= 0;
+      end
+    end else begin
+      for (int stage = 0; stage < MAX_LOG2 - 2; stage++) begin
+        a_no_uncorrected: assert (fft_ecc[stage].uncorrected == '0)
+          else $error("the delay line of FFT stage %0d reports an uncorrectable read", stage);
+        ecc_count[stage] <= ecc_count[stage] + int'(fft_ecc[stage].corrected);
+      end
+    end
+  end
 
   int    cycle;
   int    beats_checked;
@@ -193,11 +218,18 @@ module sfr_fft_tb
       done   = 1'b1;
     end else begin
     $display("fft tb: MAX_LOG2 %0d, latency %0d cycles", MAX_LOG2, dut.LATENCY);
-    in_valid = 1'b0;
-    rst_n    = 1'b0;
+    in_valid        = 1'b0;
+    fft_ecc_control = '0;
+    rst_n           = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+
+    // Flip one bit in the next word of every delay line, each is corrected on its way out
+    fft_ecc_control.flip_one <= 1'b1;
+    fft_ecc_control.ram      <= ECC_RAM_W'(ECC_RAM_FFT_DELAY);
+    @(posedge clk);
+    fft_ecc_control <= '0;
     stim_done = 1'b0;
     while (!stim_done) begin
       drive_line(stim_done);
@@ -220,6 +252,20 @@ module sfr_fft_tb
         failed++;
       end
     end
+
+    // A delay line of eight entries or more is a RAM, stage k delays 2^k - 1 beats
+    for (int stage = 0; stage < MAX_LOG2 - 2; stage++) begin
+      int expected;
+      expected = ((2 ** stage) - 1 >= 8) ? 1 : 0;
+      if (ecc_count[stage] == expected) begin
+        passed++;
+      end else begin
+        $display("FAIL: delay line of stage %0d reported %0d corrected reads, expected %0d", stage,
+                 ecc_count[stage], expected);
+        failed++;
+      end
+    end
+
     $fclose(dump_fd);
     $display("fft tb: MAX_LOG2 %0d, %0d beats checked, %0d passed, %0d failed", MAX_LOG2,
              beats_checked, passed, failed);

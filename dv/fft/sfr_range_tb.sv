@@ -29,6 +29,8 @@ module sfr_range_tb
   sfr_sat_evt_t   [1:0]                   range_sat;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]    range_sched_busy;
 
+  sfr_ecc_evt_t                           range_ecc;
+
   sfr_range #(
     .NUM_HEADS      (NUM_HEADS),
     .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
@@ -43,8 +45,18 @@ module sfr_range_tb
     .range_sched_done_head  (range_sched_done_head),
     .range_sat_valid        (range_sat_valid),
     .range_sat              (range_sat),
-    .range_sched_busy       (range_sched_busy)
+    .range_sched_busy       (range_sched_busy),
+    .ctrl_range_ecc         ('0),
+    .range_ctrl_ecc         (range_ecc)
   );
+
+  // No delay line reports an error, none was injected
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_no_ecc_report: assert (range_ecc == '0)
+        else $error("range FFT reports a RAM error without an injection");
+    end
+  end
 
   int    cycle;
   int    job_errors [PIPES];

@@ -5,6 +5,8 @@ SIM   := $(BUILD)/sim/Vtb_ingest
 SRCS  := rtl/sfr_pkg.sv \
          rtl/common/sfr_ram_array.sv \
          rtl/common/sfr_ram_1r1w.sv \
+         rtl/common/sfr_ram_ecc_tap.sv \
+         rtl/common/sfr_ram_ecc_merge.sv \
          rtl/ingest/sfr_ingest_pkg.sv \
          rtl/ingest/sfr_ingest_frame.sv \
          rtl/ingest/sfr_ingest_accum.sv \

@@ -40,6 +40,9 @@ module tb_ingest;
   sfr_head_evt_t [NH-1:0]                      ingest_ctrl_evt;
   logic          [NH-1:0][NS-1:0][INTF_WIDE_W-1:0] ingest_slot_wide;
 
+  // Reports are not checked, because the window table is never loaded and reads of it may report
+  sfr_ecc_evt_t [1:0] ingest_ecc;
+
   sfr_ingest #(
     .NUM_HEADS      (NH),
     .RANGE_FFT_SIZE (RANGE_FFT_MAX)
@@ -73,7 +76,9 @@ module tb_ingest;
     .ingest_range_valid        (ingest_range_valid),
     .ingest_range_beat         (ingest_range_beat),
     .ingest_ctrl_evt           (ingest_ctrl_evt),
-    .ingest_slot_wide          (ingest_slot_wide)
+    .ingest_slot_wide          (ingest_slot_wide),
+    .ctrl_ingest_ecc           ('0),
+    .ingest_ctrl_ecc           (ingest_ecc)
   );
 
   // Clock and cycle watchdog

@@ -32,13 +32,24 @@ module sfr_angle
   input  logic                                                 angle_fabric_req_ready,
   output sfr_mem_req_t                                         angle_fabric_req,
   input  logic                                                 fabric_angle_rdat_valid,
-  input  sfr_mem_rdat_t                                        fabric_angle_rdat
+  input  sfr_mem_rdat_t                                        fabric_angle_rdat,
+  input  sfr_ecc_ctl_t                                         ctrl_angle_ecc,
+  output sfr_ecc_evt_t [2:0]                                   angle_ctrl_ecc,
+  output sfr_ecc_evt_t                                         angle_ctrl_fft_ecc
 );
 
   localparam int INPUT_DEPTH   = 8;
   localparam int INPUT_MARGIN  = 4;
   localparam int INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam int ITEM_COUNT_W  = 6;
+  localparam int AZ_STAGES     = AZ_LOG2_MAX - 2;
+  localparam int EL_STAGES     = EL_LOG2_MAX - 2;
+
+  // RAM reports, one array per group
+  sfr_ecc_evt_t [1:0]                     gather_ecc;
+  sfr_ecc_evt_t [3:0]                     table_ecc;
+  sfr_ecc_evt_t [LANES+1:0]               grid_ecc;
+  sfr_ecc_evt_t [AZ_STAGES+EL_STAGES-1:0] fft_ecc;
 
   // Input queue; ready keeps room for the pops still on their way
   logic                         queue_valid;
@@ -86,6 +97,8 @@ module sfr_angle
   logic [GATHER_SLOT_W-1:0]     place_gather_rd_slot;
   logic [SLOT_BEAT_W-2:0]       place_gather_rd_even_addr;
   logic [SLOT_BEAT_W-2:0]       place_gather_rd_odd_addr;
+  logic                         place_gather_rd_even_used;
+  logic                         place_gather_rd_odd_used;
   logic [AXI_DATA_W-1:0]        gather_place_rd_even;
   logic [AXI_DATA_W-1:0]        gather_place_rd_odd;
 
@@ -117,7 +130,11 @@ module sfr_angle
     .place_gather_rd_even_addr  (place_gather_rd_even_addr),
     .place_gather_rd_odd_addr   (place_gather_rd_odd_addr),
     .gather_place_rd_even       (gather_place_rd_even),
-    .gather_place_rd_odd        (gather_place_rd_odd)
+    .gather_place_rd_odd        (gather_place_rd_odd),
+    .ctrl_gather_ecc            (ctrl_angle_ecc),
+    .gather_ctrl_ecc            (gather_ecc),
+    .place_gather_rd_even_used  (place_gather_rd_even_used),
+    .place_gather_rd_odd_used   (place_gather_rd_odd_used)
   );
 
   // Calibration and placement
@@ -160,7 +177,12 @@ module sfr_angle
     .azimuth_place_rd_beat       (azimuth_place_rd_beat),
     .place_azimuth_rd_data       (place_azimuth_rd_data),
     .azimuth_place_release_valid (azimuth_place_release_valid),
-    .azimuth_place_release_bank  (azimuth_place_release_bank)
+    .azimuth_place_release_bank  (azimuth_place_release_bank),
+    .ctrl_place_ecc              (ctrl_angle_ecc),
+    .place_ctrl_table_ecc        (table_ecc),
+    .place_ctrl_grid_ecc         (grid_ecc[LANES+1:2]),
+    .place_gather_rd_even_used   (place_gather_rd_even_used),
+    .place_gather_rd_odd_used    (place_gather_rd_odd_used)
   );
 
   // Azimuth
@@ -203,7 +225,10 @@ module sfr_angle
     .elevation_azimuth_final_rd_addr    (elevation_azimuth_final_rd_addr),
     .azimuth_elevation_final            (azimuth_elevation_final),
     .elevation_azimuth_release_valid    (elevation_azimuth_release_valid),
-    .elevation_azimuth_release_pbank    (elevation_azimuth_release_pbank)
+    .elevation_azimuth_release_pbank    (elevation_azimuth_release_pbank),
+    .ctrl_azimuth_ecc                   (ctrl_angle_ecc),
+    .azimuth_ctrl_ecc                   (grid_ecc[1:0]),
+    .azimuth_ctrl_fft_ecc               (fft_ecc[AZ_STAGES-1:0])
   );
 
   // Hold time of each item as it enters the azimuth feeder, which then feeds its beats
@@ -259,7 +284,9 @@ module sfr_angle
     .elevation_azimuth_release_valid    (elevation_azimuth_release_valid),
     .elevation_azimuth_release_pbank    (elevation_azimuth_release_pbank),
     .elevation_interp_valid             (elevation_interp_valid),
-    .elevation_interp_peak              (elevation_interp_peak)
+    .elevation_interp_peak              (elevation_interp_peak),
+    .ctrl_elevation_ecc                 (ctrl_angle_ecc),
+    .elevation_ctrl_fft_ecc             (fft_ecc[AZ_STAGES +: EL_STAGES])
   );
 
   // Interpolation and records
@@ -361,5 +388,42 @@ module sfr_angle
 
   logic unused_ok;
   assign unused_ok = ^{sched_head_purge, output_in_ready, output_count};
+
+  // Merge the RAM reports, one port per group
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (2)
+  ) u_gather_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (gather_ecc),
+    .merge_ctrl_event (angle_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (4)
+  ) u_table_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (table_ecc),
+    .merge_ctrl_event (angle_ctrl_ecc[1])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (LANES + 2)
+  ) u_grid_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (grid_ecc),
+    .merge_ctrl_event (angle_ctrl_ecc[2])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (AZ_STAGES + EL_STAGES)
+  ) u_fft_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (fft_ecc),
+    .merge_ctrl_event (angle_ctrl_fft_ecc)
+  );
 
 endmodule

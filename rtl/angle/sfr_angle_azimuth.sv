@@ -31,7 +31,10 @@ module sfr_angle_azimuth
   input  logic [FINAL_ADDR_W-1:0]           elevation_azimuth_final_rd_addr,
   output logic [LANES-1:0][AZ_POWER_W-1:0]  azimuth_elevation_final,
   input  logic                              elevation_azimuth_release_valid,
-  input  logic                              elevation_azimuth_release_pbank
+  input  logic                              elevation_azimuth_release_pbank,
+  input  sfr_ecc_ctl_t                        ctrl_azimuth_ecc,
+  output sfr_ecc_evt_t [1:0]                  azimuth_ctrl_ecc,
+  output sfr_ecc_evt_t [AZ_LOG2_MAX-3:0]      azimuth_ctrl_fft_ecc
 );
 
   localparam int DUMMY_LOG2  = 2;
@@ -276,21 +279,23 @@ module sfr_angle_azimuth
     .MAX_LOG2 (AZ_LOG2_MAX),
     .TAG_W    (TAG_W)
   ) u_fft (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (feed_valid_s2),
-    .in_first  (feed_s2.first),
-    .in_last   (feed_s2.last),
-    .in_log2   (feed_s2.size_log2),
-    .in_scale  (feed_s2.scale),
-    .in_tag    (feed_s2.tag),
-    .in_data   (fft_in_data),
-    .out_valid (fft_out_valid),
-    .out_first (fft_out_first),
-    .out_last  (fft_out_last),
-    .out_tag   (fft_out_tag),
-    .out_data  (fft_out_data),
-    .out_sat   (fft_out_sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (feed_valid_s2),
+    .in_first     (feed_s2.first),
+    .in_last      (feed_s2.last),
+    .in_log2      (feed_s2.size_log2),
+    .in_scale     (feed_s2.scale),
+    .in_tag       (feed_s2.tag),
+    .in_data      (fft_in_data),
+    .out_valid    (fft_out_valid),
+    .out_first    (fft_out_first),
+    .out_last     (fft_out_last),
+    .out_tag      (fft_out_tag),
+    .out_data     (fft_out_data),
+    .out_sat      (fft_out_sat),
+    .ctrl_fft_ecc (ctrl_azimuth_ecc),
+    .fft_ctrl_ecc (azimuth_ctrl_fft_ecc)
   );
 
   // Output beat count and stage flags of the item
@@ -315,8 +320,10 @@ module sfr_angle_azimuth
   end
 
   // Row spectra for the elevation input
+  logic [1:0] spectrum_inject;
   logic [1:0] spectrum_ecc;
 
+  logic [1:0] final_inject;
   logic [1:0] final_ecc;
 
 
@@ -333,9 +340,28 @@ module sfr_angle_azimuth
     .rd_en           (elevation_azimuth_spectrum_rd_en),
     .rd_addr         (elevation_azimuth_spectrum_rd_addr),
     .rd_data         (azimuth_elevation_spectrum),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (spectrum_inject),
     .ecc_corrected   (spectrum_ecc[0]),
     .ecc_uncorrected (spectrum_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (1 << SPECTRUM_ADDR_W),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_GRID)
+  ) u_spectrum_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_azimuth_ecc),
+    .wr_en               (fft_out_valid && !fft_out_tag.dummy),
+    .wr_addr             ({fft_out_tag.pbank, fft_out_tag.row, out_beat_q}),
+    .rd_en               (elevation_azimuth_spectrum_rd_en),
+    .rd_addr             (elevation_azimuth_spectrum_rd_addr),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (spectrum_inject),
+    .ram_tap_corrected   (spectrum_ecc[0]),
+    .ram_tap_uncorrected (spectrum_ecc[1]),
+    .tap_ctrl_event      (azimuth_ctrl_ecc[0])
   );
 
   // Rounded power per lane
@@ -426,9 +452,28 @@ module sfr_angle_azimuth
     .rd_en           (elevation_azimuth_final_rd_en),
     .rd_addr         (elevation_azimuth_final_rd_addr),
     .rd_data         (azimuth_elevation_final),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (final_inject),
     .ecc_corrected   (final_ecc[0]),
     .ecc_uncorrected (final_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (1 << FINAL_ADDR_W),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_GRID)
+  ) u_final_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_azimuth_ecc),
+    .wr_en               (track_valid_q[ACC+1] && track_q[ACC+1].tag.last_row && !track_q[ACC+1].tag.dummy),
+    .wr_addr             ({track_q[ACC+1].tag.pbank, track_q[ACC+1].beat}),
+    .rd_en               (elevation_azimuth_final_rd_en),
+    .rd_addr             (elevation_azimuth_final_rd_addr),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (final_inject),
+    .ram_tap_corrected   (final_ecc[0]),
+    .ram_tap_uncorrected (final_ecc[1]),
+    .tap_ctrl_event      (azimuth_ctrl_ecc[1])
   );
 
   // Running peak over the last row: lane pairs, then the beat, then the item
@@ -501,6 +546,6 @@ module sfr_angle_azimuth
 
   logic unused_ok;
   assign unused_ok = ^{side_in_ready, side_valid, side_count, job_in_ready, job_count, fft_out_first,
-                       spectrum_ecc, final_ecc, place_azimuth_grid.place_cycles};
+                       place_azimuth_grid.place_cycles};
 
 endmodule

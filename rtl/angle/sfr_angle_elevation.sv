@@ -20,7 +20,9 @@ module sfr_angle_elevation
   output logic                              elevation_azimuth_release_pbank,
 
   output logic                              elevation_interp_valid,
-  output sfr_angle_peak_t                   elevation_interp_peak
+  output sfr_angle_peak_t                   elevation_interp_peak,
+  input  sfr_ecc_ctl_t                        ctrl_elevation_ecc,
+  output sfr_ecc_evt_t [EL_LOG2_MAX-3:0]      elevation_ctrl_fft_ecc
 );
 
   localparam int DUMMY_LOG2    = 2;
@@ -393,21 +395,23 @@ module sfr_angle_elevation
     .MAX_LOG2 (EL_LOG2_MAX),
     .TAG_W    (TAG_W)
   ) u_fft (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (feed),
-    .in_first  (beat_q == '0),
-    .in_last   (beat_q == beat_last_q),
-    .in_log2   (bypass_q ? 4'(DUMMY_LOG2) : 4'(job_q.item.el_log2)),
-    .in_scale  (bypass_q ? '0 : job_q.item.el_scale),
-    .in_tag    (fft_in_tag),
-    .in_data   (fft_in_data),
-    .out_valid (fft_out_valid),
-    .out_first (fft_out_first),
-    .out_last  (fft_out_last),
-    .out_tag   (fft_out_tag),
-    .out_data  (fft_out_data),
-    .out_sat   (fft_out_sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (feed),
+    .in_first     (beat_q == '0),
+    .in_last      (beat_q == beat_last_q),
+    .in_log2      (bypass_q ? 4'(DUMMY_LOG2) : 4'(job_q.item.el_log2)),
+    .in_scale     (bypass_q ? '0 : job_q.item.el_scale),
+    .in_tag       (fft_in_tag),
+    .in_data      (fft_in_data),
+    .out_valid    (fft_out_valid),
+    .out_first    (fft_out_first),
+    .out_last     (fft_out_last),
+    .out_tag      (fft_out_tag),
+    .out_data     (fft_out_data),
+    .out_sat      (fft_out_sat),
+    .ctrl_fft_ecc (ctrl_elevation_ecc),
+    .fft_ctrl_ecc (elevation_ctrl_fft_ecc)
   );
 
   // Output beats, with the bypass values put in place of the dummy's

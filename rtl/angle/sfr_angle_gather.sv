@@ -35,8 +35,12 @@ module sfr_angle_gather
   input  logic         [GATHER_SLOT_W-1:0]                     place_gather_rd_slot,
   input  logic         [SLOT_BEAT_W-2:0]                       place_gather_rd_even_addr,
   input  logic         [SLOT_BEAT_W-2:0]                       place_gather_rd_odd_addr,
+  input  logic                                                 place_gather_rd_even_used,
+  input  logic                                                 place_gather_rd_odd_used,
   output logic         [AXI_DATA_W-1:0]                        gather_place_rd_even,
-  output logic         [AXI_DATA_W-1:0]                        gather_place_rd_odd
+  output logic         [AXI_DATA_W-1:0]                        gather_place_rd_odd,
+  input  sfr_ecc_ctl_t                        ctrl_gather_ecc,
+  output sfr_ecc_evt_t [1:0]                  gather_ctrl_ecc
 );
 
   localparam int BYTE_ADDR_W  = 26;
@@ -391,8 +395,10 @@ module sfr_angle_gather
   end
 
   // Gather buffer, even and odd beats apart so that two neighbours read together
+  logic [1:0] buffer_even_inject;
   logic [1:0] buffer_even_ecc;
 
+  logic [1:0] buffer_odd_inject;
   logic [1:0] buffer_odd_ecc;
 
 
@@ -409,9 +415,28 @@ module sfr_angle_gather
     .rd_en           (place_gather_rd_en),
     .rd_addr         ({place_gather_rd_slot, place_gather_rd_even_addr}),
     .rd_data         (gather_place_rd_even),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (buffer_even_inject),
     .ecc_corrected   (buffer_even_ecc[0]),
     .ecc_uncorrected (buffer_even_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (GATHER_SLOTS * SLOT_BEATS / 2),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_GATHER)
+  ) u_buffer_even_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_gather_ecc),
+    .wr_en               (fabric_angle_rdat_valid && !rdat_beat[0]),
+    .wr_addr             ({rdat_slot, rdat_beat[SLOT_BEAT_W-1:1]}),
+    .rd_en               (place_gather_rd_en),
+    .rd_addr             ({place_gather_rd_slot, place_gather_rd_even_addr}),
+    .rd_written          (place_gather_rd_even_used),
+    .tap_ram_inject      (buffer_even_inject),
+    .ram_tap_corrected   (buffer_even_ecc[0]),
+    .ram_tap_uncorrected (buffer_even_ecc[1]),
+    .tap_ctrl_event      (gather_ctrl_ecc[0])
   );
 
   sfr_ram_1r1w #(
@@ -427,9 +452,28 @@ module sfr_angle_gather
     .rd_en           (place_gather_rd_en),
     .rd_addr         ({place_gather_rd_slot, place_gather_rd_odd_addr}),
     .rd_data         (gather_place_rd_odd),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (buffer_odd_inject),
     .ecc_corrected   (buffer_odd_ecc[0]),
     .ecc_uncorrected (buffer_odd_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (GATHER_SLOTS * SLOT_BEATS / 2),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_GATHER)
+  ) u_buffer_odd_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_gather_ecc),
+    .wr_en               (fabric_angle_rdat_valid && rdat_beat[0]),
+    .wr_addr             ({rdat_slot, rdat_beat[SLOT_BEAT_W-1:1]}),
+    .rd_en               (place_gather_rd_en),
+    .rd_addr             ({place_gather_rd_slot, place_gather_rd_odd_addr}),
+    .rd_written          (place_gather_rd_odd_used),
+    .tap_ram_inject      (buffer_odd_inject),
+    .ram_tap_corrected   (buffer_odd_ecc[0]),
+    .ram_tap_uncorrected (buffer_odd_ecc[1]),
+    .tap_ctrl_event      (gather_ctrl_ecc[1])
   );
 
   // Descriptor queue towards calibration
@@ -460,6 +504,6 @@ module sfr_angle_gather
 
   logic unused_ok;
   assign unused_ok = ^{queue_valid, queue_in_ready, queue_count, desc_count, fabric_angle_rdat.err,
-                       end_addr[BEAT_SHIFT-1:0], buffer_even_ecc, buffer_odd_ecc};
+                       end_addr[BEAT_SHIFT-1:0]};
 
 endmodule

@@ -22,6 +22,8 @@ module sfr_angle_place
   output logic [GATHER_SLOT_W-1:0]          place_gather_rd_slot,
   output logic [SLOT_BEAT_W-2:0]            place_gather_rd_even_addr,
   output logic [SLOT_BEAT_W-2:0]            place_gather_rd_odd_addr,
+  output logic                              place_gather_rd_even_used,
+  output logic                              place_gather_rd_odd_used,
   input  logic [AXI_DATA_W-1:0]             gather_place_rd_even,
   input  logic [AXI_DATA_W-1:0]             gather_place_rd_odd,
 
@@ -34,7 +36,10 @@ module sfr_angle_place
   input  logic [AZ_BEAT_W-1:0]              azimuth_place_rd_beat,
   output sfr_cplx_fft_t [LANES-1:0]         place_azimuth_rd_data,
   input  logic                              azimuth_place_release_valid,
-  input  logic                              azimuth_place_release_bank
+  input  logic                              azimuth_place_release_bank,
+  input  sfr_ecc_ctl_t                        ctrl_place_ecc,
+  output sfr_ecc_evt_t [3:0]                  place_ctrl_table_ecc,
+  output sfr_ecc_evt_t [LANES-1:0]            place_ctrl_grid_ecc
 );
 
   localparam int GRID_DEPTH    = 4;
@@ -199,6 +204,10 @@ module sfr_angle_place
   assign place_gather_rd_even_addr = (SLOT_BEAT_W - 1)'((word_q[WORD_W-1:WORD_SEL_W]
                                                          + (WORD_W - WORD_SEL_W)'(word_q[WORD_SEL_W])) >> 1);
 
+  // Mark the beats a channel of the pair takes, the other beat may lie past the gather
+  assign place_gather_rd_even_used = (token_in.valid0 && !token_in.odd0) || (token_in.valid1 && !token_in.odd1);
+  assign place_gather_rd_odd_used  = (token_in.valid0 && token_in.odd0) || (token_in.valid1 && token_in.odd1);
+
   // The slot can be reused once its last beats have been read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,18 +260,22 @@ module sfr_angle_place
 
   assign table_wr_geometry = {table_wr_data_q[15], table_wr_data_q[11:8], table_wr_data_q[5:0]};
 
+  logic [1:0] calib_even_inject;
   logic [1:0] calib_even_ecc;
 
 
+  logic [1:0] calib_odd_inject;
   logic [1:0] calib_odd_ecc;
 
 
 
+  logic [1:0] geometry_even_inject;
   logic [1:0] geometry_even_ecc;
 
 
 
 
+  logic [1:0] geometry_odd_inject;
   logic [1:0] geometry_odd_ecc;
 
 
@@ -287,9 +300,29 @@ module sfr_angle_place
     .rd_en           (pair_issue),
     .rd_addr         (calib_addr_q),
     .rd_data         (calib_even),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (calib_even_inject),
     .ecc_corrected   (calib_even_ecc[0]),
     .ecc_uncorrected (calib_even_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (TABLE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
+    .HEAD_STRIDE  (2 * VC_PAIRS)
+  ) u_calib_even_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_place_ecc),
+    .wr_en               (table_wr_calib_q && !table_wr_odd_q),
+    .wr_addr             (table_wr_addr_q),
+    .rd_en               (pair_issue),
+    .rd_addr             (calib_addr_q),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (calib_even_inject),
+    .ram_tap_corrected   (calib_even_ecc[0]),
+    .ram_tap_uncorrected (calib_even_ecc[1]),
+    .tap_ctrl_event      (place_ctrl_table_ecc[0])
   );
 
   sfr_ram_1r1w #(
@@ -305,9 +338,29 @@ module sfr_angle_place
     .rd_en           (pair_issue),
     .rd_addr         (calib_addr_q),
     .rd_data         (calib_odd),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (calib_odd_inject),
     .ecc_corrected   (calib_odd_ecc[0]),
     .ecc_uncorrected (calib_odd_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (TABLE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
+    .HEAD_STRIDE  (2 * VC_PAIRS)
+  ) u_calib_odd_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_place_ecc),
+    .wr_en               (table_wr_calib_q && table_wr_odd_q),
+    .wr_addr             (table_wr_addr_q),
+    .rd_en               (pair_issue),
+    .rd_addr             (calib_addr_q),
+    .rd_written          (token_in.valid1),
+    .tap_ram_inject      (calib_odd_inject),
+    .ram_tap_corrected   (calib_odd_ecc[0]),
+    .ram_tap_uncorrected (calib_odd_ecc[1]),
+    .tap_ctrl_event      (place_ctrl_table_ecc[1])
   );
 
   sfr_ram_1r1w #(
@@ -323,9 +376,29 @@ module sfr_angle_place
     .rd_en           (pair_issue),
     .rd_addr         (geometry_addr_q),
     .rd_data         (geometry_even),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (geometry_even_inject),
     .ecc_corrected   (geometry_even_ecc[0]),
     .ecc_uncorrected (geometry_even_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (TABLE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
+    .HEAD_STRIDE  (2 * VC_PAIRS)
+  ) u_geometry_even_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_place_ecc),
+    .wr_en               (table_wr_geometry_q && !table_wr_odd_q),
+    .wr_addr             (table_wr_addr_q),
+    .rd_en               (pair_issue),
+    .rd_addr             (geometry_addr_q),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (geometry_even_inject),
+    .ram_tap_corrected   (geometry_even_ecc[0]),
+    .ram_tap_uncorrected (geometry_even_ecc[1]),
+    .tap_ctrl_event      (place_ctrl_table_ecc[2])
   );
 
   sfr_ram_1r1w #(
@@ -341,9 +414,29 @@ module sfr_angle_place
     .rd_en           (pair_issue),
     .rd_addr         (geometry_addr_q),
     .rd_data         (geometry_odd),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (geometry_odd_inject),
     .ecc_corrected   (geometry_odd_ecc[0]),
     .ecc_uncorrected (geometry_odd_ecc[1])
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (TABLE_DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
+    .HEAD_STRIDE  (2 * VC_PAIRS)
+  ) u_geometry_odd_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_place_ecc),
+    .wr_en               (table_wr_geometry_q && table_wr_odd_q),
+    .wr_addr             (table_wr_addr_q),
+    .rd_en               (pair_issue),
+    .rd_addr             (geometry_addr_q),
+    .rd_written          (token_in.valid1),
+    .tap_ram_inject      (geometry_odd_inject),
+    .ram_tap_corrected   (geometry_odd_ecc[0]),
+    .ram_tap_uncorrected (geometry_odd_ecc[1]),
+    .tap_ctrl_event      (place_ctrl_table_ecc[3])
   );
 
   // Pair pipeline control
@@ -559,6 +652,7 @@ module sfr_angle_place
     logic [GRID_ADDR_W-1:0] lane_wr_addr;
     sfr_cplx_fft_t          lane_wr_data;
     sfr_cplx_fft_t          lane_rd_data;
+    logic [1:0]             grid_lane_inject;
     logic [1:0]             grid_lane_ecc;
 
     always_comb begin
@@ -587,15 +681,32 @@ module sfr_angle_place
       .rd_en           (azimuth_place_rd_en),
       .rd_addr         ({azimuth_place_rd_bank, azimuth_place_rd_row, azimuth_place_rd_beat}),
       .rd_data         (lane_rd_data),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (grid_lane_inject),
       .ecc_corrected   (grid_lane_ecc[0]),
       .ecc_uncorrected (grid_lane_ecc[1])
     );
 
     assign place_azimuth_rd_data[lane] = mask_s2[lane] ? lane_rd_data : '0;
 
-    logic unused_lane_ok;
-    assign unused_lane_ok = ^grid_lane_ecc;
+    // Report only reads of occupied cells, the others were not written for this cell
+    sfr_ram_ecc_tap #(
+      .DEPTH        (1 << GRID_ADDR_W),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_ANGLE_GRID)
+    ) u_grid_lane_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_place_ecc),
+      .wr_en               (lane_wr_en),
+      .wr_addr             (lane_wr_addr),
+      .rd_en               (azimuth_place_rd_en),
+      .rd_addr             ({azimuth_place_rd_bank, azimuth_place_rd_row, azimuth_place_rd_beat}),
+      .rd_written          (occupied_q[azimuth_place_rd_bank][azimuth_place_rd_row][LANES*azimuth_place_rd_beat + lane]),
+      .tap_ram_inject      (grid_lane_inject),
+      .ram_tap_corrected   (grid_lane_ecc[0]),
+      .ram_tap_uncorrected (grid_lane_ecc[1]),
+      .tap_ctrl_event      (place_ctrl_grid_ecc[lane])
+    );
   end
 
   // Occupancy of every grid position, cleared when a bank is taken
@@ -742,7 +853,6 @@ module sfr_angle_place
 
   logic unused_ok;
   assign unused_ok = ^{meta_in_ready, meta_valid, meta_count, grid_in_ready, grid_count,
-                       write_in_ready, write_count, calib_even_ecc, calib_odd_ecc, geometry_even_ecc,
-                       geometry_odd_ecc, token.odd0, token.odd1, token.pos0, token.pos1};
+                       write_in_ready, write_count, token.odd0, token.odd1, token.pos0, token.pos1};
 
 endmodule

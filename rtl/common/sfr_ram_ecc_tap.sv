@@ -19,6 +19,7 @@ module sfr_ram_ecc_tap
   input  logic [ADDR_W-1:0] wr_addr,
   input  logic              rd_en,
   input  logic [ADDR_W-1:0] rd_addr,
+  input  logic              rd_written,
 
   output logic [1:0]        tap_ram_inject,
   input  logic              ram_tap_corrected,
@@ -34,8 +35,11 @@ module sfr_ram_ecc_tap
   logic                    arm_two_q;
   logic [HEAD_W-1:0]       arm_head_q;
   logic [ADDR_W-1:0]       rd_addr_q [READ_LATENCY];
+  logic [READ_LATENCY-1:0] rd_report_q;
   logic [HEAD_W-1:0]       wr_head;
   logic [HEAD_W-1:0]       rd_head;
+  logic                    corrected;
+  logic                    uncorrected;
 
   // Owner of the written and the reported word
   if (HEAD_STRIDE > 0) begin : g_by_address
@@ -101,15 +105,32 @@ module sfr_ram_ecc_tap
     end
   end
 
+  // Keep only reads of words written since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_report_q <= '0;
+    end else begin
+      rd_report_q <= {rd_report_q[READ_LATENCY-2:0], rd_en && rd_written};
+    end
+  end
+
+  assign corrected   = ram_tap_corrected && rd_report_q[READ_LATENCY-1];
+  assign uncorrected = ram_tap_uncorrected && rd_report_q[READ_LATENCY-1];
+
   // Report
   always_comb begin
-    tap_ctrl_event             = '0;
-    tap_ctrl_event.corrected   = ram_tap_corrected;
-    tap_ctrl_event.uncorrected = ram_tap_uncorrected;
-    tap_ctrl_event.shared      = SHARED;
-    tap_ctrl_event.head        = SHARED ? '0 : rd_head;
-    tap_ctrl_event.ram         = ECC_RAM_W'(RAM_INDEX);
-    tap_ctrl_event.addr        = ECC_ADDR_W'(rd_addr_q[READ_LATENCY-1]);
+    tap_ctrl_event                   = '0;
+    tap_ctrl_event.corrected         = ECC_COPY_W'(corrected);
+    tap_ctrl_event.uncorrected       = ECC_COPY_W'(uncorrected);
+    tap_ctrl_event.fatal_shared      = SHARED && uncorrected;
+    tap_ctrl_event.first_uncorrected = uncorrected;
+    tap_ctrl_event.shared            = SHARED;
+    tap_ctrl_event.head              = SHARED ? '0 : rd_head;
+    tap_ctrl_event.ram               = ECC_RAM_W'(RAM_INDEX);
+    tap_ctrl_event.addr              = ECC_ADDR_W'(rd_addr_q[READ_LATENCY-1]);
+    if (!SHARED) begin
+      tap_ctrl_event.fatal_head[rd_head] = uncorrected;
+    end
   end
 
 endmodule

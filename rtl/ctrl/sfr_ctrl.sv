@@ -79,7 +79,7 @@ module sfr_ctrl
   localparam int ECC_ST_SHARED    = 2;
   localparam int ECC_ST_CAPTURED  = 3;
   localparam int ECC_COUNT_W      = 16;
-  localparam int ECC_SUM_W        = $clog2(ECC_PORTS + 1);
+  localparam int ECC_SUM_W        = ECC_COPY_W;
   localparam int SPAN_W   = AXI_ADDR_W + 1;
 
   // Bridge
@@ -405,34 +405,30 @@ module sfr_ctrl
     end
   end
 
-  // Sum, classify and pick the lowest reporting port
+  // Merge the ports, keeping the lowest reporting port
+  localparam int ECC_CTRL_STAGES = (ECC_PORTS > ECC_MERGE_FAN_IN) ? 2 : 1;
+
+  sfr_ecc_evt_t ecc_merged;
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (ECC_PORTS),
+    .STAGES     (ECC_CTRL_STAGES)
+  ) u_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (ecc_in_q),
+    .merge_ctrl_event (ecc_merged)
+  );
+
+  // Classify the merged report
   always_comb begin
-    ecc_corrected_sum   = '0;
-    ecc_uncorrected_sum = '0;
-    ecc_any             = 1'b0;
-    ecc_first_next      = '0;
-    ecc_head_fatal      = '0;
-    ecc_shared_fatal    = 1'b0;
-    for (int p = ECC_PORTS - 1; p >= 0; p--) begin
-      ecc_corrected_sum   = ecc_corrected_sum + ECC_SUM_W'(ecc_in_q[p].corrected);
-      ecc_uncorrected_sum = ecc_uncorrected_sum + ECC_SUM_W'(ecc_in_q[p].uncorrected);
-      if (ecc_in_q[p].corrected || ecc_in_q[p].uncorrected) begin
-        ecc_any        = 1'b1;
-        ecc_first_next = {3'd0, ecc_in_q[p].shared, 1'b0, ecc_in_q[p].head, ecc_in_q[p].uncorrected,
-                          2'd0, ecc_in_q[p].ram, ecc_in_q[p].addr};
-      end
-      if (ecc_in_q[p].uncorrected) begin
-        if (ecc_in_q[p].shared) begin
-          ecc_shared_fatal = 1'b1;
-        end else begin
-          for (int h = 0; h < NUM_HEADS; h++) begin
-            if (ecc_in_q[p].head == HEAD_W'(h)) begin
-              ecc_head_fatal[h] = 1'b1;
-            end
-          end
-        end
-      end
-    end
+    ecc_corrected_sum   = ecc_merged.corrected;
+    ecc_uncorrected_sum = ecc_merged.uncorrected;
+    ecc_any             = (ecc_merged.corrected != '0) || (ecc_merged.uncorrected != '0);
+    ecc_first_next      = {3'd0, ecc_merged.shared, 1'b0, ecc_merged.head, ecc_merged.first_uncorrected,
+                           2'd0, ecc_merged.ram, ecc_merged.addr};
+    ecc_head_fatal      = ecc_merged.fatal_head[NUM_HEADS-1:0];
+    ecc_shared_fatal    = ecc_merged.fatal_shared;
     ecc_set                   = '0;
     ecc_set[ECC_ST_CORRECTED] = (ecc_corrected_sum != '0);
     ecc_set[ECC_ST_HEAD]      = |ecc_head_fatal;

@@ -302,6 +302,7 @@ module sfr_cube_head
       .wr_addr             (bank_wr_addr_s6[bank]),
       .rd_en               (rd_en),
       .rd_addr             (rd_addr),
+      .rd_written          (1'b1),
       .tap_ram_inject      (bank_inject[bank]),
       .ram_tap_corrected   (bank_corrected[bank]),
       .ram_tap_uncorrected (bank_uncorrected[bank]),

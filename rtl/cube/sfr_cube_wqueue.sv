@@ -173,6 +173,7 @@ module sfr_cube_wqueue
     .wr_addr             (wr_ptr_q),
     .rd_en               (read_issue),
     .rd_addr             (rd_ptr_q),
+    .rd_written          (1'b1),
     .tap_ram_inject      (ram_inject),
     .ram_tap_corrected   (ram_corrected),
     .ram_tap_uncorrected (ram_uncorrected),

@@ -34,7 +34,7 @@ module sfr_cube_writer
   output logic           [NUM_HEADS-1:0]                         cube_fabric_stream_take,
   output logic           [NUM_HEADS-1:0][3:0]                    cube_fabric_stream_len,
   input  sfr_ecc_ctl_t                                           ctrl_cube_ecc,
-  output sfr_ecc_evt_t   [NUM_HEADS*CUBE_BANKS:0]                cube_ctrl_ecc
+  output sfr_ecc_evt_t   [1:0]                                   cube_ctrl_ecc
 );
 
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
@@ -91,6 +91,8 @@ module sfr_cube_writer
   end
 
   // Heads and their generators
+  sfr_ecc_evt_t    [NUM_HEADS*CUBE_BANKS-1:0]        bank_ecc;
+  sfr_ecc_evt_t    [0:0]                             wqueue_ecc;
   logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_ready;
   logic            [NUM_HEADS-1:0][CUBE_SLOT_W-1:0]  buffer_oldest;
   logic            [NUM_HEADS-1:0][CUBE_SLOTS-1:0]   buffer_stale;
@@ -148,7 +150,7 @@ module sfr_cube_writer
       .head_sched_busy    (head_busy[head]),
       .head_conflict      (head_conflict[head]),
       .ctrl_head_ecc      (ctrl_cube_ecc),
-      .head_ctrl_ecc      (cube_ctrl_ecc[head*CUBE_BANKS +: CUBE_BANKS])
+      .head_ctrl_ecc      (bank_ecc[head*CUBE_BANKS +: CUBE_BANKS])
     );
 
     sfr_cube_segment u_segment (
@@ -254,7 +256,26 @@ module sfr_cube_writer
     .discard_busy           (discard_busy),
     .discard_tag            (discard_tag),
     .ctrl_wqueue_ecc        (ctrl_cube_ecc),
-    .wqueue_ctrl_ecc        (cube_ctrl_ecc[NUM_HEADS*CUBE_BANKS])
+    .wqueue_ctrl_ecc        (wqueue_ecc)
+  );
+
+  // Merge the RAM reports, one port per group
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (NUM_HEADS * CUBE_BANKS)
+  ) u_bank_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (bank_ecc),
+    .merge_ctrl_event (cube_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (1)
+  ) u_wqueue_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (wqueue_ecc),
+    .merge_ctrl_event (cube_ctrl_ecc[1])
   );
 
   // Slot of every outstanding burst, per head in issue order

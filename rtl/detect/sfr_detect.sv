@@ -26,7 +26,9 @@ module sfr_detect
   output logic                                                 detect_angle_valid,
   output sfr_cell_t                                            detect_angle_cell,
   output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         detect_sched_busy,
-  output sfr_head_evt_t [NUM_HEADS-1:0]                        detect_ctrl_evt
+  output sfr_head_evt_t [NUM_HEADS-1:0]                        detect_ctrl_evt,
+  input  sfr_ecc_ctl_t                                         ctrl_detect_ecc,
+  output sfr_ecc_evt_t  [2:0]                                  detect_ctrl_ecc
 );
 
   localparam int RAM_ADDR_W = HEAD_W + LINE_ADDR_W;
@@ -135,9 +137,12 @@ module sfr_detect
 
   logic                   seq_ram_rd_en;
   logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr;
+  logic [LINE_LANES-1:0]  seq_ram_rd_lanes;
   sfr_line_word_t         ram_seq_rd_data;
+  logic [LINE_LANES-1:0][1:0] bank_inject;
   logic [LINE_LANES-1:0]  bank_ecc_corrected;
   logic [LINE_LANES-1:0]  bank_ecc_uncorrected;
+  sfr_ecc_evt_t [LINE_LANES-1:0] bank_ecc;
 
   for (genvar b = 0; b < LINE_LANES; b++) begin : g_bank
     sfr_ram_1r1w #(
@@ -153,9 +158,29 @@ module sfr_detect
       .rd_en           (seq_ram_rd_en),
       .rd_addr         (seq_ram_rd_addr[BANK_ADDR_W-1:0]),
       .rd_data         (ram_seq_rd_data[b]),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (bank_inject[b]),
       .ecc_corrected   (bank_ecc_corrected[b]),
       .ecc_uncorrected (bank_ecc_uncorrected[b])
+    );
+
+    sfr_ram_ecc_tap #(
+      .DEPTH        (BANK_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DETECT_LINE),
+      .HEAD_STRIDE  (LINE_WORDS)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_detect_ecc),
+      .wr_en               (wr_en_q && wr_lane_q == LANE_W'(b)),
+      .wr_addr             (wr_addr_q[BANK_ADDR_W-1:0]),
+      .rd_en               (seq_ram_rd_en),
+      .rd_addr             (seq_ram_rd_addr[BANK_ADDR_W-1:0]),
+      .rd_written          (seq_ram_rd_lanes[b]),
+      .tap_ram_inject      (bank_inject[b]),
+      .ram_tap_corrected   (bank_ecc_corrected[b]),
+      .ram_tap_uncorrected (bank_ecc_uncorrected[b]),
+      .tap_ctrl_event      (bank_ecc[b])
     );
   end
 
@@ -223,6 +248,7 @@ module sfr_detect
   logic              cfar_push_valid;
   sfr_detect_ctx_t   cfar_push_ctx;
   logic              cfar_push_detect;
+  sfr_ecc_evt_t [0:0] sum_ecc;
   logic [POWER_W-1:0] cfar_push_noise;
 
   sfr_detect_seq #(
@@ -248,7 +274,10 @@ module sfr_detect
     .seq_cfar_feed        (seq_cfar_feed),
     .seq_cfar_range_valid (seq_cfar_range_valid),
     .seq_cfar_range_ready (seq_cfar_range_ready),
-    .seq_cfar_range       (seq_cfar_range)
+    .seq_cfar_range       (seq_cfar_range),
+    .ctrl_seq_ecc         (ctrl_detect_ecc),
+    .seq_ctrl_ecc         (sum_ecc),
+    .seq_ram_rd_lanes     (seq_ram_rd_lanes)
   );
 
   sfr_detect_cfar u_cfar (
@@ -303,8 +332,12 @@ module sfr_detect
     .push_ctrl_point_excess   (push_ctrl_point_excess)
   );
 
+  sfr_ecc_evt_t [NUM_HEADS-1:0]           queue_ecc;
+
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_queue
-    sfr_detect_queue u_queue (
+    sfr_detect_queue #(
+      .HEAD_ID (h)
+    ) u_queue (
       .clk               (clk),
       .rst_n             (rst_n),
       .sched_head_purge  (sched_head_purge[h]),
@@ -314,9 +347,39 @@ module sfr_detect
       .queue_sched_valid (detect_sched_cell_valid[h]),
       .queue_sched_cell  (detect_sched_cell[h]),
       .sched_queue_pop   (sched_detect_pop_valid && sched_detect_pop_head == HEAD_W'(h)),
-      .queue_busy        (queue_busy[h])
+      .queue_busy        (queue_busy[h]),
+      .ctrl_queue_ecc    (ctrl_detect_ecc),
+      .queue_ctrl_ecc    (queue_ecc[h])
     );
   end
+
+  // Merge the RAM reports, one port per group
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (LINE_LANES)
+  ) u_line_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (bank_ecc),
+    .merge_ctrl_event (detect_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (1)
+  ) u_sum_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (sum_ecc),
+    .merge_ctrl_event (detect_ctrl_ecc[1])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (NUM_HEADS)
+  ) u_queue_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (queue_ecc),
+    .merge_ctrl_event (detect_ctrl_ecc[2])
+  );
 
   // Popped cell to the angle engine one cycle later
   always_ff @(posedge clk or negedge rst_n) begin

@@ -3,7 +3,9 @@
 module sfr_detect_queue
   import sfr_pkg::*;
   import sfr_detect_pkg::*;
-(
+#(
+  parameter int HEAD_ID = 0
+) (
   input  logic                          clk,
   input  logic                          rst_n,
   input  logic                          sched_head_purge,
@@ -16,7 +18,10 @@ module sfr_detect_queue
   output sfr_cell_t                     queue_sched_cell,
   input  logic                          sched_queue_pop,
 
-  output logic [NUM_SLOTS-1:0]          queue_busy
+  output logic [NUM_SLOTS-1:0]          queue_busy,
+
+  input  sfr_ecc_ctl_t                  ctrl_queue_ecc,
+  output sfr_ecc_evt_t                  queue_ctrl_ecc
 );
 
   localparam int CELL_BITS     = $bits(sfr_cell_t);
@@ -37,6 +42,7 @@ module sfr_detect_queue
   sfr_cell_t                           prefetch_cell;
   logic                                prefetch_take;
   logic                                prefetch_in_ready;
+  logic [1:0]                          ram_inject;
   logic                                ram_ecc_corrected;
   logic                                ram_ecc_uncorrected;
   logic                                unused_ok;
@@ -88,12 +94,32 @@ module sfr_detect_queue
     .rd_en           (ram_rd_en),
     .rd_addr         (rd_ptr_q[QUEUE_ADDR_W-1:0]),
     .rd_data         (ram_rd_data),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (ram_inject),
     .ecc_corrected   (ram_ecc_corrected),
     .ecc_uncorrected (ram_ecc_uncorrected)
   );
 
-  assign unused_ok = ram_ecc_corrected ^ ram_ecc_uncorrected ^ prefetch_in_ready;
+  sfr_ram_ecc_tap #(
+    .DEPTH        (CELL_QUEUE_DEPTH),
+    .READ_LATENCY (RD_LATENCY),
+    .RAM_INDEX    (ECC_RAM_DETECT_QUEUE),
+    .OWNER_HEAD   (HEAD_ID)
+  ) u_ram_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_queue_ecc),
+    .wr_en               (push_queue_valid && !sched_head_purge),
+    .wr_addr             (wr_ptr_q[QUEUE_ADDR_W-1:0]),
+    .rd_en               (ram_rd_en),
+    .rd_addr             (rd_ptr_q[QUEUE_ADDR_W-1:0]),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_ecc_corrected),
+    .ram_tap_uncorrected (ram_ecc_uncorrected),
+    .tap_ctrl_event      (queue_ctrl_ecc)
+  );
+
+  assign unused_ok = prefetch_in_ready;
 
   sfr_fifo #(
     .T     (sfr_cell_t),

@@ -19,6 +19,7 @@ module sfr_detect_seq
 
   output logic                   seq_ram_rd_en,
   output logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr,
+  output logic [LINE_LANES-1:0]  seq_ram_rd_lanes,
   input  sfr_line_word_t         ram_seq_rd_data,
 
   output logic                   seq_line_free_valid,
@@ -34,7 +35,10 @@ module sfr_detect_seq
   output sfr_line_word_t         seq_cfar_feed,
   output logic                   seq_cfar_range_valid,
   input  logic                   seq_cfar_range_ready,
-  output sfr_sum_word_t          seq_cfar_range
+  output sfr_sum_word_t          seq_cfar_range,
+
+  input  sfr_ecc_ctl_t           ctrl_seq_ecc,
+  output sfr_ecc_evt_t           seq_ctrl_ecc
 );
 
   localparam int SUM_ADDR_W  = HEAD_W + ROW_WORD_W;
@@ -174,6 +178,10 @@ module sfr_detect_seq
   assign seq_ram_rd_en   = job_issue || feed_issue;
   assign seq_ram_rd_addr = {cur_q.head, read_ptr[LINE_ADDR_W-1:0]};
 
+  // Mark the lanes that hold cells, a row shorter than a word leaves the upper lanes unwritten
+  assign seq_ram_rd_lanes = (cur_q.dprime_log2 >= 4'(LANE_W)) ? '1
+                          : LINE_LANES'((LINE_LANES'(1) << cur_q.dprime_log2) - 1'b1);
+
   // Row state and cursors
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -305,7 +313,7 @@ module sfr_detect_seq
   sfr_sum_word_t    acc_base;
   sfr_sum_word_t    acc_next;
   logic             sum_wr_en;
-  logic             unused_ecc;
+  logic [1:0]       sum_inject;
   logic             sum_ecc_corrected;
   logic             sum_ecc_uncorrected;
 
@@ -382,12 +390,31 @@ module sfr_detect_seq
     .rd_en           (job_start && !cur_q.plan.os),
     .rd_addr         (job_addr[SUM_RAM_W-1:0]),
     .rd_data         (sum_rd_data),
-    .ecc_inject      (2'b00),
+    .ecc_inject      (sum_inject),
     .ecc_corrected   (sum_ecc_corrected),
     .ecc_uncorrected (sum_ecc_uncorrected)
   );
 
-  assign unused_ecc = sum_ecc_corrected ^ sum_ecc_uncorrected;
+  // Report only the reads whose sums are used, since a first row's read may find no sums
+  sfr_ram_ecc_tap #(
+    .DEPTH        (SUM_DEPTH),
+    .READ_LATENCY (RD_LATENCY),
+    .RAM_INDEX    (ECC_RAM_DETECT_SUM),
+    .HEAD_STRIDE  (ROW_WORDS_MAX)
+  ) u_sum_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_seq_ecc),
+    .wr_en               (sum_wr_en),
+    .wr_addr             (sum_wr_addr[SUM_RAM_W-1:0]),
+    .rd_en               (job_start && !cur_q.plan.os),
+    .rd_addr             (job_addr[SUM_RAM_W-1:0]),
+    .rd_written          (!cur_q.plan.init),
+    .tap_ram_inject      (sum_inject),
+    .ram_tap_corrected   (sum_ecc_corrected),
+    .ram_tap_uncorrected (sum_ecc_uncorrected),
+    .tap_ctrl_event      (seq_ctrl_ecc)
+  );
 
   // Job scoreboard and FIFO reservations
   logic range_push;

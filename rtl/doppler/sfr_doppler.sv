@@ -38,7 +38,10 @@ module sfr_doppler
   input  logic                                                 fabric_doppler_rdat_valid,
   input  sfr_mem_rdat_t                                        fabric_doppler_rdat,
   input  logic                                                 fabric_doppler_bresp_valid,
-  input  sfr_mem_bresp_t                                       fabric_doppler_bresp
+  input  sfr_mem_bresp_t                                       fabric_doppler_bresp,
+  input  sfr_ecc_ctl_t                                         ctrl_doppler_ecc,
+  output sfr_ecc_evt_t [4:0]                                   doppler_ctrl_ecc,
+  output sfr_ecc_evt_t                                         doppler_ctrl_fft_ecc
 );
 
   localparam int FFT_LOG2     = $clog2(DOPPLER_FFT_SIZE);
@@ -539,24 +542,37 @@ module sfr_doppler
     .reader_buf_data           (reader_buf_data)
   );
 
+  // RAM reports: tile buffers with the beat queue last, then one array per group
+  localparam int TILE_COPIES = 2 * LANES * SAMPLES_PER_BEAT;
+  localparam int FFT_STAGES  = $clog2(DOPPLER_FFT_SIZE) - 2;
+
+  sfr_ecc_evt_t [TILE_COPIES:0]    tile_ecc;
+  sfr_ecc_evt_t [XRING_BANKS-1:0]  xbuf_ecc;
+  sfr_ecc_evt_t [LANES-1:0]        accum_ecc;
+  sfr_ecc_evt_t [LANES-1:0]        window_ecc;
+  sfr_ecc_evt_t [LANES:0]          ring_ecc;
+  sfr_ecc_evt_t [FFT_STAGES-1:0]   fft_ecc;
+
   sfr_doppler_tilebuf #(
     .TILE_SIZE (TILE_SIZE)
   ) u_tilebuf (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .wr_valid    (reader_buf_valid),
-    .wr_buffer   (reader_buf_buffer),
-    .wr_chirp    (reader_buf_chirp),
-    .wr_col      (reader_buf_col),
-    .wr_cols     (reader_buf_cols),
-    .wr_row_log2 (reader_buf_row_log2),
-    .wr_data     (reader_buf_data),
-    .rd_valid    (feed_buf_valid),
-    .rd_buffer   (feed_buf_buffer),
-    .rd_beat     (feed_buf_beat),
-    .rd_col      (feed_buf_col),
-    .rd_row_log2 (feed_buf_row_log2),
-    .rd_data     (feed_buf_data)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .wr_valid         (reader_buf_valid),
+    .wr_buffer        (reader_buf_buffer),
+    .wr_chirp         (reader_buf_chirp),
+    .wr_col           (reader_buf_col),
+    .wr_cols          (reader_buf_cols),
+    .wr_row_log2      (reader_buf_row_log2),
+    .wr_data          (reader_buf_data),
+    .rd_valid         (feed_buf_valid),
+    .rd_buffer        (feed_buf_buffer),
+    .rd_beat          (feed_buf_beat),
+    .rd_col           (feed_buf_col),
+    .rd_row_log2      (feed_buf_row_log2),
+    .rd_data          (feed_buf_data),
+    .ctrl_tilebuf_ecc (ctrl_doppler_ecc),
+    .tilebuf_ctrl_ecc (tile_ecc[TILE_COPIES-1:0])
   );
 
   sfr_doppler_feed #(
@@ -566,38 +582,41 @@ module sfr_doppler
     .PRING_DEPTH      (PRING_DEPTH),
     .SRING_DEPTH      (SRING_DEPTH)
   ) u_feed (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_tbl_wr_valid   (ctrl_tbl_wr_valid),
-    .ctrl_tbl_wr         (ctrl_tbl_wr),
-    .ctx_valid           (ctx_valid_q),
-    .ctx_read_done       (ctx_read_done_q),
-    .ctx_feed_done       (ctx_feed_done_q),
-    .ctx_abandon         (ctx_abandon_q),
-    .ctx_tile            (ctx_tile_q),
-    .feed_done_valid     (feed_done_valid),
-    .feed_done_ctx       (feed_done_ctx),
-    .feed_done_skip      (feed_done_skip),
-    .feed_buf_valid      (feed_buf_valid),
-    .feed_buf_buffer     (feed_buf_buffer),
-    .feed_buf_beat       (feed_buf_beat),
-    .feed_buf_col        (feed_buf_col),
-    .feed_buf_row_log2   (feed_buf_row_log2),
-    .feed_buf_data       (feed_buf_data),
-    .feed_bin_valid      (feed_bin_valid),
-    .feed_bin            (feed_bin),
-    .xring_release_valid (xring_release_valid),
-    .xring_release       (xring_release),
-    .pring_release_valid (pring_release_valid),
-    .pring_release       (pring_release),
-    .sring_release_valid (sring_release_valid),
-    .sring_release       (sring_release),
-    .bin_release_valid   (bin_release_valid),
-    .fft_out_valid       (fft_out_valid),
-    .fft_out_first       (fft_out_first),
-    .fft_out_last        (fft_out_last),
-    .fft_out_data        (fft_out_data),
-    .fft_out_sat         (fft_out_sat)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .ctrl_tbl_wr_valid    (ctrl_tbl_wr_valid),
+    .ctrl_tbl_wr          (ctrl_tbl_wr),
+    .ctx_valid            (ctx_valid_q),
+    .ctx_read_done        (ctx_read_done_q),
+    .ctx_feed_done        (ctx_feed_done_q),
+    .ctx_abandon          (ctx_abandon_q),
+    .ctx_tile             (ctx_tile_q),
+    .feed_done_valid      (feed_done_valid),
+    .feed_done_ctx        (feed_done_ctx),
+    .feed_done_skip       (feed_done_skip),
+    .feed_buf_valid       (feed_buf_valid),
+    .feed_buf_buffer      (feed_buf_buffer),
+    .feed_buf_beat        (feed_buf_beat),
+    .feed_buf_col         (feed_buf_col),
+    .feed_buf_row_log2    (feed_buf_row_log2),
+    .feed_buf_data        (feed_buf_data),
+    .feed_bin_valid       (feed_bin_valid),
+    .feed_bin             (feed_bin),
+    .xring_release_valid  (xring_release_valid),
+    .xring_release        (xring_release),
+    .pring_release_valid  (pring_release_valid),
+    .pring_release        (pring_release),
+    .sring_release_valid  (sring_release_valid),
+    .sring_release        (sring_release),
+    .bin_release_valid    (bin_release_valid),
+    .fft_out_valid        (fft_out_valid),
+    .fft_out_first        (fft_out_first),
+    .fft_out_last         (fft_out_last),
+    .fft_out_data         (fft_out_data),
+    .fft_out_sat          (fft_out_sat),
+    .ctrl_feed_ecc        (ctrl_doppler_ecc),
+    .feed_ctrl_window_ecc (window_ecc),
+    .feed_ctrl_fft_ecc    (fft_ecc)
   );
 
   sfr_doppler_colout #(
@@ -627,16 +646,18 @@ module sfr_doppler
     .colout_pring_data      (colout_pring_data),
     .colout_bin_done        (colout_bin_done),
     .colout_sat_valid       (doppler_sat_valid),
-    .colout_sat             (doppler_sat)
+    .colout_sat             (doppler_sat),
+    .ctrl_colout_ecc        (ctrl_doppler_ecc),
+    .colout_ctrl_ecc        (accum_ecc)
   );
 
   sfr_doppler_xbuf #(
     .DEPTH (XRING_DEPTH)
   ) u_xbuf (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .wr_valid   (colout_xbuf_valid),
-    .wr_base    (colout_xbuf_base),
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_valid      (colout_xbuf_valid),
+    .wr_base       (colout_xbuf_base),
     .wr_rx         (colout_xbuf_rx),
     .wr_rx_bank    (colout_xbuf_rx_bank),
     .wr_beat       (colout_xbuf_beat),
@@ -645,7 +666,9 @@ module sfr_doppler
     .rd_valid      (xbuf_rd_valid),
     .rd_bank       (xbuf_rd_bank),
     .rd_addr       (xbuf_rd_addr),
-    .rd_data       (xbuf_rd_data)
+    .rd_data       (xbuf_rd_data),
+    .ctrl_xbuf_ecc (ctrl_doppler_ecc),
+    .xbuf_ctrl_ecc (xbuf_ecc)
   );
 
   sfr_doppler_search #(
@@ -671,7 +694,9 @@ module sfr_doppler
     .doppler_detect_ready (doppler_detect_ready),
     .doppler_detect_nci   (doppler_detect_nci),
     .nci_done_valid       (nci_done_valid),
-    .nci_done_ctx         (nci_done_ctx)
+    .nci_done_ctx         (nci_done_ctx),
+    .ctrl_search_ecc      (ctrl_doppler_ecc),
+    .search_ctrl_ecc      (ring_ecc)
   );
 
   sfr_doppler_vcgen #(
@@ -732,7 +757,64 @@ module sfr_doppler
     .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid),
     .fabric_doppler_bresp       (fabric_doppler_bresp),
     .fence_valid                (fence_valid),
-    .fence_ctx                  (fence_ctx)
+    .fence_ctx                  (fence_ctx),
+    .ctrl_writer_ecc            (ctrl_doppler_ecc),
+    .writer_ctrl_ecc            (tile_ecc[TILE_COPIES])
+  );
+
+  // Merge the RAM reports, one port per group
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (TILE_COPIES + 1)
+  ) u_tile_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (tile_ecc),
+    .merge_ctrl_event (doppler_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (XRING_BANKS)
+  ) u_xbuf_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (xbuf_ecc),
+    .merge_ctrl_event (doppler_ctrl_ecc[1])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (LANES)
+  ) u_accum_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (accum_ecc),
+    .merge_ctrl_event (doppler_ctrl_ecc[2])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (LANES)
+  ) u_window_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (window_ecc),
+    .merge_ctrl_event (doppler_ctrl_ecc[3])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (LANES + 1)
+  ) u_ring_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (ring_ecc),
+    .merge_ctrl_event (doppler_ctrl_ecc[4])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (FFT_STAGES)
+  ) u_fft_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (fft_ecc),
+    .merge_ctrl_event (doppler_ctrl_fft_ecc)
   );
 
 endmodule

@@ -20,7 +20,11 @@ module sfr_doppler_beatq
   output sfr_dop_beat_t      out_data,
 
   // Beats held, in the RAM, in its read pipeline and in the prefetch queue
-  output logic [COUNT_W-1:0] count
+  output logic [COUNT_W-1:0] count,
+
+
+  input  sfr_ecc_ctl_t       ctrl_beatq_ecc,
+  output sfr_ecc_evt_t       beatq_ctrl_ecc
 );
 
   localparam int PREFETCH_DEPTH = 4;
@@ -37,7 +41,9 @@ module sfr_doppler_beatq
   logic [BEAT_W-1:0]  read_data;
   logic               prefetch_in_ready;
   logic [2:0]         prefetch_count;
-  logic [1:0]         ram_ecc_status;
+  logic [1:0]         ram_inject;
+  logic               ram_corrected;
+  logic               ram_uncorrected;
 
   assign in_ready   = (count_q != COUNT_W'(DEPTH));
   assign push       = in_valid && in_ready;
@@ -80,9 +86,28 @@ module sfr_doppler_beatq
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q),
     .rd_data         (read_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_status[0]),
-    .ecc_uncorrected (ram_ecc_status[1])
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (DEPTH),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_DOPPLER_TILE)
+  ) u_ram_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_beatq_ecc),
+    .wr_en               (push),
+    .wr_addr             (wr_ptr_q),
+    .rd_en               (read_issue),
+    .rd_addr             (rd_ptr_q),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (beatq_ctrl_ecc)
   );
 
   // Prefetch queue in front of the consumer
@@ -103,6 +128,6 @@ module sfr_doppler_beatq
   );
 
   logic unused_ok;
-  assign unused_ok = ^{ram_ecc_status, prefetch_in_ready};
+  assign unused_ok = prefetch_in_ready;
 
 endmodule

@@ -41,7 +41,10 @@ module sfr_doppler_colout
   // Completed bins and saturation
   output logic                                    colout_bin_done,
   output logic                                    colout_sat_valid,
-  output sfr_sat_evt_t                            colout_sat
+  output sfr_sat_evt_t                            colout_sat,
+
+  input  sfr_ecc_ctl_t                            ctrl_colout_ecc,
+  output sfr_ecc_evt_t [LANES-1:0]                colout_ctrl_ecc
 );
 
   localparam int ACC_DEPTH  = DOPPLER_FFT_SIZE / LANES;
@@ -222,7 +225,7 @@ module sfr_doppler_colout
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_acc
-    logic unused_ecc;
+    logic [1:0] ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 
@@ -239,12 +242,30 @@ module sfr_doppler_colout
       .rd_en           (valid_s2),
       .rd_addr         (ACC_ADDR_W'(beat_q_pipe[2])),
       .rd_data         (acc_rd_data[lane]),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (ecc_inject),
       .ecc_corrected   (ecc_corrected),
       .ecc_uncorrected (ecc_uncorrected)
     );
 
-    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+    // Report only reads that are added in, the first receiver's read finds no sum yet
+    sfr_ram_ecc_tap #(
+      .DEPTH        (ACC_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DOPPLER_ACCUM)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_colout_ecc),
+      .wr_en               (valid_s5 && !rx_last_q[5]),
+      .wr_addr             (ACC_ADDR_W'(beat_q_pipe[5])),
+      .rd_en               (valid_s2),
+      .rd_addr             (ACC_ADDR_W'(beat_q_pipe[2])),
+      .rd_written          (!rx_first_q[2]),
+      .tap_ram_inject      (ecc_inject),
+      .ram_tap_corrected   (ecc_corrected),
+      .ram_tap_uncorrected (ecc_uncorrected),
+      .tap_ctrl_event      (colout_ctrl_ecc[lane])
+    );
   end
 
   assign colout_pring_valid = valid_s5 && rx_last_q[5];

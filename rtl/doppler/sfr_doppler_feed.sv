@@ -52,7 +52,11 @@ module sfr_doppler_feed
   output logic                          fft_out_first,
   output logic                          fft_out_last,
   output sfr_cplx_fft_t [LANES-1:0]     fft_out_data,
-  output logic [FFT_LOG2-1:0]           fft_out_sat
+  output logic [FFT_LOG2-1:0]           fft_out_sat,
+
+  input  sfr_ecc_ctl_t                  ctrl_feed_ecc,
+  output sfr_ecc_evt_t [LANES-1:0]      feed_ctrl_window_ecc,
+  output sfr_ecc_evt_t [$clog2(DOPPLER_FFT_SIZE)-3:0] feed_ctrl_fft_ecc
 );
 
   localparam int HEAD_SEL_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
@@ -251,7 +255,7 @@ module sfr_doppler_feed
                                     beat_q[WIN_BEAT_W-1:0]});
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_win
-    logic unused_ecc;
+    logic [1:0] ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 
@@ -268,12 +272,30 @@ module sfr_doppler_feed
       .rd_en           (issue),
       .rd_addr         (win_rd_addr),
       .rd_data         (win_rd_data[lane]),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (ecc_inject),
       .ecc_corrected   (ecc_corrected),
       .ecc_uncorrected (ecc_uncorrected)
     );
 
-    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+    sfr_ram_ecc_tap #(
+      .DEPTH        (WIN_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DOPPLER_WINDOW),
+      .HEAD_STRIDE  (2 * WIN_BEATS)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_feed_ecc),
+      .wr_en               (win_wr_en[lane]),
+      .wr_addr             (win_wr_addr),
+      .rd_en               (issue),
+      .rd_addr             (win_rd_addr),
+      .rd_written          (1'b1),
+      .tap_ram_inject      (ecc_inject),
+      .ram_tap_corrected   (ecc_corrected),
+      .ram_tap_uncorrected (ecc_uncorrected),
+      .tap_ctrl_event      (feed_ctrl_window_ecc[lane])
+    );
   end
 
   // Align the window with the tile buffer data
@@ -345,21 +367,23 @@ module sfr_doppler_feed
     .MAX_LOG2 (FFT_LOG2),
     .TAG_W    (1)
   ) u_fft (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (fft_in_valid),
-    .in_first  (fft_in_first),
-    .in_last   (fft_in_last),
-    .in_log2   (fft_in_log2),
-    .in_scale  (fft_in_scale),
-    .in_tag    (1'b0),
-    .in_data   (fft_in_data),
-    .out_valid (fft_out_valid),
-    .out_first (fft_out_first),
-    .out_last  (fft_out_last),
-    .out_tag   (fft_out_tag),
-    .out_data  (fft_out_data),
-    .out_sat   (fft_out_sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (fft_in_valid),
+    .in_first     (fft_in_first),
+    .in_last      (fft_in_last),
+    .in_log2      (fft_in_log2),
+    .in_scale     (fft_in_scale),
+    .in_tag       (1'b0),
+    .in_data      (fft_in_data),
+    .out_valid    (fft_out_valid),
+    .out_first    (fft_out_first),
+    .out_last     (fft_out_last),
+    .out_tag      (fft_out_tag),
+    .out_data     (fft_out_data),
+    .out_sat      (fft_out_sat),
+    .ctrl_fft_ecc (ctrl_feed_ecc),
+    .fft_ctrl_ecc (feed_ctrl_fft_ecc)
   );
 
   logic unused_ok;

@@ -38,7 +38,10 @@ module sfr_doppler_search
   input  logic                                doppler_detect_ready,
   output sfr_nci_t                            doppler_detect_nci,
   output logic                                nci_done_valid,
-  output logic [CTX_W-1:0]                    nci_done_ctx
+  output logic [CTX_W-1:0]                    nci_done_ctx,
+
+  input  sfr_ecc_ctl_t                        ctrl_search_ecc,
+  output sfr_ecc_evt_t [LANES:0]              search_ctrl_ecc
 );
 
   localparam int NCI_DEPTH   = 32;
@@ -173,7 +176,7 @@ module sfr_doppler_search
 
   // Band power ring, one RAM per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_pring
-    logic unused_ecc;
+    logic [1:0] ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 
@@ -190,12 +193,29 @@ module sfr_doppler_search
       .rd_en           (issue),
       .rd_addr         (pring_base_q + beat),
       .rd_data         (pring_rd_data[lane]),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (ecc_inject),
       .ecc_corrected   (ecc_corrected),
       .ecc_uncorrected (ecc_uncorrected)
     );
 
-    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+    sfr_ram_ecc_tap #(
+      .DEPTH        (PRING_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DOPPLER_RING)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_search_ecc),
+      .wr_en               (colout_pring_valid),
+      .wr_addr             (colout_pring_addr),
+      .rd_en               (issue),
+      .rd_addr             (pring_base_q + beat),
+      .rd_written          (1'b1),
+      .tap_ram_inject      (ecc_inject),
+      .ram_tap_corrected   (ecc_corrected),
+      .ram_tap_uncorrected (ecc_uncorrected),
+      .tap_ctrl_event      (search_ctrl_ecc[lane])
+    );
   end
 
   // Step through d' and band groups of the current bin
@@ -518,7 +538,7 @@ module sfr_doppler_search
   assign search_bin_done = bin_done_q;
 
   begin : g_sring
-    logic unused_ecc;
+    logic [1:0] ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 
@@ -535,12 +555,29 @@ module sfr_doppler_search
       .rd_en           (sring_rd_valid),
       .rd_addr         (sring_rd_addr),
       .rd_data         (sring_rd_data),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (ecc_inject),
       .ecc_corrected   (ecc_corrected),
       .ecc_uncorrected (ecc_uncorrected)
     );
 
-    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+    sfr_ram_ecc_tap #(
+      .DEPTH        (SRING_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DOPPLER_RING)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_search_ecc),
+      .wr_en               (push),
+      .wr_addr             (sring_ptr_q + SRING_ADDR_W'(stage_meta[9].dprime)),
+      .rd_en               (sring_rd_valid),
+      .rd_addr             (sring_rd_addr),
+      .rd_written          (1'b1),
+      .tap_ram_inject      (ecc_inject),
+      .ram_tap_corrected   (ecc_corrected),
+      .ram_tap_uncorrected (ecc_uncorrected),
+      .tap_ctrl_event      (search_ctrl_ecc[LANES])
+    );
   end
 
   // NCI queue, credits keep it from overflowing

@@ -24,7 +24,10 @@ module sfr_doppler_tilebuf
   input  logic [TPOS_W-1:0]                   rd_beat,
   input  logic [COLS_W-1:0]                   rd_col,
   input  logic [2:0]                          rd_row_log2,
-  output sfr_cplx16_t [LANES-1:0]             rd_data
+  output sfr_cplx16_t [LANES-1:0]             rd_data,
+
+  input  sfr_ecc_ctl_t                        ctrl_tilebuf_ecc,
+  output sfr_ecc_evt_t [2*LANES*SAMPLES_PER_BEAT-1:0] tilebuf_ctrl_ecc
 );
 
   localparam int NUM_BUFFERS = 2;
@@ -126,7 +129,7 @@ module sfr_doppler_tilebuf
   for (genvar buffer = 0; buffer < NUM_BUFFERS; buffer++) begin : g_buffer
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
       for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-        logic unused_ecc;
+        logic [1:0] ecc_inject;
         logic ecc_corrected;
         logic ecc_uncorrected;
 
@@ -143,12 +146,29 @@ module sfr_doppler_tilebuf
           .rd_en           (ram_rd_en[buffer][bank][lane]),
           .rd_addr         (ram_rd_addr),
           .rd_data         (ram_rd_data[buffer][bank][lane]),
-          .ecc_inject      (2'b00),
+          .ecc_inject      (ecc_inject),
           .ecc_corrected   (ecc_corrected),
           .ecc_uncorrected (ecc_uncorrected)
         );
 
-        assign unused_ecc = ecc_corrected | ecc_uncorrected;
+        sfr_ram_ecc_tap #(
+          .DEPTH        (BANK_DEPTH),
+          .READ_LATENCY (2),
+          .RAM_INDEX    (ECC_RAM_DOPPLER_TILE)
+        ) u_ram_ecc (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .ctrl_ecc_control    (ctrl_tilebuf_ecc),
+          .wr_en               (ram_wr_en[buffer][bank][lane]),
+          .wr_addr             (ram_wr_addr[bank][lane]),
+          .rd_en               (ram_rd_en[buffer][bank][lane]),
+          .rd_addr             (ram_rd_addr),
+          .rd_written          (1'b1),
+          .tap_ram_inject      (ecc_inject),
+          .ram_tap_corrected   (ecc_corrected),
+          .ram_tap_uncorrected (ecc_uncorrected),
+          .tap_ctrl_event      (tilebuf_ctrl_ecc[(buffer * LANES + bank) * NUM_LANES + lane])
+        );
       end
     end
   end

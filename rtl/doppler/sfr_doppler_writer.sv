@@ -40,7 +40,9 @@ module sfr_doppler_writer
 
   // Fence
   output logic                                fence_valid,
-  output logic [CTX_W-1:0]                    fence_ctx
+  output logic [CTX_W-1:0]                    fence_ctx,
+  input  sfr_ecc_ctl_t                        ctrl_writer_ecc,
+  output sfr_ecc_evt_t                        writer_ctrl_ecc
 );
 
   localparam int BURSTS_DEPTH = 4;
@@ -146,15 +148,17 @@ module sfr_doppler_writer
   sfr_doppler_beatq #(
     .DEPTH (WFIFO_DEPTH)
   ) u_beats (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (vcgen_beat_valid),
-    .in_ready  (fifo_in_ready),
-    .in_data   (vcgen_beat),
-    .out_valid (fifo_out_valid),
-    .out_ready (fifo_out_ready),
-    .out_data  (fifo_out),
-    .count     (wfifo_count)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (vcgen_beat_valid),
+    .in_ready       (fifo_in_ready),
+    .in_data        (vcgen_beat),
+    .out_valid      (fifo_out_valid),
+    .out_ready      (fifo_out_ready),
+    .out_data       (fifo_out),
+    .count          (wfifo_count),
+    .ctrl_beatq_ecc (ctrl_writer_ecc),
+    .beatq_ctrl_ecc (writer_ctrl_ecc)
   );
 
   // Send beats of issued bursts, drop beats that a stale tile will never request

@@ -23,7 +23,10 @@ module sfr_doppler_xbuf
   input  logic [VC_LANES-1:0]                     rd_valid,
   input  logic [VC_LANES-1:0][XRING_BANK_W-1:0]   rd_bank,
   input  logic [VC_LANES-1:0][ADDR_W-1:0]         rd_addr,
-  output sfr_cplx16_t [VC_LANES-1:0]              rd_data
+  output sfr_cplx16_t [VC_LANES-1:0]              rd_data,
+
+  input  sfr_ecc_ctl_t                            ctrl_xbuf_ecc,
+  output sfr_ecc_evt_t [XRING_BANKS-1:0]          xbuf_ctrl_ecc
 );
 
   logic [XRING_BANKS-1:0]                  ram_wr_en;
@@ -70,7 +73,7 @@ module sfr_doppler_xbuf
   end
 
   for (genvar bank = 0; bank < XRING_BANKS; bank++) begin : g_bank
-    logic unused_ecc;
+    logic [1:0] ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 
@@ -87,12 +90,29 @@ module sfr_doppler_xbuf
       .rd_en           (ram_rd_en[bank]),
       .rd_addr         (ram_rd_addr[bank]),
       .rd_data         (ram_rd_data[bank]),
-      .ecc_inject      (2'b00),
+      .ecc_inject      (ecc_inject),
       .ecc_corrected   (ecc_corrected),
       .ecc_uncorrected (ecc_uncorrected)
     );
 
-    assign unused_ecc = ecc_corrected | ecc_uncorrected;
+    sfr_ram_ecc_tap #(
+      .DEPTH        (DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_DOPPLER_XBUF)
+    ) u_ram_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_xbuf_ecc),
+      .wr_en               (ram_wr_en[bank]),
+      .wr_addr             (ram_wr_addr[bank]),
+      .rd_en               (ram_rd_en[bank]),
+      .rd_addr             (ram_rd_addr[bank]),
+      .rd_written          (1'b1),
+      .tap_ram_inject      (ecc_inject),
+      .ram_tap_corrected   (ecc_corrected),
+      .ram_tap_uncorrected (ecc_uncorrected),
+      .tap_ctrl_event      (xbuf_ctrl_ecc[bank])
+    );
   end
 
   // Bring every bank's word back to its lane

@@ -20,7 +20,9 @@ module sfr_fft
   output logic                      out_last,
   output logic [TAG_W-1:0]          out_tag,
   output sfr_cplx_fft_t [LANES-1:0] out_data,
-  output logic [MAX_LOG2-1:0]       out_sat
+  output logic [MAX_LOG2-1:0]       out_sat,
+  input  sfr_ecc_ctl_t              ctrl_fft_ecc,
+  output sfr_ecc_evt_t [MAX_LOG2-3:0] fft_ctrl_ecc
 );
 
   localparam int BEAT_W       = MAX_LOG2 - 2;
@@ -137,22 +139,24 @@ module sfr_fft
       .SPAN_LOG2 (span_log2),
       .PASS_W    (PASS_W)
     ) u_sdf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (chain_valid[span_log2+1]),
-      .in_beat   (chain_beat[span_log2+1]),
-      .in_log2   (chain_log2[span_log2+1]),
-      .in_shift  (chain_shift[span_log2+1]),
-      .in_pass   (chain_pass[span_log2+1]),
-      .in_data   (chain_data[span_log2+1]),
-      .in_sat    (chain_sat[span_log2+1]),
-      .out_valid (chain_valid[span_log2]),
-      .out_beat  (chain_beat[span_log2]),
-      .out_log2  (chain_log2[span_log2]),
-      .out_shift (chain_shift[span_log2]),
-      .out_pass  (chain_pass[span_log2]),
-      .out_data  (chain_data[span_log2]),
-      .out_sat   (chain_sat[span_log2])
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (chain_valid[span_log2+1]),
+      .in_beat      (chain_beat[span_log2+1]),
+      .in_log2      (chain_log2[span_log2+1]),
+      .in_shift     (chain_shift[span_log2+1]),
+      .in_pass      (chain_pass[span_log2+1]),
+      .in_data      (chain_data[span_log2+1]),
+      .in_sat       (chain_sat[span_log2+1]),
+      .out_valid    (chain_valid[span_log2]),
+      .out_beat     (chain_beat[span_log2]),
+      .out_log2     (chain_log2[span_log2]),
+      .out_shift    (chain_shift[span_log2]),
+      .out_pass     (chain_pass[span_log2]),
+      .out_data     (chain_data[span_log2]),
+      .out_sat      (chain_sat[span_log2]),
+      .ctrl_sdf_ecc (ctrl_fft_ecc),
+      .sdf_ctrl_ecc (fft_ctrl_ecc[span_log2-2])
     );
   end
 

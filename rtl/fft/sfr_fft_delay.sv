@@ -1,6 +1,8 @@
 // FFT feedback delay line
 
-module sfr_fft_delay #(
+module sfr_fft_delay
+  import sfr_pkg::*;
+#(
   parameter int WIDTH       = 32,
   parameter int DEPTH       = 4,
   parameter int RAM_MIN     = 8,
@@ -10,16 +12,19 @@ module sfr_fft_delay #(
   input  logic             rst_n,
   input  logic [WIDTH-1:0] in_data,
   output logic [WIDTH-1:0] out_data,
-  output logic             out_primed
+  output logic             out_primed,
+  input  sfr_ecc_ctl_t     ctrl_delay_ecc,
+  output sfr_ecc_evt_t     delay_ctrl_ecc
 );
 
   if (DEPTH == 0) begin : g_wire
 
     logic unused_ok;
 
-    assign out_data   = in_data;
-    assign out_primed = 1'b1;
-    assign unused_ok  = ^{clk, rst_n};
+    assign out_data       = in_data;
+    assign out_primed     = 1'b1;
+    assign delay_ctrl_ecc = '0;
+    assign unused_ok      = ^{clk, rst_n, ctrl_delay_ecc};
 
   end else begin : g_delay
 
@@ -50,7 +55,11 @@ module sfr_fft_delay #(
         end
       end
 
-      assign out_data = shift_q[DEPTH-1];
+      logic unused_ok;
+
+      assign out_data       = shift_q[DEPTH-1];
+      assign delay_ctrl_ecc = '0;
+      assign unused_ok      = ^ctrl_delay_ecc;
 
     end else begin : g_ram
 
@@ -59,8 +68,10 @@ module sfr_fft_delay #(
 
       logic [ADDR_W-1:0] wr_addr_q;
       logic [ADDR_W-1:0] rd_addr_q;
+      logic [1:0]        ecc_inject;
       logic              ecc_corrected;
       logic              ecc_uncorrected;
+      logic              read_written;
 
       // Read two entries ahead of the write pointer to cover the read latency
       always_ff @(posedge clk or negedge rst_n) begin
@@ -86,13 +97,32 @@ module sfr_fft_delay #(
         .rd_en           (1'b1),
         .rd_addr         (rd_addr_q),
         .rd_data         (out_data),
-        .ecc_inject      (2'b00),
+        .ecc_inject      (ecc_inject),
         .ecc_corrected   (ecc_corrected),
         .ecc_uncorrected (ecc_uncorrected)
       );
 
-      logic unused_ok;
-      assign unused_ok = ^{ecc_corrected, ecc_uncorrected};
+      // Report reads only once the entry read has been written after reset
+      assign read_written = (fill_q >= COUNT_W'(DEPTH - READ_LATENCY));
+
+      sfr_ram_ecc_tap #(
+        .DEPTH        (DEPTH),
+        .READ_LATENCY (READ_LATENCY),
+        .RAM_INDEX    (ECC_RAM_FFT_DELAY)
+      ) u_ram_ecc (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ctrl_ecc_control    (ctrl_delay_ecc),
+        .wr_en               (1'b1),
+        .wr_addr             (wr_addr_q),
+        .rd_en               (1'b1),
+        .rd_addr             (rd_addr_q),
+        .rd_written          (read_written),
+        .tap_ram_inject      (ecc_inject),
+        .ram_tap_corrected   (ecc_corrected),
+        .ram_tap_uncorrected (ecc_uncorrected),
+        .tap_ctrl_event      (delay_ctrl_ecc)
+      );
 
     end
 

@@ -24,7 +24,9 @@ module sfr_fft_sdf
   output logic [MAX_LOG2-1:0]       out_shift,
   output logic [PASS_W-1:0]         out_pass,
   output sfr_cplx_fft_t [LANES-1:0] out_data,
-  output logic [MAX_LOG2-1:0]       out_sat
+  output logic [MAX_LOG2-1:0]       out_sat,
+  input  sfr_ecc_ctl_t              ctrl_sdf_ecc,
+  output sfr_ecc_evt_t              sdf_ctrl_ecc
 );
 
   localparam int  DELAY     = 2 ** (SPAN_LOG2 - 2);
@@ -165,11 +167,13 @@ module sfr_fft_sdf
     .WIDTH (WORD_W),
     .DEPTH (DELAY - 1)
   ) u_delay (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .in_data    (push),
-    .out_data   (feedback_raw),
-    .out_primed (feedback_primed)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_data        (push),
+    .out_data       (feedback_raw),
+    .out_primed     (feedback_primed),
+    .ctrl_delay_ecc (ctrl_sdf_ecc),
+    .delay_ctrl_ecc (sdf_ctrl_ecc)
   );
 
   // Mask stale valid flags until the delay has been filled once after reset

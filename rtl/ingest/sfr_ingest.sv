@@ -36,7 +36,9 @@ module sfr_ingest
   output logic        [1:0]                                    ingest_range_valid,
   output sfr_range_in_t [1:0]                                  ingest_range_beat,
   output sfr_head_evt_t [NUM_HEADS-1:0]                        ingest_ctrl_evt,
-  output logic        [NUM_HEADS-1:0][NUM_SLOTS-1:0][INTF_WIDE_W-1:0] ingest_slot_wide
+  output logic        [NUM_HEADS-1:0][NUM_SLOTS-1:0][INTF_WIDE_W-1:0] ingest_slot_wide,
+  input  sfr_ecc_ctl_t                                         ctrl_ingest_ecc,
+  output sfr_ecc_evt_t [1:0]                                   ingest_ctrl_ecc
 );
 
   localparam int NUM_PIPES = 2;
@@ -157,6 +159,9 @@ module sfr_ingest
     end
   end
 
+  sfr_ecc_evt_t [NUM_HEADS*2-1:0]     buffer_ecc;
+  sfr_ecc_evt_t [NUM_HEADS*LANES-1:0] window_ecc;
+
   for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
     sfr_ingest_head #(
       .HEAD_ID        (head),
@@ -195,9 +200,31 @@ module sfr_ingest
       .head_egress_win_data    (head_win_data[head]),
       .head_sched_busy         (head_busy[head]),
       .head_ctrl_intf_wide     (head_intf_wide[head]),
-      .head_output_slot_wide   (ingest_slot_wide[head])
+      .head_output_slot_wide   (ingest_slot_wide[head]),
+      .ctrl_head_ecc           (ctrl_ingest_ecc),
+      .head_ctrl_buffer_ecc    (buffer_ecc[head*2 +: 2]),
+      .head_ctrl_window_ecc    (window_ecc[head*LANES +: LANES])
     );
   end
+
+  // Merge the RAM reports, one port per group
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (NUM_HEADS * 2)
+  ) u_buffer_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (buffer_ecc),
+    .merge_ctrl_event (ingest_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (NUM_HEADS * LANES)
+  ) u_window_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (window_ecc),
+    .merge_ctrl_event (ingest_ctrl_ecc[1])
+  );
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
     sfr_ingest_pipe #(

@@ -60,7 +60,12 @@ module sfr_ingest_head
 
   // Wide interference spans
   output logic                                 head_ctrl_intf_wide,
-  output logic [NUM_SLOTS-1:0][INTF_WIDE_W-1:0] head_output_slot_wide
+  output logic [NUM_SLOTS-1:0][INTF_WIDE_W-1:0] head_output_slot_wide,
+
+  // RAM error injection and reports: buffer and metadata, then the window lanes
+  input  sfr_ecc_ctl_t                         ctrl_head_ecc,
+  output sfr_ecc_evt_t [1:0]                   head_ctrl_buffer_ecc,
+  output sfr_ecc_evt_t [LANES-1:0]             head_ctrl_window_ecc
 );
 
   // Input registers
@@ -401,7 +406,9 @@ module sfr_ingest_head
   end
 
   // Channel-chirp metadata
-  sfr_ingest_meta u_meta (
+  sfr_ingest_meta #(
+    .HEAD_ID (HEAD_ID)
+  ) u_meta (
     .clk               (clk),
     .rst_n             (rst_n),
     .meta_push         (meta_push),
@@ -420,7 +427,9 @@ module sfr_ingest_head
     .meta_head_q       (head_egress_cc),
     .cc_ready_q        (cc_ready_q),
     .doomed_q          (doomed_q),
-    .slot_count_q      (slot_count_q)
+    .slot_count_q      (slot_count_q),
+    .ctrl_meta_ecc     (ctrl_head_ecc),
+    .meta_ctrl_ecc     (head_ctrl_buffer_ecc[1])
   );
 
   assign head_sched_cc_ready  = cc_ready_q;
@@ -442,7 +451,9 @@ module sfr_ingest_head
     end
   end
 
-  logic [1:0] buf_ecc_status;
+  logic [1:0] buf_inject;
+  logic       buf_corrected;
+  logic       buf_uncorrected;
 
   sfr_ram_1r1w #(
     .WIDTH        (128),
@@ -457,9 +468,29 @@ module sfr_ingest_head
     .rd_en           (egress_head_rd_en),
     .rd_addr         (buf_rd_q[BUF_ADDR_W-1:0]),
     .rd_data         (head_egress_rd_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (buf_ecc_status[0]),
-    .ecc_uncorrected (buf_ecc_status[1])
+    .ecc_inject      (buf_inject),
+    .ecc_corrected   (buf_corrected),
+    .ecc_uncorrected (buf_uncorrected)
+  );
+
+  sfr_ram_ecc_tap #(
+    .DEPTH        (INGEST_BUF_BEATS),
+    .READ_LATENCY (2),
+    .RAM_INDEX    (ECC_RAM_INGEST_BUFFER),
+    .OWNER_HEAD   (HEAD_ID)
+  ) u_buffer_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_head_ecc),
+    .wr_en               (buf_wr_en_s3),
+    .wr_addr             (buf_wr_addr_s3),
+    .rd_en               (egress_head_rd_en),
+    .rd_addr             (buf_rd_q[BUF_ADDR_W-1:0]),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (buf_inject),
+    .ram_tap_corrected   (buf_corrected),
+    .ram_tap_uncorrected (buf_uncorrected),
+    .tap_ctrl_event      (head_ctrl_buffer_ecc[0])
   );
 
   // Range window table, one RAM per lane
@@ -467,7 +498,9 @@ module sfr_ingest_head
   logic                  win_wr_bank_q;
   logic [TBL_ADDR_W-1:0] win_wr_addr_q;
   logic [WINDOW_W-1:0]   win_wr_data_q;
-  logic [LANES-1:0][1:0] win_ecc_status;
+  logic [LANES-1:0][1:0] win_inject;
+  logic [LANES-1:0]      win_corrected;
+  logic [LANES-1:0]      win_uncorrected;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -499,11 +532,32 @@ module sfr_ingest_head
       .rd_en           (egress_head_rd_en),
       .rd_addr         (WIN_ADDR_W'({egress_head_win_bank, egress_head_win_index})),
       .rd_data         (head_egress_win_data[lane]),
-      .ecc_inject      (2'b00),
-      .ecc_corrected   (win_ecc_status[lane][0]),
-      .ecc_uncorrected (win_ecc_status[lane][1])
+      .ecc_inject      (win_inject[lane]),
+      .ecc_corrected   (win_corrected[lane]),
+      .ecc_uncorrected (win_uncorrected[lane])
+    );
+
+    sfr_ram_ecc_tap #(
+      .DEPTH        (WIN_DEPTH),
+      .READ_LATENCY (2),
+      .RAM_INDEX    (ECC_RAM_INGEST_WINDOW),
+      .OWNER_HEAD   (HEAD_ID)
+    ) u_window_ecc (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctrl_ecc_control    (ctrl_head_ecc),
+      .wr_en               (win_wr_en_q && (win_wr_addr_q[1:0] == 2'(lane))),
+      .wr_addr             (WIN_ADDR_W'({win_wr_bank_q, win_wr_addr_q[TBL_ADDR_W-1:2]})),
+      .rd_en               (egress_head_rd_en),
+      .rd_addr             (WIN_ADDR_W'({egress_head_win_bank, egress_head_win_index})),
+      .rd_written          (1'b1),
+      .tap_ram_inject      (win_inject[lane]),
+      .ram_tap_corrected   (win_corrected[lane]),
+      .ram_tap_uncorrected (win_uncorrected[lane]),
+      .tap_ctrl_event      (head_ctrl_window_ecc[lane])
     );
   end
+
   // Frame events
   assign head_sched_frame_start  = ev_start;
   assign head_sched_frame_accept = ev_accept;
@@ -542,7 +596,7 @@ module sfr_ingest_head
   assign head_sched_busy = busy_q;
 
   logic unused_ok;
-  assign unused_ok = ^{buf_ecc_status, win_ecc_status, beat_user_s1, drop_owed_q, meta_count_q,
+  assign unused_ok = ^{beat_user_s1, drop_owed_q, meta_count_q,
                        doomed_q};
 
 endmodule

@@ -4,6 +4,7 @@ module sfr_ingest_meta
   import sfr_pkg::*;
   import sfr_ingest_pkg::*;
 #(
+  parameter int                HEAD_ID    = 0,
   localparam int               META_PTR_W = $clog2(INGEST_META_DEPTH),
   localparam int               META_CNT_W = META_PTR_W + 1
 ) (
@@ -31,7 +32,11 @@ module sfr_ingest_meta
   output sfr_ingest_cc_t                       meta_head_q,
   output logic                                 cc_ready_q,
   output logic                                 doomed_q,
-  output logic [NUM_SLOTS-1:0][META_CNT_W-1:0] slot_count_q
+  output logic [NUM_SLOTS-1:0][META_CNT_W-1:0] slot_count_q,
+
+  // RAM error injection and report
+  input  sfr_ecc_ctl_t                         ctrl_meta_ecc,
+  output sfr_ecc_evt_t                         meta_ctrl_ecc
 );
 
   localparam int DOOM_WAIT    = 4;
@@ -148,7 +153,9 @@ module sfr_ingest_meta
   end
 
   // Entry storage
-  logic [1:0] ram_ecc_status;
+  logic [1:0] ram_inject;
+  logic       ram_corrected;
+  logic       ram_uncorrected;
 
   sfr_ram_1r1w #(
     .WIDTH        (ENTRY_W),
@@ -163,12 +170,29 @@ module sfr_ingest_meta
     .rd_en           (head_read),
     .rd_addr         (meta_rd_q + META_PTR_W'(1)),
     .rd_data         (ram_rd_data),
-    .ecc_inject      (2'b00),
-    .ecc_corrected   (ram_ecc_status[0]),
-    .ecc_uncorrected (ram_ecc_status[1])
+    .ecc_inject      (ram_inject),
+    .ecc_corrected   (ram_corrected),
+    .ecc_uncorrected (ram_uncorrected)
   );
 
-  logic unused_ok;
-  assign unused_ok = ^{ram_ecc_status};
+  sfr_ram_ecc_tap #(
+    .DEPTH        (INGEST_META_DEPTH),
+    .READ_LATENCY (READ_LATENCY),
+    .RAM_INDEX    (ECC_RAM_INGEST_BUFFER),
+    .OWNER_HEAD   (HEAD_ID)
+  ) u_entries_ecc (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_ecc_control    (ctrl_meta_ecc),
+    .wr_en               (meta_push),
+    .wr_addr             (meta_wr_q),
+    .rd_en               (head_read),
+    .rd_addr             (meta_rd_q + META_PTR_W'(1)),
+    .rd_written          (1'b1),
+    .tap_ram_inject      (ram_inject),
+    .ram_tap_corrected   (ram_corrected),
+    .ram_tap_uncorrected (ram_uncorrected),
+    .tap_ctrl_event      (meta_ctrl_ecc)
+  );
 
 endmodule

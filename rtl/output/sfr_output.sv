@@ -67,6 +67,8 @@ module sfr_output
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]   pack_busy;
   logic [NUM_HEADS-1:0]                  cpl_frame_done;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]   cpl_busy;
+  sfr_ecc_evt_t [0:0]                    stage_ecc;
+  sfr_ecc_evt_t [0:0]                    wdata_ecc;
 
   // Accept messages only out of reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,7 +101,7 @@ module sfr_output
     .stage_pack_count        (stage_pack_count),
     .stage_busy              (stage_busy),
     .ctrl_stage_ecc          (ctrl_output_ecc),
-    .stage_ctrl_ecc          (output_ctrl_ecc[0])
+    .stage_ctrl_ecc          (stage_ecc)
   );
 
   sfr_output_pack #(
@@ -150,7 +152,7 @@ module sfr_output
     .output_fabric_wdat_ready (output_fabric_wdat_ready),
     .output_fabric_wdat       (output_fabric_wdat),
     .ctrl_wdata_ecc           (ctrl_output_ecc),
-    .wdata_ctrl_ecc           (output_ctrl_ecc[1])
+    .wdata_ctrl_ecc           (wdata_ecc)
   );
 
   sfr_output_cpl #(
@@ -184,5 +186,24 @@ module sfr_output
       output_ctrl_evt[head].frame_done   = cpl_frame_done[head];
     end
   end
+
+  // Delay the RAM reports to the common latency
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (1)
+  ) u_stage_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (stage_ecc),
+    .merge_ctrl_event (output_ctrl_ecc[0])
+  );
+
+  sfr_ram_ecc_merge #(
+    .NUM_INPUTS (1)
+  ) u_wdata_ecc_merge (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .tap_merge_event  (wdata_ecc),
+    .merge_ctrl_event (output_ctrl_ecc[1])
+  );
 
 endmodule

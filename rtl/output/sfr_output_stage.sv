@@ -106,6 +106,7 @@ module sfr_output_stage
     .wr_addr             (ram_wr_addr),
     .rd_en               (pack_stage_read),
     .rd_addr             (ram_rd_addr),
+    .rd_written          (1'b1),
     .tap_ram_inject      (ram_inject),
     .ram_tap_corrected   (ram_corrected),
     .ram_tap_uncorrected (ram_uncorrected),

@@ -91,6 +91,7 @@ module sfr_output_wdata
     .wr_addr             (wr_ptr_q[BUF_ADDR_W-1:0]),
     .rd_en               (read_issue),
     .rd_addr             (rd_ptr_q[BUF_ADDR_W-1:0]),
+    .rd_written          (1'b1),
     .tap_ram_inject      (ram_inject),
     .ram_tap_corrected   (ram_corrected),
     .ram_tap_uncorrected (ram_uncorrected),

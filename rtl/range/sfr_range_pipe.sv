@@ -16,7 +16,9 @@ module sfr_range_pipe
   output logic [HEAD_W-1:0]                    pipe_sched_done_head,
   output logic                                 pipe_sat_valid,
   output sfr_sat_evt_t                         pipe_sat,
-  output logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]  pipe_sched_busy
+  output logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]  pipe_sched_busy,
+  input  sfr_ecc_ctl_t                         ctrl_pipe_ecc,
+  output sfr_ecc_evt_t [$clog2(RANGE_FFT_SIZE)-3:0] pipe_ctrl_ecc
 );
 
   localparam int MAX_LOG2     = $clog2(RANGE_FFT_SIZE);
@@ -141,21 +143,23 @@ module sfr_range_pipe
     .MAX_LOG2 (MAX_LOG2),
     .TAG_W    (HDR_W)
   ) u_fft (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (valid_s3),
-    .in_first  (marks_s3[1]),
-    .in_last   (marks_s3[0]),
-    .in_log2   (hdr_s3.range_log2),
-    .in_scale  (hdr_s3.scale[MAX_LOG2-1:0]),
-    .in_tag    (hdr_s3),
-    .in_data   (windowed_s3),
-    .out_valid (fft_valid),
-    .out_first (fft_first),
-    .out_last  (fft_last),
-    .out_tag   (fft_tag),
-    .out_data  (fft_data),
-    .out_sat   (fft_sat)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .in_valid     (valid_s3),
+    .in_first     (marks_s3[1]),
+    .in_last      (marks_s3[0]),
+    .in_log2      (hdr_s3.range_log2),
+    .in_scale     (hdr_s3.scale[MAX_LOG2-1:0]),
+    .in_tag       (hdr_s3),
+    .in_data      (windowed_s3),
+    .out_valid    (fft_valid),
+    .out_first    (fft_first),
+    .out_last     (fft_last),
+    .out_tag      (fft_tag),
+    .out_data     (fft_data),
+    .out_sat      (fft_sat),
+    .ctrl_fft_ecc (ctrl_pipe_ecc),
+    .fft_ctrl_ecc (pipe_ctrl_ecc)
   );
 
   assign fft_hdr = sfr_range_hdr_t'(fft_tag);
