@@ -7,6 +7,9 @@ SOURCES := \
   $(ROOT)/rtl/sfr_pkg.sv \
   $(ROOT)/rtl/common/sfr_ram_array.sv \
   $(ROOT)/rtl/common/sfr_ram_1r1w.sv \
+  $(ROOT)/rtl/common/sfr_ram_ecc_tap.sv \
+  $(ROOT)/rtl/common/sfr_ram_ecc_merge.sv \
+  $(ROOT)/dv/ram/sfr_ram_tap_tb.sv \
   $(ROOT)/dv/ram/sfr_ram_tb.sv
 
 .PHONY: test build
@@ -22,7 +25,7 @@ $(BUILD)/obj/Vsfr_ram_tb: $(SOURCES)
 test: build
 	@$(BUILD)/obj/Vsfr_ram_tb +verilator+rand+reset+2 +verilator+seed+1 > $(BUILD)/run.log 2>&1; \
 	status=$$?; \
-	grep -E "^ram|passed|FAILED|%Error" $(BUILD)/run.log | tail -40; \
+	grep -E "^ram|^tap|passed|FAILED|%Error" $(BUILD)/run.log | tail -40; \
 	line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/run.log | tail -1); \
 	f=$$(echo "$$line" | sed -n 's/^[0-9]* passed, \([0-9]*\) failed$$/\1/p'); \
 	p=$$(echo "$$line" | sed -n 's/^\([0-9]*\) passed, [0-9]* failed$$/\1/p'); \

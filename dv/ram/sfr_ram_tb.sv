@@ -253,7 +253,7 @@ endmodule
 
 module sfr_ram_tb;
 
-  localparam int LANES = 6;
+  localparam int LANES = 7;
 
   logic clk;
   logic rst_n;
@@ -278,6 +278,7 @@ module sfr_ram_tb;
   sfr_ram_tb_lane #(.WIDTH (107), .DEPTH (32), .SEED (4)) u_w107 (.clk, .rst_n, .done (done[3]), .passed (passed[3]), .failed (failed[3]));
   sfr_ram_tb_lane #(.WIDTH (128), .DEPTH (64), .SEED (5)) u_w128 (.clk, .rst_n, .done (done[4]), .passed (passed[4]), .failed (failed[4]));
   sfr_ram_tb_lane #(.WIDTH (289), .DEPTH (32), .SEED (6)) u_w289 (.clk, .rst_n, .done (done[5]), .passed (passed[5]), .failed (failed[5]));
+  sfr_ram_tap_tb_part u_tap (.clk, .rst_n, .done (done[6]), .passed (passed[6]), .failed (failed[6]));
 
   // Sum the lanes and stop
   initial begin
