@@ -346,6 +346,11 @@ Verification
 with two seeds. Every output beat is compared bit-exactly with the reference
 model, and its latency and markers are checked. The core outputs of
 near-full-scale jobs with every stage scaled are compared with NumPy's FFT.
+Before the first job each core receives one single-bit injection for group
+17. Every delay line of eight entries or more must then report exactly one
+corrected read, the shorter ones (flip-flops) none, and no line may report
+an uncorrectable read. The range pipelines must report nothing, since no
+injection reaches them.
 
 .. list-table:: Measured results
    :header-rows: 1
@@ -1446,16 +1451,16 @@ Reports and injection
 The wrapper's ports are unchanged: ``ecc_inject`` flips data bit 0 (bit [0])
 or the first two check bits (bit [1]) of the word written in the same cycle,
 and
-``ecc_corrected`` and ``ecc_uncorrected`` report the read. A RAM that reports
-to control has an ``sfr_ram_ecc_tap`` next to it, connected to the same
-write and read requests. The tap holds the group, the owner and the
-injection state, so a new RAM needs only a tap with its parameters and two
-connections to its unit's ports.
+``ecc_corrected`` and ``ecc_uncorrected`` report the read. Every RAM has an
+``sfr_ram_ecc_tap`` next to it, connected to the same write and read
+requests. The tap holds the group, the owner and the injection state, so a
+new RAM needs only a tap with its parameters and two connections to its
+unit's ports.
 
-.. list-table:: Tap parameters
+.. list-table:: Tap parameters and inputs
    :header-rows: 1
 
-   * - Parameter
+   * - Name
      - Meaning
    * - ``RAM_INDEX``
      - RAM group of the interface specification's table (``ECC_RAM_*`` in
@@ -1467,25 +1472,152 @@ connections to its unit's ports.
        0 otherwise
    * - ``DEPTH``, ``READ_LATENCY``
      - As the wrapper's
+   * - ``rd_written``
+     - High with ``rd_en`` when the unit uses the word read, which it must
+       have written. A read with it low is not reported
 
 Control broadcasts ``ctrl_ram_ecc`` (``sfr_ecc_ctl_t``) for one cycle per
 write of ``ECC_INJECT``. A tap whose group and head match arms itself and
 drives ``ecc_inject`` on the next write (for a RAM by address, the next write
-to the selected head's range). The tap follows each read address through the
-wrapper's latency and turns the flags into an ``sfr_ecc_evt_t`` with group,
-owner and address. Control registers every report port, sums the flags into
-the saturating counts, captures the lowest port that reports when the
-capture is armed, and sends an uncorrectable error of a head RAM into that
-head's error domain as a fatal event. The report ports of ``sfr_top`` are
-ordered by group, so the lowest port is the lowest group.
+to the selected head's range). The tap follows each read address and its
+``rd_written`` bit through the wrapper's latency and turns the flags into an
+``sfr_ecc_evt_t``.
 
-Only the cube writer's RAMs (groups 2 and 3) and point output's RAMs
-(groups 15 and 16) have taps. The other RAMs correct single errors but report
-to no one, and ``ECC_INJECT`` does not reach them.
+.. list-table:: Report event (``sfr_ecc_evt_t``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``corrected``, ``uncorrected``
+     - Number of copies that read a corrected or an uncorrectable word in
+       this cycle (8 bits each, saturating)
+   * - ``fatal_head``
+     - One bit per head that owns a word read as uncorrectable
+   * - ``fatal_shared``
+     - An uncorrectable word of shared state was read
+   * - ``first_uncorrected``, ``shared``, ``head``, ``ram``, ``addr``
+     - The lowest reporting copy's word, for ``ECC_FIRST``
+
+Every unit merges the events of one group into one report port with
+``sfr_ram_ecc_merge``. A merge stage adds the counts of up to eight inputs,
+ORs their fatal bits and keeps the lowest input that reports, and it ends in
+a register. Wider groups are merged in a tree of such stages, and narrower
+ones are delayed, so that every port is exactly ``ECC_MERGE_STAGES`` (3)
+registers behind the wrapper's flags. Two copies that fail in the same cycle
+therefore arrive at control in the same cycle, in every group. No report
+path starts at a RAM macro's read data, because the wrapper's flags and the
+tap's address pipeline are registers. The report paths have not been timed.
+
+Control registers the ports of ``sfr_top`` and merges them again in two
+stages, so an uncorrectable read reaches the error domain 6 cycles after the
+wrapper's flag. The merged event sets the status bits, adds the counts to
+the saturating ``ECC_COUNT`` fields, fills ``ECC_FIRST`` when the capture is
+armed, sends each bit of ``fatal_head`` into that head's error domain as a
+fatal event and ``fatal_shared`` to ``SAFETY_STATUS`` bit 12.
+
+.. list-table:: Report ports of ``sfr_top`` in order, and the copies merged
+   :header-rows: 1
+
+   * - Port
+     - Unit
+     - Copies, lowest first
+   * - 0
+     - Ingest
+     - Per head: channel-chirp buffer, metadata queue (owner the head)
+   * - 1
+     - Ingest
+     - Per head: window table of each lane (owner the head)
+   * - 2
+     - Cube writer
+     - Per head: chirp buffer bank of each sample (owner the head)
+   * - 3
+     - Cube writer
+     - Segment queue
+   * - 4
+     - Doppler engine
+     - Tile buffers by buffer, bank and lane, then the write-back beat queue
+   * - 5
+     - Doppler engine
+     - Transpose buffer banks
+   * - 6
+     - Doppler engine
+     - Column accumulator of each lane
+   * - 7
+     - Doppler engine
+     - Window table of each lane (by address, 2 x 128 words per head)
+   * - 8
+     - Doppler engine
+     - Band-power ring of each lane, then the shift ring
+   * - 9
+     - Detection
+     - Line buffer bank of each lane (by address, 1,024 words per head)
+   * - 10
+     - Detection
+     - Training sums (by address, 32 words per head)
+   * - 11
+     - Detection
+     - Cell queue of each head (owner the head)
+   * - 12
+     - Angle engine
+     - Gather buffer, even and odd beats
+   * - 13
+     - Angle engine
+     - Calibration even and odd, geometry even and odd (by address, 192
+       words per head)
+   * - 14
+     - Angle engine
+     - Azimuth spectrum, final row sums, grid lane of each column modulo four
+   * - 15
+     - Point output
+     - Record staging (by address)
+   * - 16
+     - Point output
+     - Beat buffer
+   * - 17
+     - Range
+     - Delay lines of both pipelines' FFTs, by pipeline and stage
+   * - 18
+     - Doppler engine
+     - Delay lines of the column FFT, by stage
+   * - 19
+     - Angle engine
+     - Delay lines of the azimuth, then the elevation FFT, by stage
+
+Ports 17 to 19 all carry group 17. A delay line built of flip-flops (fewer
+than eight entries) has no RAM and reports nothing.
+
+Some units read words that they have not written, or whose data they then
+discard, and drive ``rd_written`` for that reason:
+
+* An FFT delay line writes and reads every cycle from reset, so its reads are
+  reported only once the write pointer has passed the read pointer for the
+  first time.
+* Detection reads every lane of a line-buffer word, and a row shorter than a
+  word (fewer than eight Doppler cells) writes only its lower lanes. A lane is
+  reported only when the row's length covers it.
+* Detection's training-sum read at the start of a row job is used only when
+  the job does not rebuild its sums, so the read is reported only then.
+* The angle engine reads an even and an odd gather beat for every pair of
+  channels, and one of them can lie past the gathered beats. A beat is
+  reported only when a channel of the pair takes it. For the same reason the
+  odd calibration and geometry tables are not reported for the last pair of
+  an odd number of channels.
+* The angle engine's grid lanes are read for every cell of a beat, and only
+  the cells that the current item occupies were written, so a lane is
+  reported only when its occupied bit is set.
+
+Every other tap ties ``rd_written`` high.
 
 Note that a read of a word that was never written returns whatever the
 array holds, and may report an error. Arrays are not cleared at reset, so a
-unit that reports to control must never read a word before writing it.
+tap's ``rd_written`` must be low for every read of a word that was never
+written. A word keeps its code word across a reset, so a table loaded before
+a core reset is still valid after it. The bound checker
+``sfr_ram_ecc_tap_checker`` keeps a written bit per word from the start of
+the simulation and asserts this in every top-level test and in the unit testbenches of
+the FFT, detection and the angle engine. The ingest testbench leaves it out,
+because it never loads the range window table, which ingest reads for every
+beat.
 
 Verification
 ~~~~~~~~~~~~
@@ -1503,6 +1635,15 @@ checks data and flags:
 * random pairs of flipped bits, uncorrectable with the word returned as stored
   when both are in one code word, corrected otherwise
 * no flag in the cycles without a read
+
+The same testbench runs four taps with their RAMs and merges: two copies of a
+group by address (16 words per head), one of shared state and one owned by
+head 2. It checks that a request arms only the copies of its group and head,
+fires on the first write to the selected head's range and then disarms, that
+a read with ``rd_written`` low is not reported, that two copies failing in
+one cycle give one event with both counted and the lower copy's address and
+head, that a shared uncorrectable read sets ``fatal_shared`` only, and that a
+two-level merge of 20 inputs adds every count and keeps the lowest input.
 
 The bound checker ``sfr_ram_checker`` runs in every top-level test. It keeps
 the injection state of every word and asserts that a written word reports

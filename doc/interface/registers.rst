@@ -142,8 +142,18 @@ returns the stored word unchanged and reports it as uncorrectable. Each
 such read counts once in ``ECC_COUNT`` and sets its ``ECC_STATUS`` bit and
 its ``SAFETY_STATUS`` bit. The first failure after core reset, or after
 software writes 1 to ``ECC_STATUS`` bit 3, is held in ``ECC_FIRST`` until
-the capture is armed again. When two RAMs fail in the same cycle, the lower
-RAM index is captured and both are counted.
+the capture is armed again. When several RAMs, or several copies of one RAM
+group, fail in the same cycle, every failing read is counted and the lowest
+RAM index is captured. Within a group the first copy is captured in the order
+head, then buffer or bank, then lane. In group 17 the range FFT's delay lines
+come before the Doppler engine's, and those before the angle engine's.
+
+Some units read words whose data they discard, and such a word may never
+have been written. Examples are an FFT delay line in its first pass after
+reset, the unused lanes of a detection line-buffer word, and a grid cell of
+the angle engine that the current item does not occupy. These reads never
+count or raise an error. Every other read is checked, so a table must be
+loaded before a frame uses it.
 
 The RAM index names a RAM group in the table below. A group holds one RAM
 or several copies of one RAM (lanes, banks or one per head). An uncorrectable
@@ -162,7 +172,7 @@ the word may be wrong.
      - RAM
      - Owner
    * - 0
-     - Ingest channel-chirp buffer
+     - Ingest channel-chirp buffer and channel-chirp metadata queue
      - Head
    * - 1
      - Ingest range window table
@@ -174,7 +184,7 @@ the word may be wrong.
      - Cube writer segment queue
      - Shared
    * - 4
-     - Doppler tile buffers
+     - Doppler tile buffers and write-back beat queue
      - Shared
    * - 5
      - Doppler transpose buffer

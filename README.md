@@ -103,10 +103,13 @@ Only what runs in `make test` or `make model` is listed here.
   writer's segments, error attribution by ID (SLVERR and DECERR alike).
 - SECDED on every RAM behind the wrapper: extended Hamming code words of at
   most 64 data bits, corrected in the wrapper's second read stage without a
-  change of latency. `ECC_STATUS`, `ECC_FIRST`, `ECC_COUNT` and `ECC_INJECT`
-  report and inject errors in the RAMs that have a tap. An uncorrectable error
-  in a head's RAM halts that head, one in shared state raises the safety
-  interrupt.
+  change of latency. Every RAM has a tap for `ECC_INJECT` and reports to
+  `ECC_STATUS`, `ECC_FIRST` and `ECC_COUNT` through one port per RAM group,
+  with copies that fail in the same cycle all counted and the lowest one
+  captured. An uncorrectable error in a head's RAM halts that head (the head
+  taken from the address where the group is shared by address), one in shared
+  state raises the safety interrupt. Reads whose data a unit discards are
+  not reported.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -116,7 +119,8 @@ Only what runs in `make test` or `make model` is listed here.
   and a top-level testbench with transceiver models, an AXI memory that checks
   the two-phase cube invariant and every gather against its tile's fence, an
   APB host and a ring host. Unit testbenches for the FFT, the angle engine,
-  the fabric, the scheduler, ingest, detection and the RAM wrapper.
+  the fabric, the scheduler, ingest, detection and the RAM wrapper with its
+  report taps and merges.
 
 ## Measured results
 
@@ -220,19 +224,29 @@ Features not built or not finished:
   the markers, stall, SLVERR, DECERR on the ring and flood cases. It is not in
   the design, because it changes the specification's turn rules and their
   progress bound, and needs the same review as any architecture change.
-- SECDED corrects and flags errors in every RAM behind the wrapper, but only
-  the cube writer's chirp buffers and segment queue and point output's record
-  staging and beat buffer (RAM groups 2, 3, 15 and 16) report to control and
-  take `ECC_INJECT`. In every other RAM a single error is corrected without a
-  count, and a double error is passed on without stopping the head or raising
-  the safety line. Injection works on the next write only.
+- SECDED injection works on the next write only, so a RAM that is not
+  written again (a table after it is loaded) cannot be injected until it is
+  rewritten. No top-level test injects into RAM groups 0, 1, 4 to 14 or 17
+  yet. The FFT testbench injects into the delay lines of each FFT core and
+  counts their reports, and the RAM wrapper testbench checks the tap and
+  merge logic. The wiring of the other units' taps to `ECC_INJECT` and to
+  their report ports is checked only by lint, elaboration, the tap checker
+  and the unit testbenches' check that nothing is reported without an
+  injection.
+- The report paths were not timed. Each merge stage adds at most eight
+  8-bit counts and picks the lowest of eight inputs between registers, and
+  the injection of a RAM shared by address compares the write address with
+  the head boundaries in the write cycle, in front of the array's data pins.
 - An uncorrectable error in shared state is passed on as read. Where a RAM
   keeps control fields with the data (the `last`, strobe and half bits of the
   cube writer's segment queue and of point output's beat buffer), a real
   double error can break the AXI write framing. The injected double error
   flips check bits only, so it does not show this. RAM arrays are not cleared
-  at reset, so a unit that reads a word it never wrote can see a false error
-  in silicon (simulation starts them at zero, a valid code word).
+  at reset. A tap reports only the reads whose data its unit uses, and the
+  tap checker asserts in simulation, where the arrays start with random
+  values, that each of them reads a written word. A read that no test makes
+  could still report a false error. A window or angle table that software
+  never loaded reports errors when a frame reads it.
 - Range OS-CFAR is limited to four training cells (2 per side), because every
   range training value is read from the line buffer for each row. Doppler
   OS-CFAR takes up to 32.
