@@ -57,7 +57,8 @@ def test_list(build):
         tests.append((f"top_{name}", case_command(build, name, "tb_reduced"), 900))
     for name in ("saturation", "reconfig_heads", "os_cfar"):
         tests.append((f"top_{name}", case_command(build, name), 900))
-    for name, limit in (("uc2_four_heads", 1800), ("peak_rate", 1200), ("doppler_mixed_sizes", 600),
+    for name, limit in (("uc2_four_heads", 1800), ("angle_shares", 600), ("peak_rate", 1200),
+                        ("doppler_mixed_sizes", 600),
                         ("isolation4_markers", 900), ("isolation4_stall", 900),
                         ("isolation4_slverr", 900), ("isolation4_decerr", 900),
                         ("isolation4_decerr_ring", 900), ("isolation4_firewall", 900),

@@ -168,6 +168,9 @@ class HeadSetup:
         if "weight" in self.spec:
             weight = self.spec["weight"]
             ops += regs.write_sup("WEIGHT", h, weight | (weight << 8) | (weight << 16))
+        if "weights" in self.spec:
+            w = self.spec["weights"]
+            ops += regs.write_sup("WEIGHT", h, w["range"] | (w["doppler"] << 8) | (w["angle"] << 16))
         for name, value in self.spec.get("buckets", {}).items():
             ops += regs.write_sup(name.upper(), h, value)
         ops += self.pending(regs)

@@ -61,7 +61,10 @@ def probe_engine_time(case, s):
             t.probe(f"h{hs.head}_{name.lower()}", name)
 
 
-def weight_of(hs):
+def weight_of(hs, engine):
+    """A head's weight for one engine: its own per-engine weight, or the weight of all three."""
+    if "weights" in hs.spec:
+        return max(1, hs.spec["weights"][engine])
     return max(1, hs.spec.get("weight", 1))
 
 
@@ -170,11 +173,11 @@ def counters(case):
     return values
 
 
-def share_errors(case, label, measured, floor):
-    """Shares of a measurement per head against the weights. Fails a measurement too small to
-    show contention."""
+def share_errors(case, label, engine, measured, floor):
+    """Shares of a measurement per head against the engine's weights. Fails a measurement too
+    small to show contention."""
     total = sum(measured.values())
-    weights = sum(weight_of(hs) for hs in case.heads)
+    weights = sum(weight_of(hs, engine) for hs in case.heads)
     if total < floor:
         case.log(f"  {label}: {total} backlogged cycles in all, less than {floor}, so the scene "
                  f"did not keep the engine contended")
@@ -183,7 +186,7 @@ def share_errors(case, label, measured, floor):
     shares = {}
     for hs in case.heads:
         share = measured[hs.head] / total
-        target = weight_of(hs) / weights
+        target = weight_of(hs, engine) / weights
         shares[hs.head] = share
         deviation = share / target - 1.0
         verdict = "ok" if abs(deviation) <= SHARE_TOLERANCE else "OUT OF LIMIT"
@@ -292,7 +295,7 @@ def pair_reports(label, dispatches, reports):
     return list(zip(dispatches, reports))
 
 
-def round_shares(case, label, pairs, backlog, floor):
+def round_shares(case, label, engine, pairs, backlog, floor):
     """Engine time per head over whole rounds in which every head was backlogged. The round
     visits the heads in order 0 to 3, so a dispatch of a lower head than the one before starts
     a round. A round counts when every head had work waiting from its first dispatch up to the
@@ -314,7 +317,10 @@ def round_shares(case, label, pairs, backlog, floor):
             measured[d[1]] += r[-1]
     case.log(f"  {label}: {counted} of {len(rounds)} rounds with every head backlogged throughout, "
              f"engine time {', '.join(f'head {h} {v}' for h, v in measured.items())}")
-    return share_errors(case, label, measured, floor)
+    if counted == 0:
+        case.log(f"  {label}: no whole round with every head backlogged, so no share is measured")
+        return 1, {}
+    return share_errors(case, label, engine, measured, floor)
 
 
 def gated_sum(case, pairs, backlog):
@@ -355,20 +361,19 @@ def check_holds(case, doppler, angle):
     return errors
 
 
-def check_shares(case, frames):
-    """Doppler and angle shares over the rounds in which every head was backlogged, measured
-    from the dispatches and hold reports, against the weights. The engine-time counters are
-    checked against the same hold reports."""
-    values = counters(case)
+def engine_trace(case):
+    """Both engines' dispatches paired with their hold reports, and each engine's backlog."""
     trace = read_sched_trace(case)
-    weights = sum(weight_of(hs) for hs in case.heads)
     doppler = pair_reports("Doppler", trace["dd"], trace["dh"])
     angle = pair_reports("angle", trace["ap"], trace["ah"])
-    doppler_wait = doppler_backlog(case, trace)
-    angle_wait = angle_backlog(case, trace)
-    errors = check_holds(case, doppler, angle)
+    return doppler, angle, doppler_backlog(case, trace), angle_backlog(case, trace)
 
-    # the counters against the hold reports that the trace shows
+
+def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_wait):
+    """Every hold report against its job's hold time, and the engine-time counters against the
+    hold reports that the trace shows."""
+    values = counters(case)
+    errors = check_holds(case, doppler, angle)
     tiles = {hs.head: frames * (hs.cfg.n // hs.cfg.tile_rows) for hs in case.heads}
     d_low, d_high = gated_sum(case, doppler, doppler_wait)
     a_low, a_high = gated_sum(case, angle, angle_wait)
@@ -398,12 +403,34 @@ def check_shares(case, frames):
         total = sum(values[(hs.head, name)] for hs in case.heads) or 1
         case.log(f"  {name} shares (counters): " + ", ".join(
             f"head {hs.head} {values[(hs.head, name)] / total:.4f}" for hs in case.heads))
+    return errors
 
-    e, _ = round_shares(case, "Doppler share", doppler, doppler_wait, 4 * weights * DOPPLER_BASE)
+
+def check_shares(case, frames):
+    """Doppler and angle shares over the rounds in which every head was backlogged, measured
+    from the dispatches and hold reports, against the weights. The engine-time counters are
+    checked against the same hold reports."""
+    doppler, angle, doppler_wait, angle_wait = engine_trace(case)
+    errors = check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_wait)
+    doppler_weights = sum(weight_of(hs, "doppler") for hs in case.heads)
+    angle_weights = sum(weight_of(hs, "angle") for hs in case.heads)
+    e, _ = round_shares(case, "Doppler share", "doppler", doppler, doppler_wait,
+                        4 * doppler_weights * DOPPLER_BASE)
     errors += e
-    e, _ = round_shares(case, "angle share", angle, angle_wait, 4 * weights * ANGLE_BASE)
+    e, _ = round_shares(case, "angle share", "angle", angle, angle_wait,
+                        4 * angle_weights * ANGLE_BASE)
     errors += e
     return errors
+
+
+def check_angle_shares(case, frames):
+    """Angle shares over the rounds in which every head had a queued item, against the angle
+    weights. The counters of both engines are checked against the hold reports as in use case 2."""
+    doppler, angle, doppler_wait, angle_wait = engine_trace(case)
+    errors = check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_wait)
+    weights = sum(weight_of(hs, "angle") for hs in case.heads)
+    e, _ = round_shares(case, "angle share", "angle", angle, angle_wait, 4 * weights * ANGLE_BASE)
+    return errors + e
 
 
 # use case 2
@@ -445,6 +472,35 @@ def flow_uc2(case):
     case.drops_expected = {}
     case.plan_checks.append(lambda: check_latency_limit(case, frames))
     case.plan_checks.append(lambda: check_shares(case, frames))
+    return s.ops
+
+
+# angle shares under backlog
+
+
+def flow_angle_shares(case):
+    """Four heads whose cells queue faster than the angle engine takes them, one frame each
+    with aligned starts."""
+    s = start_all(case)
+    frames = case.spec["frames"]
+    for hs in case.heads:
+        on(case, s, hs).ring(f"ring_h{hs.head}_all.txt", frames)
+    s.add(f"print {frames} frames per head with aligned frame starts")
+    for hs in case.heads:
+        on(case, s, hs).stream("a", frames, hs.cfg)
+    s.add(*[f"stream_wait {hs.head}" for hs in case.heads])
+    s.add(*[f"ring_wait {hs.head}" for hs in case.heads])
+    s.add("print engine-time counters")
+    probe_engine_time(case, s)
+    for hs in case.heads:
+        on(case, s, hs).expect("STATUS", 0, STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_DONE)
+
+    case.plan = [Batch(hs.head, "a", frames, hs.cfg, f"ring_h{hs.head}_all.txt", 0)
+                 for hs in case.heads]
+    case.frames_started = {hs.head: frames for hs in case.heads}
+    case.frames_done = dict(case.frames_started)
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_angle_shares(case, frames))
     return s.ops
 
 
@@ -793,6 +849,7 @@ def compare_with_baseline(base, fault):
 
 FOUR_FLOWS = {
     "uc2": flow_uc2,
+    "angle_shares": flow_angle_shares,
     "peak": flow_peak,
     "isolation4": flow_isolation4,
 }
