@@ -127,7 +127,10 @@ run that covers it, or says that none exists yet.
        because a window that ends inside a round counts the heads before the
        first head that ran out and not those after it. The test fails
        because the scene never has all four cell queues occupied at once, so
-       no angle share is measured
+       no angle share is measured. ``top_angle_shares`` (angle weights
+       4:2:1:1, cells of 128 to 256 cycles, one frame per head) measures
+       the angle shares over 39 whole rounds with every cell queue
+       occupied: 0.4979, 0.2426, 0.1298 and 0.1298 (within 3.8%)
    * - R11
      - With tiles interleaved all heads end Doppler together, and at 256
        cycles per cell the angle work brings use case 2 close to its 600,000

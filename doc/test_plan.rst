@@ -848,8 +848,8 @@ backlogged in every cycle from the round's first dispatch to the next
 round's first dispatch. A round in which a head runs out of work is left out
 whole, because the heads after it in the round order would otherwise be
 measured for a shorter time than the heads before it. The measurement fails
-when the counted rounds hold less engine time than four rounds at the
-weights.
+when no round counts, or when the counted rounds hold less engine time than
+four rounds at the weights.
 
 
 Each use case 3 test runs the scene twice. The baseline run is the same
@@ -921,6 +921,23 @@ interrupt lines high, and no open transaction or request of the head.
        ``F`` to the largest extraction count for a whole tile, ``max(P, A)``
        for a cell with data and one for a frame-end marker
      - Use case 2, R10, R11
+   * - ``top_angle_shares``
+     - Four heads at 64 x 32 x 16 with 12 TX (192 virtual channels, 16
+       bands), one frame each at 20 Msps with aligned frame starts. The
+       arrays are placed on grids of 16 rows at ``N_az = 64`` (head 0), 12
+       rows at 64 (head 1), 16 rows at 32 (head 2) and 8 rows at 64 (head 3),
+       so a cell holds the angle engine 256, 192, 128 and 128 cycles. Range
+       CFAR at a quarter of the training mean on noise with three weak
+       targets detects nearly every cell, and point limits of 128, 112, 96
+       and 96 keep each head's queue filled for about as long as its angle
+       weight (4, 2, 1 and 1) needs. Doppler weights are equal. Memory as in
+       use case 2
+     - Records exact. Angle shares within ±5 % of the angle weight's share
+       over the whole rounds in which every cell queue was occupied, measured
+       as for use case 2, and failing when no round counts. Engine-time
+       counters and hold reports of both engines checked as in
+       ``top_uc2_four_heads``
+     - Use case 2 (angle share), R10
    * - ``top_peak_rate``
      - Four heads at 16 RX and 40 Msps (256 x 32, 128 x 64, 64 x 128 and
        256 x 32 with 6 TX), three frames each with 50,000 cycles between

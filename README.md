@@ -154,6 +154,7 @@ model's, which was not run again because the model did not change.
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 141,545 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
+| Angle shares over the 39 whole rounds (of 62) with every cell queue occupied, angle weights 4:2:1:1, cells of 256, 192, 128 and 128 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4979, 0.2426, 0.1298, 0.1298 | `make test` (top_angle_shares) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -283,7 +284,11 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   cycle of the run has all four heads' cell queues occupied, since the
   scene's cells take 4 to 24 cycles and the queues empty as fast as the
   Doppler engine fills them. The scene has to change to hold the angle
-  engine contended.
+  engine contended. The angle share rule itself is measured by
+  `top_angle_shares`, which passes on a scene of its own (four heads at
+  64 x 32 x 16 with 12 TX, one frame each, cells of 128 to 256 cycles). That
+  scene is not the CI scene and runs one frame rather than ten, so it does
+  not meet the use case 2 acceptance in place of `top_uc2_four_heads`.
 - The SECDED tests of RAM groups without a tap (`top_ecc_single_more`,
   `top_ecc_double_ingest`, `top_ecc_double_shared_more`, groups 0, 4, 9 and
   12) fail because those groups report nothing: the ECC registers and
