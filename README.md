@@ -365,6 +365,16 @@ Known weaknesses of the design:
   0.1230 and 0.1230 in use case 2, where the shares over whole rounds are
   within 1.1%). Software that reads them sees shares off by up to a round
   per backlog window.
+- A head's first cells of a frame sit in its cell queue for about 2,800
+  cycles before their tile is fenced. The angle backlog counts those cycles,
+  because the specification defines it by the queues, but the head's turns
+  run idle since no cell is admitted. Rounds in that window therefore count
+  against the head. In `top_angle_shares` head 1's first two counted rounds
+  have no dispatch (cells queued from cycle 122,344, fence at 125,179), which
+  is most of its 3.0% shortfall. The same scene with two frames per head
+  (run once, not in the suite) gave head 1 0.2385 (-4.6%) over 81 rounds,
+  with the transient at each frame start. Ten frames of use case 2 on such a
+  scene would carry it ten times per head.
 - The cube writer's write share is defined over the cycles in which its
   request waits at the write arbiter. In use case 2 it waited 40,968
   cycles, one per burst, and was granted at once every time, so the
