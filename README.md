@@ -166,6 +166,7 @@ model's, which was not run again because the model did not change.
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 143,085 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
+| Angle shares over the 39 whole rounds (of 62) with every cell queue occupied, angle weights 4:2:1:1, cells of 256, 192, 128 and 128 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4979, 0.2426, 0.1298, 0.1298 | `make test` (top_angle_shares) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -315,7 +316,11 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   cycle of the run has all four heads' cell queues occupied, since the
   scene's cells take 4 to 24 cycles and the queues empty as fast as the
   Doppler engine fills them. The scene has to change to hold the angle
-  engine contended.
+  engine contended. The angle share rule itself is measured by
+  `top_angle_shares`, which passes on a scene of its own (four heads at
+  64 x 32 x 16 with 12 TX, one frame each, cells of 128 to 256 cycles). That
+  scene is not the CI scene and runs one frame rather than ten, so it does
+  not meet the use case 2 acceptance in place of `top_uc2_four_heads`.
 - The SECDED tests of RAM groups without a tap (`top_ecc_single_more`,
   `top_ecc_double_ingest`, `top_ecc_double_shared_more`, groups 0, 4, 9 and
   12) fail because those groups report nothing: the ECC registers and
@@ -403,6 +408,16 @@ Known weaknesses of the design:
   0.1230 and 0.1230 in use case 2, where the shares over whole rounds are
   within 1.1%). Software that reads them sees shares off by up to a round
   per backlog window.
+- A head's first cells of a frame sit in its cell queue for about 2,800
+  cycles before their tile is fenced. The angle backlog counts those cycles,
+  because the specification defines it by the queues, but the head's turns
+  run idle since no cell is admitted. Rounds in that window therefore count
+  against the head. In `top_angle_shares` head 1's first two counted rounds
+  have no dispatch (cells queued from cycle 122,344, fence at 125,179), which
+  is most of its 3.0% shortfall. The same scene with two frames per head
+  (run once, not in the suite) gave head 1 0.2385 (-4.6%) over 81 rounds,
+  with the transient at each frame start. Ten frames of use case 2 on such a
+  scene would carry it ten times per head.
 - The cube writer's write share is defined over the cycles in which its
   request waits at the write arbiter. In use case 2 it waited 40,968
   cycles, one per burst, and was granted at once every time, so the
