@@ -10,6 +10,7 @@ dv/checkers/sfr_cube_writer_checker.sv
 dv/checkers/sfr_detect_checker.sv
 dv/checkers/sfr_detect_cfar_checker.sv
 dv/checkers/sfr_detect_line_checker.sv
+dv/checkers/sfr_detect_push_checker.sv
 dv/checkers/sfr_detect_seq_checker.sv
 dv/checkers/sfr_doppler_beatq_checker.sv
 dv/checkers/sfr_doppler_checker.sv

@@ -210,6 +210,17 @@ module sfr_detect
     end
   end
 
+  // Reserve the picked row's queue space one cycle after the pick
+  logic pick_push_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_push_valid_q <= 1'b0;
+    end else begin
+      pick_push_valid_q <= pick_load;
+    end
+  end
+
   // Row reads and the CFAR datapath
   logic              seq_cfar_row_valid;
   logic              seq_cfar_row_ready;
@@ -289,9 +300,9 @@ module sfr_detect
     .cfar_push_ctx            (cfar_push_ctx),
     .cfar_push_detect         (cfar_push_detect),
     .cfar_push_noise          (cfar_push_noise),
-    .pick_push_valid          (pick_load),
-    .pick_push_head           (HEAD_W'(pick_head)),
-    .pick_push_dprime_log2    (line_pick_row[pick_head].dprime_log2),
+    .pick_push_valid          (pick_push_valid_q),
+    .pick_push_head           (pick_row_q.head),
+    .pick_push_dprime_log2    (pick_row_q.dprime_log2),
     .queue_push_fill          (queue_push_fill),
     .push_queue_valid         (push_queue_valid),
     .push_queue_cell          (push_queue_cell),

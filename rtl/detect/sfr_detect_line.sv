@@ -180,8 +180,9 @@ module sfr_detect_line
 
   assign front_stale = (desc_count_q != 2'd0)
                      && (front.epoch != sched_slot_epoch[front.slot]);
+  // A taken row is never stale, so the take is left out of the drop
   assign stale_drop  = front_stale && (rows_inflight_q == '0) && !push_line_marker_pending
-                     && !pick_line_take && !sched_head_purge;
+                     && !sched_head_purge;
   assign front_pop   = stale_drop || (push_line_marker_done && !sched_head_purge);
 
   // Frame descriptors and line pointers

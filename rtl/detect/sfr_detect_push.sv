@@ -164,8 +164,10 @@ module sfr_detect_push
         resv_q[h]               <= resv;
         reported_q[h]           <= reported;
         excess_q[h]             <= excess;
-        // Count pushes still on their way into the queue
-        used = 32'(queue_push_fill[h]) + 32'(resv) + 32'(push_queue_valid[h]) + 32'(det_push);
+
+        // Free count from registered terms only, so it lags the queue by one cycle.
+        // The line buffer waits at least three cycles after each row it hands over.
+        used = 32'(queue_push_fill[h]) + 32'(resv_q[h]) + 32'(push_queue_valid[h]);
         push_line_queue_free[h] <= (used >= CELL_QUEUE_DEPTH) ? '0
                                  : QUEUE_CNT_W'(CELL_QUEUE_DEPTH - used);
       end
