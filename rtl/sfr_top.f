@@ -25,6 +25,7 @@ rtl/ingest/sfr_ingest_pipe.sv
 rtl/ingest/sfr_ingest.sv
 rtl/fft/sfr_fft_pkg.sv
 rtl/fft/sfr_fft_delay.sv
+rtl/fft/sfr_fft_twiddle_table.sv
 rtl/fft/sfr_fft_twiddle_rom.sv
 rtl/fft/sfr_fft_twiddle.sv
 rtl/fft/sfr_fft_sdf.sv

@@ -24,6 +24,12 @@ package sfr_fft_pkg;
     logic signed [TWIDDLE_W-1:0] re;
   } sfr_twiddle_t;
 
+  // First-octant twiddle magnitudes, folded onto the circle by sfr_fft_twiddle_rom
+  typedef struct packed {
+    logic [TWIDDLE_W-2:0] sine;
+    logic [TWIDDLE_W-2:0] cosine;
+  } sfr_twiddle_mag_t;
+
   // Finish a rounded butterfly sum: drop the rounding bit and saturate
   function automatic sfr_fft_sat_t sfr_fft_round(input logic signed [SUM_W-1:0] sum,
                                                  input logic                    shift);

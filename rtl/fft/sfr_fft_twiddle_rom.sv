@@ -1,6 +1,7 @@
 // FFT twiddle ROM, folded onto octant tables
 
 module sfr_fft_twiddle_rom
+  import sfr_pkg::*;
   import sfr_fft_pkg::*;
 #(
   parameter int SPAN_LOG2 = 2,
@@ -26,7 +27,7 @@ module sfr_fft_twiddle_rom
   logic [CLASSES-1:0][INDEX_W-1:0] class_index;
   sfr_twiddle_mag_t [CLASSES-1:0] class_value;
   sfr_twiddle_mag_t              entry;
-  logic                          cross;
+  logic                          exchange;
   logic [TWIDDLE_W-2:0]          re_mag;
   logic [TWIDDLE_W-2:0]          im_mag;
   logic                          re_neg;
@@ -60,9 +61,9 @@ module sfr_fft_twiddle_rom
   assign offset   = swap ? SPAN_LOG2'(-residue) : residue;
 
   // Look up the octant in its class table
-  assign class_index[0] = INDEX_W'(offset >> 1);
-  assign class_index[1] = INDEX_W'(offset >> 2);
-  assign class_index[2] = INDEX_W'(offset >> 2);
+  assign class_index[0] = INDEX_W'(ANGLE_W'(offset) >> 1);
+  assign class_index[1] = INDEX_W'(ANGLE_W'(offset) >> 2);
+  assign class_index[2] = INDEX_W'(ANGLE_W'(offset) >> 2);
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_class
     sfr_fft_twiddle_table #(
@@ -85,11 +86,11 @@ module sfr_fft_twiddle_rom
   end
 
   // Swap and negate by octant and quadrant
-  assign cross  = quadrant[0] ^ swap;
-  assign re_mag = cross ? entry.sine : entry.cosine;
-  assign im_mag = cross ? entry.cosine : entry.sine;
-  assign re_neg = quadrant[0] ^ quadrant[1];
-  assign im_neg = !quadrant[1];
+  assign exchange = quadrant[0] ^ swap;
+  assign re_mag   = exchange ? entry.sine : entry.cosine;
+  assign im_mag   = exchange ? entry.cosine : entry.sine;
+  assign re_neg   = quadrant[0] ^ quadrant[1];
+  assign im_neg   = !quadrant[1];
 
   always_ff @(posedge clk) begin
     twiddle_q.re <= re_neg ? -TWIDDLE_W'(re_mag) : TWIDDLE_W'(re_mag);
