@@ -77,10 +77,8 @@ module sfr_angle_gather
   // Address arithmetic
   logic [3:0]                 tile_log2;
   logic [3:0]                 dprime_log2;
-  logic [RANGE_BIN_W-1:0]     tile_index_q;
-  logic [4:0]                 tile_shift_q;
   logic [BYTE_ADDR_W-1:0]     cell_index_q;
-  logic [BYTE_ADDR_W-1:0]     tile_samples;
+  logic [BYTE_ADDR_W-1:0]     tile_samples_q;
   logic [VC_W-1:0]            num_vc_s1;
   logic [VC_W-1:0]            num_vc_s2;
   logic [BYTE_ADDR_W-1:0]     tile_offset_s1;
@@ -145,8 +143,6 @@ module sfr_angle_gather
     tile_log2            = sfr_tile_log2(shape_cfg, $clog2(TILE_SIZE));
     dprime_log2          = sfr_dprime_log2(shape_cfg);
   end
-
-  assign tile_samples = BYTE_ADDR_W'(tile_index_q) << tile_shift_q;
 
   // Pick the lowest free gather slot
   always_comb begin
@@ -275,8 +271,8 @@ module sfr_angle_gather
   // Tile and cell indices, unfolded Doppler bin
   always_ff @(posedge clk) begin
     if (state_q == ISSUE_SHAPE) begin
-      tile_index_q   <= cell_q.range_bin >> tile_log2;
-      tile_shift_q   <= 5'(tile_log2) + 5'(chirp_log2_q);
+      tile_samples_q <= (BYTE_ADDR_W'(cell_q.range_bin) >> tile_log2)
+                        << (5'(tile_log2) + 5'(chirp_log2_q));
       cell_index_q   <= ((BYTE_ADDR_W'(cell_q.range_bin) & ((BYTE_ADDR_W'(1) << tile_log2) - 1'b1))
                          << dprime_log2) + BYTE_ADDR_W'(cell_q.dprime);
       item_q.doppler <= DOPPLER_W'(cell_q.dprime) + (DOPPLER_W'(cell_q.shift) << dprime_log2);
@@ -288,7 +284,7 @@ module sfr_angle_gather
   always_ff @(posedge clk) begin
     if (state_q == ISSUE_MUL1) begin
       num_vc_s2      <= num_vc_s1;
-      tile_offset_s1 <= tile_samples * BYTE_ADDR_W'(num_rx_q);
+      tile_offset_s1 <= tile_samples_q * BYTE_ADDR_W'(num_rx_q);
     end
     if (state_q == ISSUE_MUL2) begin
       tile_offset_s2 <= tile_offset_s1;
