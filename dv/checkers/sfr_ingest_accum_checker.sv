@@ -32,7 +32,7 @@ module sfr_ingest_accum_checker
 
   // The threshold is ready when the held beats are compared
   a_threshold_ready : assert property (@(posedge clk) disable iff (!rst_n)
-    take_beat && (take_index == 8'd4) |-> (since_level_q >= 3'd2));
+    take_beat && (take_index == 8'd5) |-> (since_level_q >= 3'd3));
 
   // A pushed span is ordered and its carry never exceeds the guard
   a_span_ordered : assert property (@(posedge clk) disable iff (!rst_n)

@@ -42,7 +42,8 @@ module sfr_ingest_accum
 
   localparam int ACC_W       = SAMPLE_W + RANGE_LOG2_MAX + 1;
   localparam int MAG_ACC_W   = MAGNITUDE_W + RANGE_LOG2_MAX + 2;
-  localparam int EARLY_BEATS = 4;
+  localparam int EARLY_BEATS = 5;
+  localparam int EARLY_IDX_W = $clog2(EARLY_BEATS);
   localparam int EARLY_W     = (EARLY_BEATS + 1) * LANES;
   localparam int PRODUCT_W   = MAGNITUDE_W + 16;
   localparam int EDGE_W      = SAMPLE_IDX_W + 2;
@@ -133,34 +134,39 @@ module sfr_ingest_accum
 
   // Threshold of the channel-chirp being received. The level is read at beat 1, so that the
   // previous chirp's update has landed even with one receive channel, and the threshold is
-  // ready three cycles later, by beat 4 at the earliest.
+  // ready four cycles later, by beat 5 at the earliest, after two product registers.
   logic [MAGNITUDE_W-1:0]       level_sel_q;
   logic                         level_sel_valid_q;
   logic                         product_valid_q;
+  logic                         product_s2_valid_q;
   logic [PRODUCT_W-1:0]         product_q;
+  logic [PRODUCT_W-1:0]         product_s2_q;
   logic [MAGNITUDE_W-1:0]       threshold_q;
 
   always_ff @(posedge clk) begin
     if (take_beat && (take_index == 8'd1)) begin
       level_sel_q <= level_q[take_rx];
     end
-    product_q <= level_sel_q * frame_intf_q.threshold;
-    if (!product_valid_q || !frame_intf_q.enable || (product_q[PRODUCT_W-1:24] != '0)) begin
+    product_q    <= level_sel_q * frame_intf_q.threshold;
+    product_s2_q <= product_q;
+    if (!product_s2_valid_q || !frame_intf_q.enable || (product_s2_q[PRODUCT_W-1:24] != '0)) begin
       threshold_q <= LEVEL_MAX;
     end else begin
-      threshold_q <= MAGNITUDE_W'(product_q[23:8]);
+      threshold_q <= MAGNITUDE_W'(product_s2_q[23:8]);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_sel_valid_q <= 1'b0;
-      product_valid_q   <= 1'b0;
+      level_sel_valid_q  <= 1'b0;
+      product_valid_q    <= 1'b0;
+      product_s2_valid_q <= 1'b0;
     end else begin
       if (take_beat && (take_index == 8'd1)) begin
         level_sel_valid_q <= level_valid_q[take_rx];
       end
-      product_valid_q <= level_sel_valid_q;
+      product_valid_q    <= level_sel_valid_q;
+      product_s2_valid_q <= product_valid_q;
     end
   end
 
@@ -169,7 +175,7 @@ module sfr_ingest_accum
 
   always_ff @(posedge clk) begin
     if (take_beat && (take_index < 8'(EARLY_BEATS))) begin
-      early_q[take_index[1:0]] <= beat_lane_magnitude_s2;
+      early_q[take_index[EARLY_IDX_W-1:0]] <= beat_lane_magnitude_s2;
     end
   end
 
@@ -371,6 +377,6 @@ module sfr_ingest_accum
   end
 
   logic unused_ok;
-  assign unused_ok = ^{product_q[7:0], beat_lowest[4:2], beat_highest[4:2]};
+  assign unused_ok = ^{product_s2_q[7:0], beat_lowest[4:2], beat_highest[4:2]};
 
 endmodule
