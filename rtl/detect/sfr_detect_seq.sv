@@ -365,9 +365,29 @@ module sfr_detect_seq
   end
 
   logic [SUM_ADDR_W-1:0] sum_wr_addr;
+  logic                  sum_wr_en_q;
+  logic [SUM_ADDR_W-1:0] sum_wr_addr_q;
+  sfr_sum_word_t         sum_wr_data_q;
 
   assign sum_wr_addr = {ret_tag.head, ret_tag.word};
   assign sum_wr_en = ret_range && ret_tag.job_last && ret_tag.write_back && !ret_tag.os;
+
+  // Register the updated sum before the write, so no path runs from the line RAM through the
+  // adder into the sum RAM. The job's word stays busy one cycle longer to cover the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_wr_en_q <= 1'b0;
+    end else begin
+      sum_wr_en_q <= sum_wr_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_wr_en) begin
+      sum_wr_addr_q <= sum_wr_addr;
+      sum_wr_data_q <= acc_next;
+    end
+  end
 
   sfr_ram_1r1w #(
     .WIDTH        (LINE_LANES * SUM_W),
@@ -376,9 +396,9 @@ module sfr_detect_seq
   ) u_sum_ram (
     .clk             (clk),
     .rst_n           (rst_n),
-    .wr_en           (sum_wr_en),
-    .wr_addr         (sum_wr_addr[SUM_RAM_W-1:0]),
-    .wr_data         (acc_next),
+    .wr_en           (sum_wr_en_q),
+    .wr_addr         (sum_wr_addr_q[SUM_RAM_W-1:0]),
+    .wr_data         (sum_wr_data_q),
     .rd_en           (job_start && !cur_q.plan.os),
     .rd_addr         (job_addr[SUM_RAM_W-1:0]),
     .rd_data         (sum_rd_data),
@@ -392,6 +412,7 @@ module sfr_detect_seq
   // Job scoreboard and FIFO reservations
   logic range_push;
   logic job_retire;
+  logic job_retire_valid_q;
 
   assign range_push = ret_range && ret_tag.result;
   assign job_retire = ret_range && ret_tag.job_last;
@@ -402,6 +423,7 @@ module sfr_detect_seq
       job_addr_q      <= '0;
       job_alloc_q     <= '0;
       job_retire_q    <= '0;
+      job_retire_valid_q <= 1'b0;
       range_resv_q    <= '0;
       feed_inflight_q <= '0;
     end else begin
@@ -410,7 +432,8 @@ module sfr_detect_seq
         job_addr_q[job_alloc_q] <= job_addr;
         job_alloc_q             <= job_alloc_q + 1'b1;
       end
-      if (job_retire) begin
+      job_retire_valid_q <= job_retire;
+      if (job_retire_valid_q) begin
         job_busy_q[job_retire_q] <= 1'b0;
         job_retire_q             <= job_retire_q + 1'b1;
       end
@@ -488,6 +511,6 @@ module sfr_detect_seq
 
   // Row fields used only by the CFAR datapath, and the pointer wrap bit
   logic unused_ok;
-  assign unused_ok = ^{cur_q, read_ptr, job_addr, sum_wr_addr};
+  assign unused_ok = ^{cur_q, read_ptr, job_addr, sum_wr_addr_q};
 
 endmodule
