@@ -12,7 +12,7 @@ BUILD_REDUCED := -GNUM_HEADS=2 -GRANGE_FFT_SIZE=256
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -f $(FILELIST)
 
-.PHONY: all ci lint test elab mutants model formal synth synth-reduced clean
+.PHONY: all ci lint test elab pipeline mutants model formal synth synth-reduced clean
 
 all: ci
 
@@ -36,6 +36,12 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	@TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab: passed"
+
+# Pipeline rules on the elaborated design: multiplies, RAM-to-RAM paths, flop arrays
+pipeline:
+	@mkdir -p $(BUILD)/pipeline
+	@TMPDIR=/tmp SFR_CHECK_REPORT=$(abspath $(BUILD))/pipeline/report.txt \
+	  yosys -q -l $(BUILD)/pipeline/yosys.log -y syn/check_pipeline.py
 
 # Every mutant of dv/mutants/mutants.tsv against its test
 mutants:
