@@ -94,56 +94,90 @@ module sfr_sched_dwrr
     logic                                       turn_solo;
     logic                                       turn_over;
     logic                                       overdraw;
-    logic [TURN_W-1:0]                          start_head;
-    logic signed [DEBT_W:0]                     start_debt;
-    logic signed [DEBT_W:0]                     start_quantum;
-    logic signed [DEBT_W:0]                     start_credit;
 
     assign turn_solo = (head_enable == (NUM_HEADS'(1) << turn_q));
 
+    // Start rule of a turn: skip it while the head owes a whole quantum, otherwise
+    // run for the quantum less the credit the head has earned
+    typedef struct packed {
+      logic                     skip;
+      logic signed [ROOM_W-1:0] timer;
+      debt_wide_t               rest;
+    } start_t;
+
+    function automatic start_t start_rule(input debt_wide_t debt, input debt_wide_t quantum,
+                                          input logic enable);
+      start_t     result;
+      debt_wide_t credit;
+      credit       = (debt < -quantum) ? -quantum : debt;
+      result.skip  = enable && (debt >= quantum);
+      result.timer = result.skip ? '0 : ROOM_W'(quantum - credit);
+      result.rest  = result.skip ? debt - quantum : '0;
+      return result;
+    endfunction
+
+    // Timer after a dispatch and after an idle cycle, formed side by side
+    logic signed [ROOM_W-1:0] timer_grant;
+    logic signed [ROOM_W-1:0] timer_idle;
+    logic                     running;
+    logic                     active;
+    logic                     may_grant;
+    logic                     over_after;
+    debt_wide_t               debt_overdraw;
+
+    assign timer_grant = timer_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
+    assign timer_idle  = timer_q - 1'b1;
+    assign running     = turn_enable && !skip_q;
+    assign active      = running && decide && engine_ready;
+
+    always_comb begin
+      may_grant = 1'b0;
+      if (turn_ready && (timer_q > 0)) begin
+        may_grant = 1'b1;
+      end
+    end
+
+    // The overdrawn debt is summed from the timer's operands, not from the timer
+    assign debt_overdraw = debt_wide_t'(debt_q[turn_q]) - (DEBT_W + 1)'(timer_q)
+                         + (DEBT_W + 1)'(turn_cost) + (DEBT_W + 1)'(DISPATCH_CYCLES);
+
     // Running turn: dispatch with any time left, otherwise run down by one
     always_comb begin
-      grant       = 1'b0;
-      turn_over   = 1'b0;
-      overdraw    = 1'b0;
-      timer_after = timer_q;
-      if (!turn_enable || skip_q) begin
-        turn_over = 1'b1;
-      end else if (decide && engine_ready) begin
-        if (turn_ready && (timer_q > 0)) begin
-          grant       = 1'b1;
-          timer_after = timer_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
-          overdraw    = (timer_after < 0);
-        end else begin
-          timer_after = timer_q - 1'b1;
-        end
-        turn_over = (timer_after <= 0);
-      end
+      grant       = active && may_grant;
+      overdraw    = grant && (timer_grant < 0);
+      over_after  = may_grant ? (timer_grant <= 0) : (timer_idle <= 0);
+      turn_over   = !running || (active && over_after);
+      timer_after = !active ? timer_q : (may_grant ? timer_grant : timer_idle);
+    end
+
+    // Start rules of the next head and of the same head, before the turn is known to end
+    start_t start_next;
+    start_t start_same;
+    start_t start_same_overdraw;
+    start_t start_taken;
+
+    always_comb begin
+      start_next = start_rule(debt_wide_t'(debt_q[turn_next]),
+                              debt_wide_t'(quantum_s3[turn_next]), head_enable[turn_next]);
+      start_same = start_rule(debt_wide_t'(debt_q[turn_q]),
+                              debt_wide_t'(quantum_s3[turn_q]), head_enable[turn_q]);
+      start_same_overdraw = start_rule(debt_overdraw, debt_wide_t'(quantum_s3[turn_q]),
+                                       head_enable[turn_q]);
     end
 
     // Debt after the ending turn's overdraw, then the start rule of the next turn
     always_comb begin
-      advance   = turn_over && !(turn_enable && turn_solo);
-      start_head = advance ? turn_next : turn_q;
+      advance     = turn_over && !(turn_enable && turn_solo);
+      start_taken = advance ? start_next : (overdraw ? start_same_overdraw : start_same);
+      timer_next  = turn_over ? start_taken.timer : timer_after;
+      skip_next   = turn_over && start_taken.skip;
       for (int h = 0; h < NUM_HEADS; h++) begin
         debt_sum[h] = debt_wide_t'(debt_q[h]);
         if (overdraw && (TURN_W'(h) == turn_q)) begin
-          debt_sum[h] = debt_sum[h] - (DEBT_W + 1)'(timer_after);
+          debt_sum[h] = debt_overdraw;
         end
-      end
-      start_debt    = debt_sum[start_head];
-      start_quantum = debt_wide_t'(quantum_s3[start_head]);
-      start_credit  = (start_debt < -start_quantum) ? -start_quantum : start_debt;
-      timer_next    = timer_after;
-      skip_next     = 1'b0;
-      if (turn_over) begin
-        if (head_enable[start_head] && (start_debt >= start_quantum)) begin
-          skip_next  = 1'b1;
-          timer_next = '0;
-          debt_sum[start_head] = start_debt - start_quantum;
-        end else begin
-          timer_next = ROOM_W'(start_quantum - start_credit);
-          debt_sum[start_head] = '0;
+        if (turn_over && (TURN_W'(h) == (advance ? turn_next : turn_q))) begin
+          debt_sum[h] = start_taken.rest;
         end
       end
 
