@@ -81,6 +81,7 @@ module sfr_sched_dwrr
 
     typedef logic signed [DEBT_W-1:0] debt_t;
     typedef logic signed [DEBT_W:0]   debt_wide_t;
+    typedef logic signed [DEBT_W+1:0] total_t;
 
     // Turn timer, debt per head and the skip of a turn whose head owes a whole quantum
     logic signed [ROOM_W-1:0]                   timer_q;
@@ -88,7 +89,6 @@ module sfr_sched_dwrr
     logic signed [ROOM_W-1:0]                   timer_after;
     debt_t      [NUM_HEADS-1:0]                 debt_q;
     debt_t      [NUM_HEADS-1:0]                 debt_next;
-    debt_wide_t [NUM_HEADS-1:0]                 debt_sum;
     logic                                       skip_q;
     logic                                       skip_next;
     logic                                       turn_solo;
@@ -123,7 +123,6 @@ module sfr_sched_dwrr
     logic                     active;
     logic                     may_grant;
     logic                     over_after;
-    debt_wide_t               debt_overdraw;
 
     assign timer_grant = timer_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
     assign timer_idle  = timer_q - 1'b1;
@@ -137,10 +136,6 @@ module sfr_sched_dwrr
       end
     end
 
-    // The overdrawn debt is summed from the timer's operands, not from the timer
-    assign debt_overdraw = debt_wide_t'(debt_q[turn_q]) - (DEBT_W + 1)'(timer_q)
-                         + (DEBT_W + 1)'(turn_cost) + (DEBT_W + 1)'(DISPATCH_CYCLES);
-
     // Running turn: dispatch with any time left, otherwise run down by one
     always_comb begin
       grant       = active && may_grant;
@@ -150,52 +145,107 @@ module sfr_sched_dwrr
       timer_after = !active ? timer_q : (may_grant ? timer_grant : timer_idle);
     end
 
+    // Report of each head, added to whichever debt that head ends with
+    total_t [NUM_HEADS-1:0] settle_add;
+
+    always_comb begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        settle_add[h] = (settle_valid && (settle_head == HEAD_W'(h))) ? total_t'(settle_delta) : '0;
+      end
+    end
+
     // Start rules of the next head and of the same head, before the turn is known to end
     start_t start_next;
     start_t start_same;
-    start_t start_same_overdraw;
-    start_t start_taken;
 
     always_comb begin
       start_next = start_rule(debt_wide_t'(debt_q[turn_next]),
                               debt_wide_t'(quantum_s3[turn_next]), head_enable[turn_next]);
       start_same = start_rule(debt_wide_t'(debt_q[turn_q]),
                               debt_wide_t'(quantum_s3[turn_q]), head_enable[turn_q]);
-      start_same_overdraw = start_rule(debt_overdraw, debt_wide_t'(quantum_s3[turn_q]),
-                                       head_enable[turn_q]);
     end
 
-    // Debt after the ending turn's overdraw, then the start rule of the next turn
+    // Same head after an overdraw. Every sum is formed from the timer's operands rather than
+    // from the updated timer, so the dispatch cost passes one adder tree. The debt, timer and
+    // quantum ranges keep these full-width sums from wrapping.
+    total_t overdraw_debt;
+    total_t overdraw_excess;
+    total_t overdraw_floor;
+    logic signed [ROOM_W-1:0] overdraw_room;
+    total_t overdraw_quantum;
+    total_t overdraw_settle;
+    logic   overdraw_skip;
+
+    assign overdraw_quantum = total_t'(quantum_s3[turn_q]);
+    assign overdraw_settle  = settle_add[turn_q];
+    assign overdraw_debt    = total_t'(debt_q[turn_q]) - total_t'(timer_q) + total_t'(turn_cost)
+                            + total_t'(DISPATCH_CYCLES);
+    assign overdraw_excess  = total_t'(debt_q[turn_q]) - total_t'(timer_q) + total_t'(turn_cost)
+                            + total_t'(DISPATCH_CYCLES) - overdraw_quantum;
+    assign overdraw_floor   = total_t'(debt_q[turn_q]) - total_t'(timer_q) + total_t'(turn_cost)
+                            + total_t'(DISPATCH_CYCLES) + overdraw_quantum;
+    assign overdraw_room    = ROOM_W'(overdraw_quantum - total_t'(debt_q[turn_q]) + total_t'(timer_q)
+                                      - total_t'(turn_cost) - total_t'(DISPATCH_CYCLES));
+    assign overdraw_skip    = head_enable[turn_q] && (overdraw_excess >= 0);
+
+    // Debt of each head before the saturation: after the ending turn's overdraw, then the
+    // start rule of the next turn, with the report added
+    total_t [NUM_HEADS-1:0] total;
+
     always_comb begin
-      advance     = turn_over && !(turn_enable && turn_solo);
-      start_taken = advance ? start_next : (overdraw ? start_same_overdraw : start_same);
-      timer_next  = turn_over ? start_taken.timer : timer_after;
-      skip_next   = turn_over && start_taken.skip;
-      for (int h = 0; h < NUM_HEADS; h++) begin
-        debt_sum[h] = debt_wide_t'(debt_q[h]);
-        if (overdraw && (TURN_W'(h) == turn_q)) begin
-          debt_sum[h] = debt_overdraw;
-        end
-        if (turn_over && (TURN_W'(h) == (advance ? turn_next : turn_q))) begin
-          debt_sum[h] = start_taken.rest;
+      logic same_start;
+      advance    = turn_over && !(turn_enable && turn_solo);
+      same_start = turn_over && !advance;
+      timer_next = timer_after;
+      skip_next  = 1'b0;
+      if (turn_over) begin
+        if (advance) begin
+          timer_next = start_next.timer;
+          skip_next  = start_next.skip;
+        end else if (!overdraw) begin
+          timer_next = start_same.timer;
+          skip_next  = start_same.skip;
+        end else begin
+          skip_next  = overdraw_skip;
+          if (overdraw_skip) begin
+            timer_next = '0;
+          end else if (overdraw_floor < 0) begin
+            timer_next = ROOM_W'(overdraw_quantum + overdraw_quantum);
+          end else begin
+            timer_next = overdraw_room;
+          end
         end
       end
 
-      // Reports are added after the start rule, and a head without a turn owes nothing
       for (int h = 0; h < NUM_HEADS; h++) begin
-        logic signed [DEBT_W+1:0] total;
-        total = (DEBT_W + 2)'(debt_sum[h]);
-        if (settle_valid && (settle_head == HEAD_W'(h))) begin
-          total = total + (DEBT_W + 2)'(settle_delta);
+        total[h] = total_t'(debt_q[h]) + settle_add[h];
+        if (overdraw && (TURN_W'(h) == turn_q)) begin
+          total[h] = overdraw_debt + overdraw_settle;
         end
+        if (advance && (TURN_W'(h) == turn_next)) begin
+          total[h] = total_t'(start_next.rest) + settle_add[h];
+        end
+        if (same_start && (TURN_W'(h) == turn_q)) begin
+          if (!overdraw) begin
+            total[h] = total_t'(start_same.rest) + settle_add[h];
+          end else if (overdraw_skip) begin
+            total[h] = overdraw_excess + overdraw_settle;
+          end else begin
+            total[h] = overdraw_settle;
+          end
+        end
+      end
+
+      // A head without a turn owes nothing
+      for (int h = 0; h < NUM_HEADS; h++) begin
         if (!head_enable[h]) begin
           debt_next[h] = '0;
-        end else if (total > (DEBT_W + 2)'(DEBT_MAX)) begin
+        end else if (total[h] > total_t'(DEBT_MAX)) begin
           debt_next[h] = DEBT_W'(DEBT_MAX);
-        end else if (total < -(DEBT_W + 2)'(DEBT_MAX)) begin
+        end else if (total[h] < -total_t'(DEBT_MAX)) begin
           debt_next[h] = -DEBT_W'(DEBT_MAX);
         end else begin
-          debt_next[h] = DEBT_W'(total);
+          debt_next[h] = DEBT_W'(total[h]);
         end
       end
     end
