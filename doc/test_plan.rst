@@ -677,7 +677,10 @@ range-bin then ``d'`` order, with tag, shift, power and noise, up to the point
 limit, then the frame-end marker with the excess count. The ``point_excess``
 events of each head must add up to the excess, ``doppler_detect_ready`` must
 stay high, no other event may be driven, and after the last frame no busy bit
-and no queue item may be left. The unit's bound checkers run throughout.
+and no queue item may be left. The unit's bound checkers run throughout. Among
+them, ``sfr_detect_push_checker`` asserts that every cell leaving the CFAR
+datapath finds its row's queue reservation, which is made one cycle after the
+row is picked.
 
 .. list-table::
    :header-rows: 1

@@ -46,6 +46,7 @@ and SciPy (`model/requirements.txt`), and rumur for the protocol model.
 | `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build |
 | `make test` | Unit and top-level testbenches, ending with `N passed, N failed` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
+| `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
 | `make formal` | SymbiYosys proofs of the fabric's firewall (not in CI) |
@@ -150,41 +151,64 @@ model's, which was not run again because the model did not change.
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
-macros with the fakeram7 timing of the platform) of the full build, measured
-by `make synth`. The units were synthesized from the RTL of commit `8233eff`
-and buffered and timed by the scripts of commit `564db36`. Each unit is
-synthesized at the parameters the top passes it. The top is timed by linking
-its own netlist with all ten buffered unit netlists, so paths across unit
-boundaries are timed in full. A unit timed alone has 705 ps port budgets on
-its inputs and outputs. Cells are counted after synthesis, before buffering.
+macros with the fakeram7 timing of the platform) of the full build. Each unit
+is synthesized at the parameters the top passes it. The top is timed by
+linking its own netlist with all ten buffered unit netlists, so paths across
+unit boundaries are timed in full. A unit timed alone has 705 ps port budgets
+on its inputs and outputs. Cells are counted after synthesis, before
+buffering. Figures of different commits are kept in separate tables.
+
+The last complete run is `make synth` at commit `c162df1`, the merged RTL
+before the timing fixes of this release:
 
 | Unit | Cells | Worst setup slack | Worst path | Make target |
 | --- | --- | --- | --- | --- |
-| `sfr_range` | 322,289 | +410 ps | twiddle ROM to a first-stage twiddle product | `make synth` |
-| `sfr_doppler` | 283,009 | +321 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
-| `sfr_angle` | 252,816 | +490 ps | twiddle ROM to an azimuth twiddle product | `make synth` |
-| `sfr_detect` | 93,054 | −374 ps | `sched_slot_epoch` input to a cell queue's free count | `make synth` |
-| `sfr_ingest` | 96,298 | +191 ps | `sched_range_valid` input to a chirp counter | `make synth` |
-| `sfr_cube_writer` | 64,401 | +256 ps | `sched_slot_epoch` input to a segment index | `make synth` |
-| `sfr_ctrl` | 52,912 | +425 ps | `ingest_frame_accept` input to a head counter | `make synth` |
-| `sfr_sched` | 29,147 | +538 ps | `detect_sched_cell` input to the angle round robin | `make synth` |
-| `sfr_fabric` | 20,673 | +410 ps | `ctrl_sup` input to a port's window end | `make synth` |
-| `sfr_output` | 14,472 | +244 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
-| `sfr_top` | 1,229,171 | −18 ps | detection line buffer to a cell queue's free count | `make synth` |
+| `sfr_range` | 337,761 | +423 ps | twiddle ROM to a first-stage twiddle product | `make synth` |
+| `sfr_doppler` | 289,099 | +244 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
+| `sfr_angle` | 259,800 | +501 ps | twiddle ROM to an elevation twiddle product | `make synth` |
+| `sfr_detect` | 129,080 | −254 ps | `sched_slot_epoch` input to a cell queue's free count | `make synth` |
+| `sfr_ingest` | 101,431 | +138 ps | `sched_range_dispatch` input to an early-beat register | `make synth` |
+| `sfr_cube_writer` | 76,473 | −113 ps | `sched_slot_epoch` input to the `cube_fabric_stream_take` output | `make synth` |
+| `sfr_ctrl` | 58,977 | +332 ps | pending settings to the configuration check | `make synth` |
+| `sfr_sched` | 45,616 | −1,345 ps | `detect_sched_cell` input to an angle round robin debt | `make synth` |
+| `sfr_fabric` | 29,170 | +129 ps | `ctrl_sup` input to a stream bucket level | `make synth` |
+| `sfr_output` | 18,128 | +368 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
+| `sfr_top` | 1,345,639 | −782 ps | scheduler tile count to a Doppler round robin debt | `make synth` |
 
-In the top, one endpoint in detection fails by 18 ps and every other path
-passes. The detection paths that fail when the unit is timed alone start at
-an input that is a scheduler register in the top. No path runs from a RAM
-macro's read data into a macro within one cycle. The microarchitecture
-document gives the method, the path and the list of multiplies.
+In that top every failing endpoint (257) is in the scheduler's reserved
+round robins: the turn timers, the per-head debts and the job bucket levels,
+reached from the job cost of the head whose turn it is. Detection passes in
+the top, because its failing input is a scheduler register there, and so
+does the cube writer's input-to-output path. The twiddle tables of the last
+1,024-point and 512-point FFT stages (256 x 36 bits per lane) were flip-flop
+arrays over the 4,096 bits that the layout flow accepts.
 
-The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`), measured by
-`make synth-reduced` (synthesized at commit `c8a3731`, which has the RTL of
-`8233eff`, and buffered and timed by the scripts of `564db36`), meets the
-clock in its linked top with +221 ps. Detection alone misses on its input
-budget.
+Units synthesized again after the fixes, one at a time, each by
+`python3 syn/run_synth.py --build build/synth --units <unit> --jobs 1` at the
+commit named. The top was not timed again, because the fixes change five of
+the ten units and there was no time to synthesize them all.
 
-| Unit (reduced build) | Cells | Worst setup slack | Make target |
+| Unit | Commit | Cells | Worst setup slack | Worst path |
+| --- | --- | --- | --- | --- |
+| `sfr_sched` | `2f0c827` | 49,705 | −351 ps | `detect_sched_cell` input to an angle round robin debt |
+| `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
+| `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
+
+A linked top of mixed commits shows where the scheduler's fix leaves the
+top: the `c162df1` netlists of the other nine units and of the top's own
+logic, linked with the `sfr_sched` netlist of `2f0c827` and timed by
+`python3 syn/run_synth.py --build build/synth_mix --units sfr_top --sta-only`
+in a build folder assembled from those netlists. It meets the clock with
++54 ps (1,349,728 cells) on the Doppler round robin's debt. It is not a
+measurement of any one commit, because the other units' fixes of this
+release are not in it.
+
+The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`) was last measured by
+`make synth-reduced` on the RTL of commit `8233eff` (synthesized at commit
+`c8a3731` and buffered and timed by the scripts of `564db36`). Its linked top
+met the clock with +221 ps, and detection alone missed on its input budget.
+
+| Unit (reduced build, `8233eff`) | Cells | Worst setup slack | Make target |
 | --- | --- | --- | --- |
 | `sfr_range` | 239,480 | +500 ps | `make synth-reduced` |
 | `sfr_doppler` | 281,944 | +259 ps | `make synth-reduced` |
@@ -198,9 +222,11 @@ budget.
 | `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
 | `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
-On the merged RTL of this release only `sfr_output` was synthesized again
-(`syn/run_synth.py --units sfr_output`, with its RAM arrays mapped inside
-the SECDED wrapper): 18,128 cells, +368 ps.
+`make pipeline` at commit `9dbcbbc` found no multiply without two pipeline
+stages (351 multiplies), no path from a RAM's read data through arithmetic
+into a RAM input within one cycle (189 RAMs) and no flip-flop array over
+4,096 bits (556 arrays). The microarchitecture document gives the rules and
+what the check found before the fixes.
 
 ## Known issues
 
@@ -240,13 +266,17 @@ Features not built or not finished:
   are not built. `make formal` proves the firewall of one fabric port
   (unbounded) and checks the whole fabric to a depth of 10 cycles from reset
   only. `make pnr` has not been run.
-- Timing is not closed. `make synth` was run on the RTL before this
-  release's merges (figures above). In that run one detection path of the
-  linked top misses by 18 ps, and detection alone misses by 374 ps on paths
-  from its `sched_slot_epoch` input with its 705 ps budget. On the merged RTL
-  only `sfr_output` was run again. The last twiddle ROM of each 1,024-point
-  and 512-point FFT (256 x 36 per lane) is a flip-flop array over the 4,096
-  bits that the layout flow accepts.
+- Timing is not closed. The last complete `make synth` (commit `c162df1`)
+  fails in the scheduler's reserved round robins, by 782 ps in the linked top
+  and by 1,345 ps in `sfr_sched` alone. The round robin now forms its start
+  rules and the overdrawn debt in parallel, which leaves `sfr_sched` alone
+  failing by 351 ps, only on paths from its `detect_sched_cell` input with
+  the 705 ps input budget (see the synthesis tables). The top has not been
+  timed at one commit after the fixes of this release. A link of mixed
+  commits meets the clock with +54 ps, which is a thin margin before wires. Detection alone now passes, with +29 ps
+  on a buffered high-fanout select in its sequencer. The cube writer alone
+  misses its port budgets by 113 ps on the path from its `sched_slot_epoch`
+  input to its `cube_fabric_stream_take` output, which passes in the top.
 - The RTL is not formatted with Verible, and `make lint` does not check it.
 - The fabric testbench and the top-level testbench each have their own AXI
   memory model, both named `sfr_tb_axi_mem`.
@@ -327,4 +357,3 @@ Known weaknesses of the design:
 - Two virtual channels that land in the same grid lane cost the angle engine
   one extra cycle. A geometry where every pair does so would bring a 192-VC
   cell near the 200-cycle target (reasoned, not measured).
-- The FFT twiddle ROMs are full tables without symmetry folding.
