@@ -192,6 +192,7 @@ the ten units and there was no time to synthesize them all.
 | --- | --- | --- | --- | --- |
 | `sfr_sched` | `2f0c827` | 49,705 | −351 ps | `detect_sched_cell` input to an angle round robin debt |
 | `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
+| `sfr_detect` | `2ea0c5a` | 128,685 | +187 ps | `sched_slot_epoch` input to the line RAM's write address |
 | `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
 
 A linked top of mixed commits shows where the scheduler's fix leaves the
@@ -222,7 +223,7 @@ met the clock with +221 ps, and detection alone missed on its input budget.
 | `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
 | `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
-`make pipeline` at commit `9dbcbbc` found no multiply without two pipeline
+`make pipeline` at commit `2f0c827` found no multiply without two pipeline
 stages (351 multiplies), no path from a RAM's read data through arithmetic
 into a RAM input within one cycle (189 RAMs) and no flip-flop array over
 4,096 bits (556 arrays). The microarchitecture document gives the rules and
@@ -273,8 +274,8 @@ Features not built or not finished:
   failing by 351 ps, only on paths from its `detect_sched_cell` input with
   the 705 ps input budget (see the synthesis tables). The top has not been
   timed at one commit after the fixes of this release. A link of mixed
-  commits meets the clock with +54 ps, which is a thin margin before wires. Detection alone now passes, with +29 ps
-  on a buffered high-fanout select in its sequencer. The cube writer alone
+  commits meets the clock with +54 ps, which is a thin margin before wires.
+  Detection alone now passes with +187 ps. The cube writer alone
   misses its port budgets by 113 ps on the path from its `sched_slot_epoch`
   input to its `cube_fabric_stream_take` output, which passes in the top.
 - The RTL is not formatted with Verible, and `make lint` does not check it.
@@ -354,6 +355,11 @@ Known weaknesses of the design:
   with the gap between them, the guard never reaches back into the previous
   chirp, and each channel's first channel-chirp after a head start is not
   mitigated.
+- Detection's queue free count is built from registered terms and lags the
+  queue by up to two cycles, and a retired training-sum job keeps its word
+  busy one cycle longer. A head whose queue is nearly full therefore gets its
+  next row up to two cycles later than before, and a row that reuses a sum
+  word right away waits one cycle (reasoned, not measured).
 - Two virtual channels that land in the same grid lane cost the angle engine
   one extra cycle. A geometry where every pair does so would bring a 192-VC
   cell near the 200-cycle target (reasoned, not measured).
