@@ -192,8 +192,14 @@ the ten units and there was no time to synthesize them all.
 | --- | --- | --- | --- | --- |
 | `sfr_sched` | `2f0c827` | 49,705 | −351 ps | `detect_sched_cell` input to an angle round robin debt |
 | `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
+| `sfr_range` | `2ea0c5a` | 341,340 | +604 ps | twiddle ROM to a first-stage twiddle product |
 | `sfr_detect` | `2ea0c5a` | 128,685 | +187 ps | `sched_slot_epoch` input to the line RAM's write address |
 | `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
+
+In `sfr_range` at `2ea0c5a` the largest twiddle table left as flip-flops is
+64 x 33 bits (2,112 bits), and no array over 4,096 bits remains. Its area
+without macros grew from 49,734 to 50,478 um², because the fold's swap and
+negation logic outweighs the smaller tables.
 
 A linked top of mixed commits shows where the scheduler's fix leaves the
 top: the `c162df1` netlists of the other nine units and of the top's own
