@@ -184,8 +184,9 @@ does the cube writer's input-to-output path. The twiddle tables of the last
 arrays over the 4,096 bits that the layout flow accepts.
 
 Units synthesized again after the fixes, one at a time, each by
-`python3 syn/run_synth.py --build build/synth --units <unit> --jobs 1` at the
-commit named. The top was not timed again, because the fixes change five of
+`python3 syn/run_synth.py --build <folder> --units <unit> --jobs 1` at the
+commit named (commits `2f0c827`, `2ea0c5a` and `b2fcfb7` have the same RTL).
+The top was not timed again, because the fixes change six of
 the ten units and there was no time to synthesize them all.
 
 | Unit | Commit | Cells | Worst setup slack | Worst path |
@@ -194,6 +195,7 @@ the ten units and there was no time to synthesize them all.
 | `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
 | `sfr_range` | `2ea0c5a` | 341,340 | +604 ps | twiddle ROM to a first-stage twiddle product |
 | `sfr_detect` | `2ea0c5a` | 128,685 | +187 ps | `sched_slot_epoch` input to the line RAM's write address |
+| `sfr_ingest` | `b2fcfb7` | 104,105 | +119 ps | `sched_range_dispatch` input to an early-beat register |
 | `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
 
 In `sfr_range` at `2ea0c5a` the largest twiddle table left as flip-flops is
