@@ -185,9 +185,8 @@ arrays over the 4,096 bits that the layout flow accepts.
 
 Units synthesized again after the fixes, one at a time, each by
 `python3 syn/run_synth.py --build <folder> --units <unit> --jobs 1` at the
-commit named (commits `2f0c827`, `2ea0c5a` and `b2fcfb7` have the same RTL).
-The top was not timed again, because the fixes change six of
-the ten units and there was no time to synthesize them all.
+commit named. Commits `2f0c827`, `2ea0c5a`, `b2fcfb7`, `e08d8e7` and
+`6c1d18d` have the same RTL, the final RTL of this release.
 
 | Unit | Commit | Cells | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
@@ -196,6 +195,8 @@ the ten units and there was no time to synthesize them all.
 | `sfr_range` | `2ea0c5a` | 341,340 | +604 ps | twiddle ROM to a first-stage twiddle product |
 | `sfr_detect` | `2ea0c5a` | 128,685 | +187 ps | `sched_slot_epoch` input to the line RAM's write address |
 | `sfr_ingest` | `b2fcfb7` | 104,105 | +119 ps | `sched_range_dispatch` input to an early-beat register |
+| `sfr_angle` | `e08d8e7` | 263,667 | +560 ps | twiddle ROM to an elevation twiddle product |
+| `sfr_doppler` | `6c1d18d` | 290,702 | +309 ps | write-back context to the `doppler_fabric_req` output |
 | `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
 
 In `sfr_range` at `2ea0c5a` the largest twiddle table left as flip-flops is
@@ -203,14 +204,14 @@ In `sfr_range` at `2ea0c5a` the largest twiddle table left as flip-flops is
 without macros grew from 49,734 to 50,478 um², because the fold's swap and
 negation logic outweighs the smaller tables.
 
-A linked top of mixed commits shows where the scheduler's fix leaves the
-top: the `c162df1` netlists of the other nine units and of the top's own
-logic, linked with the `sfr_sched` netlist of `2f0c827` and timed by
-`python3 syn/run_synth.py --build build/synth_mix --units sfr_top --sta-only`
-in a build folder assembled from those netlists. It meets the clock with
-+54 ps (1,349,728 cells) on the Doppler round robin's debt. It is not a
-measurement of any one commit, because the other units' fixes of this
-release are not in it.
+The top of the final RTL was timed by
+`python3 syn/run_synth.py --build build/synth_final --units sfr_top --sta-only`
+in a build folder that links the six unit netlists of the final RTL listed
+above (`sfr_sched` of `2f0c827`) with the `c162df1` netlists of the cube
+writer, control, fabric, point output and the top's own logic, whose RTL did
+not change. It meets the clock with +54 ps (1,361,056 cells, 189 macros, no
+macro-to-macro path) on the Doppler round robin's debt, from the cost of the
+head whose turn it is.
 
 The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`) was last measured by
 `make synth-reduced` on the RTL of commit `8233eff` (synthesized at commit
@@ -280,10 +281,10 @@ Features not built or not finished:
   and by 1,345 ps in `sfr_sched` alone. The round robin now forms its start
   rules and the overdrawn debt in parallel, which leaves `sfr_sched` alone
   failing by 351 ps, only on paths from its `detect_sched_cell` input with
-  the 705 ps input budget (see the synthesis tables). The top has not been
-  timed at one commit after the fixes of this release. A link of mixed
-  commits meets the clock with +54 ps, which is a thin margin before wires.
-  Detection alone now passes with +187 ps. The cube writer alone
+  the 705 ps input budget (see the synthesis tables). The linked top of the
+  final RTL meets the clock with +54 ps, a thin margin before wires, and it
+  was timed from unit netlists of several commits with the same RTL, not by
+  one `make synth`. Detection alone now passes with +187 ps. The cube writer alone
   misses its port budgets by 113 ps on the path from its `sched_slot_epoch`
   input to its `cube_fabric_stream_take` output, which passes in the top.
 - The RTL is not formatted with Verible, and `make lint` does not check it.
