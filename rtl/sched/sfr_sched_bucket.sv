@@ -44,19 +44,35 @@ module sfr_sched_bucket
     end else begin
       for (int h = 0; h < NUM_HEADS; h++) begin
         level_t depth;
-        level_t next;
-        depth = $signed(LEVEL_W'({bucket_depth[h], 4'd0}));
-        next  = level_q[h] + $signed(LEVEL_W'(bucket_rate[h]));
-        if (doppler_debit && (doppler_debit_head == HEAD_W'(h))) begin
-          next = next - $signed(LEVEL_W'({doppler_bytes[h], 4'd0}));
+        level_t headroom;
+        level_t doppler_cost;
+        level_t angle_cost;
+        level_t [3:0] drawn;
+        level_t [3:0] refilled;
+        logic [3:0] full;
+        logic [1:0] debit;
+
+        // Compare the debited level against the depth less the refill, so the rate and the
+        // late decisions each pass one adder before the select
+        depth        = $signed(LEVEL_W'({bucket_depth[h], 4'd0}));
+        headroom     = depth - $signed(LEVEL_W'(bucket_rate[h]));
+        doppler_cost = $signed(LEVEL_W'({doppler_bytes[h], 4'd0}));
+        angle_cost   = $signed(LEVEL_W'({angle_bytes[h], 4'd0}));
+        drawn[0]     = level_q[h];
+        drawn[1]     = level_q[h] - doppler_cost;
+        drawn[2]     = level_q[h] - angle_cost;
+        drawn[3]     = drawn[1] - angle_cost;
+        for (int k = 0; k < 4; k++) begin
+          full[k]     = drawn[k] > headroom;
+          refilled[k] = drawn[k] + $signed(LEVEL_W'(bucket_rate[h]));
         end
-        if (angle_debit && (angle_debit_head == HEAD_W'(h))) begin
-          next = next - $signed(LEVEL_W'({angle_bytes[h], 4'd0}));
-        end
-        if (!bucket_enable[h] || (next > depth)) begin
+
+        debit[0] = doppler_debit && (doppler_debit_head == HEAD_W'(h));
+        debit[1] = angle_debit && (angle_debit_head == HEAD_W'(h));
+        if (!bucket_enable[h] || full[debit]) begin
           level_q[h] <= depth;
         end else begin
-          level_q[h] <= next;
+          level_q[h] <= refilled[debit];
         end
       end
     end

@@ -90,8 +90,11 @@ module sfr_sched_dwrr
   end
 
   if (RESERVED) begin : g_timed
+    // Wide enough that no sum below wraps
+    localparam int SUM_W = DEBT_W + 3;
+
     typedef logic signed [DEBT_W-1:0] debt_t;
-    typedef logic signed [DEBT_W:0]   debt_wide_t;
+    typedef logic signed [SUM_W-1:0]  sum_t;
 
     // Turn timer, dispatch budget, debt per head and the skip of a turn whose head owes a quantum
     logic signed [ROOM_W-1:0]                   timer_next;
@@ -102,85 +105,214 @@ module sfr_sched_dwrr
     logic                                       skip_next;
     debt_t      [NUM_HEADS-1:0]                 debt_q;
     debt_t      [NUM_HEADS-1:0]                 debt_next;
-    debt_wide_t [NUM_HEADS-1:0]                 debt_sum;
     logic                                       turn_solo;
-    logic [TURN_W-1:0]                          start_head;
-    logic signed [DEBT_W:0]                     start_debt;
-    logic signed [DEBT_W:0]                     start_quantum;
-    logic signed [DEBT_W:0]                     start_owed;
+    logic                                       start_other;
+    logic                                       timer_low;
+    logic                                       timer_out;
+    sum_t                                       cost_sum;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The top bits of the start values are spare, the sums never reach them
+    // Early operands, from registers only
+    sum_t       [NUM_HEADS-1:0]                 settle_sum;
+    sum_t       [NUM_HEADS-1:0]                 keep_sum;
+    sum_t       [NUM_HEADS-1:0]                 owe_sum;
+    sum_t       [NUM_HEADS-1:0]                 owe_settle_sum;
+    sum_t       [NUM_HEADS-1:0]                 fresh_sum;
+    logic       [NUM_HEADS-1:0]                 fresh_skip;
+    sum_t                                       turn_debt;
+    sum_t                                       turn_settle;
+    sum_t                                       turn_quantum;
+    logic                                       turn_member;
+    sum_t                                       drawn_debt;
+    sum_t                                       drawn_owe;
+    sum_t                                       drawn_fresh;
+    logic                                       drawn_skip;
+    sum_t                                       spent_base;
+    sum_t                                       spent_settle;
+    sum_t                                       spent_owe;
+    sum_t                                       spent_owe_settle;
+    sum_t                                       spent_room;
+    sum_t                                       budget_spent;
+
+    // Late operands, one add of the job cost each
+    sum_t                                       cost_budget;
+    sum_t                                       cost_debt;
+    sum_t                                       cost_debt_settle;
+    sum_t                                       cost_owe;
+    sum_t                                       cost_owe_settle;
+    sum_t                                       cost_room;
+    logic                                       cost_over;
+    logic                                       cost_skip;
+    sum_t                                       cost_fresh;
+
+    // Turn head debt and start values by overdraw kind
+    logic                                       over_cost;
+    logic                                       over_held;
+    logic                                       turn_starts;
+    sum_t                                       turn_total;
+    logic                                       turn_skip;
+    sum_t                                       turn_fresh;
+    logic                                       start_skip;
+    logic signed [ROOM_W-1:0]                   start_fresh;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    function automatic debt_t saturate(sum_t total);
+      if (total > SUM_W'(DEBT_MAX)) begin
+        return DEBT_W'(DEBT_MAX);
+      end else if (total < -SUM_W'(DEBT_MAX)) begin
+        return -DEBT_W'(DEBT_MAX);
+      end else begin
+        return DEBT_W'(total);
+      end
+    endfunction
 
     assign turn_solo = (head_member == (NUM_HEADS'(1) << turn_q));
 
     // Count the cycle when the engine is ready, or every cycle once the head has dispatched
     assign turn_counted = engine_ready || worked_q;
 
+    // Compare the timer ahead of the count so that engine_ready only selects
+    assign timer_low   = (timer_q <= 1);
+    assign timer_out   = (timer_q <= 0);
+    assign timer_after = turn_counted ? (timer_q - 1'b1) : timer_q;
+
     // Running turn: dispatch while budget is left, run the timer down in counted cycles
     always_comb begin
-      grant        = 1'b0;
-      turn_over    = 1'b0;
-      timer_after  = timer_q;
-      budget_after = budget_q;
-      if (!turn_enable || skip_q) begin
-        turn_over = 1'b1;
-      end else begin
-        if (decide && engine_ready && turn_run && turn_ready && (budget_q > 0)) begin
-          grant        = 1'b1;
-          budget_after = budget_q - ROOM_W'(turn_cost) - ROOM_W'(DISPATCH_CYCLES);
-        end
-        if (turn_counted) begin
-          timer_after = timer_q - 1'b1;
-        end
-        turn_over = (timer_after <= 0);
+      grant     = 1'b0;
+      turn_over = 1'b1;
+      if (turn_enable && !skip_q) begin
+        grant     = decide && engine_ready && turn_run && turn_ready && (budget_q > 0);
+        turn_over = turn_counted ? timer_low : timer_out;
       end
     end
 
-    // Debt after the ending turn's overdraw, then the start rule of the next turn
+    assign advance    = turn_over && !(turn_enable && turn_solo);
+    // A turn that advances starts another head, unless the round has only one
+    assign start_other = advance && (turn_next != turn_q);
+
+    // Form every head's own debt and start values from registers
     always_comb begin
-      advance    = turn_over && !(turn_enable && turn_solo);
-      start_head = advance ? turn_next : turn_q;
       for (int h = 0; h < NUM_HEADS; h++) begin
-        debt_sum[h] = debt_wide_t'(debt_q[h]);
-        if (turn_over && (budget_after < 0) && (TURN_W'(h) == turn_q)) begin
-          debt_sum[h] = debt_sum[h] - (DEBT_W + 1)'(budget_after);
+        sum_t quantum;
+        sum_t debt;
+        quantum           = SUM_W'(quantum_s3[h]);
+        debt              = SUM_W'(debt_q[h]);
+        settle_sum[h]     = (settle_valid && (settle_head == HEAD_W'(h))) ? sum_t'(settle_delta) : sum_t'(0);
+        keep_sum[h]       = debt + settle_sum[h];
+        owe_sum[h]        = debt - quantum;
+        owe_settle_sum[h] = owe_sum[h] + settle_sum[h];
+        fresh_sum[h]      = quantum - ((debt > 0) ? debt : sum_t'(0));
+        fresh_skip[h]     = head_member[h] && (owe_sum[h] >= 0);
+      end
+    end
+
+    // Take the turn head's operands ahead of the job cost
+    assign turn_debt    = SUM_W'(debt_q[turn_q]);
+    assign turn_settle  = settle_sum[turn_q];
+    assign turn_quantum = SUM_W'(quantum_s3[turn_q]);
+    assign turn_member  = head_member[turn_q];
+
+    // Overdraw held from an earlier dispatch, budget_q below zero
+    assign drawn_debt  = turn_debt - SUM_W'(budget_q);
+    assign drawn_owe   = drawn_debt - turn_quantum;
+    assign drawn_fresh = turn_quantum - ((drawn_debt > 0) ? drawn_debt : sum_t'(0));
+    assign drawn_skip  = turn_member && (drawn_owe >= 0);
+
+    // Overdraw by this cycle's dispatch, all but the job cost
+    assign budget_spent     = SUM_W'(budget_q) - SUM_W'(DISPATCH_CYCLES);
+    assign spent_base       = turn_debt - budget_spent;
+    assign spent_settle     = spent_base + turn_settle;
+    assign spent_owe        = spent_base - turn_quantum;
+    assign spent_owe_settle = spent_owe + turn_settle;
+    assign spent_room       = turn_quantum - spent_base;
+
+    // Add the job cost to each operand in parallel
+    assign cost_sum         = SUM_W'(turn_cost);
+    assign cost_budget      = budget_spent - cost_sum;
+    assign cost_debt        = spent_base + cost_sum;
+    assign cost_debt_settle = spent_settle + cost_sum;
+    assign cost_owe         = spent_owe + cost_sum;
+    assign cost_owe_settle  = spent_owe_settle + cost_sum;
+    assign cost_room        = spent_room - cost_sum;
+    assign cost_over        = (cost_budget < 0);
+    assign cost_skip        = turn_member && (cost_owe >= 0);
+    assign cost_fresh       = (cost_debt > 0) ? cost_room : turn_quantum;
+
+    assign budget_after = grant ? ROOM_W'(cost_budget) : budget_q;
+
+    // Pick the turn head's debt by the kind of overdraw at the turn end
+    assign over_cost   = turn_over && grant && cost_over;
+    assign over_held   = turn_over && !grant && (budget_q < 0);
+    assign turn_starts = turn_over && !start_other;
+
+    always_comb begin
+      if (over_cost) begin
+        turn_skip  = cost_skip;
+        turn_fresh = cost_fresh;
+        if (!turn_starts) begin
+          turn_total = cost_debt_settle;
+        end else if (cost_skip) begin
+          turn_total = cost_owe_settle;
+        end else begin
+          turn_total = turn_settle;
+        end
+      end else if (over_held) begin
+        turn_skip  = drawn_skip;
+        turn_fresh = drawn_fresh;
+        if (!turn_starts) begin
+          turn_total = drawn_debt + turn_settle;
+        end else if (drawn_skip) begin
+          turn_total = drawn_owe + turn_settle;
+        end else begin
+          turn_total = turn_settle;
+        end
+      end else begin
+        turn_skip  = fresh_skip[turn_q];
+        turn_fresh = fresh_sum[turn_q];
+        if (!turn_starts) begin
+          turn_total = keep_sum[turn_q];
+        end else if (fresh_skip[turn_q]) begin
+          turn_total = owe_settle_sum[turn_q];
+        end else begin
+          turn_total = turn_settle;
         end
       end
-      start_debt    = debt_sum[start_head];
-      start_quantum = debt_wide_t'(quantum_s3[start_head]);
-      start_owed    = (start_debt > 0) ? start_debt : '0;
-      timer_next    = timer_after;
-      budget_next   = budget_after;
-      worked_next   = worked_q || grant;
-      skip_next     = 1'b0;
+    end
+
+    // Start values of the next turn
+    always_comb begin
+      if (start_other) begin
+        start_skip  = fresh_skip[turn_next];
+        start_fresh = ROOM_W'(fresh_sum[turn_next]);
+      end else begin
+        start_skip  = turn_skip;
+        start_fresh = ROOM_W'(turn_fresh);
+      end
+      timer_next  = timer_after;
+      budget_next = budget_after;
+      worked_next = worked_q || grant;
+      skip_next   = 1'b0;
       if (turn_over) begin
         worked_next = 1'b0;
-        if (head_member[start_head] && (start_debt >= start_quantum)) begin
-          skip_next            = 1'b1;
-          timer_next           = '0;
-          budget_next          = '0;
-          debt_sum[start_head] = start_debt - start_quantum;
-        end else begin
-          timer_next           = ROOM_W'(start_quantum - start_owed);
-          budget_next          = ROOM_W'(start_quantum - start_owed);
-          debt_sum[start_head] = '0;
-        end
+        skip_next   = start_skip;
+        timer_next  = start_skip ? '0 : start_fresh;
+        budget_next = start_skip ? '0 : start_fresh;
       end
+    end
 
-      // Reports are added after the start rule, and a head that may not dispatch owes nothing
+    // Reports are added with the start rule, and a head that may not dispatch owes nothing
+    always_comb begin
       for (int h = 0; h < NUM_HEADS; h++) begin
-        logic signed [DEBT_W+1:0] total;
-        total = (DEBT_W + 2)'(debt_sum[h]);
-        if (settle_valid && (settle_head == HEAD_W'(h))) begin
-          total = total + (DEBT_W + 2)'(settle_delta);
-        end
-        if (!head_enable[h]) begin
-          debt_next[h] = '0;
-        end else if (total > (DEBT_W + 2)'(DEBT_MAX)) begin
-          debt_next[h] = DEBT_W'(DEBT_MAX);
-        end else if (total < -(DEBT_W + 2)'(DEBT_MAX)) begin
-          debt_next[h] = -DEBT_W'(DEBT_MAX);
+        sum_t total;
+        if (TURN_W'(h) == turn_q) begin
+          total = turn_total;
+        end else if (start_other && (turn_next == TURN_W'(h))) begin
+          total = fresh_skip[h] ? owe_settle_sum[h] : settle_sum[h];
         end else begin
-          debt_next[h] = DEBT_W'(total);
+          total = keep_sum[h];
         end
+        debt_next[h] = head_enable[h] ? saturate(total) : '0;
       end
     end
 
