@@ -138,24 +138,38 @@ module sfr_sched_dwrr
     // Late operands, one add of the job cost each
     sum_t                                       cost_budget;
     sum_t                                       cost_debt;
-    sum_t                                       cost_debt_settle;
     sum_t                                       cost_owe;
-    sum_t                                       cost_owe_settle;
     sum_t                                       cost_room;
     logic                                       cost_over;
     logic                                       cost_skip;
     sum_t                                       cost_fresh;
+    debt_t                                      cost_debt_held;
+    debt_t                                      cost_owe_held;
 
     // Turn head debt and start values by overdraw kind
     logic                                       over_cost;
     logic                                       over_held;
     logic                                       turn_starts;
-    sum_t                                       turn_total;
+    debt_t                                      turn_total;
     logic                                       turn_skip;
     sum_t                                       turn_fresh;
     logic                                       start_skip;
     logic signed [ROOM_W-1:0]                   start_fresh;
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Saturate the sum of an early operand and the job cost, comparing the cost against the
+    // operand's limits so that the bound checks run beside the add instead of after it
+    function automatic debt_t saturate_cost(sum_t operand, sum_t cost);
+      debt_t total;
+      total = DEBT_W'(operand + cost);
+      if (cost > (SUM_W'(DEBT_MAX) - operand)) begin
+        return DEBT_W'(DEBT_MAX);
+      end else if (cost < (-SUM_W'(DEBT_MAX) - operand)) begin
+        return -DEBT_W'(DEBT_MAX);
+      end else begin
+        return total;
+      end
+    endfunction
 
     function automatic debt_t saturate(sum_t total);
       if (total > SUM_W'(DEBT_MAX)) begin
@@ -231,13 +245,13 @@ module sfr_sched_dwrr
     assign cost_sum         = SUM_W'(turn_cost);
     assign cost_budget      = budget_spent - cost_sum;
     assign cost_debt        = spent_base + cost_sum;
-    assign cost_debt_settle = spent_settle + cost_sum;
     assign cost_owe         = spent_owe + cost_sum;
-    assign cost_owe_settle  = spent_owe_settle + cost_sum;
     assign cost_room        = spent_room - cost_sum;
     assign cost_over        = (cost_budget < 0);
     assign cost_skip        = turn_member && (cost_owe >= 0);
     assign cost_fresh       = (cost_debt > 0) ? cost_room : turn_quantum;
+    assign cost_debt_held   = saturate_cost(spent_settle, cost_sum);
+    assign cost_owe_held    = saturate_cost(spent_owe_settle, cost_sum);
 
     assign budget_after = grant ? ROOM_W'(cost_budget) : budget_q;
 
@@ -251,31 +265,31 @@ module sfr_sched_dwrr
         turn_skip  = cost_skip;
         turn_fresh = cost_fresh;
         if (!turn_starts) begin
-          turn_total = cost_debt_settle;
+          turn_total = cost_debt_held;
         end else if (cost_skip) begin
-          turn_total = cost_owe_settle;
+          turn_total = cost_owe_held;
         end else begin
-          turn_total = turn_settle;
+          turn_total = saturate(turn_settle);
         end
       end else if (over_held) begin
         turn_skip  = drawn_skip;
         turn_fresh = drawn_fresh;
         if (!turn_starts) begin
-          turn_total = drawn_debt + turn_settle;
+          turn_total = saturate(drawn_debt + turn_settle);
         end else if (drawn_skip) begin
-          turn_total = drawn_owe + turn_settle;
+          turn_total = saturate(drawn_owe + turn_settle);
         end else begin
-          turn_total = turn_settle;
+          turn_total = saturate(turn_settle);
         end
       end else begin
         turn_skip  = fresh_skip[turn_q];
         turn_fresh = fresh_sum[turn_q];
         if (!turn_starts) begin
-          turn_total = keep_sum[turn_q];
+          turn_total = saturate(keep_sum[turn_q]);
         end else if (fresh_skip[turn_q]) begin
-          turn_total = owe_settle_sum[turn_q];
+          turn_total = saturate(owe_settle_sum[turn_q]);
         end else begin
-          turn_total = turn_settle;
+          turn_total = saturate(turn_settle);
         end
       end
     end
@@ -304,15 +318,15 @@ module sfr_sched_dwrr
     // Reports are added with the start rule, and a head that may not dispatch owes nothing
     always_comb begin
       for (int h = 0; h < NUM_HEADS; h++) begin
-        sum_t total;
+        debt_t total;
         if (TURN_W'(h) == turn_q) begin
           total = turn_total;
         end else if (start_other && (turn_next == TURN_W'(h))) begin
-          total = fresh_skip[h] ? owe_settle_sum[h] : settle_sum[h];
+          total = saturate(fresh_skip[h] ? owe_settle_sum[h] : settle_sum[h]);
         end else begin
-          total = keep_sum[h];
+          total = saturate(keep_sum[h]);
         end
-        debt_next[h] = head_enable[h] ? saturate(total) : '0;
+        debt_next[h] = head_enable[h] ? total : '0;
       end
     end
 
