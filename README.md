@@ -178,7 +178,7 @@ its own netlist with all ten buffered unit netlists, so paths across unit
 boundaries are timed in full. A unit timed alone has 705 ps port budgets on
 its inputs and outputs. Cells are counted after synthesis, before buffering.
 The `sfr_sched` row is newer than the others. It was synthesized and timed alone from the RTL and
-scripts of commit `976b54a` (`python3 syn/run_synth.py --units sfr_sched`,
+scripts of commit `4e025d7` (`python3 syn/run_synth.py --units sfr_sched`,
 which `make synth` runs for every unit), so the top has not been timed with it.
 
 | Unit | Cells | Worst setup slack | Worst path | Make target |
@@ -190,7 +190,7 @@ which `make synth` runs for every unit), so the top has not been timed with it.
 | `sfr_ingest` | 96,298 | +191 ps | `sched_range_valid` input to a chirp counter | `make synth` |
 | `sfr_cube_writer` | 64,401 | +256 ps | `sched_slot_epoch` input to a segment index | `make synth` |
 | `sfr_ctrl` | 52,912 | +425 ps | `ingest_frame_accept` input to a head counter | `make synth` |
-| `sfr_sched` | 54,253 | −69 ps | `detect_sched_cell` input to an angle debt | `make synth` |
+| `sfr_sched` | 54,744 | −11 ps | `ctrl_sup` job bucket rate input to a job bucket level | `make synth` |
 | `sfr_fabric` | 20,673 | +410 ps | `ctrl_sup` input to a port's window end | `make synth` |
 | `sfr_output` | 14,472 | +244 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
 | `sfr_top` | 1,229,171 | −18 ps | detection line buffer to a cell queue's free count | `make synth` |
