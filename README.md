@@ -210,6 +210,7 @@ commit named. Commits `2f0c827`, `2ea0c5a`, `b2fcfb7`, `e08d8e7` and
 
 | Unit | Commit | Cells | Worst setup slack | Worst path |
 | --- | --- | --- | --- | --- |
+| `sfr_sched` | `4e025d7` | 54,744 | −11 ps | `ctrl_sup` job bucket rate input to a job bucket level |
 | `sfr_sched` | `2f0c827` | 49,705 | −351 ps | `detect_sched_cell` input to an angle round robin debt |
 | `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
 | `sfr_range` | `2ea0c5a` | 341,340 | +604 ps | twiddle ROM to a first-stage twiddle product |
