@@ -3,57 +3,57 @@
 package sfr_pkg;
 
   // Full-build limits (the top's parameters may shrink array depths, never field widths)
-  localparam int NUM_HEADS_MAX   = 4;
-  localparam int RANGE_FFT_MAX   = 1024;
+  localparam int NUM_HEADS_MAX = 4;
+  localparam int RANGE_FFT_MAX = 1024;
   localparam int DOPPLER_FFT_MAX = 512;
-  localparam int RX_MAX          = 16;
-  localparam int TX_MAX          = 12;
-  localparam int TILE_SAMPLES    = 16384;
-  localparam int POINTS_MAX      = 4096;
-  localparam int AZ_FFT_MAX      = 64;
-  localparam int EL_FFT_MAX      = 16;
-  localparam int BANDS_MAX       = 16;
+  localparam int RX_MAX = 16;
+  localparam int TX_MAX = 12;
+  localparam int TILE_SAMPLES = 16384;
+  localparam int POINTS_MAX = 4096;
+  localparam int AZ_FFT_MAX = 64;
+  localparam int EL_FFT_MAX = 16;
+  localparam int BANDS_MAX = 16;
 
-  localparam int HEAD_W      = 2;
-  localparam int NUM_SLOTS   = 2;
-  localparam int EPOCH_W     = 4;
-  localparam int FRAME_W     = 16;
+  localparam int HEAD_W = 2;
+  localparam int NUM_SLOTS = 2;
+  localparam int EPOCH_W = 4;
+  localparam int FRAME_W = 16;
   localparam int RANGE_BIN_W = 10;
-  localparam int CHIRP_W     = 9;
-  localparam int RX_W        = 4;
-  localparam int TX_W        = 4;
-  localparam int BAND_W      = 4;
-  localparam int DPRIME_W    = 8;
-  localparam int DOPPLER_W   = 9;
-  localparam int TILE_IDX_W  = 9;
-  localparam int VC_MAX      = RX_MAX * TX_MAX;
-  localparam int VC_W        = 8;
+  localparam int CHIRP_W = 9;
+  localparam int RX_W = 4;
+  localparam int TX_W = 4;
+  localparam int BAND_W = 4;
+  localparam int DPRIME_W = 8;
+  localparam int DOPPLER_W = 9;
+  localparam int TILE_IDX_W = 9;
+  localparam int VC_MAX = RX_MAX * TX_MAX;
+  localparam int VC_W = 8;
   localparam int POINT_CNT_W = 13;
-  localparam int POWER_W     = 32;
-  localparam int SNR_W       = 8;
-  localparam int AZ_POS_W    = 12;
-  localparam int EL_POS_W    = 10;
-  localparam int FRAC_W      = 6;
+  localparam int POWER_W = 32;
+  localparam int SNR_W = 8;
+  localparam int AZ_POS_W = 12;
+  localparam int EL_POS_W = 10;
+  localparam int FRAC_W = 6;
 
   // Sample and datapath widths
-  localparam int SAMPLE_W    = 16;
-  localparam int LANES       = 4;
-  localparam int FFT_DATA_W  = 20;
+  localparam int SAMPLE_W = 16;
+  localparam int LANES = 4;
+  localparam int FFT_DATA_W = 20;
   localparam int FFT_GUARD_W = 4;
-  localparam int TWIDDLE_W   = 18;
+  localparam int TWIDDLE_W = 18;
   localparam int TWIDDLE_FRAC_W = 16;
-  localparam int WINDOW_W    = 16;
-  localparam int CALIB_W     = 16;
+  localparam int WINDOW_W = 16;
+  localparam int CALIB_W = 16;
 
   // AXI master
-  localparam int AXI_ADDR_W  = 40;
-  localparam int AXI_DATA_W  = 256;
-  localparam int AXI_STRB_W  = AXI_DATA_W / 8;
-  localparam int AXI_ID_W    = 4;
-  localparam int AXI_LEN_W   = 8;
+  localparam int AXI_ADDR_W = 40;
+  localparam int AXI_DATA_W = 256;
+  localparam int AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int AXI_ID_W = 4;
+  localparam int AXI_LEN_W = 8;
   localparam int AXI_OUTSTANDING = 32;
   localparam int BURST_BEATS_MAX = 16;
-  localparam int BEAT_BYTES  = AXI_DATA_W / 8;
+  localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int SAMPLES_PER_BEAT = AXI_DATA_W / 32;
 
   // Memory clients, also the upper AXI ID bits
@@ -72,8 +72,8 @@ package sfr_pkg;
 
   // Internal storage sizes
   localparam int INGEST_BUF_SAMPLES = 4096;
-  localparam int LINE_CELLS         = 8192;
-  localparam int CELL_QUEUE_DEPTH   = 512;
+  localparam int LINE_CELLS = 8192;
+  localparam int CELL_QUEUE_DEPTH = 512;
   localparam int RECORD_STAGE_DEPTH = 32;
 
   // Frame slot states
@@ -442,30 +442,30 @@ package sfr_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // SECDED reports and injection
-  localparam int ECC_RAM_W  = 6;
+  localparam int ECC_RAM_W = 6;
   localparam int ECC_ADDR_W = 16;
 
-  localparam int ECC_RAM_INGEST_BUFFER  = 0;
-  localparam int ECC_RAM_INGEST_WINDOW  = 1;
-  localparam int ECC_RAM_CUBE_CHIRP     = 2;
-  localparam int ECC_RAM_CUBE_QUEUE     = 3;
-  localparam int ECC_RAM_DOPPLER_TILE   = 4;
-  localparam int ECC_RAM_DOPPLER_XBUF   = 5;
-  localparam int ECC_RAM_DOPPLER_ACCUM  = 6;
+  localparam int ECC_RAM_INGEST_BUFFER = 0;
+  localparam int ECC_RAM_INGEST_WINDOW = 1;
+  localparam int ECC_RAM_CUBE_CHIRP = 2;
+  localparam int ECC_RAM_CUBE_QUEUE = 3;
+  localparam int ECC_RAM_DOPPLER_TILE = 4;
+  localparam int ECC_RAM_DOPPLER_XBUF = 5;
+  localparam int ECC_RAM_DOPPLER_ACCUM = 6;
   localparam int ECC_RAM_DOPPLER_WINDOW = 7;
-  localparam int ECC_RAM_DOPPLER_RING   = 8;
-  localparam int ECC_RAM_DETECT_LINE    = 9;
-  localparam int ECC_RAM_DETECT_SUM     = 10;
-  localparam int ECC_RAM_DETECT_QUEUE   = 11;
-  localparam int ECC_RAM_ANGLE_GATHER   = 12;
-  localparam int ECC_RAM_ANGLE_TABLE    = 13;
-  localparam int ECC_RAM_ANGLE_GRID     = 14;
-  localparam int ECC_RAM_OUTPUT_STAGE   = 15;
-  localparam int ECC_RAM_OUTPUT_BEAT    = 16;
-  localparam int ECC_RAM_FFT_DELAY      = 17;
+  localparam int ECC_RAM_DOPPLER_RING = 8;
+  localparam int ECC_RAM_DETECT_LINE = 9;
+  localparam int ECC_RAM_DETECT_SUM = 10;
+  localparam int ECC_RAM_DETECT_QUEUE = 11;
+  localparam int ECC_RAM_ANGLE_GATHER = 12;
+  localparam int ECC_RAM_ANGLE_TABLE = 13;
+  localparam int ECC_RAM_ANGLE_GRID = 14;
+  localparam int ECC_RAM_OUTPUT_STAGE = 15;
+  localparam int ECC_RAM_OUTPUT_BEAT = 16;
+  localparam int ECC_RAM_FFT_DELAY = 17;
 
   // Report stages from a RAM's flags to its unit's port, and inputs per stage
-  localparam int ECC_COPY_W       = 8;
+  localparam int ECC_COPY_W = 8;
   localparam int ECC_MERGE_STAGES = 3;
   localparam int ECC_MERGE_FAN_IN = 8;
 

@@ -204,10 +204,10 @@ module sfr_top
   sfr_head_evt_t [NUM_HEADS-1:0]                 unit_ctrl_evt;
 
   // SECDED reports in RAM group order, and the injection request
-  localparam int ECC_PORT_RANGE_FFT   = ECC_RAM_FFT_DELAY;
+  localparam int ECC_PORT_RANGE_FFT = ECC_RAM_FFT_DELAY;
   localparam int ECC_PORT_DOPPLER_FFT = ECC_RAM_FFT_DELAY + 1;
-  localparam int ECC_PORT_ANGLE_FFT   = ECC_RAM_FFT_DELAY + 2;
-  localparam int ECC_PORTS            = ECC_RAM_FFT_DELAY + 3;
+  localparam int ECC_PORT_ANGLE_FFT = ECC_RAM_FFT_DELAY + 2;
+  localparam int ECC_PORTS = ECC_RAM_FFT_DELAY + 3;
 
   sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
   sfr_ecc_ctl_t                                  ctrl_ram_ecc;
@@ -554,7 +554,7 @@ module sfr_top
   assign client_fabric_wdat[CLIENT_ANGLE]       = '0;
 
   sfr_output #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_output (
     .clk                        (clk),
     .rst_n                      (core_rst_n),
@@ -590,7 +590,7 @@ module sfr_top
   assign client_fabric_req_write[CLIENT_OUTPUT] = 1'b1;
 
   sfr_fabric #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_fabric (
     .clk                       (clk),
     .rst_n                     (core_rst_n),

@@ -38,12 +38,12 @@ module sfr_angle
   output sfr_ecc_evt_t                                         angle_ctrl_fft_ecc
 );
 
-  localparam int INPUT_DEPTH   = 8;
-  localparam int INPUT_MARGIN  = 4;
+  localparam int INPUT_DEPTH = 8;
+  localparam int INPUT_MARGIN = 4;
   localparam int INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
-  localparam int ITEM_COUNT_W  = 6;
-  localparam int AZ_STAGES     = AZ_LOG2_MAX - 2;
-  localparam int EL_STAGES     = EL_LOG2_MAX - 2;
+  localparam int ITEM_COUNT_W = 6;
+  localparam int AZ_STAGES = AZ_LOG2_MAX - 2;
+  localparam int EL_STAGES = EL_LOG2_MAX - 2;
 
   // RAM reports, one array per group
   sfr_ecc_evt_t [1:0]                     gather_ecc;
@@ -150,7 +150,7 @@ module sfr_angle
   logic                         azimuth_place_release_bank;
 
   sfr_angle_place #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_place (
     .clk                         (clk),
     .rst_n                       (rst_n),
@@ -391,7 +391,7 @@ module sfr_angle
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (2)
+    .NUM_INPUTS(2)
   ) u_gather_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -400,7 +400,7 @@ module sfr_angle
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (4)
+    .NUM_INPUTS(4)
   ) u_table_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -409,7 +409,7 @@ module sfr_angle
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (LANES + 2)
+    .NUM_INPUTS(LANES + 2)
   ) u_grid_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -418,7 +418,7 @@ module sfr_angle
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (AZ_STAGES + EL_STAGES)
+    .NUM_INPUTS(AZ_STAGES + EL_STAGES)
   ) u_fft_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -37,7 +37,7 @@ module sfr_angle_azimuth
   output sfr_ecc_evt_t [AZ_LOG2_MAX-3:0]      azimuth_ctrl_fft_ecc
 );
 
-  localparam int DUMMY_LOG2  = 2;
+  localparam int DUMMY_LOG2 = 2;
   localparam int QUEUE_DEPTH = OUT_DEPTH;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int TRACK_STAGES = POWER_LATENCY + 4;

@@ -13,11 +13,11 @@ module sfr_angle_divider
   output logic signed [QUOTIENT_W:0]    out_offset
 );
 
-  localparam int NUM_W    = AZ_POWER_W + 1;
-  localparam int DEN_W    = AZ_POWER_W + 4;
-  localparam int REM_W    = AZ_POWER_W + 10;
-  localparam int BITS     = QUOTIENT_W - 1;
-  localparam int LAST     = BITS + 2;
+  localparam int NUM_W = AZ_POWER_W + 1;
+  localparam int DEN_W = AZ_POWER_W + 4;
+  localparam int REM_W = AZ_POWER_W + 10;
+  localparam int BITS = QUOTIENT_W - 1;
+  localparam int LAST = BITS + 2;
 
   logic [LAST:0]                valid_q;
   logic signed [NUM_W-1:0]      numerator_s1;

@@ -25,11 +25,11 @@ module sfr_angle_elevation
   output sfr_ecc_evt_t [EL_LOG2_MAX-3:0]      elevation_ctrl_fft_ecc
 );
 
-  localparam int DUMMY_LOG2    = 2;
-  localparam int QUEUE_DEPTH   = OUT_DEPTH;
+  localparam int DUMMY_LOG2 = 2;
+  localparam int QUEUE_DEPTH = OUT_DEPTH;
   localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int TRACK_STAGES  = POWER_LATENCY + 5;
-  localparam int SUM_W         = FFT_DATA_W + 1;
+  localparam int TRACK_STAGES = POWER_LATENCY + 5;
+  localparam int SUM_W = FFT_DATA_W + 1;
 
   typedef enum logic [2:0] {
     EL_IDLE,
@@ -106,8 +106,7 @@ module sfr_angle_elevation
   // Size-two transform of the specification, the radix-2 stage with a unit twiddle
   function automatic logic [FFT_DATA_W:0] butterfly(input logic signed [FFT_DATA_W-1:0] a,
                                                     input logic signed [FFT_DATA_W-1:0] c,
-                                                    input logic                         subtract,
-                                                    input logic                         shift);
+                                                    input logic subtract, input logic shift);
     logic signed [SUM_W:0] sum;
     sum = subtract ? (SUM_W + 1)'(a) - (SUM_W + 1)'(c) : (SUM_W + 1)'(a) + (SUM_W + 1)'(c);
     if (shift) begin
@@ -300,7 +299,7 @@ module sfr_angle_elevation
   end
 
   // Sizes one and two bypass the core and ride a one-beat dummy job
-  bypass_t                      bypass_in;
+  bypass_t bypass_in;
 
   always_comb begin
     logic [FFT_DATA_W:0] sum_re;
@@ -579,7 +578,7 @@ module sfr_angle_elevation
   end
 
   // Join with the item fields
-  logic                         done;
+  logic done;
 
   assign done     = track_valid_q[DONE] && track_q[DONE].last;
   assign side_pop = done;

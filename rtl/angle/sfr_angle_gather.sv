@@ -43,11 +43,11 @@ module sfr_angle_gather
   output sfr_ecc_evt_t [1:0]                  gather_ctrl_ecc
 );
 
-  localparam int BYTE_ADDR_W  = 26;
-  localparam int BEAT_SHIFT   = $clog2(BEAT_BYTES);
+  localparam int BYTE_ADDR_W = 26;
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int PAGE_BEATS_W = 12 - BEAT_SHIFT;
   localparam int QUEUE_COUNT_W = $clog2(BURST_QUEUE_DEPTH + 1);
-  localparam int DESC_DEPTH   = 8;
+  localparam int DESC_DEPTH = 8;
   localparam int DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
 
   typedef enum logic [3:0] {

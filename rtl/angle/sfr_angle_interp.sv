@@ -16,11 +16,11 @@ module sfr_angle_interp
   output sfr_sat_evt_t              interp_top_sat
 );
 
-  localparam int LEAD_W   = $clog2(POWER_W);
+  localparam int LEAD_W = $clog2(POWER_W);
   localparam int SNR_LEAD = 0;
   localparam int SNR_CODE = 1;
   localparam int SNR_DONE = 2;
-  localparam int LAST     = DIV_LATENCY - 1;
+  localparam int LAST = DIV_LATENCY - 1;
 
   typedef struct packed {
     sfr_angle_item_t        item;
@@ -44,7 +44,7 @@ module sfr_angle_interp
 
   // L(x) = 8 e + f, with f the three bits below the leading one
   function automatic logic [SNR_W-1:0] log_code(input logic [POWER_W-1:0] value,
-                                                input logic [LEAD_W-1:0]  lead);
+                                                input logic [LEAD_W-1:0] lead);
     logic [2:0] below;
     below = 3'({value, 3'b000} >> lead);
     if (value == '0) begin

@@ -5,54 +5,54 @@ package sfr_angle_pkg;
   import sfr_pkg::*;
 
   // Gather buffer
-  localparam int GATHER_SLOTS   = 4;
-  localparam int GATHER_SLOT_W  = $clog2(GATHER_SLOTS);
-  localparam int SLOT_BEATS     = 32;
-  localparam int SLOT_BEAT_W    = $clog2(SLOT_BEATS);
-  localparam int WORD_SEL_W     = $clog2(SAMPLES_PER_BEAT);
+  localparam int GATHER_SLOTS = 4;
+  localparam int GATHER_SLOT_W = $clog2(GATHER_SLOTS);
+  localparam int SLOT_BEATS = 32;
+  localparam int SLOT_BEAT_W = $clog2(SLOT_BEATS);
+  localparam int WORD_SEL_W = $clog2(SAMPLES_PER_BEAT);
   localparam int BURST_QUEUE_DEPTH = 16;
 
   // Calibration and geometry tables, two virtual channels per read
-  localparam int VC_PAIRS       = VC_MAX / 2;
-  localparam int PAIR_W         = $clog2(VC_PAIRS);
-  localparam int TABLE_DEPTH    = NUM_HEADS_MAX * 2 * VC_PAIRS;
-  localparam int TABLE_ADDR_W   = $clog2(TABLE_DEPTH);
-  localparam int AZ_W           = 6;
-  localparam int EL_W           = 4;
-  localparam int GEOMETRY_W     = 1 + EL_W + AZ_W;
-  localparam int CALIB_SHIFT    = 10;
+  localparam int VC_PAIRS = VC_MAX / 2;
+  localparam int PAIR_W = $clog2(VC_PAIRS);
+  localparam int TABLE_DEPTH = NUM_HEADS_MAX * 2 * VC_PAIRS;
+  localparam int TABLE_ADDR_W = $clog2(TABLE_DEPTH);
+  localparam int AZ_W = 6;
+  localparam int EL_W = 4;
+  localparam int GEOMETRY_W = 1 + EL_W + AZ_W;
+  localparam int CALIB_SHIFT = 10;
 
   // Grid and spectra
-  localparam int AZ_LOG2_MAX    = 6;
-  localparam int EL_LOG2_MAX    = 4;
-  localparam int ROW_W          = EL_W;
-  localparam int AZ_BEATS       = AZ_FFT_MAX / LANES;
-  localparam int AZ_BEAT_W      = $clog2(AZ_BEATS);
-  localparam int EL_BEATS       = EL_FFT_MAX / LANES;
-  localparam int EL_BEAT_W      = $clog2(EL_BEATS);
-  localparam int GRID_ADDR_W    = 1 + ROW_W + AZ_BEAT_W;
+  localparam int AZ_LOG2_MAX = 6;
+  localparam int EL_LOG2_MAX = 4;
+  localparam int ROW_W = EL_W;
+  localparam int AZ_BEATS = AZ_FFT_MAX / LANES;
+  localparam int AZ_BEAT_W = $clog2(AZ_BEATS);
+  localparam int EL_BEATS = EL_FFT_MAX / LANES;
+  localparam int EL_BEAT_W = $clog2(EL_BEATS);
+  localparam int GRID_ADDR_W = 1 + ROW_W + AZ_BEAT_W;
   localparam int SPECTRUM_ADDR_W = 1 + ROW_W + AZ_BEAT_W;
-  localparam int FINAL_ADDR_W   = 1 + AZ_BEAT_W;
+  localparam int FINAL_ADDR_W = 1 + AZ_BEAT_W;
   localparam int OUT_ROUND_SHIFT = 4;
-  localparam int OUT_W          = 16;
-  localparam int EL_POWER_W     = 32;
-  localparam int AZ_POWER_W     = EL_POWER_W + ROW_W;
-  localparam int POWER_LATENCY  = 4;
+  localparam int OUT_W = 16;
+  localparam int EL_POWER_W = 32;
+  localparam int AZ_POWER_W = EL_POWER_W + ROW_W;
+  localparam int POWER_LATENCY = 4;
 
   // Saturation mask bits of the angle report
-  localparam int SAT_AZ_LSB     = 0;
-  localparam int SAT_EL_LSB     = 0;
-  localparam int SAT_ROUND_BIT  = 10;
-  localparam int SAT_W          = 11;
+  localparam int SAT_AZ_LSB = 0;
+  localparam int SAT_EL_LSB = 0;
+  localparam int SAT_ROUND_BIT = 10;
+  localparam int SAT_W = 11;
 
   // Interpolation
-  localparam int FRAC_STEPS     = 64;
-  localparam int QUOTIENT_W     = 6;
-  localparam int DIV_LATENCY    = QUOTIENT_W + 3;
+  localparam int FRAC_STEPS = 64;
+  localparam int QUOTIENT_W = 6;
+  localparam int DIV_LATENCY = QUOTIENT_W + 3;
 
   // Items in flight between the azimuth feeder and the output queue
-  localparam int OUT_DEPTH      = 8;
-  localparam int OUT_COUNT_W    = $clog2(OUT_DEPTH + 1);
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // Item settings and cell fields, fixed when the item is issued
   typedef struct packed {
@@ -121,7 +121,7 @@ package sfr_angle_pkg;
 
   // Reverse the low bits of a position within a transform of 2^size_log2 points
   function automatic logic [AZ_W-1:0] sfr_angle_bitrev(input logic [AZ_W-1:0] position,
-                                                        input logic [2:0]      size_log2);
+                                                       input logic [2:0] size_log2);
     logic [AZ_W-1:0] reversed;
     for (int bit_index = 0; bit_index < AZ_W; bit_index++) begin
       reversed[bit_index] = position[AZ_W-1-bit_index];

@@ -42,14 +42,14 @@ module sfr_angle_place
   output sfr_ecc_evt_t [LANES-1:0]            place_ctrl_grid_ecc
 );
 
-  localparam int GRID_DEPTH    = 4;
-  localparam int GRID_COUNT_W  = $clog2(GRID_DEPTH + 1);
-  localparam int WRITE_DEPTH   = 16;
+  localparam int GRID_DEPTH = 4;
+  localparam int GRID_COUNT_W = $clog2(GRID_DEPTH + 1);
+  localparam int WRITE_DEPTH = 16;
   localparam int WRITE_COUNT_W = $clog2(WRITE_DEPTH + 1);
-  localparam int WORD_W        = 8;
-  localparam int PRODUCT_W     = 2 * SAMPLE_W;
-  localparam int SUM_W         = PRODUCT_W + 1;
-  localparam int PAIR_STAGES   = 6;
+  localparam int WORD_W = 8;
+  localparam int PRODUCT_W = 2 * SAMPLE_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int PAIR_STAGES = 6;
 
   typedef struct packed {
     logic                   valid0;
@@ -125,7 +125,7 @@ module sfr_angle_place
 
   // Table bases of the item's banks, {head, bank} times the pairs per bank
   function automatic logic [TABLE_ADDR_W-1:0] table_base(input logic [HEAD_W-1:0] head,
-                                                         input logic              bank);
+                                                         input logic bank);
     logic [TABLE_ADDR_W-1:0] head_bank;
     head_bank = TABLE_ADDR_W'({head, bank});
     return (head_bank << 6) + (head_bank << 5);
@@ -544,9 +544,8 @@ module sfr_angle_place
     return shifted[FFT_DATA_W-1:0];
   endfunction
 
-  function automatic logic in_grid(input logic [GEOMETRY_W-1:0] geometry,
-                                   input logic [2:0]            az_log2,
-                                   input logic [2:0]            el_log2);
+  function automatic logic in_grid(input logic [GEOMETRY_W-1:0] geometry, input logic [2:0] az_log2,
+                                   input logic [2:0] el_log2);
     logic [EL_W-1:0] el;
     logic [AZ_W-1:0] az;
     el = geometry[AZ_W+:EL_W];
@@ -664,7 +663,7 @@ module sfr_angle_place
         lane_wr_addr = {write_head.bank, write_head.el1, write_head.az1[AZ_W-1:2]};
         lane_wr_data = write_head.value1;
       end else if (do_write0 && (write_head.az0[1:0] == 2'(lane))) begin
-        lane_wr_en   = 1'b1;
+        lane_wr_en = 1'b1;
       end
     end
 

@@ -12,7 +12,7 @@ module sfr_angle_power
   output logic                   out_sat
 );
 
-  localparam int ROUND_W  = FFT_DATA_W + 1;
+  localparam int ROUND_W = FFT_DATA_W + 1;
   localparam int SQUARE_W = 2 * OUT_W;
 
   logic [POWER_LATENCY-2:0]      valid_q;

@@ -23,9 +23,9 @@ module sfr_ram_1r1w #(
 );
 
   // Code geometry
-  localparam int CODE_MAX  = 64;
+  localparam int CODE_MAX = 64;
   localparam int NUM_CODES = (WIDTH + CODE_MAX - 1) / CODE_MAX;
-  localparam int CODE_K    = (WIDTH + NUM_CODES - 1) / NUM_CODES;
+  localparam int CODE_K = (WIDTH + NUM_CODES - 1) / NUM_CODES;
 
   // Return the number of Hamming check bits for a given number of data bits
   function automatic int check_bits(input int data_bits);
@@ -37,11 +37,11 @@ module sfr_ram_1r1w #(
     return r;
   endfunction
 
-  localparam int CHECK_R  = check_bits(CODE_K);
-  localparam int CODE_C   = CHECK_R + 1;
-  localparam int POS_W    = CHECK_R;
+  localparam int CHECK_R = check_bits(CODE_K);
+  localparam int CODE_C = CHECK_R + 1;
+  localparam int POS_W = CHECK_R;
   localparam int STORED_W = WIDTH + NUM_CODES * CODE_C;
-  localparam int PAD_W    = NUM_CODES * CODE_K;
+  localparam int PAD_W = NUM_CODES * CODE_K;
 
   typedef logic [CODE_K-1:0][POS_W-1:0] pos_table_t;
   typedef logic [CHECK_R-1:0][CODE_K-1:0] mask_table_t;
@@ -74,7 +74,7 @@ module sfr_ram_1r1w #(
     return table_out;
   endfunction
 
-  localparam pos_table_t  DATA_POS   = data_positions();
+  localparam pos_table_t DATA_POS = data_positions();
   localparam mask_table_t CHECK_MASK = check_masks();
 
   // Return the Hamming check bits of one code word

@@ -16,7 +16,7 @@ module sfr_ram_array #(
   output logic [WIDTH-1:0]  rd_data
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  logic [WIDTH-1:0] mem[DEPTH];
 
   // Write port
   always_ff @(posedge clk) begin

@@ -14,7 +14,7 @@ module sfr_ram_ecc_merge
 );
 
   localparam int GROUPS = (NUM_INPUTS + ECC_MERGE_FAN_IN - 1) / ECC_MERGE_FAN_IN;
-  localparam int SUM_W  = ECC_COPY_W + $clog2(ECC_MERGE_FAN_IN + 1);
+  localparam int SUM_W = ECC_COPY_W + $clog2(ECC_MERGE_FAN_IN + 1);
 
   if (STAGES < 1) begin : g_bad_stages
     $error("sfr_ram_ecc_merge needs at least one stage");

@@ -11,7 +11,7 @@ module sfr_sync #(
   output logic [WIDTH-1:0] q
 );
 
-  logic [WIDTH-1:0] stage_q [STAGES];
+  logic [WIDTH-1:0] stage_q[STAGES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

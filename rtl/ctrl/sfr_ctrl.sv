@@ -56,32 +56,32 @@ module sfr_ctrl
 
   localparam logic [31:0] ID_VALUE = 32'h5346_5201;
 
-  localparam logic [11:0] OFS_ID            = 12'h000;
-  localparam logic [11:0] OFS_BUILD         = 12'h004;
-  localparam logic [11:0] OFS_HEAD_ENABLE   = 12'h008;
-  localparam logic [11:0] OFS_WINDOW_LOCK   = 12'h00C;
-  localparam logic [11:0] OFS_HEAD_STATE    = 12'h010;
+  localparam logic [11:0] OFS_ID = 12'h000;
+  localparam logic [11:0] OFS_BUILD = 12'h004;
+  localparam logic [11:0] OFS_HEAD_ENABLE = 12'h008;
+  localparam logic [11:0] OFS_WINDOW_LOCK = 12'h00C;
+  localparam logic [11:0] OFS_HEAD_STATE = 12'h010;
   localparam logic [11:0] OFS_SAFETY_STATUS = 12'h014;
   localparam logic [11:0] OFS_SAFETY_ENABLE = 12'h018;
-  localparam logic [11:0] OFS_ECC_STATUS    = 12'h01C;
-  localparam logic [11:0] OFS_WEIGHT        = 12'h020;
-  localparam logic [11:0] OFS_WINDOW        = 12'h040;
-  localparam logic [11:0] OFS_BUCKET        = 12'h080;
-  localparam logic [11:0] OFS_ECC_FIRST     = 12'h0C0;
-  localparam logic [11:0] OFS_ECC_COUNT     = 12'h0C4;
-  localparam logic [11:0] OFS_ECC_INJECT    = 12'h0C8;
+  localparam logic [11:0] OFS_ECC_STATUS = 12'h01C;
+  localparam logic [11:0] OFS_WEIGHT = 12'h020;
+  localparam logic [11:0] OFS_WINDOW = 12'h040;
+  localparam logic [11:0] OFS_BUCKET = 12'h080;
+  localparam logic [11:0] OFS_ECC_FIRST = 12'h0C0;
+  localparam logic [11:0] OFS_ECC_COUNT = 12'h0C4;
+  localparam logic [11:0] OFS_ECC_INJECT = 12'h0C8;
 
-  localparam int SAFETY_W       = 14;
+  localparam int SAFETY_W = 14;
   localparam int SAFETY_ECC_UNC = 12;
   localparam int SAFETY_ECC_COR = 13;
 
   localparam int ECC_ST_CORRECTED = 0;
-  localparam int ECC_ST_HEAD      = 1;
-  localparam int ECC_ST_SHARED    = 2;
-  localparam int ECC_ST_CAPTURED  = 3;
-  localparam int ECC_COUNT_W      = 16;
-  localparam int ECC_SUM_W        = ECC_COPY_W;
-  localparam int SPAN_W   = AXI_ADDR_W + 1;
+  localparam int ECC_ST_HEAD = 1;
+  localparam int ECC_ST_SHARED = 2;
+  localparam int ECC_ST_CAPTURED = 3;
+  localparam int ECC_COUNT_W = 16;
+  localparam int ECC_SUM_W = ECC_COPY_W;
+  localparam int SPAN_W = AXI_ADDR_W + 1;
 
   // Bridge
   logic                  regs_req;

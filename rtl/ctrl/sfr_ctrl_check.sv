@@ -22,7 +22,7 @@ module sfr_ctrl_check
   output logic                  cfg_ok
 );
 
-  localparam int SPAN_W    = AXI_ADDR_W + 1;
+  localparam int SPAN_W = AXI_ADDR_W + 1;
   localparam int TILE_LOG2 = $clog2(TILE_SIZE);
 
   logic [4:0]        bands;
@@ -80,7 +80,8 @@ module sfr_ctrl_check
 
   // Return whether two byte ranges are disjoint
   function automatic logic disjoint(input logic [SPAN_W-1:0] a_base, input logic [SPAN_W-1:0] a_end,
-                                    input logic [SPAN_W-1:0] b_base, input logic [SPAN_W-1:0] b_end);
+                                    input logic [SPAN_W-1:0] b_base,
+                                    input logic [SPAN_W-1:0] b_end);
     return (a_end <= b_base) || (b_end <= a_base);
   endfunction
 

@@ -62,63 +62,63 @@ module sfr_ctrl_head
 );
 
   // Register offsets
-  localparam logic [11:0] OFS_GEOMETRY    = 12'h000;
-  localparam logic [11:0] OFS_TX_BAND_LO  = 12'h004;
-  localparam logic [11:0] OFS_TX_BAND_HI  = 12'h008;
-  localparam logic [11:0] OFS_FRONT       = 12'h00C;
-  localparam logic [11:0] OFS_INTF        = 12'h010;
-  localparam logic [11:0] OFS_SCALE_RD    = 12'h014;
+  localparam logic [11:0] OFS_GEOMETRY = 12'h000;
+  localparam logic [11:0] OFS_TX_BAND_LO = 12'h004;
+  localparam logic [11:0] OFS_TX_BAND_HI = 12'h008;
+  localparam logic [11:0] OFS_FRONT = 12'h00C;
+  localparam logic [11:0] OFS_INTF = 12'h010;
+  localparam logic [11:0] OFS_SCALE_RD = 12'h014;
   localparam logic [11:0] OFS_SCALE_ANGLE = 12'h018;
-  localparam logic [11:0] OFS_CFAR        = 12'h01C;
-  localparam logic [11:0] OFS_CFAR_ALPHA  = 12'h020;
-  localparam logic [11:0] OFS_ANGLE       = 12'h024;
+  localparam logic [11:0] OFS_CFAR = 12'h01C;
+  localparam logic [11:0] OFS_CFAR_ALPHA = 12'h020;
+  localparam logic [11:0] OFS_ANGLE = 12'h024;
   localparam logic [11:0] OFS_POINT_LIMIT = 12'h028;
-  localparam logic [11:0] OFS_DEADLINE    = 12'h02C;
-  localparam logic [11:0] OFS_CUBE0_LO    = 12'h030;
-  localparam logic [11:0] OFS_CUBE0_HI    = 12'h034;
-  localparam logic [11:0] OFS_CUBE1_LO    = 12'h038;
-  localparam logic [11:0] OFS_CUBE1_HI    = 12'h03C;
-  localparam logic [11:0] OFS_COMMIT      = 12'h040;
-  localparam logic [11:0] OFS_CONTROL     = 12'h044;
-  localparam logic [11:0] OFS_STATUS      = 12'h048;
-  localparam logic [11:0] OFS_IRQ_ENABLE  = 12'h04C;
-  localparam logic [11:0] OFS_STATE       = 12'h050;
-  localparam logic [11:0] OFS_RANGE_SAT   = 12'h054;
+  localparam logic [11:0] OFS_DEADLINE = 12'h02C;
+  localparam logic [11:0] OFS_CUBE0_LO = 12'h030;
+  localparam logic [11:0] OFS_CUBE0_HI = 12'h034;
+  localparam logic [11:0] OFS_CUBE1_LO = 12'h038;
+  localparam logic [11:0] OFS_CUBE1_HI = 12'h03C;
+  localparam logic [11:0] OFS_COMMIT = 12'h040;
+  localparam logic [11:0] OFS_CONTROL = 12'h044;
+  localparam logic [11:0] OFS_STATUS = 12'h048;
+  localparam logic [11:0] OFS_IRQ_ENABLE = 12'h04C;
+  localparam logic [11:0] OFS_STATE = 12'h050;
+  localparam logic [11:0] OFS_RANGE_SAT = 12'h054;
   localparam logic [11:0] OFS_DOPPLER_SAT = 12'h058;
-  localparam logic [11:0] OFS_ANGLE_SAT   = 12'h05C;
-  localparam logic [11:0] OFS_DROP_COUNT  = 12'h060;
-  localparam logic [11:0] OFS_COUNTERS    = 12'h080;
-  localparam logic [11:0] OFS_TIMES       = 12'h0A0;
-  localparam logic [11:0] OFS_RING_LO     = 12'h0C0;
-  localparam logic [11:0] OFS_RING_HI     = 12'h0C4;
-  localparam logic [11:0] OFS_RING_SIZE   = 12'h0C8;
-  localparam logic [11:0] OFS_RING_WR     = 12'h0CC;
-  localparam logic [11:0] OFS_RING_RD     = 12'h0D0;
-  localparam logic [11:0] OFS_TBL_SEL     = 12'h0E0;
-  localparam logic [11:0] OFS_TBL_DATA    = 12'h0E4;
-  localparam logic [11:0] OFS_TBL_STATE   = 12'h0E8;
+  localparam logic [11:0] OFS_ANGLE_SAT = 12'h05C;
+  localparam logic [11:0] OFS_DROP_COUNT = 12'h060;
+  localparam logic [11:0] OFS_COUNTERS = 12'h080;
+  localparam logic [11:0] OFS_TIMES = 12'h0A0;
+  localparam logic [11:0] OFS_RING_LO = 12'h0C0;
+  localparam logic [11:0] OFS_RING_HI = 12'h0C4;
+  localparam logic [11:0] OFS_RING_SIZE = 12'h0C8;
+  localparam logic [11:0] OFS_RING_WR = 12'h0CC;
+  localparam logic [11:0] OFS_RING_RD = 12'h0D0;
+  localparam logic [11:0] OFS_TBL_SEL = 12'h0E0;
+  localparam logic [11:0] OFS_TBL_DATA = 12'h0E4;
+  localparam logic [11:0] OFS_TBL_STATE = 12'h0E8;
 
-  localparam int NUM_PENDING  = 16;
+  localparam int NUM_PENDING = 16;
   localparam int NUM_COUNTERS = 8;
-  localparam int NUM_TABLES   = 4;
+  localparam int NUM_TABLES = 4;
 
   // Status bits
-  localparam int ST_FRAME_DONE    = 0;
-  localparam int ST_FRAME_DROP    = 1;
-  localparam int ST_CONFIG_ERROR  = 2;
-  localparam int ST_DEADLINE      = 3;
-  localparam int ST_RANGE_SAT     = 4;
-  localparam int ST_DOPPLER_SAT   = 5;
-  localparam int ST_ANGLE_SAT     = 6;
-  localparam int ST_RING_DROP     = 7;
-  localparam int ST_POINT_EXCESS  = 8;
-  localparam int ST_DRAIN_DONE    = 9;
-  localparam int ST_FATAL         = 10;
+  localparam int ST_FRAME_DONE = 0;
+  localparam int ST_FRAME_DROP = 1;
+  localparam int ST_CONFIG_ERROR = 2;
+  localparam int ST_DEADLINE = 3;
+  localparam int ST_RANGE_SAT = 4;
+  localparam int ST_DOPPLER_SAT = 5;
+  localparam int ST_ANGLE_SAT = 6;
+  localparam int ST_RING_DROP = 7;
+  localparam int ST_POINT_EXCESS = 8;
+  localparam int ST_DRAIN_DONE = 9;
+  localparam int ST_FATAL = 10;
   localparam int ST_DRAIN_TIMEOUT = 11;
-  localparam int ST_SUMMARY_DROP  = 12;
-  localparam int ST_INTF_WIDE     = 13;
-  localparam int ST_ECC_FATAL     = 14;
-  localparam int STATUS_W         = 15;
+  localparam int ST_SUMMARY_DROP = 12;
+  localparam int ST_INTF_WIDE = 13;
+  localparam int ST_ECC_FATAL = 14;
+  localparam int STATUS_W = 15;
 
   // Status bits this build sets
   localparam logic [STATUS_W-1:0] STATUS_BITS = STATUS_W'(15'h7FFF);
@@ -503,9 +503,16 @@ module sfr_ctrl_head
   end
 
   // Event counters
-  assign counter_inc = {unit_evt.intf_wide, config_error, unit_evt.deadline_miss, unit_evt.point_excess,
-                        unit_evt.summary_drop, unit_evt.ring_drop, unit_evt.frame_done,
-                        unit_evt.frame_start};
+  assign counter_inc = {
+    unit_evt.intf_wide,
+    config_error,
+    unit_evt.deadline_miss,
+    unit_evt.point_excess,
+    unit_evt.summary_drop,
+    unit_evt.ring_drop,
+    unit_evt.frame_done,
+    unit_evt.frame_start
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -55,8 +55,8 @@ module sfr_cube_head
   output sfr_ecc_evt_t [CUBE_BANKS-1:0]             head_ctrl_ecc
 );
 
-  localparam int STAGES     = 6;
-  localparam int PENDING_W  = 8;
+  localparam int STAGES = 6;
+  localparam int PENDING_W = 8;
   localparam int RESERVED_W = 3;
 
   typedef enum logic [1:0] {
@@ -449,7 +449,7 @@ module sfr_cube_head
     end else begin
       if (dispatch) begin
         logic [4:0] rx;
-        rx           = disp_new_chirp ? 5'd0 : disp_rx_q;
+        rx = disp_new_chirp ? 5'd0 : disp_rx_q;
         disp_valid_q <= 1'b1;
         disp_tag_q   <= dispatch_tag;
         disp_rx_q    <= (rx + 5'd1 >= geom[dispatch_tag.slot].num_rx) ? 5'd0 : rx + 5'd1;
@@ -472,8 +472,7 @@ module sfr_cube_head
     end else if (purge || dispatch) begin
       room_q <= 1'b0;
     end else begin
-      room_q <= disp_live
-             || (32'(used_slots) + 32'(reserved_q) + 2 <= CUBE_SLOTS);
+      room_q <= disp_live || (32'(used_slots) + 32'(reserved_q) + 2 <= CUBE_SLOTS);
     end
   end
 

@@ -3,14 +3,14 @@
 package sfr_cube_pkg;
   import sfr_pkg::*;
 
-  localparam int CUBE_BANKS      = SAMPLES_PER_BEAT;
-  localparam int CUBE_SAMPLE_W   = 2 * SAMPLE_W;
-  localparam int CUBE_OFFSET_W   = 16;
-  localparam int CUBE_QUARTER_W  = 14;
+  localparam int CUBE_BANKS = SAMPLES_PER_BEAT;
+  localparam int CUBE_SAMPLE_W = 2 * SAMPLE_W;
+  localparam int CUBE_OFFSET_W = 16;
+  localparam int CUBE_QUARTER_W = 14;
 
   // Chirp buffer slots of a head; a chirp larger than one slot takes two
-  localparam int CUBE_SLOTS      = 4;
-  localparam int CUBE_SLOT_W     = 2;
+  localparam int CUBE_SLOTS = 4;
+  localparam int CUBE_SLOT_W = 2;
 
   // Frame geometry of one slot, taken from its snapshot
   typedef struct packed {

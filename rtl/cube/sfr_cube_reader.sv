@@ -35,8 +35,8 @@ module sfr_cube_reader
   output sfr_cube_req_t                                         req
 );
 
-  localparam int ROW_W      = BANK_ADDR_W - 1;
-  localparam int BLOCK_W    = CUBE_OFFSET_W - 3;
+  localparam int ROW_W = BANK_ADDR_W - 1;
+  localparam int BLOCK_W = CUBE_OFFSET_W - 3;
   localparam int INFLIGHT_W = 4;
 
   typedef struct packed {
@@ -218,8 +218,7 @@ module sfr_cube_reader
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
       for (int position = 0; position < CUBE_BANKS; position++) begin
-        block_s3[position] <= rd_data[ctl_q[2].head]
-                                     [3'(position + 2 * int'(ctl_q[2].quarter))];
+        block_s3[position] <= rd_data[ctl_q[2].head][3'(position + 2 * int'(ctl_q[2].quarter))];
       end
       prev_s3 <= block_s3;
     end

@@ -44,7 +44,7 @@ module sfr_cube_wqueue
 );
 
   localparam int PREFETCH_DEPTH = 4;
-  localparam int WDAT_W         = $bits(sfr_mem_wdat_t);
+  localparam int WDAT_W = $bits(sfr_mem_wdat_t);
 
   // Requests wait here until the fabric takes them
   logic                    offered_q;
@@ -201,8 +201,7 @@ module sfr_cube_wqueue
     if (!rst_n) begin
       granted_q <= '0;
     end else begin
-      granted_q <= granted_q + (req_accept ? 9'(req_head.req.len) + 9'd1 : 9'd0)
-                 - 9'(wdat_pop);
+      granted_q <= granted_q + (req_accept ? 9'(req_head.req.len) + 9'd1 : 9'd0) - 9'(wdat_pop);
     end
   end
 

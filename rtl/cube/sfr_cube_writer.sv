@@ -40,9 +40,9 @@ module sfr_cube_writer
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
   localparam int BANK_ADDR_W = $clog2(BUFFER_ROWS) + 1;
   localparam int QUEUE_DEPTH = 64;
-  localparam int REQ_DEPTH   = 16;
-  localparam int OUTST_W     = $clog2(AXI_OUTSTANDING + 1);
-  localparam int PENDING_W   = $clog2(REQ_DEPTH + 1);
+  localparam int REQ_DEPTH = 16;
+  localparam int OUTST_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam int PENDING_W = $clog2(REQ_DEPTH + 1);
 
   // Frame geometry of every slot from its snapshot
   sfr_cube_geom_t [NUM_HEADS-1:0][NUM_SLOTS-1:0] geom_q;
@@ -85,8 +85,7 @@ module sfr_cube_writer
           head_in_beat[head]  = range_cube_beat[pipe];
         end
       end
-      head_dispatch[head] = sched_range_valid
-                         && (sched_range_dispatch.tag.head == HEAD_W'(head));
+      head_dispatch[head] = sched_range_valid && (sched_range_dispatch.tag.head == HEAD_W'(head));
     end
   end
 
@@ -261,7 +260,7 @@ module sfr_cube_writer
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (NUM_HEADS * CUBE_BANKS)
+    .NUM_INPUTS(NUM_HEADS * CUBE_BANKS)
   ) u_bank_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -270,7 +269,7 @@ module sfr_cube_writer
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (1)
+    .NUM_INPUTS(1)
   ) u_wqueue_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -132,7 +132,7 @@ module sfr_detect
   end
 
   // Line RAM, one bank per lane so a row word reads in one access, one ring per built head
-  localparam int BANK_DEPTH  = NUM_HEADS * LINE_WORDS;
+  localparam int BANK_DEPTH = NUM_HEADS * LINE_WORDS;
   localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
 
   logic                   seq_ram_rd_en;
@@ -263,7 +263,7 @@ module sfr_detect
   logic [POWER_W-1:0] cfar_push_noise;
 
   sfr_detect_seq #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_seq (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -318,7 +318,7 @@ module sfr_detect
   logic [NUM_HEADS-1:0]                   push_ctrl_point_excess;
 
   sfr_detect_push #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_push (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -343,11 +343,11 @@ module sfr_detect
     .push_ctrl_point_excess   (push_ctrl_point_excess)
   );
 
-  sfr_ecc_evt_t [NUM_HEADS-1:0]           queue_ecc;
+  sfr_ecc_evt_t [NUM_HEADS-1:0] queue_ecc;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_queue
     sfr_detect_queue #(
-      .HEAD_ID (h)
+      .HEAD_ID(h)
     ) u_queue (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -366,7 +366,7 @@ module sfr_detect
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (LINE_LANES)
+    .NUM_INPUTS(LINE_LANES)
   ) u_line_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -375,7 +375,7 @@ module sfr_detect
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (1)
+    .NUM_INPUTS(1)
   ) u_sum_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -384,7 +384,7 @@ module sfr_detect
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (NUM_HEADS)
+    .NUM_INPUTS(NUM_HEADS)
   ) u_queue_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

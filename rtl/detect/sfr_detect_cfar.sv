@@ -72,7 +72,7 @@ module sfr_detect_cfar
         feed_pos_q   <= '0;
         cut_index_q  <= '0;
       end else begin
-        feed_pos_q   <= feed_pos_q + 10'd1;
+        feed_pos_q <= feed_pos_q + 10'd1;
         if (cut_valid) begin
           cut_index_q <= cut_index_q + 1'b1;
         end

@@ -39,7 +39,7 @@ module sfr_detect_line
 );
 
   localparam int DESC_NUM = 2;
-  localparam int RESV_W   = LINE_PTR_W + 1;
+  localparam int RESV_W = LINE_PTR_W + 1;
 
   // Frame settings derived from a slot snapshot
   typedef struct packed {
@@ -222,11 +222,11 @@ module sfr_detect_line
       // Open a new frame behind the others
       if (accept_new) begin
         desc_q[front_q ^ (desc_count_q != 2'd0)] <= '{
-          slot:     input_line_cell.tag.slot,
-          epoch:    input_line_cell.tag.epoch,
-          base:     wr_ptr_q,
-          rows:     ROW_W'(input_line_cell.row_last),
-          complete: input_line_cell.frame_last
+            slot: input_line_cell.tag.slot,
+            epoch: input_line_cell.tag.epoch,
+            base: wr_ptr_q,
+            rows: ROW_W'(input_line_cell.row_last),
+            complete: input_line_cell.frame_last
         };
         count = count + 2'd1;
       end

@@ -5,33 +5,33 @@ package sfr_detect_pkg;
   import sfr_pkg::*;
 
   // Line buffer geometry
-  localparam int LINE_LANES   = 8;
-  localparam int LANE_W       = 3;
-  localparam int LINE_WORDS   = LINE_CELLS / LINE_LANES;
-  localparam int LINE_ADDR_W  = $clog2(LINE_WORDS);
-  localparam int LINE_PTR_W   = LINE_ADDR_W + 1;
-  localparam int CELL_W       = POWER_W + BAND_W;
+  localparam int LINE_LANES = 8;
+  localparam int LANE_W = 3;
+  localparam int LINE_WORDS = LINE_CELLS / LINE_LANES;
+  localparam int LINE_ADDR_W = $clog2(LINE_WORDS);
+  localparam int LINE_PTR_W = LINE_ADDR_W + 1;
+  localparam int CELL_W = POWER_W + BAND_W;
 
   // Rows and words of one frame
-  localparam int ROW_W        = RANGE_BIN_W + 1;
+  localparam int ROW_W = RANGE_BIN_W + 1;
   localparam int ROW_WORDS_MAX = (DOPPLER_FFT_MAX / 2) / LINE_LANES;
-  localparam int ROW_WORD_W   = $clog2(ROW_WORDS_MAX);
+  localparam int ROW_WORD_W = $clog2(ROW_WORDS_MAX);
 
   // Training sums, up to 32 cells of POWER_W bits
-  localparam int SUM_W        = POWER_W + 5;
+  localparam int SUM_W = POWER_W + 5;
 
   // Doppler delay line, 2 (guard + train) + 2 taps at the largest settings
-  localparam int DELAY_LEN    = 48;
+  localparam int DELAY_LEN = 48;
 
   // Order statistics: four range training cells per lane, 16 Doppler cells per side
   localparam int RANGE_OS_CELLS = 4;
-  localparam int RANGE_PICK_W   = $clog2(RANGE_OS_CELLS);
+  localparam int RANGE_PICK_W = $clog2(RANGE_OS_CELLS);
   localparam int DOPPLER_OS_SIDE = 16;
-  localparam int DOPPLER_PICK_W  = $clog2(2 * DOPPLER_OS_SIDE);
+  localparam int DOPPLER_PICK_W = $clog2(2 * DOPPLER_OS_SIDE);
 
   // Cell queue
   localparam int QUEUE_ADDR_W = $clog2(CELL_QUEUE_DEPTH);
-  localparam int QUEUE_CNT_W  = QUEUE_ADDR_W + 1;
+  localparam int QUEUE_CNT_W = QUEUE_ADDR_W + 1;
 
   // Range CFAR row plan: what row r reads to form S(r) and S(r+1)
   typedef struct packed {
@@ -116,7 +116,7 @@ package sfr_detect_pkg;
   } sfr_detect_rtag_t;
 
   typedef logic [LINE_LANES-1:0][CELL_W-1:0] sfr_line_word_t;
-  typedef logic [LINE_LANES-1:0][SUM_W-1:0]  sfr_sum_word_t;
+  typedef logic [LINE_LANES-1:0][SUM_W-1:0] sfr_sum_word_t;
 
   // Range training values of one lane in ascending order, empty places above them
   typedef struct packed {
@@ -125,15 +125,12 @@ package sfr_detect_pkg;
   } sfr_detect_os_entry_t;
 
   typedef sfr_detect_os_entry_t [RANGE_OS_CELLS-1:0] sfr_detect_os_lane_t;
-  typedef sfr_detect_os_lane_t [LINE_LANES-1:0]     sfr_detect_os_word_t;
+  typedef sfr_detect_os_lane_t [LINE_LANES-1:0] sfr_detect_os_word_t;
 
   // Lowest and highest training rows of row r (range window slides inward at the edges)
   function automatic logic [ROW_W-1:0] sfr_detect_hi(
-    input logic [ROW_W-1:0] row,
-    input logic [ROW_W-1:0] last,
-    input logic [5:0]       half,
-    input logic [5:0]       train
-  );
+      input logic [ROW_W-1:0] row, input logic [ROW_W-1:0] last, input logic [5:0] half,
+      input logic [5:0] train);
     logic [ROW_W:0] missing;
     logic [ROW_W:0] top;
     missing = (ROW_W + 1)'(half) > (ROW_W + 1)'(row) ? (ROW_W + 1)'(half) - (ROW_W + 1)'(row) : '0;
@@ -148,11 +145,8 @@ package sfr_detect_pkg;
   endfunction
 
   function automatic logic [ROW_W-1:0] sfr_detect_lo(
-    input logic [ROW_W-1:0] row,
-    input logic [ROW_W-1:0] last,
-    input logic [5:0]       half,
-    input logic [5:0]       train
-  );
+      input logic [ROW_W-1:0] row, input logic [ROW_W-1:0] last, input logic [5:0] half,
+      input logic [5:0] train);
     logic [ROW_W:0] reach;
     logic [ROW_W:0] missing;
     logic [ROW_W:0] span;

@@ -24,10 +24,10 @@ module sfr_detect_queue
   output sfr_ecc_evt_t                  queue_ctrl_ecc
 );
 
-  localparam int CELL_BITS     = $bits(sfr_cell_t);
-  localparam int PREFETCH      = 4;
+  localparam int CELL_BITS = $bits(sfr_cell_t);
+  localparam int PREFETCH = 4;
   localparam int PREFETCH_CNT_W = $clog2(PREFETCH + 1);
-  localparam int RD_LATENCY    = 2;
+  localparam int RD_LATENCY = 2;
 
   logic [QUEUE_CNT_W-1:0]              wr_ptr_q;
   logic [QUEUE_CNT_W-1:0]              rd_ptr_q;

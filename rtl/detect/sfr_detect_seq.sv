@@ -41,15 +41,15 @@ module sfr_detect_seq
   output sfr_ecc_evt_t           seq_ctrl_ecc
 );
 
-  localparam int SUM_ADDR_W  = HEAD_W + ROW_WORD_W;
-  localparam int SUM_DEPTH   = NUM_HEADS * ROW_WORDS_MAX;
-  localparam int SUM_RAM_W   = (SUM_DEPTH > 1) ? $clog2(SUM_DEPTH) : 1;
-  localparam int FEED_CNT_W  = $clog2(FEED_DEPTH + 1);
+  localparam int SUM_ADDR_W = HEAD_W + ROW_WORD_W;
+  localparam int SUM_DEPTH = NUM_HEADS * ROW_WORDS_MAX;
+  localparam int SUM_RAM_W = (SUM_DEPTH > 1) ? $clog2(SUM_DEPTH) : 1;
+  localparam int FEED_CNT_W = $clog2(FEED_DEPTH + 1);
   localparam int RANGE_CNT_W = $clog2(RANGE_DEPTH + 1);
-  localparam int ROWQ_CNT_W  = $clog2(ROWQ_DEPTH + 1);
-  localparam int JOBS        = 4;
-  localparam int JOB_IDX_W   = $clog2(JOBS);
-  localparam int RD_LATENCY  = 2;
+  localparam int ROWQ_CNT_W = $clog2(ROWQ_DEPTH + 1);
+  localparam int JOBS = 4;
+  localparam int JOB_IDX_W = $clog2(JOBS);
+  localparam int RD_LATENCY = 2;
 
   // Current row
   logic                   cur_valid_q;
@@ -348,7 +348,7 @@ module sfr_detect_seq
     for (int l = 0; l < LINE_LANES; l++) begin
       sfr_detect_os_entry_t            entry;
       logic [RANGE_OS_CELLS-1:0]       below;
-      entry      = '{empty: 1'b0, value: ram_seq_rd_data[l][POWER_W-1:0]};
+      entry = '{empty: 1'b0, value: ram_seq_rd_data[l][POWER_W-1:0]};
       for (int i = 0; i < RANGE_OS_CELLS; i++) begin
         os_base[l][i] = ret_tag.job_first ? '{empty: 1'b1, value: '0} : os_q[l][i];
         below[i]      = ({os_base[l][i].empty, os_base[l][i].value} < {1'b0, entry.value});

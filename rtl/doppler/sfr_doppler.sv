@@ -44,14 +44,14 @@ module sfr_doppler
   output sfr_ecc_evt_t                                         doppler_ctrl_fft_ecc
 );
 
-  localparam int FFT_LOG2     = $clog2(DOPPLER_FFT_SIZE);
-  localparam int XRING_DEPTH  = TILE_SIZE / XRING_BANKS;
+  localparam int FFT_LOG2 = $clog2(DOPPLER_FFT_SIZE);
+  localparam int XRING_DEPTH = TILE_SIZE / XRING_BANKS;
   localparam int XRING_ADDR_W = $clog2(XRING_DEPTH);
-  localparam int PRING_DEPTH  = DOPPLER_FFT_SIZE;
+  localparam int PRING_DEPTH = DOPPLER_FFT_SIZE;
   localparam int PRING_ADDR_W = $clog2(PRING_DEPTH);
-  localparam int SRING_DEPTH  = 2 * DOPPLER_FFT_SIZE;
+  localparam int SRING_DEPTH = 2 * DOPPLER_FFT_SIZE;
   localparam int SRING_ADDR_W = $clog2(SRING_DEPTH);
-  localparam int WFIFO_DEPTH  = 64;
+  localparam int WFIFO_DEPTH = 64;
   localparam int WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1);
   localparam int SETUP_STAGES = 6;
 
@@ -544,7 +544,7 @@ module sfr_doppler
 
   // RAM reports: tile buffers with the beat queue last, then one array per group
   localparam int TILE_COPIES = 2 * LANES * SAMPLES_PER_BEAT;
-  localparam int FFT_STAGES  = $clog2(DOPPLER_FFT_SIZE) - 2;
+  localparam int FFT_STAGES = $clog2(DOPPLER_FFT_SIZE) - 2;
 
   sfr_ecc_evt_t [TILE_COPIES:0]    tile_ecc;
   sfr_ecc_evt_t [XRING_BANKS-1:0]  xbuf_ecc;
@@ -554,7 +554,7 @@ module sfr_doppler
   sfr_ecc_evt_t [FFT_STAGES-1:0]   fft_ecc;
 
   sfr_doppler_tilebuf #(
-    .TILE_SIZE (TILE_SIZE)
+    .TILE_SIZE(TILE_SIZE)
   ) u_tilebuf (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -652,7 +652,7 @@ module sfr_doppler
   );
 
   sfr_doppler_xbuf #(
-    .DEPTH (XRING_DEPTH)
+    .DEPTH(XRING_DEPTH)
   ) u_xbuf (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -730,7 +730,7 @@ module sfr_doppler
   );
 
   sfr_doppler_writer #(
-    .WFIFO_DEPTH (WFIFO_DEPTH)
+    .WFIFO_DEPTH(WFIFO_DEPTH)
   ) u_writer (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -764,7 +764,7 @@ module sfr_doppler
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (TILE_COPIES + 1)
+    .NUM_INPUTS(TILE_COPIES + 1)
   ) u_tile_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -773,7 +773,7 @@ module sfr_doppler
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (XRING_BANKS)
+    .NUM_INPUTS(XRING_BANKS)
   ) u_xbuf_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -782,7 +782,7 @@ module sfr_doppler
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (LANES)
+    .NUM_INPUTS(LANES)
   ) u_accum_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -791,7 +791,7 @@ module sfr_doppler
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (LANES)
+    .NUM_INPUTS(LANES)
   ) u_window_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -800,7 +800,7 @@ module sfr_doppler
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (LANES + 1)
+    .NUM_INPUTS(LANES + 1)
   ) u_ring_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -809,7 +809,7 @@ module sfr_doppler
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (FFT_STAGES)
+    .NUM_INPUTS(FFT_STAGES)
   ) u_fft_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

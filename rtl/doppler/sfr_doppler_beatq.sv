@@ -28,7 +28,7 @@ module sfr_doppler_beatq
 );
 
   localparam int PREFETCH_DEPTH = 4;
-  localparam int BEAT_W         = $bits(sfr_dop_beat_t);
+  localparam int BEAT_W = $bits(sfr_dop_beat_t);
 
   logic [PTR_W-1:0]   wr_ptr_q;
   logic [PTR_W-1:0]   rd_ptr_q;

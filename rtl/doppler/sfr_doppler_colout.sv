@@ -47,7 +47,7 @@ module sfr_doppler_colout
   output sfr_ecc_evt_t [LANES-1:0]                colout_ctrl_ecc
 );
 
-  localparam int ACC_DEPTH  = DOPPLER_FFT_SIZE / LANES;
+  localparam int ACC_DEPTH = DOPPLER_FFT_SIZE / LANES;
   localparam int ACC_ADDR_W = $clog2(ACC_DEPTH);
 
   // Bin cursor
@@ -133,11 +133,11 @@ module sfr_doppler_colout
   // Round the spectrum to 16 bits
   function automatic logic [SAMPLE_W:0] spectrum_round(input logic signed [FFT_DATA_W-1:0] value);
     logic signed [FFT_DATA_W:0] shifted;
-    shifted = ((FFT_DATA_W+1)'(value) + (FFT_DATA_W+1)'(8)) >>> 4;
-    if (shifted > (FFT_DATA_W+1)'(32767)) begin
+    shifted = ((FFT_DATA_W + 1)'(value) + (FFT_DATA_W + 1)'(8)) >>> 4;
+    if (shifted > (FFT_DATA_W + 1)'(32767)) begin
       return {1'b1, 16'sd32767};
     end
-    if (shifted < -(FFT_DATA_W+1)'(32768)) begin
+    if (shifted < -(FFT_DATA_W + 1)'(32768)) begin
       return {1'b1, -16'sd32768};
     end
     return {1'b0, shifted[SAMPLE_W-1:0]};

@@ -60,12 +60,12 @@ module sfr_doppler_feed
 );
 
   localparam int HEAD_SEL_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
-  localparam int WIN_BEATS  = DOPPLER_FFT_SIZE / LANES;
+  localparam int WIN_BEATS = DOPPLER_FFT_SIZE / LANES;
   localparam int WIN_BEAT_W = $clog2(WIN_BEATS);
-  localparam int WIN_DEPTH  = (1 << HEAD_SEL_W) * 2 * WIN_BEATS;
+  localparam int WIN_DEPTH = (1 << HEAD_SEL_W) * 2 * WIN_BEATS;
   localparam int WIN_ADDR_W = $clog2(WIN_DEPTH);
   localparam int FEED_DELAY = 3;
-  localparam int USED_W     = 14;
+  localparam int USED_W = 14;
 
   typedef enum logic {
     FEED_IDLE = 1'b0,
@@ -251,8 +251,9 @@ module sfr_doppler_feed
     end
   end
 
-  assign win_rd_addr = WIN_ADDR_W'({tile_q.tag.head[HEAD_SEL_W-1:0], tile_q.bank_win,
-                                    beat_q[WIN_BEAT_W-1:0]});
+  assign win_rd_addr = WIN_ADDR_W'({
+    tile_q.tag.head[HEAD_SEL_W-1:0], tile_q.bank_win, beat_q[WIN_BEAT_W-1:0]
+  });
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_win
     logic [1:0] ecc_inject;
@@ -343,14 +344,13 @@ module sfr_doppler_feed
 
   // Round by 11 bits and saturate to the transform width
   function automatic logic signed [FFT_DATA_W-1:0] window_round(
-    input logic signed [2*SAMPLE_W-1:0] product
-  );
+      input logic signed [2*SAMPLE_W-1:0] product);
     logic signed [2*SAMPLE_W:0] shifted;
-    shifted = ((2*SAMPLE_W+1)'(product) + (2*SAMPLE_W+1)'(1024)) >>> 11;
-    if (shifted > (2*SAMPLE_W+1)'((1 << (FFT_DATA_W - 1)) - 1)) begin
+    shifted = ((2 * SAMPLE_W + 1)'(product) + (2 * SAMPLE_W + 1)'(1024)) >>> 11;
+    if (shifted > (2 * SAMPLE_W + 1)'((1 << (FFT_DATA_W - 1)) - 1)) begin
       return FFT_DATA_W'((1 << (FFT_DATA_W - 1)) - 1);
     end
-    if (shifted < -(2*SAMPLE_W+1)'(1 << (FFT_DATA_W - 1))) begin
+    if (shifted < -(2 * SAMPLE_W + 1)'(1 << (FFT_DATA_W - 1))) begin
       return FFT_DATA_W'(-(1 << (FFT_DATA_W - 1)));
     end
     return shifted[FFT_DATA_W-1:0];

@@ -5,24 +5,24 @@ package sfr_doppler_pkg;
 
   // Tile contexts, allocated in ring order
   localparam int CTX_NUM = 4;
-  localparam int CTX_W   = 2;
+  localparam int CTX_W = 2;
 
   // Bin table, one entry per range bin between feed and write-back
-  localparam int BIN_SEQ_W       = 6;
+  localparam int BIN_SEQ_W = 6;
   localparam int BIN_TABLE_DEPTH = 64;
 
-  localparam int BEATS_W   = 12;
-  localparam int COLS_W    = 10;
-  localparam int TPOS_W    = 7;
-  localparam int ROW_W     = 9;
-  localparam int POWER1_W  = 32;
-  localparam int PSUM_W    = 36;
-  localparam int METRIC_W  = 40;
+  localparam int BEATS_W = 12;
+  localparam int COLS_W = 10;
+  localparam int TPOS_W = 7;
+  localparam int ROW_W = 9;
+  localparam int POWER1_W = 32;
+  localparam int PSUM_W = 36;
+  localparam int METRIC_W = 40;
 
   // Spectrum ring banks and VC extraction lanes
-  localparam int XRING_BANKS   = 16;
-  localparam int XRING_BANK_W  = 4;
-  localparam int VC_LANES      = SAMPLES_PER_BEAT;
+  localparam int XRING_BANKS = 16;
+  localparam int XRING_BANK_W = 4;
+  localparam int VC_LANES = SAMPLES_PER_BEAT;
 
   // Settings of one tile, derived from the slot snapshot at acceptance
   typedef struct packed {
@@ -77,9 +77,8 @@ package sfr_doppler_pkg;
   // Return the bank offset of a receive channel in the spectrum ring. In pair
   // mode the channels from 16 / B upwards move up by 8 banks, so two bands
   // collide only when they are B / 2 apart.
-  function automatic logic [XRING_BANK_W-1:0] sfr_dop_rx_bank(input logic [3:0] rx,
-                                                             input logic       pair,
-                                                             input logic [2:0] band_log2);
+  function automatic logic [XRING_BANK_W-1:0] sfr_dop_rx_bank(
+      input logic [3:0] rx, input logic pair, input logic [2:0] band_log2);
     logic [4:0] spacing;
     spacing = 5'd16 >> band_log2;
     if (pair && (5'(rx) >= spacing)) begin

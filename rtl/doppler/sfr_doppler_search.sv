@@ -44,10 +44,10 @@ module sfr_doppler_search
   output sfr_ecc_evt_t [LANES:0]              search_ctrl_ecc
 );
 
-  localparam int NCI_DEPTH   = 32;
+  localparam int NCI_DEPTH = 32;
   localparam int NCI_COUNT_W = $clog2(NCI_DEPTH + 1);
   localparam int EVAL_STAGES = 9;
-  localparam int CAND        = 4;
+  localparam int CAND = 4;
 
   typedef struct packed {
     logic [CTX_W-1:0]       ctx;
@@ -403,7 +403,7 @@ module sfr_doppler_search
       cand_valid1_q[cand] <= (32'(shift) < (1 << eval_tile.band_log2));
     end
     for (int pair = 0; pair < 8; pair++) begin
-      total1_q[pair] <= (PSUM_W+1)'(vector_q[2*pair]) + (PSUM_W+1)'(vector_q[2*pair+1]);
+      total1_q[pair] <= (PSUM_W + 1)'(vector_q[2*pair]) + (PSUM_W + 1)'(vector_q[2*pair+1]);
     end
   end
 
@@ -421,10 +421,10 @@ module sfr_doppler_search
       metric_q[cand] <= METRIC_W'(level3_q[cand][0]) + METRIC_W'(level3_q[cand][1]);
     end
     for (int index = 0; index < 4; index++) begin
-      total2_q[index] <= (PSUM_W+2)'(total1_q[2*index]) + (PSUM_W+2)'(total1_q[2*index+1]);
+      total2_q[index] <= (PSUM_W + 2)'(total1_q[2*index]) + (PSUM_W + 2)'(total1_q[2*index+1]);
     end
     for (int index = 0; index < 2; index++) begin
-      total3_q[index] <= (PSUM_W+3)'(total2_q[2*index]) + (PSUM_W+3)'(total2_q[2*index+1]);
+      total3_q[index] <= (PSUM_W + 3)'(total2_q[2*index]) + (PSUM_W + 3)'(total2_q[2*index+1]);
     end
     total4_q      <= METRIC_W'(total3_q[0]) + METRIC_W'(total3_q[1]);
     total5_q      <= total4_q;
@@ -500,7 +500,7 @@ module sfr_doppler_search
     end
     if (stage_valid[8] && stage_last[8]) begin
       logic [METRIC_W-1:0] scaled;
-      scaled      = nci_full_q >> ctx_tile[stage_meta[8].ctx].nci_shift;
+      scaled = nci_full_q >> ctx_tile[stage_meta[8].ctx].nci_shift;
       nci_power_q <= (scaled > METRIC_W'({POWER_W{1'b1}})) ? {POWER_W{1'b1}} : scaled[POWER_W-1:0];
       nci_band_q  <= nci_shift_q;
     end

@@ -31,10 +31,10 @@ module sfr_doppler_tilebuf
 );
 
   localparam int NUM_BUFFERS = 2;
-  localparam int NUM_LANES   = SAMPLES_PER_BEAT;
-  localparam int BANK_DEPTH  = TILE_SIZE / (LANES * NUM_LANES);
-  localparam int ADDR_W      = $clog2(BANK_DEPTH);
-  localparam int LANE_W      = $clog2(NUM_LANES);
+  localparam int NUM_LANES = SAMPLES_PER_BEAT;
+  localparam int BANK_DEPTH = TILE_SIZE / (LANES * NUM_LANES);
+  localparam int ADDR_W = $clog2(BANK_DEPTH);
+  localparam int LANE_W = $clog2(NUM_LANES);
 
   // Write stage
   logic                               wr_valid_s1;

@@ -265,7 +265,7 @@ module sfr_doppler_vcgen
         tx_offset = (lane >= 3) ? 4'd1 : 4'd0;
         rx        = (lane >= 3) ? 4'(lane - 3) : 4'(lane);
       end
-      tx_index            = 5'(stage_step[1].tx) + 5'(tx_offset);
+      tx_index = 5'(stage_step[1].tx) + 5'(tx_offset);
       lane_used_s2[lane]  <= !stage_step[1].flush && (4'(lane) < stage_step[1].count);
       lane_band_s2[lane]  <= (32'(tx_index) < TX_MAX) ? tile.tx_band[tx_index] : '0;
       lane_rx_s2[lane]    <= rx;

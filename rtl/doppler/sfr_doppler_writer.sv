@@ -47,7 +47,7 @@ module sfr_doppler_writer
 
   localparam int BURSTS_DEPTH = 4;
   localparam int OUTSTANDING_W = 8;
-  localparam int INFIFO_W      = WFIFO_COUNT_W;
+  localparam int INFIFO_W = WFIFO_COUNT_W;
 
   typedef struct packed {
     logic [CTX_W-1:0] ctx;
@@ -146,7 +146,7 @@ module sfr_doppler_writer
 
   // Beat queue, the extraction holds credits for every beat it can still push
   sfr_doppler_beatq #(
-    .DEPTH (WFIFO_DEPTH)
+    .DEPTH(WFIFO_DEPTH)
   ) u_beats (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -182,7 +182,7 @@ module sfr_doppler_writer
   always_comb begin
     doppler_fabric_wdat.data = fifo_out.data;
     doppler_fabric_wdat.last = (beat_q == bursts_out.len);
-    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample++) begin
+    for (int sample = 0; sample < SAMPLES_PER_BEAT; sample ++) begin
       doppler_fabric_wdat.strb[4*sample +: 4] = {4{fifo_out.mask[sample]}};
     end
   end

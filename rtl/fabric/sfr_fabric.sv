@@ -59,16 +59,16 @@ module sfr_fabric
   output logic                                          m_axi_rready
 );
 
-  localparam int NUM_IDS        = 1 << AXI_ID_W;
-  localparam int COUNT_W        = $clog2(AXI_OUTSTANDING + 1);
-  localparam int OTHER_SLOTS    = 8;
-  localparam int BUSY_W         = 8;
+  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int COUNT_W = $clog2(AXI_OUTSTANDING + 1);
+  localparam int OTHER_SLOTS = 8;
+  localparam int BUSY_W = 8;
   localparam int WR_ORDER_DEPTH = AXI_OUTSTANDING + 1;
-  localparam int LOCAL_DEPTH    = 16;
-  localparam int CLIENT_DEPTH   = WR_ORDER_DEPTH + LOCAL_DEPTH;
+  localparam int LOCAL_DEPTH = 16;
+  localparam int CLIENT_DEPTH = WR_ORDER_DEPTH + LOCAL_DEPTH;
 
   // IDs in use per direction, by client in the upper ID bits
-  localparam logic [NUM_IDS-1:0] READ_IDS  = 16'h0FF0;
+  localparam logic [NUM_IDS-1:0] READ_IDS = 16'h0FF0;
   localparam logic [NUM_IDS-1:0] WRITE_IDS = 16'hF0FF;
 
   typedef struct packed {
@@ -228,8 +228,7 @@ module sfr_fabric
 
   always_ff @(posedge clk) begin
     for (int head = 0; head < NUM_HEADS; head++) begin
-      window_end_q[head] <= {1'b0, ctrl_sup.window_base[head]}
-                          + {1'b0, ctrl_sup.window_size[head]};
+      window_end_q[head] <= {1'b0, ctrl_sup.window_base[head]} + {1'b0, ctrl_sup.window_size[head]};
     end
   end
 
@@ -238,7 +237,7 @@ module sfr_fabric
   assign bucket_open = '1;
 
   sfr_fabric_bucket #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_stream_bucket (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -253,7 +252,7 @@ module sfr_fabric
   // Client request ports
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
     sfr_fabric_port #(
-      .NUM_HEADS (NUM_HEADS)
+      .NUM_HEADS(NUM_HEADS)
     ) u_port (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -347,7 +346,7 @@ module sfr_fabric
   assign ar_in.len  = rd_grant_req.len;
 
   sfr_fabric_skid #(
-    .T (addr_req_t)
+    .T(addr_req_t)
   ) u_ar_skid (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -364,7 +363,7 @@ module sfr_fabric
   assign aw_in.len  = wr_grant_req.len;
 
   sfr_fabric_skid #(
-    .T (addr_req_t)
+    .T(addr_req_t)
   ) u_aw_skid (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -528,7 +527,7 @@ module sfr_fabric
   assign w_in.last = w_last;
 
   sfr_fabric_skid #(
-    .T (wr_beat_t)
+    .T(wr_beat_t)
   ) u_w_skid (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -22,9 +22,9 @@ module sfr_fabric_wr_arb
 
   // Another client's burst costs four credits per beat plus one extra beat, so the
   // cube writer keeps its 80 % with margin over a window that starts with credit banked
-  localparam int CREDIT_W     = 7;
-  localparam int OTHER_SHIFT  = 2;
-  localparam int CREDIT_MAX   = (BURST_BEATS_MAX + 1) << OTHER_SHIFT;
+  localparam int CREDIT_W = 7;
+  localparam int OTHER_SHIFT = 2;
+  localparam int CREDIT_MAX = (BURST_BEATS_MAX + 1) << OTHER_SHIFT;
 
   logic [CREDIT_W-1:0] credit_q;
   logic [1:0]          last_other_q;

@@ -25,8 +25,8 @@ module sfr_fft
   output sfr_ecc_evt_t [MAX_LOG2-3:0] fft_ctrl_ecc
 );
 
-  localparam int BEAT_W       = MAX_LOG2 - 2;
-  localparam int PASS_W       = TAG_W + 2;
+  localparam int BEAT_W = MAX_LOG2 - 2;
+  localparam int PASS_W = TAG_W + 2;
   localparam int CROSS_SIDE_W = PASS_W + 4;
 
   // Cycles through one on-lane stage of span 2^span_log2

@@ -21,14 +21,14 @@ module sfr_fft_cross
 );
 
   localparam int STAGES = 4;
-  localparam int PAIRS  = LANES / 2;
+  localparam int PAIRS = LANES / 2;
 
   // Lane pairs: span 2 first, then span 1
-  localparam int FIRST_UPPER [PAIRS]  = '{0, 1};
-  localparam int FIRST_LOWER [PAIRS]  = '{2, 3};
-  localparam int SECOND_UPPER [PAIRS] = '{0, 2};
-  localparam int SECOND_LOWER [PAIRS] = '{1, 3};
-  localparam int ROTATE_LANE          = 3;
+  localparam int FIRST_UPPER[PAIRS] = '{0, 1};
+  localparam int FIRST_LOWER[PAIRS] = '{2, 3};
+  localparam int SECOND_UPPER[PAIRS] = '{0, 2};
+  localparam int SECOND_LOWER[PAIRS] = '{1, 3};
+  localparam int ROTATE_LANE = 3;
 
   logic                    valid_q [STAGES];
   logic [SIDE_W-1:0]       side_q [STAGES];

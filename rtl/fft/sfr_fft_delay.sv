@@ -43,7 +43,7 @@ module sfr_fft_delay
 
     if (DEPTH < RAM_MIN) begin : g_flops
 
-      logic [WIDTH-1:0] shift_q [DEPTH];
+      logic [WIDTH-1:0] shift_q[DEPTH];
 
       always_ff @(posedge clk) begin
         shift_q[0] <= in_data;

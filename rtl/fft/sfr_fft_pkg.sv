@@ -9,7 +9,7 @@ package sfr_fft_pkg;
 
   // Complex twiddle product and its rounded sum
   localparam int PRODUCT_W = FFT_DATA_W + TWIDDLE_W;
-  localparam int ACCUM_W   = PRODUCT_W + 2;
+  localparam int ACCUM_W = PRODUCT_W + 2;
 
   localparam logic signed [FFT_DATA_W-1:0] DATA_MAX = {1'b0, {(FFT_DATA_W - 1) {1'b1}}};
   localparam logic signed [FFT_DATA_W-1:0] DATA_MIN = {1'b1, {(FFT_DATA_W - 1) {1'b0}}};
@@ -32,7 +32,7 @@ package sfr_fft_pkg;
 
   // Finish a rounded butterfly sum: drop the rounding bit and saturate
   function automatic sfr_fft_sat_t sfr_fft_round(input logic signed [SUM_W-1:0] sum,
-                                                 input logic                    shift);
+                                                 input logic shift);
     logic signed [SUM_W-1:0] shifted;
     sfr_fft_sat_t            result;
     shifted = shift ? (sum >>> 1) : sum;
@@ -80,13 +80,13 @@ package sfr_fft_pkg;
   // Butterfly sum and difference with the rounding carry added
   function automatic logic signed [SUM_W-1:0] sfr_fft_add(input logic signed [FFT_DATA_W-1:0] a,
                                                           input logic signed [FFT_DATA_W-1:0] c,
-                                                          input logic                         shift);
+                                                          input logic shift);
     return SUM_W'(a) + SUM_W'(c) + SUM_W'({1'b0, shift});
   endfunction
 
   function automatic logic signed [SUM_W-1:0] sfr_fft_sub(input logic signed [FFT_DATA_W-1:0] a,
                                                           input logic signed [FFT_DATA_W-1:0] c,
-                                                          input logic                         shift);
+                                                          input logic shift);
     return SUM_W'(a) - SUM_W'(c) + SUM_W'({1'b0, shift});
   endfunction
 

@@ -29,10 +29,10 @@ module sfr_fft_sdf
   output sfr_ecc_evt_t              sdf_ctrl_ecc
 );
 
-  localparam int  DELAY     = 2 ** (SPAN_LOG2 - 2);
-  localparam int  HALF_BIT  = SPAN_LOG2 - 2;
-  localparam bit  TWIDDLE   = (SPAN_LOG2 % 2) == 0;
-  localparam int  TWIDDLE_LATENCY = 5;
+  localparam int DELAY = 2 ** (SPAN_LOG2 - 2);
+  localparam int HALF_BIT = SPAN_LOG2 - 2;
+  localparam bit TWIDDLE = (SPAN_LOG2 % 2) == 0;
+  localparam int TWIDDLE_LATENCY = 5;
 
   // Beat position and payload of one sample group
   typedef struct packed {
@@ -207,7 +207,7 @@ module sfr_fft_sdf
     end
 
     sfr_fft_twiddle #(
-      .SPAN_LOG2 (SPAN_LOG2)
+      .SPAN_LOG2(SPAN_LOG2)
     ) u_twiddle (
       .clk      (clk),
       .in_addr  (twiddle_addr),

@@ -209,7 +209,7 @@ module sfr_ingest
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (NUM_HEADS * 2)
+    .NUM_INPUTS(NUM_HEADS * 2)
   ) u_buffer_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -218,7 +218,7 @@ module sfr_ingest
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (NUM_HEADS * LANES)
+    .NUM_INPUTS(NUM_HEADS * LANES)
   ) u_window_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -228,7 +228,7 @@ module sfr_ingest
 
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_pipe
     sfr_ingest_pipe #(
-      .NUM_HEADS (NUM_HEADS)
+      .NUM_HEADS(NUM_HEADS)
     ) u_pipe (
       .clk                   (clk),
       .rst_n                 (rst_n),

@@ -40,13 +40,13 @@ module sfr_ingest_accum
   output logic [NUM_SLOTS-1:0]                  accum_head_busy
 );
 
-  localparam int ACC_W       = SAMPLE_W + RANGE_LOG2_MAX + 1;
-  localparam int MAG_ACC_W   = MAGNITUDE_W + RANGE_LOG2_MAX + 2;
+  localparam int ACC_W = SAMPLE_W + RANGE_LOG2_MAX + 1;
+  localparam int MAG_ACC_W = MAGNITUDE_W + RANGE_LOG2_MAX + 2;
   localparam int EARLY_BEATS = 5;
   localparam int EARLY_IDX_W = $clog2(EARLY_BEATS);
-  localparam int EARLY_W     = (EARLY_BEATS + 1) * LANES;
-  localparam int PRODUCT_W   = MAGNITUDE_W + 16;
-  localparam int EDGE_W      = SAMPLE_IDX_W + 2;
+  localparam int EARLY_W = (EARLY_BEATS + 1) * LANES;
+  localparam int PRODUCT_W = MAGNITUDE_W + 16;
+  localparam int EDGE_W = SAMPLE_IDX_W + 2;
   localparam logic [MAGNITUDE_W-1:0] LEVEL_MAX = MAGNITUDE_W'(65536);
 
   // Return the lowest set bit of a flag vector

@@ -96,15 +96,9 @@ module sfr_ingest_frame
 
   // Check one beat against the markers expected at its position
   function automatic logic [NUM_DROP_CAUSES-1:0] check_beat(
-    input logic       link,
-    input logic       chirp_start,
-    input logic       frame_end,
-    input logic       last,
-    input logic       want_chirp_start,
-    input logic       want_last,
-    input logic       want_frame_end,
-    input logic       full
-  );
+      input logic link, input logic chirp_start, input logic frame_end, input logic last,
+      input logic want_chirp_start, input logic want_last, input logic want_frame_end,
+      input logic full);
     if (link) return cause_bit(DROP_LINK);
     if (last != want_last) return cause_bit(DROP_LENGTH);
     if (chirp_start != want_chirp_start) return cause_bit(DROP_MARKER);
@@ -356,8 +350,7 @@ module sfr_ingest_frame
       end
 
       // Channel-chirp completion, pushed next cycle
-      push_valid_q <= take_beat && !first_beat && (beat_count_q == frame_cc_last_q)
-                   && !flush;
+      push_valid_q <= take_beat && !first_beat && (beat_count_q == frame_cc_last_q) && !flush;
       if (take_beat && !first_beat && (beat_count_q == frame_cc_last_q)) begin
         push_chirp_q <= chirp_count_q;
         push_rx_q    <= rx_count_q;

@@ -162,7 +162,7 @@ module sfr_ingest_head
 
   function automatic logic [MAGNITUDE_W-1:0] abs_sample(input logic signed [SAMPLE_W-1:0] value);
     logic signed [SAMPLE_W:0] wide;
-    wide = (SAMPLE_W+1)'(value);
+    wide = (SAMPLE_W + 1)'(value);
     if (wide < 0) begin
       wide = -wide;
     end
@@ -224,8 +224,8 @@ module sfr_ingest_head
       beat_sum_im_s2    <= sum_im;
       beat_magnitude_s2 <= magnitude;
       for (int lane = 0; lane < LANES; lane++) begin
-        beat_lane_magnitude_s2[lane] <= abs_sample(beat_data_s1[lane].re)
-                                      + abs_sample(beat_data_s1[lane].im);
+        beat_lane_magnitude_s2[lane] <= abs_sample(beat_data_s1[lane].re) +
+            abs_sample(beat_data_s1[lane].im);
       end
     end
   end
@@ -235,7 +235,7 @@ module sfr_ingest_head
 
   // Marker checks and frame decisions
   sfr_ingest_frame #(
-    .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
+    .RANGE_FFT_SIZE(RANGE_FFT_SIZE)
   ) u_frame (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -278,7 +278,7 @@ module sfr_ingest_head
 
   // DC, level and interference spans of each channel-chirp
   sfr_ingest_accum #(
-    .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
+    .RANGE_FFT_SIZE(RANGE_FFT_SIZE)
   ) u_accum (
     .clk                    (clk),
     .rst_n                  (rst_n),
@@ -407,7 +407,7 @@ module sfr_ingest_head
 
   // Channel-chirp metadata
   sfr_ingest_meta #(
-    .HEAD_ID (HEAD_ID)
+    .HEAD_ID(HEAD_ID)
   ) u_meta (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -596,7 +596,6 @@ module sfr_ingest_head
   assign head_sched_busy = busy_q;
 
   logic unused_ok;
-  assign unused_ok = ^{beat_user_s1, drop_owed_q, meta_count_q,
-                       doomed_q};
+  assign unused_ok = ^{beat_user_s1, drop_owed_q, meta_count_q, doomed_q};
 
 endmodule

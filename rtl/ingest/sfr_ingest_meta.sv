@@ -39,9 +39,9 @@ module sfr_ingest_meta
   output sfr_ecc_evt_t                         meta_ctrl_ecc
 );
 
-  localparam int DOOM_WAIT    = 4;
+  localparam int DOOM_WAIT = 4;
   localparam int READ_LATENCY = 2;
-  localparam int ENTRY_W      = $bits(sfr_ingest_cc_t);
+  localparam int ENTRY_W = $bits(sfr_ingest_cc_t);
 
   logic [META_PTR_W-1:0]        meta_wr_q;
   logic [META_PTR_W-1:0]        meta_rd_q;

@@ -30,13 +30,13 @@ module sfr_ingest_pipe
   output logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]          pipe_sched_busy
 );
 
-  localparam int STAGES    = 7;
+  localparam int STAGES = 7;
   localparam int PRODUCT_W = SAMPLE_W + 18;
-  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF  = PRODUCT_W'(16384);
+  localparam logic signed [PRODUCT_W-1:0] ROUND_HALF = PRODUCT_W'(16384);
   localparam logic signed [PRODUCT_W-1:0] PRODUCT_MAX = PRODUCT_W'(32767);
   localparam logic signed [PRODUCT_W-1:0] PRODUCT_MIN = -PRODUCT_W'(32768);
 
-  localparam int DIST_W    = 12;
+  localparam int DIST_W = 12;
   localparam logic [DIST_W-1:0] DIST_FAR = DIST_W'(2047);
 
   typedef struct packed {
@@ -169,14 +169,12 @@ module sfr_ingest_pipe
   sfr_cplx16_t [LANES-1:0]              data_s4;
   logic        [LANES-1:0][WINDOW_W-1:0] window_s4;
 
-  function automatic logic signed [SAMPLE_W-1:0] sub_sat(
-    input logic signed [SAMPLE_W-1:0] value,
-    input logic signed [SAMPLE_W-1:0] offset
-  );
+  function automatic logic signed [SAMPLE_W-1:0] sub_sat(input logic signed [SAMPLE_W-1:0] value,
+                                                         input logic signed [SAMPLE_W-1:0] offset);
     logic signed [SAMPLE_W:0] diff;
-    diff = (SAMPLE_W+1)'(value) - (SAMPLE_W+1)'(offset);
-    if (diff > (SAMPLE_W+1)'(32767)) return SAMPLE_W'(32767);
-    if (diff < -(SAMPLE_W+1)'(32768)) return SAMPLE_W'(-32768);
+    diff = (SAMPLE_W + 1)'(value) - (SAMPLE_W + 1)'(offset);
+    if (diff > (SAMPLE_W + 1)'(32767)) return SAMPLE_W'(32767);
+    if (diff < -(SAMPLE_W + 1)'(32768)) return SAMPLE_W'(-32768);
     return diff[SAMPLE_W-1:0];
   endfunction
 
@@ -279,8 +277,7 @@ module sfr_ingest_pipe
 
   // Round the tapered sample back to 16 bits
   function automatic logic signed [SAMPLE_W-1:0] taper_round(
-    input logic signed [PRODUCT_W-1:0] product
-  );
+      input logic signed [PRODUCT_W-1:0] product);
     logic signed [PRODUCT_W-1:0] rounded;
     rounded = (product + ROUND_HALF) >>> 15;
     if (rounded > PRODUCT_MAX) return SAMPLE_W'(32767);

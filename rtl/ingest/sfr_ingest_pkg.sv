@@ -4,18 +4,18 @@ package sfr_ingest_pkg;
   import sfr_pkg::*;
 
   localparam int INGEST_BUF_BEATS = INGEST_BUF_SAMPLES / LANES;
-  localparam int INGEST_PTR_W     = $clog2(INGEST_BUF_BEATS) + 1;
+  localparam int INGEST_PTR_W = $clog2(INGEST_BUF_BEATS) + 1;
   localparam int INGEST_META_DEPTH = INGEST_BUF_BEATS / 16;
-  localparam int MAGNITUDE_W      = SAMPLE_W + 1;
+  localparam int MAGNITUDE_W = SAMPLE_W + 1;
 
   // Interference spans
-  localparam int SAMPLE_IDX_W     = 10;
-  localparam int GUARD_W          = 8;
-  localparam int TAPER_LOG2_W     = 3;
-  localparam int TAPER_LOG2_MAX   = 6;
-  localparam int TAPER_ADDR_W     = 6;
-  localparam int TAPER_W          = 17;
-  localparam int INTF_WIDE_W      = 14;
+  localparam int SAMPLE_IDX_W = 10;
+  localparam int GUARD_W = 8;
+  localparam int TAPER_LOG2_W = 3;
+  localparam int TAPER_LOG2_MAX = 6;
+  localparam int TAPER_ADDR_W = 6;
+  localparam int TAPER_W = 17;
+  localparam int INTF_WIDE_W = 14;
 
   // Stream markers in TUSER
   typedef struct packed {

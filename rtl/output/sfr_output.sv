@@ -36,8 +36,8 @@ module sfr_output
   output sfr_ecc_evt_t  [1:0]                                  output_ctrl_ecc
 );
   localparam int HEAD_IDX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
-  localparam int PTR_W      = $clog2(RECORD_STAGE_DEPTH) + 1;
-  localparam int ENTRIES_W  = $clog2(2 * BURST_BEATS_MAX) + 1;
+  localparam int PTR_W = $clog2(RECORD_STAGE_DEPTH) + 1;
+  localparam int ENTRIES_W = $clog2(2 * BURST_BEATS_MAX) + 1;
 
   logic active_q;
 
@@ -80,7 +80,7 @@ module sfr_output
   end
 
   sfr_output_stage #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_stage (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -105,7 +105,7 @@ module sfr_output
   );
 
   sfr_output_pack #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_pack (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -156,7 +156,7 @@ module sfr_output
   );
 
   sfr_output_cpl #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_cpl (
     .clk                        (clk),
     .rst_n                      (rst_n),
@@ -189,7 +189,7 @@ module sfr_output
 
   // Delay the RAM reports to the common latency
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (1)
+    .NUM_INPUTS(1)
   ) u_stage_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -198,7 +198,7 @@ module sfr_output
   );
 
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (1)
+    .NUM_INPUTS(1)
   ) u_wdata_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

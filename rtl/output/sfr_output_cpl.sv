@@ -28,7 +28,7 @@ module sfr_output_cpl
 );
 
   localparam int BURSTS_MAX = 8;
-  localparam int COUNT_W    = $clog2(BURSTS_MAX + 1);
+  localparam int COUNT_W = $clog2(BURSTS_MAX + 1);
 
   // A burst with no entries marks a summary dropped on a full ring
   typedef struct packed {

@@ -46,11 +46,11 @@ module sfr_output_pack
   output logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]         pack_busy
 );
 
-  localparam int REQ_DEPTH   = 4;
+  localparam int REQ_DEPTH = 4;
   localparam int RING_LOG2_MIN = 6;
   localparam int RING_LOG2_MAX = 16;
-  localparam int RING_W      = RING_LOG2_MAX + 1;
-  localparam int REC_W       = 128;
+  localparam int RING_W = RING_LOG2_MAX + 1;
+  localparam int REC_W = 128;
 
   typedef enum logic [2:0] {
     PACK_IDLE  = 3'd0,

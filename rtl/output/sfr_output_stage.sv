@@ -32,7 +32,7 @@ module sfr_output_stage
   output sfr_ecc_evt_t                                         stage_ctrl_ecc
 );
 
-  localparam int ENTRY_W   = $bits(sfr_rec_msg_t);
+  localparam int ENTRY_W = $bits(sfr_rec_msg_t);
   localparam int RAM_DEPTH = NUM_HEADS * RECORD_STAGE_DEPTH;
   localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int ENTRY_IDX_W = $clog2(RECORD_STAGE_DEPTH);

@@ -20,12 +20,12 @@ module sfr_output_wdata
   output sfr_ecc_evt_t           wdata_ctrl_ecc
 );
 
-  localparam int BUF_DEPTH   = 4 * BURST_BEATS_MAX;
-  localparam int BUF_ADDR_W  = $clog2(BUF_DEPTH);
-  localparam int BUF_PTR_W   = BUF_ADDR_W + 1;
+  localparam int BUF_DEPTH = 4 * BURST_BEATS_MAX;
+  localparam int BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam int BUF_PTR_W = BUF_ADDR_W + 1;
   localparam int READ_LATENCY = 2;
   localparam int PREFETCH_DEPTH = READ_LATENCY + 2;
-  localparam int HALF_BYTES  = AXI_STRB_W / 2;
+  localparam int HALF_BYTES = AXI_STRB_W / 2;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;

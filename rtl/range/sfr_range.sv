@@ -51,7 +51,7 @@ module sfr_range
 
   // Merge the FFT delay line reports
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS (PIPES * STAGES)
+    .NUM_INPUTS(PIPES * STAGES)
   ) u_delay_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

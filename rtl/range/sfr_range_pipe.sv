@@ -21,22 +21,22 @@ module sfr_range_pipe
   output sfr_ecc_evt_t [$clog2(RANGE_FFT_SIZE)-3:0] pipe_ctrl_ecc
 );
 
-  localparam int MAX_LOG2     = $clog2(RANGE_FFT_SIZE);
-  localparam int HDR_W        = $bits(sfr_range_hdr_t);
-  localparam int PRODUCT_W    = SAMPLE_W + WINDOW_W;
+  localparam int MAX_LOG2 = $clog2(RANGE_FFT_SIZE);
+  localparam int HDR_W = $bits(sfr_range_hdr_t);
+  localparam int PRODUCT_W = SAMPLE_W + WINDOW_W;
   localparam int WINDOW_SHIFT = 11;
-  localparam int OUT_SHIFT    = FFT_DATA_W - SAMPLE_W;
-  localparam int STAGE_FLAGS  = 10;
+  localparam int OUT_SHIFT = FFT_DATA_W - SAMPLE_W;
+  localparam int STAGE_FLAGS = 10;
 
   // Jobs of one slot in flight, wide enough for one-beat jobs through the whole pipe
-  localparam int JOB_COUNT_W  = 9;
+  localparam int JOB_COUNT_W = 9;
 
   localparam logic signed [PRODUCT_W-1:0] WINDOW_HALF = PRODUCT_W'(1) <<< (WINDOW_SHIFT - 1);
-  localparam logic signed [PRODUCT_W-1:0] WINDOW_MAX  = PRODUCT_W'((2 ** (FFT_DATA_W - 1)) - 1);
-  localparam logic signed [PRODUCT_W-1:0] WINDOW_MIN  = -PRODUCT_W'(2 ** (FFT_DATA_W - 1));
-  localparam logic signed [FFT_DATA_W-1:0] OUT_HALF   = FFT_DATA_W'(1) <<< (OUT_SHIFT - 1);
-  localparam logic signed [FFT_DATA_W:0]   OUT_MAX    = (FFT_DATA_W + 1)'((2 ** (SAMPLE_W - 1)) - 1);
-  localparam logic signed [FFT_DATA_W:0]   OUT_MIN    = -(FFT_DATA_W + 1)'(2 ** (SAMPLE_W - 1));
+  localparam logic signed [PRODUCT_W-1:0] WINDOW_MAX = PRODUCT_W'((2 ** (FFT_DATA_W - 1)) - 1);
+  localparam logic signed [PRODUCT_W-1:0] WINDOW_MIN = -PRODUCT_W'(2 ** (FFT_DATA_W - 1));
+  localparam logic signed [FFT_DATA_W-1:0] OUT_HALF = FFT_DATA_W'(1) <<< (OUT_SHIFT - 1);
+  localparam logic signed [FFT_DATA_W:0] OUT_MAX = (FFT_DATA_W + 1)'((2 ** (SAMPLE_W - 1)) - 1);
+  localparam logic signed [FFT_DATA_W:0] OUT_MIN = -(FFT_DATA_W + 1)'(2 ** (SAMPLE_W - 1));
 
   // Window stage registers
   logic                                  valid_s0;
@@ -120,7 +120,8 @@ module sfr_range_pipe
   end
 
   // Round to 20 bits with four fraction bits
-  function automatic logic signed [FFT_DATA_W-1:0] window_round(input logic signed [PRODUCT_W-1:0] product);
+  function automatic logic signed [FFT_DATA_W-1:0] window_round(
+      input logic signed [PRODUCT_W-1:0] product);
     logic signed [PRODUCT_W-1:0] shifted;
     shifted = (product + WINDOW_HALF) >>> WINDOW_SHIFT;
     if (shifted > WINDOW_MAX) begin
@@ -165,7 +166,8 @@ module sfr_range_pipe
   assign fft_hdr = sfr_range_hdr_t'(fft_tag);
 
   // Round to 16 bits and flag saturation
-  function automatic logic signed [FFT_DATA_W:0] out_round(input logic signed [FFT_DATA_W-1:0] value);
+  function automatic logic signed [FFT_DATA_W:0] out_round(
+      input logic signed [FFT_DATA_W-1:0] value);
     return ((FFT_DATA_W + 1)'(value) + (FFT_DATA_W + 1)'(OUT_HALF)) >>> OUT_SHIFT;
   endfunction
 

@@ -84,12 +84,12 @@ module sfr_sched
   input  logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy
 );
 
-  localparam int ANGLE_BASE        = 200;
-  localparam int INDEX_W           = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
-  localparam int BYTES_W           = 18;
-  localparam int DEBT_W            = 24;
+  localparam int ANGLE_BASE = 200;
+  localparam int INDEX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
+  localparam int BYTES_W = 18;
+  localparam int DEBT_W = 24;
   localparam int DOPPLER_ESTIMATES = 5;
-  localparam int ANGLE_ESTIMATES   = 32;
+  localparam int ANGLE_ESTIMATES = 32;
 
   logic            [NUM_HEADS-1:0][NUM_SLOTS-1:0]  slot_busy;
   logic            [NUM_HEADS-1:0]                 head_enable;
@@ -256,7 +256,7 @@ module sfr_sched
 
   // Range dispatch
   sfr_sched_range #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_range (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -446,7 +446,7 @@ module sfr_sched
 
   // Engine-time counters
   sfr_sched_stats #(
-    .NUM_HEADS (NUM_HEADS)
+    .NUM_HEADS(NUM_HEADS)
   ) u_stats (
     .clk               (clk),
     .rst_n             (rst_n),

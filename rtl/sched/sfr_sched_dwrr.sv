@@ -32,8 +32,8 @@ module sfr_sched_dwrr
 
   // A dispatch holds the engine for two cycles beyond its cost: the decision and the valid
   localparam int DISPATCH_CYCLES = 2;
-  localparam int DEBT_MAX        = (1 << (DEBT_W - 1)) - 1;
-  localparam int ROOM_W          = DEFICIT_W + 1;
+  localparam int DEBT_MAX = (1 << (DEBT_W - 1)) - 1;
+  localparam int ROOM_W = DEFICIT_W + 1;
 
   logic [TURN_W-1:0]                   turn_q;
   logic [TURN_W-1:0]                   turn_next;
@@ -94,7 +94,7 @@ module sfr_sched_dwrr
     localparam int SUM_W = DEBT_W + 3;
 
     typedef logic signed [DEBT_W-1:0] debt_t;
-    typedef logic signed [SUM_W-1:0]  sum_t;
+    typedef logic signed [SUM_W-1:0] sum_t;
 
     // Turn timer, dispatch budget, debt per head and the skip of a turn whose head owes a quantum
     logic signed [ROOM_W-1:0]                   timer_next;

@@ -81,11 +81,11 @@ module sfr_sched_head
   output logic [BYTES_W-1:0]                      angle_bytes
 );
 
-  localparam int TILE_CNT_W         = TILE_IDX_W + 1;
-  localparam int ANGLE_MARKER_COST  = 16;
+  localparam int TILE_CNT_W = TILE_IDX_W + 1;
+  localparam int ANGLE_MARKER_COST = 16;
   localparam int ANGLE_MARKER_BYTES = 16;
-  localparam int CC_CNT_W   = 14;
-  localparam int DRAIN_W    = DRAIN_TIMEOUT_LOG2 + 1;
+  localparam int CC_CNT_W = 14;
+  localparam int DRAIN_W = DRAIN_TIMEOUT_LOG2 + 1;
 
   // Slot registers
   sfr_slot_state_e [NUM_SLOTS-1:0]                  state_q;

@@ -61,8 +61,7 @@ module sfr_sched_stats
           if (angle_hold && (angle_head == HEAD_W'(h))) begin
             stat_q[h].angle_time <= stat_q[h].angle_time + 32'(angle_cycles);
             if (angle_all) begin
-              stat_q[h].angle_backlog_time <= stat_q[h].angle_backlog_time
-                                            + 32'(angle_cycles);
+              stat_q[h].angle_backlog_time <= stat_q[h].angle_backlog_time + 32'(angle_cycles);
             end
           end
         end
