@@ -100,13 +100,9 @@ run that covers it, or says that none exists yet.
      - ``unit_fabric`` (81.6% of write beats while backlogged). The share
        rule of the arbiter is proved by ``make formal`` and asserted by its
        bound checker in every test. ``top_peak_rate`` (four heads at 16 RX
-       and 40 Msps with write-back and gathers running) drops no frame and
-       its records are exact, but it fails its share check. In windows with the W
-       channel at least 90% busy and other clients writing, the cube writer
-       had 76.1% of the beats. The fabric's share checker, counting on the
-       write arbiter's signals, finds no cycle in ``top_peak_rate`` in which
-       another client was granted while the cube writer waited, so the 80%
-       is measured only in ``unit_fabric``
+       and 40 Msps with write-back and gathers running) drops no frame, its
+       records are exact, and the cube writer had 88.5% of the beats granted
+       while it waited (223,786 cycles)
    * - R9
      - One range job per head held until its last output cannot keep up at
        ``N = 64`` and 16 RX at 40 Msps, so the head drops every frame.
@@ -125,9 +121,9 @@ run that covers it, or says that none exists yet.
      - ``unit_sched`` share measurements. ``top_uc2_four_heads`` (weights
        4:2:1:1, ten frames) measures the shares from a scheduler trace over
        the whole rounds in which every head was backlogged. Its Doppler
-       shares are 0.4947, 0.2526, 0.1263 and 0.1263 over 12 such rounds
-       (within 1.1%). The backlog-gated counters, which gate each report on
-       the cycle it arrives in, give 0.5246, 0.2295, 0.1230 and 0.1230,
+       shares are 0.5000, 0.2500, 0.1250 and 0.1250 over 10 such rounds.
+       The backlog-gated counters, which gate each report on the cycle it
+       arrives in, give 0.5044, 0.2301, 0.1327 and 0.1327,
        because a window that ends inside a round counts the heads before the
        first head that ran out and not those after it. The test fails
        because the scene never has all four cell queues occupied at once, so
@@ -325,7 +321,7 @@ run that covers it, or says that none exists yet.
        reports are paid by shortening the head's own later turns.
      - ``top_isolation4_*``: at most +0.6% per frame with a halted, stalled,
        starved or flooding head or malformed markers. The overrun case still
-       fails (+124.3%), with hold reports equal to the charges, so its cause
+       fails (+126.4%), with hold reports equal to the charges, so its cause
        is outside the turn rules (see the README)
    * - T1
      - A head's job is admitted late in its turn and dispatched with its full

@@ -176,68 +176,54 @@ is synthesized at the parameters the top passes it. The top is timed by
 linking its own netlist with all ten buffered unit netlists, so paths across
 unit boundaries are timed in full. A unit timed alone has 705 ps port budgets
 on its inputs and outputs. Cells are counted after synthesis, before
-buffering. Figures of different commits are kept in separate tables.
+buffering.
 
-The last complete run is `make synth` at commit `c162df1`, the merged RTL
-before the timing fixes of this release:
+The units were synthesized by `make synth` at commit `357d695`. Between that
+commit and the final one only the scheduler's round robins and job buckets
+changed in logic (the rest changed in line breaks and spaces by the
+formatter), so `sfr_sched` was synthesized again at the final commit
+`33be870` by `python3 syn/run_synth.py --build build/synth --units sfr_sched`
+in the same build folder, and the top was then timed again from all the
+netlists by `python3 syn/run_synth.py --build build/synth --units sfr_top
+--sta-only`. Every netlist of that top has the logic of the final RTL.
 
-| Unit | Cells | Worst setup slack | Worst path | Make target |
+| Unit | Cells | Worst setup slack | Worst path | Measured by |
 | --- | --- | --- | --- | --- |
-| `sfr_range` | 337,761 | +423 ps | twiddle ROM to a first-stage twiddle product | `make synth` |
-| `sfr_doppler` | 289,099 | +244 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
-| `sfr_angle` | 259,800 | +501 ps | twiddle ROM to an elevation twiddle product | `make synth` |
-| `sfr_detect` | 129,080 | −254 ps | `sched_slot_epoch` input to a cell queue's free count | `make synth` |
-| `sfr_ingest` | 101,431 | +138 ps | `sched_range_dispatch` input to an early-beat register | `make synth` |
-| `sfr_cube_writer` | 76,473 | −113 ps | `sched_slot_epoch` input to the `cube_fabric_stream_take` output | `make synth` |
-| `sfr_ctrl` | 58,977 | +332 ps | pending settings to the configuration check | `make synth` |
-| `sfr_sched` | 45,616 | −1,345 ps | `detect_sched_cell` input to an angle round robin debt | `make synth` |
-| `sfr_fabric` | 29,170 | +129 ps | `ctrl_sup` input to a stream bucket level | `make synth` |
-| `sfr_output` | 18,128 | +368 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
-| `sfr_top` | 1,345,639 | −782 ps | scheduler tile count to a Doppler round robin debt | `make synth` |
+| `sfr_range` | 342,210 | +590 ps | twiddle ROM to a twiddle product | `make synth` |
+| `sfr_doppler` | 299,764 | +347 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
+| `sfr_angle` | 264,575 | +516 ps | twiddle ROM to an azimuth twiddle product | `make synth` |
+| `sfr_detect` | 132,811 | +215 ps | `sched_slot_epoch` input to a line RAM's write address | `make synth` |
+| `sfr_ingest` | 106,238 | +130 ps | `sched_range_dispatch` input to an early-beat register | `make synth` |
+| `sfr_cube_writer` | 77,438 | −216 ps | `sched_slot_epoch` input to the `cube_fabric_stream_take` output | `make synth` |
+| `sfr_ctrl` | 59,709 | +368 ps | `ingest_frame_accept` input to a head counter | `make synth` |
+| `sfr_sched` | 54,747 | −15 ps | `ctrl_sup` job bucket rate input to a job bucket level | `run_synth.py --units sfr_sched` |
+| `sfr_fabric` | 29,274 | +104 ps | `ctrl_sup` input to a stream bucket level | `make synth` |
+| `sfr_output` | 18,233 | +283 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
+| `sfr_top` | 1,385,103 | +113 ps | angle estimate queue pointer to an angle round robin debt | `run_synth.py --units sfr_top --sta-only` |
 
-In that top every failing endpoint (257) is in the scheduler's reserved
-round robins: the turn timers, the per-head debts and the job bucket levels,
-reached from the job cost of the head whose turn it is. Detection passes in
-the top, because its failing input is a scheduler register there, and so
-does the cube writer's input-to-output path. The twiddle tables of the last
-1,024-point and 512-point FFT stages (256 x 36 bits per lane) were flip-flop
-arrays over the 4,096 bits that the layout flow accepts.
+The linked top meets the clock, with no path from a RAM macro's read data
+into a macro within one cycle. The two units that miss alone miss only on
+paths from their inputs, with the 705 ps budget: the cube writer on a path
+that runs through it from input to output, and the scheduler from the job
+bucket rate, which is a control register in the top. The same `make synth`
+at `357d695`, with the scheduler of that commit, missed in the top by
+588 ps, and at `c162df1`, before this release's timing changes, by 782 ps,
+both in the scheduler's round robins. In `sfr_range` the largest twiddle
+table left as flip-flops is 64 x 33 bits (2,112 bits), and no flip-flop
+array over 4,096 bits remains.
 
-Units synthesized again after the fixes, one at a time, each by
-`python3 syn/run_synth.py --build <folder> --units <unit> --jobs 1` at the
-commit named. Commits `2f0c827`, `2ea0c5a`, `b2fcfb7`, `e08d8e7` and
-`6c1d18d` have the same RTL, the final RTL of this release.
-
-| Unit | Commit | Cells | Worst setup slack | Worst path |
-| --- | --- | --- | --- | --- |
-| `sfr_sched` | `4e025d7` | 54,744 | −11 ps | `ctrl_sup` job bucket rate input to a job bucket level |
-| `sfr_sched` | `2f0c827` | 49,705 | −351 ps | `detect_sched_cell` input to an angle round robin debt |
-| `sfr_sched` | `c52030c` | 46,386 | −810 ps | `detect_sched_cell` input to an angle round robin debt |
-| `sfr_range` | `2ea0c5a` | 341,340 | +604 ps | twiddle ROM to a first-stage twiddle product |
-| `sfr_detect` | `2ea0c5a` | 128,685 | +187 ps | `sched_slot_epoch` input to the line RAM's write address |
-| `sfr_ingest` | `b2fcfb7` | 104,105 | +119 ps | `sched_range_dispatch` input to an early-beat register |
-| `sfr_angle` | `e08d8e7` | 263,667 | +560 ps | twiddle ROM to an elevation twiddle product |
-| `sfr_doppler` | `6c1d18d` | 290,702 | +309 ps | write-back context to the `doppler_fabric_req` output |
-| `sfr_detect` | `f083cba` | 128,700 | +29 ps | line read tag in the sequencer to the range FIFO |
-
-In `sfr_range` at `2ea0c5a` the largest twiddle table left as flip-flops is
-64 x 33 bits (2,112 bits), and no array over 4,096 bits remains. Its area
-without macros grew from 49,734 to 50,478 um², because the fold's swap and
-negation logic outweighs the smaller tables.
-
-The top of the final RTL was timed by
-`python3 syn/run_synth.py --build build/synth_final --units sfr_top --sta-only`
-in a build folder that links the six unit netlists of the final RTL listed
-above (`sfr_sched` of `2f0c827`) with the `c162df1` netlists of the cube
-writer, control, fabric, point output and the top's own logic, whose RTL did
-not change. It meets the clock with +54 ps (1,361,056 cells, 189 macros, no
-macro-to-macro path) on the Doppler round robin's debt, from the cost of the
-head whose turn it is.
+`make pipeline` at commit `9dbcbbc` (before the SECDED taps and the new
+round robins were merged) found no multiply without two pipeline stages
+(351 multiplies), no path from a RAM's read data through arithmetic into a
+RAM input within one cycle (189 RAMs) and no flip-flop array over 4,096 bits
+(556 arrays). It was not run on the final RTL. The microarchitecture
+document gives the rules and what the check found before the fixes.
 
 The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`) was last measured by
 `make synth-reduced` on the RTL of commit `8233eff` (synthesized at commit
 `c8a3731` and buffered and timed by the scripts of `564db36`). Its linked top
 met the clock with +221 ps, and detection alone missed on its input budget.
+It was not run again on the RTL of this release.
 
 | Unit (reduced build, `8233eff`) | Cells | Worst setup slack | Make target |
 | --- | --- | --- | --- |
@@ -253,29 +239,24 @@ met the clock with +221 ps, and detection alone missed on its input budget.
 | `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
 | `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
-`make pipeline` at commit `2f0c827` found no multiply without two pipeline
-stages (351 multiplies), no path from a RAM's read data through arithmetic
-into a RAM input within one cycle (189 RAMs) and no flip-flop array over
-4,096 bits (556 arrays). The microarchitecture document gives the rules and
-what the check found before the fixes.
-
 ## Known issues
 
 Features not built or not finished:
 
 - SECDED injection works on the next write only, so a RAM that is not
   written again (a table after it is loaded) cannot be injected until it is
-  rewritten. No top-level test injects into RAM groups 0, 1, 4 to 14 or 17
-  yet. The FFT testbench injects into the delay lines of each FFT core and
-  counts their reports, and the RAM wrapper testbench checks the tap and
-  merge logic. The wiring of the other units' taps to `ECC_INJECT` and to
-  their report ports is checked only by lint, elaboration, the tap checker
-  and the unit testbenches' check that nothing is reported without an
-  injection.
-- The report paths were not timed. Each merge stage adds at most eight
-  8-bit counts and picks the lowest of eight inputs between registers, and
-  the injection of a RAM shared by address compares the write address with
-  the head boundaries in the write cycle, in front of the array's data pins.
+  rewritten. The top-level SECDED tests inject into RAM groups 0, 2, 3, 4, 9,
+  12, 15 and 16. The FFT testbench injects into the delay lines of each FFT
+  core (group 17) and counts their reports, and the RAM wrapper testbench
+  checks the tap and merge logic. No test injects into groups 1, 5 to 8, 10,
+  11, 13 or 14, whose wiring is checked only by lint, elaboration, the tap
+  checker and the unit testbenches' check that nothing is reported without
+  an injection.
+- The SECDED report paths were timed only as part of each unit in the
+  synthesis below. Each merge stage adds at most eight 8-bit counts and
+  picks the lowest of eight inputs between registers, and the injection of a
+  RAM shared by address compares the write address with the head boundaries
+  in the write cycle, in front of the array's data pins.
 - An uncorrectable error in shared state is passed on as read. Where a RAM
   keeps control fields with the data (the `last`, strobe and half bits of the
   cube writer's segment queue and of point output's beat buffer), a real
@@ -293,16 +274,13 @@ Features not built or not finished:
   are not built. `make formal` proves the firewall of one fabric port
   (unbounded) and the write arbiter's share rule alone (unbounded), and
   checks the whole fabric to a depth of 10 cycles from reset only. `make pnr`
-  has not been run.
-- Timing is not closed. The last complete `make synth` (commit `c162df1`)
-  fails in the scheduler's reserved round robins, by 782 ps in the linked top
-  and by 1,345 ps in `sfr_sched` alone. Those round robins were then
-  rewritten with the new turn rules, and `sfr_sched` alone on the merged RTL
-  misses by 1,189 ps (see the synthesis tables). The linked top has not been
-  timed on the merged RTL. Detection alone now passes with +187 ps. The cube
-  writer alone misses its port budgets by 113 ps on the path from its
-  `sched_slot_epoch` input to its `cube_fabric_stream_take` output, which
-  passes in the top.
+  has not been run. `make pipeline` and `make formal` are not in CI.
+- Timing is not closed in one run. See the synthesis section above for what
+  was measured on which RTL.
+- The review of the revised turn rules and of the revised range dispatch
+  and write credit (T1 to T8 and P1 to P6 in the design review) came after
+  their RTL had been started, and most of its findings are open. The two
+  serious ones are listed under the weaknesses below.
 - Verible formats the RTL, with these departures from the house style. It
   does not align `localparam` groups, so their hand-aligned columns are lost.
   It puts a function's arguments on one line where they fit in 100 columns.
@@ -318,63 +296,47 @@ Features not built or not finished:
   they had, chosen by its `REPLAY_TIMING` parameter, so that the figures of
   both stay reproducible. The top-level testbench does not give the memory
   the head windows, so there only `sfr_top_window_checker` checks them.
-- Mutant M31 (the old turn timer's dispatch test) left the mutant table
-  because the reserved turns were rewritten and its line is gone. The table
-  holds 29 rows until a new draw adds one, and `make mutants` has not been
-  run on the whole table since (M12 and M32, whose lines moved, were run and
-  killed).
+- Mutants M31 (the old turn timer) and M33 (the old job bucket debit) left
+  the mutant table because their lines are gone after the scheduler's
+  rewrite. M37 and M38 were drawn to replace them (`draw.py --add --control 1
+  --datapath 1 --seed 2028`) before any run.
+- Several files are past the 600-line guideline after the SECDED taps
+  (`sfr_angle_place.sv` 858 lines, `sfr_doppler.sv` 820, and
+  `sfr_doppler_search.sv`, `sfr_ingest_head.sv` and `sfr_top.sv` just over
+  600). They were not split.
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- `top_full_rate_n64` (R9) fails its Doppler rate check by 6 cycles: 16,390
-  cycles of fence spacing over 4 full-height tiles against 16,384. It passed
-  with 16,381 before engine time was charged as used. The hold reports of
-  the same tiles are exactly 4,096 cycles apart (16,384 in all), each later
-  tile's reads returned more than 1,700 cycles before the earlier tile's
-  hold report, and the two tiles of a frame were dispatched two cycles
-  apart. The 6 cycles are therefore the
-  spread of the write-back's response latency (37 to 80 cycles from a hold
-  report to its fence), which the fence spacing carries. The hold report
-  spacing passes. No frame is dropped and every record is exact. This is a
-  test that passed before and fails now.
 - Use case 3 with four heads misses the 5% latency limit in
   `top_isolation4_overrun` only: the other heads' first frame grows by up to
-  +124.3% and their later frames shrink by up to 66.9%. Head 1's hold reports
+  +126.4% and their later frames shrink by up to 66.9%. Head 1's hold reports
   equal its charges in both runs (its `DOPPLER_TIME` reads 6,144 cycles for 3
-  tiles in each, probed by rerunning the case's scripts with an extra read),
-  so the scheduler's turns see the same charges and no debt. The delay must
-  come from time that is not counted as hold, such as head 1's write-back
-  waiting for the write port while its 160 Msps input keeps the cube writer
-  busy, with the other heads' tiles behind it in the engine. This was not
-  traced further. The other heads' records are bit-identical to the
-  baseline run, as in every other case.
-- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 141,545 cycles
-  against 600,000), its records are exact, its Doppler shares over whole
-  backlogged rounds are within 1.1% of 4:2:1:1, and its engine-time counters
-  equal the hold reports. It fails because no angle share is measured: no
-  cycle of the run has all four heads' cell queues occupied, since the
-  scene's cells take 4 to 24 cycles and the queues empty as fast as the
-  Doppler engine fills them. The scene has to change to hold the angle
-  engine contended. The angle share rule itself is measured by
-  `top_angle_shares`, which passes on a scene of its own (four heads at
-  64 x 32 x 16 with 12 TX, one frame each, cells of 128 to 256 cycles). That
-  scene is not the CI scene and runs one frame rather than ten, so it does
-  not meet the use case 2 acceptance in place of `top_uc2_four_heads`.
-- The SECDED tests of RAM groups without a tap (`top_ecc_single_more`,
-  `top_ecc_double_ingest`, `top_ecc_double_shared_more`, groups 0, 4, 9 and
-  12) fail because those groups report nothing: the ECC registers and
-  `SAFETY_STATUS` stay zero and a two-bit error in the ingest buffer does not
-  halt its head. Every record is exact.
-- A two-bit error in a head's RAM (`top_ecc_double_chirp`,
-  `top_ecc_double_stage`) halts the head with `STATUS` bits 10 and 14 and
-  the ECC registers as specified, and the other heads' records are
-  bit-identical to the baseline. Their latency per frame grows up to +162.8%
-  and +169.9% (limit 5%), for the reason given at the top of this list.
-- At peak input (`top_peak_rate`, R8) no frame is dropped and every record
-  matches the model (657,541 cycles for three frames of four heads), but the
-  test fails on its write share check, which finds no cycle in which the
-  cube writer waited at the write arbiter while another client was granted,
-  so the 80% share is not measured there.
+  tiles in each), so the scheduler's turns see the same charges and no debt.
+  The delay must come from time that is not counted as hold. One candidate
+  is review finding P1: the overrunning head's input keeps the cube writer
+  waiting, the cube writer's write credit then holds the other clients, and
+  the other heads' write-back waits in cycles nobody is charged for. This was
+  not traced. The other heads' records are bit-identical to the baseline
+  run, as in every other case.
+- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 147,257 cycles
+  against 600,000), its records are exact, its Doppler shares over the 10
+  whole rounds with every head backlogged are exactly 4:2:1:1, and its
+  engine-time counters equal the hold reports. It fails because no angle
+  share is measured: no whole round of the run has every head backlogged
+  for the angle engine, since the scene's cells take 4 to 24 cycles and the
+  queues empty as fast as the Doppler engine fills them. The angle share
+  rule itself is measured by `top_angle_shares`, which passes on a scene of
+  its own (four heads at 64 x 32 x 16 with 12 TX, one frame each, cells of
+  128 to 256 cycles). That scene is not the CI scene and runs one frame
+  rather than ten, so it does not meet the use case 2 acceptance in place of
+  `top_uc2_four_heads`.
+- `top_ecc_single_more` injects single errors into groups 0, 4, 9 and 12 in
+  turn and re-arms the capture between them. Groups 0, 4 and 12 are counted
+  and captured as specified. After the re-arm for group 9 (detection line
+  buffers of head 2), `ECC_FIRST` still holds the group 4 capture of the
+  step before, although the corrected count advances by 72. Whether group 4
+  reported again after the re-arm or group 9 is not captured was not traced.
+  Every record is exact.
 - Point output's unit test has one failing case (`unit_output_known`). In
   `stale_epoch` a slot's epoch advances without a purge, and the head's next
   summary counts the stale frame's records already written in its
@@ -414,6 +376,13 @@ Known weaknesses of the design:
   IDLE with the soft reset. Its turns run idle, so at weight 255 the Doppler
   engine idles for about a million cycles per round. Taking a head to IDLE or
   back moves the other heads' turns.
+- A job admitted late in its head's turn is dispatched with the budget it
+  has left and can hold the Doppler engine almost a tile past the turn
+  without leaving a debt, so the next turns wait in cycles that are not
+  counted (review finding T1, open). A halted head's angle turn counts only
+  engine-ready cycles until it dispatches, so it can last longer in
+  wall-clock time than a working turn when the angle engine is briefly not
+  ready (T2, open). Neither case is in a test.
 - A job that holds an engine longer than its charge delays the turns that
   follow it, and its head's debt gives the time back only in later rounds by
   shortening or skipping that head's turns. Time a job spends waiting inside
@@ -443,9 +412,9 @@ Known weaknesses of the design:
 - The backlog-gated counters (`DOPPLER_BACKLOG_TIME`, `ANGLE_BACKLOG_TIME`)
   gate each hold report on the cycle it arrives in, as the specification
   defines them. Their shares are biased toward the heads that come first in
-  the round whenever a backlog window ends inside a round (0.5246, 0.2295,
-  0.1230 and 0.1230 in use case 2, where the shares over whole rounds are
-  within 1.1%). Software that reads them sees shares off by up to a round
+  the round whenever a backlog window ends inside a round (0.5044, 0.2301,
+  0.1327 and 0.1327 in use case 2, where the shares over whole rounds are
+  exactly 4:2:1:1). Software that reads them sees shares off by up to a round
   per backlog window.
 - A head's first cells of a frame sit in its cell queue for about 2,800
   cycles before their tile is fenced. The angle backlog counts those cycles,
@@ -457,19 +426,15 @@ Known weaknesses of the design:
   (run once, not in the suite) gave head 1 0.2385 (-4.6%) over 81 rounds,
   with the transient at each frame start. Ten frames of use case 2 on such a
   scene would carry it ten times per head.
-- The cube writer's write share is defined over the cycles in which its
-  request waits at the write arbiter. In use case 2 it waited 40,968
-  cycles, one per burst, and was granted at once every time, so the
-  guarantee was never exercised there. At peak input (`top_peak_rate`) it
-  waited 10,316 cycles, again one per burst. The same holds in
-  `top_backpressure` and `top_full_rate_n64`, the other top-level tests
-  whose count was looked at, so the 80% credit is exercised only in
-  `unit_fabric`. The contention is on the W channel
-  instead, where a granted cube burst waits behind other clients' write
-  data. From the AXI trace, the cube writer had 77.3% of the W beats sent
-  while one of its issued bursts waited for its data in use case 2, and
-  82.3% at peak input (measured by a script outside the project on the
-  traces of those runs, not by a test).
+- The cube writer's write share is counted over the cycles in which it
+  waits, which now include the cycles in which its granted bursts wait for
+  their write data behind other clients' data. At peak input
+  (`top_peak_rate`) it waited 223,786 cycles and had 88.5% of the beats
+  granted in them. On the W channel it had 76.2% of the beats in windows
+  with the channel at least 90% busy and other clients writing. The credit
+  belongs to the cube writer as a whole, not to each head (review finding
+  P1), so a head that floods its stream without a stream bucket takes the
+  credit from the other heads' write-back and ring writes.
 - Interference detection takes its threshold from the level of the channel's
   previous channel-chirp, disturbed samples included, as the specification
   gives it. A channel-chirp that follows a wide burst can therefore miss a
