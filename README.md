@@ -212,12 +212,12 @@ both in the scheduler's round robins. In `sfr_range` the largest twiddle
 table left as flip-flops is 64 x 33 bits (2,112 bits), and no flip-flop
 array over 4,096 bits remains.
 
-`make pipeline` at commit `9dbcbbc` (before the SECDED taps and the new
-round robins were merged) found no multiply without two pipeline stages
-(351 multiplies), no path from a RAM's read data through arithmetic into a
-RAM input within one cycle (189 RAMs) and no flip-flop array over 4,096 bits
-(556 arrays). It was not run on the final RTL. The microarchitecture
-document gives the rules and what the check found before the fixes.
+`make pipeline` at the final commit `33be870` found no multiply without two
+pipeline stages (351 multiplies), no path from a RAM's read data through
+arithmetic into a RAM input within one cycle (189 RAMs) and no flip-flop
+array over 4,096 bits (710 arrays outside the RAM wrapper). The
+microarchitecture document gives the rules and what the check found before
+the fixes.
 
 The reduced build (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`) was last measured by
 `make synth-reduced` on the RTL of commit `8233eff` (synthesized at commit
