@@ -337,6 +337,14 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   step before, although the corrected count advances by 72. Whether group 4
   reported again after the re-arm or group 9 is not captured was not traced.
   Every record is exact.
+- `top_interference` (use case 5) meets its figures (+2.13 dB with
+  mitigation, +36.00 dB without, every target reported, rings and cubes
+  equal to the model), but the Doppler rate checker stops the run at 41,194
+  cycles over 10 full-height tiles against 40,960. Three heads are enabled,
+  so the fence spacing includes the other heads' reserved turns, which the
+  test plan's multi-head limit tests leave unchecked. This test passed before
+  the turn rules changed. It was not traced further, and the check was left
+  on.
 - Point output's unit test has one failing case (`unit_output_known`). In
   `stale_epoch` a slot's epoch advances without a purge, and the head's next
   summary counts the stale frame's records already written in its
