@@ -345,6 +345,13 @@ Failing tests, listed in `dv/tests/known_failures.txt`:
   test plan's multi-head limit tests leave unchecked. This test passed before
   the turn rules changed. It was not traced further, and the check was left
   on.
+- `top_doppler_512` fails its Doppler rate check on fence spacing: 28,724
+  cycles over 7 full-height tiles against 28,672, while the hold reports of
+  the same tiles are exactly 28,672 cycles apart. A fence waits for the
+  write-back's responses, so the spacing carries the memory's latency and
+  the write arbiter's order. The test passed before the write arbiter's
+  credit was extended to granted cube data and the turn rules changed. This
+  was not traced further, and the check was left as it is.
 - Point output's unit test has one failing case (`unit_output_known`). In
   `stale_epoch` a slot's epoch advances without a purge, and the head's next
   summary counts the stale frame's records already written in its
