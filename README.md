@@ -132,25 +132,25 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Measured results
 
-Every figure below was measured on the merged design of this release by the
-make target named, except the synthesis figures, which come from the RTL
-before the merges as the note under the second table says, and the ownership
-model's, which was not run again because the model did not change.
+Every figure in this table was measured on the final RTL of this release by
+the make target named, except the ownership model's, which was not run again
+because the model did not change. The synthesis figures below say which
+commit they come from.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Range FFT SQNR, near-full-scale tone at 1,024 points, through the cube | 66 dB | 67.0 dB | `make test` (top_range_sqnr_1024) |
-| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.015 bin | `make test` (top_angle_accuracy) |
+| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.014 bin | `make test` (top_angle_accuracy) |
 | Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
 | Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each, fixed-latency memory) | transform time (4 samples per cycle) | 28,637, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Doppler engine, the same tiles, hold report spacing | transform time (4 samples per cycle) | 28,672, 28,679, 21,511 and 28,672 cycles against 28,672, 28,672, 21,504 and 28,672 (missed at 2 and 3 RX); 21,504 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,153 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
-| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, fence spacing | 4,096 cycles per tile | 16,390 cycles over 4 tiles (16,384, missed) | `make test` (top_full_rate_n64) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each, fixed-latency memory), fence spacing | transform time (4 samples per cycle) | 28,672, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
+| Doppler engine, the same tiles, hold report spacing | transform time (4 samples per cycle) | 28,672, 28,679, 21,511 and 28,672 cycles against 28,672, 28,672, 21,504 and 28,672 (missed at 2 and 3 RX, not checked there); 21,504 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
+| Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,181 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
+| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, fence spacing | 4,096 cycles per tile | 16,360 cycles over 4 tiles (16,384) | `make test` (top_full_rate_n64) |
 | Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, hold report spacing | 4,096 cycles per tile | 16,384 cycles over 4 tiles (16,384) | `make test` (top_full_rate_n64) |
 | Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
-| Cube writer's share of the write beats granted while it waits at the write arbiter, whole run (fabric alone, 4 seeds) | 80% | 87.6% to 87.7% | `make test` (unit_fabric) |
-| Cube writer's share of the write beats granted while it waits at the write arbiter, four heads at peak input | 80% | not measured, no beat of another client granted in the 10,316 cycles in which the cube writer waited (missed) | `make test` (top_peak_rate) |
+| Cube writer's share of the write beats granted while it waits at the write arbiter, whole run (fabric alone, 4 seeds) | 80% | 84.7% to 84.8% | `make test` (unit_fabric) |
+| Cube writer's share of the write beats granted while it waits at the write arbiter, four heads at peak input, no frame dropped | 80% | 88.5% over 223,786 waiting cycles | `make test` (top_peak_rate) |
 | Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
 | Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.378, 0.252 | `make test` (unit_sched) |
 | Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
@@ -160,14 +160,14 @@ model's, which was not run again because the model did not change.
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
 | While the cube writer waits (request or granted data queued), every other client's write grant is covered by the cube writer's granted beats at four credits per beat plus four per burst | proved | proved by k-induction, unbounded | `make formal` |
-| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +0.6%, overrun +124.3% (missed) | `make test` (top_isolation4_*) |
-| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | chirp buffers +162.8%, record staging +169.9% (missed) | `make test` (top_ecc_double_chirp, top_ecc_double_stage) |
+| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +1.1%, overrun +126.4% (missed) | `make test` (top_isolation4_*) |
+| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.3%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 28 killed and 2 known survivors (M27, M36) in partial runs before M36 was given `unit_output`, which kills it (`dv/mutants/run.py --only M36`); a whole run is pending | `make mutants` |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 143,085 cycles | `make test` (top_uc2_four_heads) |
-| Use case 2 Doppler shares over the 12 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.4947, 0.2526, 0.1263, 0.1263 | `make test` (top_uc2_four_heads) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 147,257 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2 Doppler shares over the 10 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
-| Angle shares over the 39 whole rounds (of 62) with every cell queue occupied, angle weights 4:2:1:1, cells of 256, 192, 128 and 128 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4979, 0.2426, 0.1298, 0.1298 | `make test` (top_angle_shares) |
+| Angle shares over the 39 whole rounds (of 61) with every cell queue occupied, angle weights 4:2:1:1, cells of 256, 192, 128 and 128 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5005, 0.2406, 0.1305, 0.1283 | `make test` (top_angle_shares) |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
