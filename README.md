@@ -163,7 +163,7 @@ commit they come from.
 | Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +1.1%, overrun +126.4% (missed) | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.3%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 23 killed (M02 to M12, M14, M17, M21 to M24, M28, M32, M34 to M37), none survived; M13, M15, M25, M27, M29, M30 and M38 (top-level tests) were not run on the final RTL before this release was cut, and M27 is a known survivor from earlier runs | `make mutants`, run in part (`dv/mutants/run.py --only ...`) |
+| Mutants killed by their tests | 30, at most 2 waived | 24 killed (M02 to M14, M17, M21 to M24, M28, M32, M34 to M37), none survived; M15, M25, M27, M29, M30 and M38 (top-level tests) were not run on the final RTL before this release was cut, and M27 is a known survivor from earlier runs | `make mutants`, run in part (`dv/mutants/run.py --only ...`) |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 147,257 cycles | `make test` (top_uc2_four_heads) |
 | Use case 2 Doppler shares over the 10 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (top_uc2_four_heads) |
 | Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
