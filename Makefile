@@ -4,7 +4,7 @@ BUILD      ?= build
 TOP        := sfr_top
 FILELIST   := rtl/sfr_top.f
 PYTHON     ?= python3
-JOBS       ?= 4
+JOBS       ?= $(shell nproc)
 
 # Shipped builds: full size, and the reduced build used for place and route
 BUILD_FULL    :=
@@ -16,11 +16,25 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -
 FORMAT       := verible-verilog-format --flagfile=syn/verible_format.flags
 FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
 
-.PHONY: all ci lint format test elab pipeline mutants model formal synth synth-reduced clean
+.PHONY: all ci lint format test regress coverage elab pipeline mutants model formal synth \
+        synth-reduced pnr gate gate-reset clean
 
 all: ci
 
-ci: lint test elab mutants
+# Every CI target in turn, each timed; a failing target does not stop the ones after it
+CI_TARGETS := lint test elab coverage formal mutants
+
+ci:
+	@status=0; summary=""; \
+	for target in $(CI_TARGETS); do \
+	  start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; status=1; fi; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  echo "ci: $$target $$result in $$((seconds / 60)) min $$((seconds % 60)) s"; \
+	  summary="$$summary$$target $$result $$seconds s\n"; \
+	done; \
+	echo "ci: wall-clock time of each target"; printf "$$summary" | sed 's/^/ci:   /'; \
+	exit $$status
 
 lint:
 	@echo "lint: verilator full build"
@@ -59,8 +73,18 @@ format:
 	done
 	@echo "format: done"
 
+# The tests run on the coverage build, so that make coverage reports from the same runs
 test:
-	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS)
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage
+
+# Stress variants kept out of CI, listed in the README
+regress:
+	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --regress
+
+# Line, branch and cover-point report of the last make test, which it runs first when the
+# sources have changed since
+coverage:
+	@$(PYTHON) dv/coverage/report.py --build $(BUILD) --jobs $(JOBS)
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -73,25 +97,45 @@ pipeline:
 	@TMPDIR=/tmp SFR_CHECK_REPORT=$(abspath $(BUILD))/pipeline/report.txt \
 	  yosys -q -l $(BUILD)/pipeline/yosys.log -y syn/check_pipeline.py
 
-# Every mutant of dv/mutants/mutants.tsv against its test
+# Every mutant of dv/mutants/mutants.tsv against its test on the coverage build, several at a time
+MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+
 mutants:
-	@$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(abspath $(BUILD))/mutants
+	@$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD))/mutants
 
 model:
 	@$(MAKE) --no-print-directory -C formal/murphi
 
-# Firewall and write share proofs of the memory fabric (SymbiYosys), not part of ci
+# SymbiYosys proofs: the round robin's progress bound, the fabric's firewall and its write share.
+# A proof passes only on a PASS line of its own log, so an undecided or crashed run fails, and
+# the result line takes the mode and depth from the task's own options.
+FORMAL_DIR := $(abspath $(BUILD))/formal
+
+define formal_run
+	@echo "formal: $(3)"
+	@cd $(dir $(1)) && sby -f -d $(FORMAL_DIR)/$(2) $(notdir $(1)) $(2) > $(FORMAL_DIR)/$(2).log 2>&1; \
+	  log=$(FORMAL_DIR)/$(2).log; config=$(FORMAL_DIR)/$(2)/config.sby; \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' $$config 2> /dev/null); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' $$config 2> /dev/null); \
+	  if ! grep -q "DONE (PASS, rc=0)" $$log; then \
+	    tail -5 $$log; echo "formal: $(2) not proved, see $(FORMAL_DIR)/$(2)"; exit 1; \
+	  elif grep -q "successful proof by k-induction" $$log; then \
+	    echo "formal: $(2) proved, unbounded (k-induction depth $$depth)"; \
+	  elif [ "$$mode" = prove ]; then echo "formal: $(2) proved, unbounded"; \
+	  elif [ "$$mode" = cover ]; then echo "formal: $(2) passed, every cover reached within $$depth cycles"; \
+	  else echo "formal: $(2) passed, bounded to depth $$depth from reset"; fi
+endef
+
 formal:
-	@mkdir -p $(BUILD)/formal
-	@echo "formal: firewall of one request port, unbounded"
-	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/port fabric.sby port > /dev/null \
-	  && echo "formal: port proved" || (echo "formal: port not proved, see $(BUILD)/formal/port"; exit 1)
-	@echo "formal: firewall of the whole fabric on the AXI port, bounded to 10 cycles from reset"
-	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/fabric fabric.sby fabric > /dev/null \
-	  && echo "formal: fabric passed to depth 10" || (echo "formal: fabric failed, see $(BUILD)/formal/fabric"; exit 1)
-	@echo "formal: cube writer's share in the write arbiter, unbounded"
-	@cd formal/fabric && sby -f -d $(abspath $(BUILD))/formal/wr_arb fabric.sby wr_arb > /dev/null \
-	  && echo "formal: write arbiter proved" || (echo "formal: write arbiter not proved, see $(BUILD)/formal/wr_arb"; exit 1)
+	@for tool in sby yosys-smtbmc yices-smt2 bitwuzla; do \
+	  command -v $$tool > /dev/null || { echo "formal: $$tool not found"; exit 1; }; done
+	@mkdir -p $(FORMAL_DIR)
+	$(call formal_run,formal/sched/sched.sby,heads3,round robin progress bound with three heads)
+	$(call formal_run,formal/sched/sched.sby,heads2,round robin progress bound with two heads)
+	$(call formal_run,formal/sched/sched.sby,cover,round robin bounds reached exactly)
+	$(call formal_run,formal/fabric/fabric.sby,port,firewall of one request port)
+	$(call formal_run,formal/fabric/fabric.sby,fabric,firewall of the whole fabric on the AXI port)
+	$(call formal_run,formal/fabric/fabric.sby,wr_arb,cube writer's share in the write arbiter)
 	@echo "formal: passed"
 
 synth:
@@ -99,6 +143,31 @@ synth:
 
 synth-reduced:
 	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --config reduced --jobs $(JOBS)
+
+# Gate-level checks of the reduced build's netlists, not in CI. A unit without a netlist in
+# $(BUILD)/synth/reduced is synthesized first.
+GATE_UNITS       ?= sfr_output
+GATE_RESET_UNITS ?= sfr_output sfr_ctrl sfr_sched sfr_fabric sfr_cube_writer sfr_ingest sfr_detect
+GATE_JOBS        ?= 2
+
+gate:
+	@$(PYTHON) dv/gate/run_gate.py top --build $(BUILD) --units $(GATE_UNITS) --jobs $(GATE_JOBS)
+
+gate-reset:
+	@$(PYTHON) dv/gate/run_gate.py reset --build $(BUILD) --units $(GATE_RESET_UNITS) \
+	  --jobs $(GATE_JOBS)
+
+# Place and route of one unit of the reduced build with the OpenROAD flow, not in CI
+pnr:
+	@test -n "$(UNIT)" || { echo "pnr: name the unit, for example make pnr UNIT=sfr_sched"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	@echo "pnr: register file macro model against the RAM array"
+	@$(PYTHON) syn/pnr/check_ram.py --build $(BUILD)/pnr/check_ram
+	@echo "pnr: $(UNIT) through the OpenROAD flow, log in $(BUILD)/pnr/$(UNIT)/flow.log"
+	@cd $(BUILD)/pnr/$(UNIT) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$(UNIT) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) \
+	  NUM_CORES=$(JOBS) > flow.log 2>&1 || { echo "pnr: the flow stopped, see flow.log"; exit 1; }
+	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr/$(UNIT) --unit $(UNIT)
 
 clean:
 	rm -rf $(BUILD)

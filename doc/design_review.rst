@@ -8,9 +8,11 @@ the cases C1 to C5, and the first build showed C6. The revised scheduling (engin
 charged as used, with the overrun carried) and the token buckets were reviewed
 in the same way before their RTL was written, by working their specification
 through cases with only the requirements beside it, which added S1 to S13, and the
-four-head isolation tests showed S14. The revised turn rules and the revised
+four-head isolation tests showed S14 and S15. The revised turn rules and the revised
 range dispatch and write credit were reviewed the same way, from the
-specification alone, which added T1 to T8 and P1 to P6. Most of those are
+specification alone, which added T1 to T8 and P1 to P6. The changed turn
+rules and the write credit revised after them were reviewed again, which
+added the V rows below. Most of those are
 open, because the review came after the RTL had been started. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
@@ -119,15 +121,19 @@ run that covers it, or says that none exists yet.
      - Shares are measured as engine time while the heads are backlogged,
        with backlog-gated counters.
      - ``unit_sched`` share measurements. ``top_uc2_four_heads`` (weights
-       4:2:1:1, ten frames) measures the shares from a scheduler trace over
-       the whole rounds in which every head was backlogged. Its Doppler
-       shares are 0.5000, 0.2500, 0.1250 and 0.1250 over 10 such rounds.
+       4:2:1:1, ten frames) measures each head's share of the turn time of
+       both engines over the whole rounds of the ten frames (Doppler 0.5000,
+       0.2500, 0.1250 and 0.1250 over 70 rounds, angle 0.5000, 0.2500, 0.1249
+       and 0.1250 over 1,441 rounds), and the shares of engine time from a
+       scheduler trace over the whole rounds in which every head was
+       backlogged. Its Doppler shares of engine time are 0.5000, 0.2500,
+       0.1250 and 0.1250 over 10 such rounds.
        The backlog-gated counters, which gate each report on the cycle it
        arrives in, give 0.5044, 0.2301, 0.1327 and 0.1327,
        because a window that ends inside a round counts the heads before the
-       first head that ran out and not those after it. The test fails
-       because the scene never has all four cell queues occupied at once, so
-       no angle share is measured. ``top_angle_shares`` (angle weights
+       first head that ran out and not those after it. The scene never has
+       all four cell queues occupied at once, so no angle share of engine
+       time is measured there. ``top_angle_shares`` (angle weights
        4:2:1:1, cells of 128 to 256 cycles, one frame per head) measures
        the angle shares over 39 whole rounds with every cell queue
        occupied: 0.4979, 0.2426, 0.1298 and 0.1298 (within 3.8%)
@@ -210,7 +216,8 @@ run that covers it, or says that none exists yet.
      - Each slot's angle estimate starts at ``max(ceil(V / 2), N_az / 4)`` and
        becomes the hold time of the slot's first reported cell.
      - No test checks the estimate itself. ``top_uc2_four_heads`` measures the
-       angle shares, and it fails, see the README
+       angle engine's turn shares, and ``top_angle_shares`` its shares of
+       engine time with every cell queue occupied
    * - S2
      - The placement count left out the lane-conflict cycles, so a geometry
        that puts every pair of channels in one grid lane takes 40% of the
@@ -232,7 +239,7 @@ run that covers it, or says that none exists yet.
      - Doppler tiles that overrun their estimate are dispatched again before
        their first report arrives, so the overrunning head delays the others
        by one extra tile per report in flight (6% on the sixteenth tile in the
-       reviewer's model).
+       review's model).
      - serious
      - The Doppler estimate is the tile's feed time ``F``. The extraction of a
        range bin never takes longer than its transform, so a whole tile holds
@@ -242,7 +249,7 @@ run that covers it, or says that none exists yet.
    * - S5
      - Fixed-length idle turns make use case 2's 600,000 cycles depend on the
        spread of the weights (about 584,000 cycles for the last head's tiles
-       at weights 1:2:3:4 in the reviewer's model).
+       at weights 1:2:3:4 in the review's model).
      - serious
      - Idle time is still not lent. The specification states the weight
        condition of use case 2 (on each engine the sum of the weights at most
@@ -320,9 +327,30 @@ run that covers it, or says that none exists yet.
        budget per turn limits the dispatches, and its overdraw and the hold
        reports are paid by shortening the head's own later turns.
      - ``top_isolation4_*``: at most +0.6% per frame with a halted, stalled,
-       starved or flooding head or malformed markers. The overrun case still
-       fails (+126.4%), with hold reports equal to the charges, so its cause
-       is outside the turn rules (see the README)
+       starved, flooding or overrunning head or malformed markers. The overrun case
+       failed (+126.4%) for the reason given in S15
+   * - S15
+     - ``top_isolation4_overrun`` programs the overrunning head's 7-TX tables
+       in the faulted run only, so every head is enabled 3,027 cycles later
+       than in the baseline. While no head is a member, the round robin's turn
+       pointer moves one head per cycle, so it points at head 0 at the
+       baseline's enable and at head 3 at the faulted run's. Head 3's
+       12,294-cycle turn comes first, every turn moves by that much against
+       the frames, and head 0's first frame, written 5,857 cycles after its
+       turn ended, waits a whole round (+126.4%). The overrunning tiles
+       themselves move no turn: the next head was dispatched exactly one
+       quantum after each of them, and the Doppler engine was never short of
+       a context for them.
+     - serious
+     - An empty round rests at head 0, so heads enabled together start with
+       the lowest member's turn whatever the enable cycle. The four-head
+       isolation runs also enable their heads in one fixed cycle (26,000)
+       after programming, so that the baseline differs from the faulted run
+       only in the fault.
+     - ``unit_sched`` case ``idle_round`` (three joins after 1,001 to 1,003
+       idle cycles, each starting head 0's whole turn in the join cycle),
+       ``top_isolation4_overrun`` (traced with ``+sched_trace`` and
+       ``+doppler_trace``)
    * - T1
      - A head's job is admitted late in its turn and dispatched with its full
        budget. It leaves no debt, yet holds the Doppler engine almost a
@@ -332,29 +360,46 @@ run that covers it, or says that none exists yet.
        refills about once a round can repeat it (+12% on the other
        heads' Doppler phase).
      - serious
-     - Open. The proposed fix dispatches only while the estimate fits in the
-       cycles left in the turn.
-     - None. ``top_isolation4_bucket`` passes (+0.0%) but does not place an
-       admission late in a turn
+     - The budget never exceeds the timer, so the estimated work a head
+       leaves in the engine after its turn is at most its overdraw, which is
+       charged. A head's first dispatch after the turn's first counted cycle
+       must also fit in the cycles left, so a job admitted late waits for
+       the head's next turn. Later dispatches of the turn may overdraw, which
+       keeps the angle shares of heads whose items are close to their
+       quantum.
+     - ``unit_sched`` case ``late_admit`` (real job bucket refilling in
+       about 17,500 cycles against a round of 16,392, every working head's
+       work left after its turn at most its overdraw, no other head's turn
+       waiting for the engine). It fails on the earlier rule with 1,081
+       cycles of uncharged work after head 0's turn
    * - T2
      - Counting every cycle starts only at a dispatch, so a halted head's angle
        turn can last longer in wall-clock time than a working one when
        items popped just before the turn make the angle engine not ready
        (up to about 1,024 cycles in a round).
      - moderate
-     - Open. The proposed fix counts every cycle from the turn's first ready
-       decision cycle.
-     - None
+     - Every cycle of a turn is counted from its first ready cycle on,
+       whether the head dispatches or not, so the cycles that are not counted
+       depend only on the jobs that earlier turns left in the engine.
+     - ``unit_sched`` cases ``halted_angle`` and ``halted_enable_write``
+       (every turn lasts its cycles before the first ready cycle plus its
+       load). On the earlier rule the halted turns last 242 instead of 202
+       and 4,598 instead of 4,098 cycles
    * - T3
      - The turn length depends on the engines' ready signals, which the
        specification does not define, and no progress bound is given in
        wall-clock cycles.
      - moderate
-     - Partly. The round robin's bound checker asserts that each member's next
-       turn starts within the other heads' quanta in counted cycles. The
-       ready signals and a wall-clock bound are not in the specification
-       yet.
-     - ``sfr_sched_dwrr_checker`` in every test that builds the scheduler
+     - The interface specification defines when each ready signal is high,
+       what frees it and what bounds each low stretch, and gives the bound
+       in wall-clock cycles as the counted bound plus one not-ready stretch
+       ``U`` per other member. ``U`` contains memory time, which the
+       specification does not bound in cycles while other heads share the
+       port, so the wall-clock bound is conditional on it.
+     - ``sfr_sched_dwrr_checker`` (counted bound, and the wall-clock bound
+       with the longest turn-start wait of the run as ``U``) in every test
+       that builds the scheduler. ``make formal`` proves both bounds at small
+       sizes with ``U = 3`` assumed. No test measures ``U``
    * - T4
      - The use case 2 latency derivation (117,280 r cycles) leaves out the time
        from the last chirp to WRITTEN, the wait for the head's first
@@ -374,8 +419,18 @@ run that covers it, or says that none exists yet.
        turn-length assertion, and writing 0 to ``HEAD_ENABLE`` while
        HALTED is not described.
      - minor
-     - Open.
-     - None
+     - Both are specified. A cut turn ends in the head's first IDLE cycle,
+       its remainder or overdraw is dropped, and it is the only turn shorter
+       than its load. A write of 0 or 1 to ``HEAD_ENABLE`` while HALTED has no
+       effect, so the head keeps its turns until the soft reset. The RTL
+       already behaved this way.
+     - ``unit_sched`` cases ``cut_idle`` (one cut turn ending in the first
+       IDLE cycle, the next turn in the cycle after, passes, a rejoined head
+       loaded with its whole quantum) and ``halted_enable_write`` (the
+       scheduler side only, with a stall inside the halted turns).
+       ``cut_idle`` passes on the earlier RTL as well, and
+       ``halted_enable_write`` fails there only through T2. No top-level
+       test writes ``HEAD_ENABLE`` while a head is HALTED
    * - T7
      - A halted head keeps its share until software resets it. One head at R9's
        full rate needs 37.6% of the Doppler engine, which three or four
@@ -389,6 +444,91 @@ run that covers it, or says that none exists yet.
      - minor
      - The isolation tests have since run on the RTL (S14).
      - ``top_isolation4_*``
+   * - V1
+     - With every dispatch required to fit in the turn, a turn loaded with
+       less than ``e + 2`` after a debt runs idle. A weight-1 Doppler head
+       whose tile reports ``F + 1`` then gets one tile in two rounds (share
+       0.143 against 0.25), and the angle heads of ``top_angle_shares`` with
+       128-cycle items get four items in three turns (-11.5 %).
+     - serious
+     - Only a turn's first dispatch after its first counted cycle must fit.
+       A dispatch in the first counted cycle, or after an earlier dispatch of
+       the turn, may overdraw as any last dispatch does.
+     - ``top_angle_shares``, ``unit_sched`` (shares). No test reports ``F +
+       1`` for a weight-1 Doppler head
+   * - V2
+     - A tile whose write-back waits on the memory keeps its context after its
+       hold is reported, and ``doppler_sched_ready`` waits for the next
+       context in ring order. The wait falls at the start of other heads'
+       turns as cycles that are not counted and not charged, so the
+       wall-clock bound has no number while the memory is shared.
+     - serious
+     - Open. The specification states that ``U`` contains memory time that
+       it does not bound. Charging a context's time after its hold to its
+       head, or freeing contexts out of order, was proposed and not built.
+     - ``top_isolation4_slow_writeback`` (listed failure): with head 1's
+       Doppler write responses 30,000 cycles late, other heads' Doppler
+       turns start with up to 110,679 cycles that are not counted, and their
+       frames take up to 17 times as long as in the baseline or miss the
+       run's end
+   * - V5
+     - The Doppler base of 4,098 was a constant, so a build with a larger
+       ``TILE_SIZE`` had tiles larger than a weight-1 quantum.
+     - minor
+     - The base is ``TILE_SIZE / 4 + 2`` in the specification and the RTL.
+     - None (every test builds the default tile size)
+   * - V6
+     - A soft reset of one head and its restart take it out of the rounds and
+       back, which moves the phase of every other head's turns. In a
+       four-head isolation scene with three mid-frame soft resets of one
+       head, another head's frames take up to +11.4 % longer.
+     - moderate
+     - Membership follows the enable that software wrote. Control keeps a
+       member flag per head, set by an accepted enable and cleared by a write
+       of 0 to the head's ``HEAD_ENABLE`` bit outside HALTED, so a soft-reset
+       head stays a member in IDLE and its turns run idle for their load.
+       The round keeps its length and the other heads' turns stay where they
+       were. An IDLE member is not passed at once, because passing it
+       shortens the round while the head is idle and moves the other heads'
+       turns back when it restarts, which is the fault itself. A head leaves
+       the round, and its running turn is cut, only when it is IDLE with its
+       flag cleared. A read-modify-write of ``HEAD_ENABLE``, which reads 1
+       only for heads in RUN, clears the flag of a soft-reset head
+     - ``top_turn_idle`` (head 1 keeps its turns in IDLE and RUN, every turn
+       lasts its load, other heads within 5 % and bit-identical), changed
+       for this rule and not run on it yet, so it stays a listed failure.
+       ``unit_sched`` case ``cut_idle`` for the scheduler side of a head
+       that leaves the round. No test writes 0 to ``HEAD_ENABLE`` for a
+       soft-reset head
+   * - V7
+     - Every dispatch takes ``e + 2`` from the budget but holds the engine
+       only ``e`` while the engine is backlogged, so a head of short jobs
+       gets less engine time than its weight. The use case 2 angle holds (4
+       to 24 cycles) give shares of 0.542, 0.235, 0.126 and 0.098 against
+       0.5, 0.25, 0.125 and 0.125, and a lone Doppler head of weight 1 gets
+       one 4,096-cycle tile per 4,098-cycle turn, two cycles lost per tile.
+     - serious
+     - A dispatch is charged ``max(e, 2)``. The fit test of a turn's first
+       dispatch after its first counted cycle keeps ``e + 2``. The cases
+       worked through the interface specification (Shares, Worked cases)
+       showed that a lone weight-1 Doppler head takes a second tile into the
+       free tile buffer, pays the overdraw of 4,094 from its next turns and
+       keeps the engine fed, that heads of Doppler weights 2 and 1 keep the
+       ratio 2 to 1, and that a late admission, a halted head and an idle
+       member are not changed by the charge. Not removed: a head's last tile in the second tile buffer
+       holds the engine up to one tile feed into the next turn, which starts
+       counting only at the next free buffer, and the angle engine's ready
+       counts items and not cycles, so a head of short items that follows a
+       head of long items loses counted cycles to the earlier items
+     - ``make formal`` and ``sfr_sched_dwrr_checker`` (the charge and a budget
+       never above the timer, proved for estimates of 0 to 7 cycles).
+       ``unit_sched`` (shares within 5 %, turn cases, a head's work left
+       after its turn within the overdraw and the work held at its first
+       counted cycle). ``top_doppler_rate_1rx`` and ``_16rx`` for the lone
+       head (24,576 cycles for 6 tiles against 24,576, records exact).
+       ``top_doppler_rate_2rx`` and ``top_angle_shares_short`` for the use
+       case 2 holds, not run on the change yet. No test runs two Doppler heads of
+       weights 2 and 1 alone
    * - P1
      - The 80% write credit belongs to the cube writer as a whole. A flooding
        head without a stream bucket can take it, so the other heads'
@@ -397,24 +537,38 @@ run that covers it, or says that none exists yet.
        charged, and their own segments can back up until their ingest
        overflows.
      - serious
-     - Open. The proposed fix gives the credit only to segments of heads within
-       their stream bucket. It may be the cause of the overrun failure
-       of use case 3, which is not traced.
-     - ``top_isolation4_flood`` passes (+0.6%) with its scene.
-       ``top_isolation4_overrun`` fails
+     - Each head has a write credit regulator at its stream bucket's rate
+       capped at 6.25 bytes per cycle (the cap while the bucket is disabled)
+       and 128 KB deep. Only cube writer bursts within it are metered and
+       earn or use the four-fifths credit. The others join the round robin of
+       the Doppler engine and point output and take one of their 8 slots.
+       P1 was not the cause of the overrun failure (S15).
+     - ``unit_fabric`` (head 0 flooding with the reset settings: metered
+       bytes within the rate and depth, other clients 42.4% to 42.5% of the
+       write beats over 4 seeds against at least 40%). ``make formal``
+       (only metered bursts earn credit) and the write arbiter's bound
+       checker in every test. ``top_isolation4_flood`` (+1.3%)
    * - P2
      - Nothing shows that R8's 24.1 bytes per cycle is met. While the cube
        writer forms its next burst it is not waiting, its credits clear,
        and other clients can get up to 128 write beats ahead of it.
      - moderate
-     - Open. Listed as a known weakness in the README.
-     - ``top_peak_rate`` drops no frame and its records are exact
+     - The interface specification derives the peak rate: 24.1 bytes per
+       cycle against the 25.6 that four fifths of the channel give, at most
+       128 beats ahead of the cube writer when it starts waiting, and the
+       response latency that its 24 slots allow (127 cycles for 128-byte
+       segments).
+     - ``top_peak_rate`` in the reset configuration: no frame dropped,
+       records exact, share 88.5% while waiting, highest ingest fill 84 of
+       1,024 beats
    * - P3
      - The wait of the other clients' writes is bounded but the bound is not
        given in cycles.
      - minor
-     - Open.
-     - None
+     - The specification bounds it at 983 cycles in which the write could be
+       granted, with a memory that takes a W beat in every cycle.
+     - ``top_peak_rate``: longest wait 134 cycles (Doppler engine) and 25
+       (point output)
    * - P4
      - The microarchitecture still defined ``cube_waiting`` the old way.
      - minor
@@ -425,13 +579,81 @@ run that covers it, or says that none exists yet.
        fixed latency, with no check, and a channel-chirp being sent when
        a purge arrives is not stated to be sent whole.
      - moderate
-     - Partly. ``sfr_top_range_checker`` asserts one pipeline at a time per
-       head and the order of its jobs. The purge rule is not in the
-       specification yet.
-     - ``sfr_top_range_checker`` in every top-level test
+     - ``sfr_top_range_checker`` asserts one pipeline at a time per head and
+       the order of its jobs. The purge rule is stated under "Sensor stream"
+       (Ordering) of the interface specification as the RTL behaves. A
+       channel-chirp whose dispatch reached ingest by the purge's first cycle
+       is sent whole and its output discarded, and the buffered ones are
+       discarded unread.
+     - ``sfr_top_range_checker`` in every top-level test. It catches a
+       channel-chirp cut short only when the head's next one starts, and no
+       test places a purge inside a channel-chirp on purpose
    * - P6
      - When an egress can take a job is not defined, and it sets the peak rate
        at N = 64.
      - minor
      - Open.
      - None
+   * - V3
+     - With the credit given by the stream bucket's enable bit, no head is
+       metered after reset, so the four-fifths share that keeps four heads at
+       peak input lossless is gone by default, and with unmetered bursts in
+       the other clients' 8 slots the cube writer of all heads shares 8
+       slots.
+     - serious
+     - A write credit regulator per head at the stream bucket's rate capped
+       at 6.25 bytes per cycle, and at the cap while the bucket is disabled,
+       so heads within the peak input are metered in the reset
+       configuration.
+     - ``top_peak_rate`` in the reset configuration (no stream bucket),
+       ``unit_fabric``
+   * - V4
+     - A head metered by a stream bucket with a rate above its input takes
+       the credit as before P1.
+     - minor
+     - The regulator caps the metered rate at 6.25 bytes per cycle whatever
+       the bucket's rate.
+     - ``unit_fabric`` (metered bytes within the capped rate)
+   * - V8
+     - A head that starts to flood is metered until its regulator's depth
+       is spent, about 13,400 cycles at 128 KB, and takes the credit from
+       the other clients meanwhile.
+     - minor
+     - The depth is one chirp of the largest set (64 KB). With the regulator
+       moved to the entry of the shared queue (V9) the onset remains: the
+       flood passes 64 KB beyond its rate, about 6,700 cycles at 16 bytes per
+       cycle, in which the Doppler engine and point output keep one fifth of
+       the write beats granted while the cube writer waits. Another head's
+       segment waits meanwhile for at most one burst per head at the entry
+       and the 64 beats of the shared queue. The onset is not removed.
+     - ``unit_fabric`` (bytes taken through head 0's regulator within rate
+       and depth). ``top_flood_no_bucket`` includes the onset
+   * - V9
+     - An unmetered flood still delays the other heads' segments: each
+       unmetered burst at the front of the cube writer's shared queue waits
+       for a round robin turn and one of the 8 slots, and the metered
+       segments of other heads queued behind it wait with it. With the
+       memory ready in half the cycles and one head flooding at 16 bytes per
+       cycle without a bucket, another head's frame takes 10.5% longer.
+     - serious
+     - The write credit regulator acts where the stream bucket acts, at the
+       entry to the cube writer's shared queue, and a burst above its rate
+       waits in its own head's chirp buffer. The shared queue holds only
+       bursts within their rates, and no cube writer burst takes the other
+       clients' round robin turn or write slots. To avoid holding a lone
+       head whose input exceeds 6.25 bytes per cycle (the Doppler rate
+       tests drive 7.5 and 11.3), the cap divides 25 bytes per cycle among
+       the heads in RUN (400, 200, 133 or 100 sixteenths of a byte per
+       cycle). The specification works the cases through (Flooding head).
+     - ``top_flood_no_bucket`` (already in ``make test``): records
+       bit-identical, worst growth +4.7%, unchanged from the former design
+       and 0.3% inside the limit, in head 2's first frame, which grows by
+       0.0% with a 16 KB stream bucket (``top_flood_stream_bucket``, +1.3%
+       worst), so probably the onset (V8). Not traced. ``top_isolation4_flood``
+       +1.3%. ``top_peak_rate`` (no frame dropped, share 88.6%).
+       ``top_doppler_rate_1rx`` and ``_2rx``: no frame dropped, still
+       listed failures for the two cycles per tile (V7).
+       ``top_doppler_rate_3rx`` passes.
+       ``unit_fabric`` (bytes through the regulator within rate and
+       depth, other clients 79.2% to 79.3% of the write beats). ``make
+       formal`` (the cube writer never takes the other clients' turn)

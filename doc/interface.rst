@@ -554,6 +554,12 @@ The frame number counts every frame start marker of the head, accepted or
 not, from zero after the head is started. Frames that are dropped or aborted
 write no summary.
 
+A summary counts only the records of its own frame. Point output keeps the
+``points_written`` and ``points_dropped`` counts per frame slot, and clears a
+slot's counts whenever its epoch changes, whether or not the head is purged
+with it. Records of a frame that was dropped or aborted after some of them
+were written therefore never appear in a later summary's counts.
+
 Frame processing
 ----------------
 
@@ -592,10 +598,10 @@ The check refuses a set unless all of these hold:
 * ``N_c x N_rx <= TILE_SIZE`` (a tile holds at least one range bin).
 * ``(2 (range_guard + T_r) + 1 + R_t) x D' <= 8192`` (line buffer cells).
 * When range CFAR is enabled with ``range_os`` set,
-  ``range_train_log2 <= 1`` (at most 4 training cells) and
+  ``range_train_log2 <= 3`` (up to 16 training cells, eight per side) and
   ``1 <= range_rank <= 2 T_r``. When Doppler CFAR is enabled with
   ``doppler_os`` set, ``1 <= doppler_rank <= 2 T_d`` (up to 32 training
-  cells). Range OS is held to four cells because every range training value
+  cells). Range OS is held to 16 cells because every range training value
   of a cell is read from the line buffer for each row, while CA keeps running
   sums.
 * ``intf_taper_log2 <= 6`` when ``intf_enable`` is set.

@@ -51,8 +51,8 @@ Units
    * - Memory fabric
      - ``sfr_fabric``
      - Read and write arbiters, AXI IDs, outstanding limits, firewall and
-       local error completions, stream buckets, outstanding counts per slot,
-       error attribution
+       local error completions, stream buckets, write credit regulators,
+       outstanding counts per slot, error attribution
 
 Internal interface rules
 ------------------------
@@ -116,8 +116,8 @@ pipelines. A head is split into these modules:
    * - Module
      - Work
    * - ``sfr_ingest_head``
-     - Input registers, buffer pointers and rollback, data buffer and range
-       window RAMs, busy vector
+     - Input registers, buffer pointers and rollback, data buffer RAM, busy
+       vector
    * - ``sfr_ingest_frame``
      - Marker checks, frame decisions, beat position, stall timer, the
        frame's settings
@@ -126,6 +126,9 @@ pipelines. A head is split into these modules:
        carry and wide-span count
    * - ``sfr_ingest_meta``
      - Channel-chirp metadata FIFO in ``sfr_ram_1r1w`` with a head register
+   * - ``sfr_ingest_window``
+     - Range window table, one ``sfr_ram_1r1w`` per lane, with its table
+       write register
 
 Beats are registered twice before the checks. The second stage holds the
 beat's sums and the magnitude ``|I| + |Q|`` of each lane, and a beat that
@@ -401,16 +404,17 @@ calibrated.
      - Input queue, snapshot lookup, VC address, bursts, gather buffer,
        read-data routing
    * - Placement
-     - ``sfr_angle_place``
+     - ``sfr_angle_place``, ``sfr_angle_tables``, ``sfr_angle_grid``
      - Calibration and geometry tables, two channels per cycle through the
-       calibration product, grid banks
+       calibration product, grid banks and their occupancy
    * - Azimuth
      - ``sfr_angle_azimuth``
      - Row feeder, azimuth FFT, row spectra, power sums, running peak
    * - Elevation
-     - ``sfr_angle_elevation``
+     - ``sfr_angle_elevation``, ``sfr_angle_elevation_peak``
      - Neighbour and column reads, elevation FFT or the size-1 and size-2
-       transforms, power, running peak
+       transforms, then (in the second module) power, running peak,
+       neighbour powers and the join with the item fields
    * - Interpolation
      - ``sfr_angle_interp``, ``sfr_angle_divider``
      - Two restoring dividers, SNR code, record packing
@@ -661,6 +665,15 @@ queue, up to 16 cycles in which the writer offers no request and no data. A
 request that was already offered when the epoch changed is held until it is
 accepted, as the fabric requires, and is counted as issued.
 
+The data queue stores each beat's data and strobes but not its last flag.
+Every accepted request pushes its length into a 16-entry flop FIFO, and the
+beat counter marks the last beat of the burst at the front of that FIFO, so
+a double error in the queue can never cut or stretch a burst. A request is
+offered only while this FIFO has room. Point output's beat buffer does the
+same with a 16-entry FIFO of burst lengths, which it counts as the packer
+writes the beats. There a beat leaves only once its burst's length is in the
+FIFO, because a fabric may take write data before the request.
+
 .. list-table:: RAM bits of the full build
    :header-rows: 1
 
@@ -668,8 +681,8 @@ accepted, as the fabric requires, and is counted as issued.
      - Bits
    * - Chirp buffers, 4 heads x 8 RAMs of 4,096 x 32
      - 4,194,304
-   * - Write data queue, 64 x 289
-     - 18,496
+   * - Write data queue, 64 x 288
+     - 18,432
 
 The request queue (16 entries) and the response-order queues (32 entries of
 one bit per head) are flip-flops.
@@ -683,7 +696,7 @@ over the chirps and writes the virtual-channel data back into the same tile
 region. On the way it sends one NCI row per range bin to detection. The
 reads of the next tile, the transform of the current tile and the write-back
 of the previous range bins all run at the same time. The engine is built from
-seven blocks.
+the blocks below.
 
 .. list-table:: Blocks
    :header-rows: 1
@@ -691,8 +704,13 @@ seven blocks.
    * - Module
      - Work
    * - ``sfr_doppler``
-     - Job acceptance, tile settings, tile contexts, busy vector, fence,
-       request port sharing
+     - Request port sharing, bin table, merges of the RAM reports
+   * - ``sfr_doppler_ctx``
+     - Job acceptance, tile contexts, busy vector, fence
+   * - ``sfr_doppler_setup``
+     - Tile settings from the slot snapshot
+   * - ``sfr_doppler_hold``
+     - Hold time of every tile, reported in acceptance order
    * - ``sfr_doppler_reader``
      - Tile read bursts and the position of every read beat in the tile
    * - ``sfr_doppler_tilebuf``
@@ -706,7 +724,9 @@ seven blocks.
    * - ``sfr_doppler_xbuf``
      - Spectrum ring holding the rounded ``X`` of the range bins in flight
    * - ``sfr_doppler_search``
-     - Band power ring, shift search, NCI, shift ring, NCI queue and output
+     - Band power ring, band vectors, shift ring, NCI queue and output
+   * - ``sfr_doppler_eval``
+     - Empty-band metric of every shift, chosen shift, NCI power
    * - ``sfr_doppler_vcgen``
      - VC extraction in write-back order and packing into beats
    * - ``sfr_doppler_writer``
@@ -753,7 +773,13 @@ Column transform
 
 Columns are fed in the order range bin, then RX, one beat of four chirps per
 cycle, with no idle cycle between columns, between range bins or between
-tiles whose reads are complete. The Doppler window table has one RAM per
+tiles whose reads are complete. The reader reports a tile's reads complete in
+the cycle its last beat arrives, and the feed takes the report in that same
+cycle. A tile therefore follows the one before it directly when its last beat
+arrives no later than the last feed cycle of that tile. The buffer write of
+the last beat lands two cycles later, which is safe because that beat holds
+only the last two chirp rows, and the feed reaches them no earlier than the
+eighth cycle of the tile. The Doppler window table has one RAM per
 lane so that single coefficients can be written. It is indexed by head,
 bank and chirp, and the bank comes from ``bank_doppler_win`` of the tile. The
 window product is rounded and saturated to 20 bits and fed to ``sfr_fft``
@@ -1023,8 +1049,10 @@ the snapshot of the row's slot.
      - Per head: frames held in the line buffer, tile reservations, room
        flag, the plan of the next row to test
    * - ``sfr_detect_seq``
-     - Line buffer reads of a row, training-sum rows, range order statistics,
-       hand-over FIFOs
+     - Line buffer reads of a row, training-sum rows, hand-over FIFOs
+   * - ``sfr_detect_rank``
+     - Range order statistics, one list of 16 places per lane with a
+       four-value merge per beat
    * - ``sfr_detect_cfar``
      - Doppler delay line, running sums, Doppler rank selection, threshold
        products, decision
@@ -1036,14 +1064,18 @@ the snapshot of the row's slot.
 Line buffer
 ~~~~~~~~~~~
 
-The line buffer is eight RAM banks, one per lane, each of
-``NUM_HEADS x 1,024`` cells of 36 bits (power and ``s*``). A word is
-eight cells of one row, so one read returns eight consecutive ``d'``. Each
-head owns 1,024 words used as a ring. A row starts on a word boundary and
-takes ``max(1, D'/8)`` words, so rows of ``D'`` of 2 or 4 leave lanes unused.
-Row ``r`` of a frame is at word ``base + r x max(1, D'/8)``, where ``base``
-is the write pointer when the frame's first cell arrived. A head can hold two
-frames, the end of one and the start of the next, back to back in its ring.
+The line buffer is four row banks, and each row bank is eight RAMs, one per
+lane, of ``NUM_HEADS x 256`` cells of 36 bits (power and ``s*``). Row ``r``
+of a frame is held in row bank ``r mod 4``. A word is eight cells of one row,
+so one read of a row bank returns eight consecutive ``d'``, and the four row
+banks can read four rows of the same word in one cycle. Each head owns 256
+words of every row bank, used as four rings with their own write and free
+pointers. A row starts on a word boundary and takes ``W = max(1, D'/8)``
+words, so rows of ``D'`` of 2 or 4 leave lanes unused. Row ``r`` of a frame is
+at word ``base[r mod 4] + (r / 4) x W`` of its row bank, where ``base`` holds
+the four write pointers of the moment the frame's first cell arrived. A head
+can hold two frames, the end of one and the start of the next, back to back
+in its rings.
 
 Cells are discarded when their epoch differs from the slot's or their head is
 purged. The first cell of a frame (``range_bin`` and ``d'`` both zero) opens
@@ -1052,18 +1084,23 @@ the frame, and later cells must match its slot and epoch.
 Room flag
 ~~~~~~~~~
 
-``detect_sched_line_room[h]`` is registered from the words held (write
-pointer minus free pointer), the words reserved by admitted tiles that have
-not fully arrived, and the words of the next tile. A dispatch reserves
-``R_t`` rows of its slot, and each arriving row releases one. While a frame
-is partly admitted the next tile is taken to be of the same slot, and after
-its last tile the larger tile of the two slots is used. The flag is also high
-whenever nothing is held or reserved. A dispatch is seen by the flag two
-cycles later.
+``detect_sched_line_room[h]`` is registered from each row bank's words held
+(write pointer minus free pointer), the words reserved by admitted tiles that
+have not fully arrived, and the words of the next tile. The flag is high when
+all four sums fit in the 256 words of a row bank. A dispatch of tile ``t``
+reserves, in every row bank, the rows of ``[t R_t, (t+1) R_t)`` that fall in
+it, and each arriving row releases one in its own row bank. While a frame is
+partly admitted the next tile is taken to be the following tile of the same
+slot, and after its last tile the first tile of either slot, whichever needs
+more words. The flag is also high whenever nothing is held or reserved. A
+dispatch is seen by the flag two cycles later.
 
 The configuration check's bound ``(2 (G_r + T_r) + 1 + R_t) x D' <= 8,192``
 is enough for this rule. While a row waits for its window, at most
-``2 (G_r + T_r) + 1`` rows are held, so one tile always fits beside them.
+``2 (G_r + T_r) + 1`` consecutive rows are held, and together with the next
+tile they are at most ``1,024 / W`` consecutive rows. No row bank then holds
+more than a quarter of them, rounded up, which is at most ``256 / W`` rows, so
+one tile always fits beside them.
 
 Rows and windows
 ~~~~~~~~~~~~~~~~
@@ -1132,20 +1169,36 @@ Range order statistic
 
 With ``range_os`` set, a row keeps no sums. For each word of row ``r`` a job
 reads all ``2 T_r`` training rows, from ``lo(r)`` up to ``r-G-1`` and then
-from ``r+G+1``, or from ``r+G+1`` when ``r <= G``. Each lane holds an
-ascending list of four places, empty at the start of the job. Each returning
-read inserts its value with one row of four compares and a shift, so equal
-values simply sit next to each other. After the last read, place ``k-1`` of
-each lane goes into the range FIFO where the CA sum would go, and the job
-writes nothing back.
+from ``r+G+1``, or from ``r+G+1`` when ``r <= G``. The job reads in beats. A
+beat takes up to four consecutive rows of one side, which always lie in four
+different row banks, so the four row banks read them in the same cycle. A beat
+that would run into the guard cells stops there, and the next beat starts at
+``r+G+1``. Each lane holds an ascending list of 16 places, empty at the start
+of the job. When a beat returns, each lane merges its up to four values into
+the list in one cycle. Every new value is compared with the 16 places and with
+the other new values, each list entry moves up by the number of new values
+below it, and each new value lands after the entries not above it and the new
+values below it. A list entry goes ahead of an equal new value, and equal new
+values keep their row bank order, so every place has exactly one source and
+equal values simply sit next to each other. In the cycle after the last
+beat, place ``k-1`` of each lane is selected from the finished list and goes
+into the range FIFO where the CA sum would go, and the job writes nothing
+back. A CA sum is registered for that cycle too, so every result reaches the
+range FIFO one cycle after its last read returns.
 
-A word therefore costs ``2 T_r`` reads, four at the largest setting, which is
-no more than the four steps of a CA job. Eight training cells would need
-eight reads per word of eight cells on top of the feed reads, which is more
-than one cell per cycle allows. Keeping every column's training values sorted
-in a RAM instead would cost ``2 T_r x 32`` bits per column, 256 Kbit for
-eight cells per column at four heads, which is why the specification holds
-range OS to ``T_r <= 2``.
+A word therefore costs ``ceil(a/4) + ceil((2 T_r - a)/4)`` beats, where ``a``
+is the number of training rows below the row, which is four beats at
+``T_r = 8`` away from the edges and at most five. A feed read can share no
+cycle with a beat, so a row of ``W`` words costs at most ``5 W`` beats and
+its ``ceil((D' + 2 H_d) / 8) + 1`` feed reads. For ``D' >= 8`` that is fewer
+cycles than the ``D' + 2 H_d`` the row spends in the datapath, and the merge
+takes one cycle per beat, so range OS keeps up with one cell under test per
+cycle. The detection testbench's ``rate`` run measures this at 16 training
+cells and ``D' = 64``, with one NCI cell arriving per cycle.
+
+Keeping every column's training values sorted in a RAM instead would cost
+``2 T_r x 32`` bits per column, 512 Kbit for 16 cells per column at four
+heads, which is why the training rows are read again for each row.
 
 Doppler sums
 ~~~~~~~~~~~~
@@ -1251,7 +1304,7 @@ Storage
 
    * - Storage
      - Bits
-   * - Line buffer, 8 RAMs of ``NUM_HEADS x 1,024 x 36``
+   * - Line buffer, 32 RAMs of ``NUM_HEADS x 256 x 36``
      - ``NUM_HEADS x 294,912``
    * - Training-sum rows, ``NUM_HEADS x 32`` words of 296
      - ``NUM_HEADS x 9,472``
@@ -1265,8 +1318,8 @@ budget of 4 x 240 Kbit corresponds to 30-bit cells. A cell here is the 32-bit
 ``nci`` and its 4-bit ``s*``, so the line buffers exceed that budget by a
 fifth. These figures are computed from the parameters, not measured.
 
-The feed FIFO (12 words of 288 bits), the range FIFO (4 words of 296 bits),
-the row FIFO, the 48-cell delay line, the range OS lists (8 lanes of four
+The feed FIFO (12 words of 288 bits), the range FIFO (4 words of 296 bits)
+and its 296-bit input register, the row FIFO, the 48-cell delay line, the range OS lists (8 lanes of 16
 33-bit places), the 16-cell lag copy and the 496 order bits are flip-flops.
 
 Limits
@@ -1281,7 +1334,7 @@ Limits
   word before its first cell can be tested.
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
-* Range OS holds its training window to four cells, two per side.
+* Range OS holds its training window to 16 cells, eight per side.
 
 Scheduler
 ---------
@@ -1317,24 +1370,47 @@ Turn timer and debt
 ~~~~~~~~~~~~~~~~~~~
 
 Each reserved round robin keeps the turn position, a signed 25-bit turn
-timer, a signed 25-bit budget, a flag that the turn has dispatched and a
-signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are computed in a
-three-stage pipeline from the weight registers, so a weight reaches the start
-rule three cycles after it is written. The start rule is evaluated in the last
-cycle of the previous turn, from the registered debt of the next head and the
-budget remainder of the ending turn, and the timer, budget and debt are
-loaded at the clock edge that starts the turn. A skipped turn holds the
-position for one cycle, like a head without a turn.
+timer, a signed 25-bit budget, a flag that the turn is counting every cycle
+(``worked_q``), a flag that the turn has dispatched (``dispatched_q``), a skip
+flag and a signed 24-bit debt per head. The quanta
+``max(w, 1) x base`` are computed in a three-stage pipeline from the weight
+registers, so a weight reaches the start rule three cycles after it is
+written. The start rule is evaluated in the last cycle of the previous turn,
+from the registered debt of the next head and the budget of the ending turn,
+and the timer, budget and debt are loaded at the clock edge that starts the
+turn. A skipped turn holds the position for one cycle, like a head without a
+turn.
 
-Round membership comes from control as ``ctrl_sched_member``, which is set for
-a head in every state but IDLE. The dispatch enable is separate and is the
-head's RUN state without a purge. The timer decrements on
+Round membership comes from control as ``ctrl_sched_member``. Control keeps a
+member flag per head, set by an accepted enable and cleared by a write of 0
+to the head's ``HEAD_ENABLE`` bit outside HALTED, and drives the membership
+as the flag or any state but IDLE. The dispatch enable is separate and is the
+head's RUN state without a purge. A turn whose head loses membership ends in
+that cycle through the same path as a pass. While no head is a member the
+next head is head 0, so the position rests there. A head's debt counts as
+zero from its first cycle out of RUN: the dispatch enable selects the whole
+quantum and no skip for the next turn's start values after the debt terms
+are formed, zeroes the next debt, and gates the debt seen by the bound
+checker. The timer decrements on
 ``engine_ready || worked_q``, where ``worked_q`` is set by the turn's first
-grant and cleared at the turn end. The turn end is decoded from the registered
-timer and the counted flag alone, so the grant path (decision, engine ready,
-run, admitted job, budget sign) does not feed it. The range round robin uses
-the work-conserving variant of the same module, with its run enable as
-membership.
+counted cycle and cleared at the turn end. The turn end is decoded from the
+registered timer and the counted flag alone, so the grant path (decision,
+engine ready, run, admitted job, budget and fit) does not feed it.
+
+The grant needs the timer less two to be at least zero, and at least the job
+cost unless ``dispatched_q`` is set or ``worked_q`` is clear (the turn's first
+counted cycle). The job cost arrives late through the turn head's select, so
+it passes one comparator before the grant, and the budget takes the
+registered budget less the cost or less two, selected by a compare of the
+cost against two that runs beside the subtractor. Every operand other than
+the cost is formed from registers. In a counted cycle
+without a grant, a budget equal to the timer is decremented with it. A grant
+leaves at least two cycles in the turn, so no grant falls in a turn's last
+cycle. The overdraw at a turn end is therefore the registered budget, and
+the next debt of the turn head, the restart values of a single member and
+the start values of the next head are all formed from registers. The range
+round robin uses the work-conserving variant of the same module, with its
+run enable as membership.
 
 The estimates of each slot are computed in ``sfr_sched_head`` from the
 snapshot when the slot takes its frame, with each product registered twice.
@@ -1360,7 +1436,13 @@ when it reaches zero, that a skipped turn or a head outside the round is
 passed in one cycle, that every cycle is counted after the turn's first
 grant, that a grant needs a positive budget, a ready engine, a running member
 and an admitted job, and that a member's next turn starts within the sum of
-the other heads' largest quanta in counted cycles.
+the other heads' largest quanta in counted cycles. It asserts that a grant
+takes ``max(e, 2)`` from the budget and that the budget never exceeds the
+timer. It also asserts that a
+member in RUN with a job ready dispatches in the first counted cycle of a
+turn loaded with two cycles or more, and the wall-clock forms of both bounds
+with the longest wait for the engine at a turn start seen so far (see
+"Formal proofs" in the test plan).
 
 Job buckets
 ~~~~~~~~~~~
@@ -1375,13 +1457,38 @@ reflects every debit made at least one cycle before. The two dispatch classes
 of one head may both debit in the same cycle, which is why the level is
 signed.
 
+The enable, rate and depth of each bucket are registered in
+``sfr_sched_bucket``, together with the depth less the rate for the
+saturation compare, so the settings from the control unit reach no adder in
+the cycle they arrive. A change of these settings applies one cycle after
+the control unit presents it.
+
 Memory fabric
 -------------
 
 The fabric (``sfr_fabric``) takes requests from the four clients through
 ``sfr_fabric_port``, which checks the firewall in its three-stage pipeline,
 arbitrates reads by round robin and writes by beat credits in
-``sfr_fabric_wr_arb``, and returns responses by ID.
+``sfr_fabric_wr_arb``, and returns responses by ID. Its parts are placed in
+these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sfr_fabric``
+     - Request ports, read arbiter, AR and AW registers, outstanding counts,
+       outstanding work per slot, error events
+   * - ``sfr_fabric_credit``
+     - Stream buckets and write credit regulators, the rate cap
+   * - ``sfr_fabric_wr_arb``
+     - Write arbiter with the cube writer's beat credit
+   * - ``sfr_fabric_wdata``
+     - Write data order, per-client write queues with drops, W register
+   * - ``sfr_fabric_resp``
+     - Per-ID order of outstanding transactions, R and B capture, local
+       completions, response delivery
 
 Local completions
 ~~~~~~~~~~~~~~~~~
@@ -1409,6 +1516,17 @@ set, and reports each burst it takes on ``cube_fabric_stream_take[h]`` with
 its length on ``cube_fabric_stream_len[h]``, which the bucket debits at the
 next clock edge. Bursts already in the shared write queue are never held.
 
+The write credit regulators are a second ``sfr_fabric_bucket``
+(``u_credit.u_credit_bucket``), always enabled, with a depth of 64 KB that it
+also holds after reset (``RESET_BYTES``). It is debited by the same
+``cube_fabric_stream_take`` pulses as the stream bucket, and
+``fabric_cube_stream_open[h]`` is the AND of the two open bits, so the cube
+writer's shared queue holds only bursts within their heads' rates. The cap
+is chosen by a count of the ``head_enable`` bits of ``ctrl_sup`` (heads in
+RUN) and the rate, ``min(rate, cap)`` while the head's stream bucket is
+enabled and the cap otherwise, is registered before it reaches the level's
+adder.
+
 Write share signals
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1422,12 +1540,18 @@ the ``sfr_top`` instance. In every cycle with ``cube_waiting`` high, add
 ``grant_other`` is high. Grants with ``arb_grant_pass`` low are local
 completions and carry no AXI beats.
 
+``sfr_fabric_wdata`` counts the cube writer's issued bursts whose beats are
+still queued (``cube_queued_q``). Only the Doppler engine's and point
+output's writes enter the count of the other clients' slots
+(``others_count_q``).
+
 The arbiter keeps its credit for the whole wait. The bound checker
 ``sfr_fabric_wr_arb_checker`` asserts that another client is granted during a
 wait only when the credit covers it, that the credit holds while nothing is
 granted and is clear after a cycle without a wait, and that over every wait
 the other clients' charges (four per beat plus four per burst) never exceed
-the cube writer's granted beats.
+the cube writer's granted beats. It also asserts that the cube writer is
+never granted through the other clients' round robin.
 
 .. list-table:: Write arbiter signals
    :header-rows: 1
@@ -1447,7 +1571,8 @@ the cube writer's granted beats.
    * - ``u_fabric.u_wr_arb.cube_beats``
      - Beats of the cube writer's waiting burst (``len + 1``)
    * - ``u_fabric.u_wr_arb.grant_other``
-     - Another client's burst is granted in this cycle
+     - A burst of the Doppler engine or point output is granted in this
+       cycle
    * - ``u_fabric.u_wr_arb.arb_grant_client``
      - Client of the grant (``sfr_client_e``)
    * - ``u_fabric.u_wr_arb.port_arb_len``
@@ -1462,6 +1587,17 @@ The write queue compares the epoch of its front request with
 ``sched_slot_epoch``. A stale front request is not offered to the fabric. It
 is popped with its beats at one beat per cycle and leaves the slot's queued
 count as if it had been issued and answered.
+
+The segment generators see a chirp buffer's stale flag one cycle late,
+through a register in ``sfr_cube_head``, so that no path runs from
+``sched_slot_epoch`` or ``sched_head_purge`` to ``cube_fabric_stream_take``
+within one cycle. A generator can therefore hand one more burst of a buffer
+to the reader in the cycle after the buffer's slot went stale or its head was
+purged. That burst is debited from the head's own stream bucket, reported on
+``cube_fabric_stream_take`` like any other, and retired by the write queue
+without being issued. The buffer is released only when the generator has
+left it and every burst taken from it has been read out, so the late burst
+never reads a buffer that a new chirp has taken.
 
 RAM wrapper
 -----------
@@ -1519,9 +1655,13 @@ requested, because stage 0 holds its word between reads.
 Reports and injection
 ~~~~~~~~~~~~~~~~~~~~~
 
-The wrapper's ports are unchanged: ``ecc_inject`` flips data bit 0 (bit [0])
-or the first two check bits (bit [1]) of the word written in the same cycle,
-and
+The wrapper's ``ecc_inject`` port (``sfr_ecc_flip_t``) flips the word
+written in the same cycle (``write_one``, ``write_two``) or the word read in
+the same cycle (``read_one``, ``read_two``). A read flip is registered with
+the read request and XORed onto the array's output in front of the decoder,
+so it is never stored. A one-bit flip inverts data bit 0. A two-bit flip
+inverts the first two check bits, or with ``data_pair`` the two highest
+data bits of the first code word.
 ``ecc_corrected`` and ``ecc_uncorrected`` report the read. Every RAM has an
 ``sfr_ram_ecc_tap`` next to it, connected to the same write and read
 requests. The tap holds the group, the owner and the injection state, so a
@@ -1548,9 +1688,12 @@ unit's ports.
        have written. A read with it low is not reported
 
 Control broadcasts ``ctrl_ram_ecc`` (``sfr_ecc_ctl_t``) for one cycle per
-write of ``ECC_INJECT``. A tap whose group and head match arms itself and
-drives ``ecc_inject`` on the next write (for a RAM by address, the next write
-to the selected head's range). The tap follows each read address and its
+write of ``ECC_INJECT``, with ``request`` set. A tap whose group and head
+match arms itself and drops any earlier arm, the others keep their state,
+and a request with neither flip bit disarms every tap. An armed tap drives ``ecc_inject`` on the next write, or with ``read_side`` on
+the next read with ``rd_written`` high, and then disarms. For a RAM by
+address the write or read must fall in the selected head's range, which the
+tap compares in the request cycle. The tap follows each read address and its
 ``rd_written`` bit through the wrapper's latency and turns the flags into an
 ``sfr_ecc_evt_t``.
 
@@ -1699,8 +1842,11 @@ each stored word with its own position-based Hamming code and compares it
 with the array through a back-door read, then reads every word back and
 checks data and flags:
 
-* random words with no error, a single error and a double error injected on
-  the port, four passes
+* random words with no error, a single error, a double error in the check
+  bits and a double error in the two highest data bits of the first code
+  word injected on the port, four
+  passes, the last two with random read-side flips on the clean words
+* a fifth pass with no flip, which finds every read-side flip gone
 * every stored bit, data and check, flipped through the back door alone, which
   must be corrected
 * random pairs of flipped bits, uncorrectable with the word returned as stored
@@ -1715,10 +1861,15 @@ a read with ``rd_written`` low is not reported, that two copies failing in
 one cycle give one event with both counted and the lower copy's address and
 head, that a shared uncorrectable read sets ``fatal_shared`` only, and that a
 two-level merge of 20 inputs adds every count and keeps the lowest input.
+It also checks that requests for two groups both stay armed and that a
+request with no flip bit disarms both, that a read-side request fires on the first reported read of the
+selected head's range only and leaves the stored word clean, and that a
+two-bit read-side flip in shared state is reported once.
 
 The bound checker ``sfr_ram_checker`` runs in every top-level test. It keeps
 the injection state of every word and asserts that a written word reports
-exactly the error that was injected into it, that flags come only with a read
+exactly the error that was injected into it (or by a read-side flip on a
+clean word), that flags come only with a read
 and that the two flags are never high together. It is not bound in the unit
 testbench, whose back-door flips break its rule on purpose.
 

@@ -164,6 +164,14 @@ whichever pipelines they took. Its cover point ``c_pipe_switch`` is a head's
 channel-chirp entering the other pipeline while its previous output is still
 inside.
 
+A fourth, ``sfr_sched_turn_trace_checker``, is bound to each reserved round
+robin of the scheduler and reads the signals that the round robin's own checker
+reads. When a case sets ``turn_trace`` (``+turn_trace``) it writes one line per
+turn (head, first and last cycle, timer load, counted cycles, first ready
+cycle, first dispatch, member or passed, skipped) and one line per dispatch
+with the timer and budget in its decision cycle, so that a test can check the
+turn rules of "Shares" in the interface specification in wall-clock cycles.
+
 Test flow
 ---------
 
@@ -188,10 +196,19 @@ file or register dump fails the test.
 Tests
 -----
 
-``make test`` runs ``dv/run_tests.py``. It builds the testbench into
-``build/tb/obj`` and runs the tests below, two at a time. It prints one line
-per test and a last line ``N passed, N failed``, and it exits non-zero when a
-test fails that is not listed in ``dv/tests/known_failures.txt``.
+``make test`` runs ``dv/run_tests.py --coverage``. It builds the testbench
+with coverage into ``build/coverage/tb/obj`` and runs the tests below on a
+pool of ``JOBS`` workers, one per core unless ``JOBS`` is given. The two
+top-level builds are tasks of the pool and take half the cores each, and the
+tests start longest first, in the order of the last measured times in
+``dv/tests/durations.txt``. The runner prints one line per test and a last
+line ``N passed, N failed``, and it exits non-zero when a test fails that is
+not listed in ``dv/tests/known_failures.txt``. A wall-clock limit of an hour
+only stops a hung simulation. Each testbench's cycle watchdog is the check.
+
+Tests listed in the runner's ``REGRESS`` table are stress variants that run
+in ``make regress`` and not in CI. The README lists them with their last
+result.
 
 .. list-table::
    :header-rows: 1
@@ -229,6 +246,51 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        mitigation on and a taper fails if it reaches no carry-in, carry-only
        span, clipped span or tapered sample
      - Interference zeroing, the burst across a chirp boundary
+   * - ``unit_sched`` (turn cases)
+     - ``sfr_sched_dwrr`` alone for the Doppler and angle engines, four
+       heads, with an engine model in the testbench that works each job for
+       exactly its estimate, one after the other, and is ready while it holds
+       fewer jobs than its room (2 tiles or 4 items). ``late_admit``: weights
+       1, full tiles, head 0 behind a real job bucket one tile deep that
+       refills in about 17,500 cycles against a round of 16,392, so its tile
+       is covered later in each round. ``halted_angle``: head 2 halted, the
+       engine not ready for 40 cycles from the 30th cycle of every turn of
+       heads 1 and 2. ``cut_idle``: head 1 (angle weight 8) leaves RUN 300
+       cycles into a turn and enters IDLE 100 cycles later, is passed, and
+       rejoins. ``halted_enable_write``: head 3 halts right after a
+       dispatch and stays a member (a write of 0 to ``HEAD_ENABLE`` leaves
+       the scheduler's inputs as they are), with the engine not ready for
+       500 cycles from the 4,396th cycle of each of its turns, after the
+       wait for a tile buffer at the turn start. ``idle_round``: every head
+       leaves the round three times for 1,001, 1,002 and 1,003 cycles and
+       rejoins at once. ``solo_halt``: the only member, with 256-cycle cells
+       against its angle quantum of 202, halts in the cycle after a dispatch
+       that leaves its budget more than a quantum below zero
+     - Every turn lasts its cycles before the engine's first ready cycle
+       followed by exactly its loaded timer, never loaded above its quantum.
+       A head not in RUN owes nothing. A dispatch that is a turn's first
+       after its first counted cycle has at least ``e + 2`` cycles left.
+       ``late_admit``: at every turn end a working head's work left in the
+       engine is at most its charged overdraw plus the work the engine held
+       at the turn's first counted cycle and two cycles, no turn of heads 1
+       to 3 waits longer than one tile feed for the engine, and head 0's
+       tile is covered late in its turn at least twice and still dispatched
+       at least 5 times. ``halted_angle``: the halted head's turns are no
+       longer than a working head's. ``cut_idle``: exactly one cut turn,
+       ending in the first IDLE cycle, the next head's turn in the cycle
+       after, at least four passes, and the rejoined head's first turn
+       loaded with its whole quantum. ``halted_enable_write``: the halted
+       head's turns last at most 4,098 cycles after a wait of at most one
+       tile feed, and no other turn waits longer than one tile feed.
+       ``idle_round``: each join starts head 0's whole turn in the join
+       cycle. In every case a turn of a head out of RUN is never skipped and
+       is loaded with its whole quantum
+     - T1, T2, T6, S15. ``late_admit``, ``halted_angle``,
+       ``halted_enable_write`` and ``idle_round`` fail on the round robin
+       before these rules (uncharged work after a turn, halted turns of 242
+       and 4,598 cycles, the latter with the stall from the 300th cycle of
+       the turn, a join at head 2). ``cut_idle`` also passes on it,
+       because the cut itself was already built
    * - ``top_smallest_sizes``
      - Two heads at once at N = 64 and N_c = 32, one with 1 RX and B = 8, one
        with 4 RX and range-only CFAR, 2 frames each
@@ -236,9 +298,9 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
      - R3 (``R_t`` capped at ``N``), multi-head operation
    * - ``top_full_rate_n64``
      - One head at N = 64 with 16 RX at 40 Msps, 4 frames back to back
-     - Records exact, ``DROP_COUNT`` zero. The rate checker's fence spacing
-       and hold report spacing each within the transform time of the
-       measured tiles
+     - Records exact, ``DROP_COUNT`` zero. The Doppler tile rate is not
+       measured, because each frame's two tiles never wait behind a busy
+       engine. The fence spacing is printed
      - R9
    * - ``top_uc1_long_range``
      - Use case 1: N = 256, N_c = 64, 8 RX, 6 TX, B = 8, 2 frames. One target
@@ -294,11 +356,9 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
        3 RX with 7 TX and B = 8, and 16 RX with 12 TX and B = 16. The 2 RX
        and 3 RX/B = 8 band tables split as many extraction steps as the
        pair rule allows
-     - The Doppler rate checker measures at least six full-height tiles, and
-       their fence spacings add up to at most their transform time
-       (``R_t x N_rx x N_c / 4`` cycles each). The 1 RX, 3 RX split-pair and
-       16 RX tests also check the hold report spacing against the same
-       time. Records exact
+     - The Doppler rate checker measures at least six full-height tiles at
+       the engine's ports, and their engine times add up to at most their
+       transform time (``R_t x N_rx x N_c / 4`` cycles each). Records exact
      - Doppler engine at four samples per cycle
    * - ``top_fast_chirps``
      - One head at N = 64, N_c = 32 and 4 RX at 100 Msps per channel, four
@@ -313,27 +373,50 @@ test fails that is not listed in ``dv/tests/known_failures.txt``.
 Every top-level test except the Doppler rate tests runs with random memory
 latency, backpressure on every request channel, reordering across IDs and the
 cube invariant checker. The rate tests keep the checker and reordering but use
-a fixed latency of 60 cycles and no backpressure, so that the fence spacing
-measures the engine rather than the memory's response jitter.
+a fixed latency of 60 cycles and no backpressure.
 
-The rate checker (``sfr_doppler_rate_checker``) also measures the engine
-without the fence. Two hold reports of one head's full-height tiles are
-measured when the later tile's read data had all returned by the earlier
-report, because the engine then feeds the later tile's columns right after
-the earlier tile's. The sum of their spacings is printed in every run, and a
-case that sets ``tile_hold_rate`` (``+tile_hold_rate``) fails when it exceeds
-the transform time of the measured tiles or when no spacing was measured. A
-case can also ask for a trace of the engine's dispatches, read bursts, last
-read beats, hold reports and fences (``+doppler_trace``).
+The rate checker (``sfr_doppler_rate_checker``, bound to ``sfr_top``)
+measures the Doppler engine's time per tile at the engine's own ports and
+never uses its hold reports. Once both tile buffers are in use, the engine
+raises ``doppler_sched_ready`` when the tile two starts back has left the
+transform. After a tile start, the next rise of the ready therefore comes
+when the tile before that start has left the transform, and the distance
+between the rise that the start answered and that next rise is the engine
+time of the tile before. The checker counts a tile's read beats as they
+return and measures the tile when
+
+* the tile and the next one form a pair of starts of one head, and the
+  scheduler's Doppler turn (the round robin's ``decide_head``) stayed with
+  that head between them,
+* the tile's read data had all returned by the rise that the next start
+  answered, and the ready was low between the two starts, so the engine had
+  the tile waiting and both buffers in use,
+* the tile has full height.
+
+It prints the engine time and count of the measured tiles against their
+transform time, and how many pairs it skipped because another head's turn or
+tile came between them, because they were not back to back, or because the
+tile was not full height. A run fails when the measured engine times add up
+to more than the transform time of the measured tiles, unless the case sets
+``tile_rate_unchecked``, and when fewer tiles than ``tile_rate_min`` were
+measured. A deliberate fault planted in a copy of the column feed, which
+never chained a tile to the next and so left one idle cycle between tiles,
+made ``top_doppler_rate_1rx`` fail with 24,582 cycles over 6 tiles against
+24,576. The spacing of the full-height tiles' fences is printed beside it
+and not checked, because it also carries the write-back's response latency
+and the write arbiter's order. A case can also ask for a trace of the
+engine's ready, dispatches, read bursts, last read beats, hold reports and
+fences (``+doppler_trace``).
 
 Slot ownership, limits and the reduced build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The first three tests below are the ownership-model cases of "Cases from the
 model" that had no top-level test. The next four each reach one limit of the
-specification with the smallest frame that reaches it. The last runs on the
-reduced build that place and route uses, which ``dv/run_tests.py`` builds as a
-second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
+specification with the smallest frame that reaches it. The last two run on
+other builds, which ``dv/run_tests.py`` builds as testbenches of their own: the
+reduced build that place and route uses (``NUM_HEADS = 2``, ``RANGE_FFT_SIZE =
+256``) and a build with ``TILE_SIZE = 4096``.
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +456,9 @@ second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
      - 192 virtual channels with elevation
    * - ``top_doppler_512``
      - 512 chirps at N = 64 and 4 RX (eight tiles), 40 Msps per channel
-     - Records exact
+     - Records exact. The engine time that the rate checker measures at the
+       Doppler engine's ports within the transform time of the measured
+       tiles
      - 512-point Doppler FFT
    * - ``top_range_1024``
      - N = 1,024 with 64 chirps, 1 RX and 2 TX at 40 Msps
@@ -393,6 +478,13 @@ second testbench with ``NUM_HEADS = 2`` and ``RANGE_FFT_SIZE = 256``.
        turns of the other head (37,457 against 32,768 cycles over 8 tiles
        measured)
      - The place-and-route configuration
+   * - ``top_tile_size_4k``
+     - The scene of ``top_uc1_long_range`` (N = 256, N_c = 64, 8 RX, 6 TX,
+       B = 8, 2 frames) on the build with ``TILE_SIZE = 4096``, so ``R_t =
+       8`` and a frame has 32 tiles
+     - Records and summaries exact, the model run with the same tile size,
+       and the Doppler rate checker with the build's tile size
+     - A ``TILE_SIZE`` other than 16,384
 
 Configuration sets and resets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -477,6 +569,37 @@ and every ``DROP_COUNT`` to be zero.
        match the model, and their beat logs and ring entries are
        bit-identical to the run without the changes
      - Use case 4 with FFT sizes, CFAR mode, rank, thresholds and calibration
+   * - ``top_reconfig_fields``
+     - Use case 4 inside single registers, on the four-head scene of
+       ``top_reconfig_heads``. Head 0 runs set A for two frames, then sets
+       that change two fields of one register each: B (``range_scale`` and
+       ``doppler_scale`` in ``SCALE_RD``), C (``nci_shift`` and ``az_scale``
+       in ``SCALE_ANGLE``) and D (both training sizes in ``CFAR``), each
+       committed while the previous frame is in flight. While each commit is
+       pending, the script writes the changed register once per field with
+       that field old and the others new
+     - Each such write ends with PSLVERR and the register still reads the
+       committed value. Every frame matches its own set, and none matches its
+       set with the changed register, or any single field of it, taken from
+       the set before or after (each of those must give other ring entries,
+       or the case fails). Heads 1 to 3 bit-identical to the run without the
+       changes, as in ``top_reconfig_heads``
+     - Use case 4, fields of one register never mixed
+   * - ``top_config_refused``
+     - The two heads of ``top_reconfig``. During head 0's second frame an
+       invalid set (``az_log2`` 3, below the check's 4) with another
+       ``nci_shift``, other thresholds and new calibration in bank 0 is
+       committed with the calibration swap bit. Two more frames follow, and
+       head 1 streams 4 frames throughout
+     - The commit is pending until the next frame start and clear after it,
+       ``STATUS`` bit 2 is set and ``CONFIG_ERRORS`` reads 1 for head 0 and
+       stay clear for head 1, and the bit clears by W1C. Every frame of head
+       0 matches set A with its bank 1 calibration, and set A with the
+       refused shift and thresholds, or with the refused calibration, gives
+       other ring entries. Head 1 matches exactly
+     - Invalid configuration at commit, a misconfigured head beside a
+       running one
+
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out
        the access count, writes ``TBL_DATA`` (request toggle 1) and resets the
@@ -516,6 +639,17 @@ and every ``DROP_COUNT`` to be zero.
      - Every record matches the model, the two-phase cube check holds
        (gathers only after the right tile's write-back responses)
      - Per-tile fences under overlapping write-backs
+   * - ``top_writeback_order``
+     - One head at N = 128, N_c = 64, 8 RX, one TX in 16 bands, so four
+       tiles of 32 range bins that write back 8 bursts each, 2 frames. The
+       Doppler engine's write responses are delayed by 6,000 more cycles,
+       longer than a tile, so the write-backs of two finished tiles wait for
+       their responses at once while the next tile is written. No target
+       lies in the first tile, so the second tile's cells lead the cell queue
+     - Every record matches the model, and every gather follows the write
+       responses of its own tile
+     - The order in which a head's write-back contexts take their
+       responses (cover point ``c_two_contexts_waiting``)
    * - ``top_soft_reset``
      - N = 128, 8 RX, two Doppler tiles. Soft reset at five points, timed on
        the AXI traffic: after 60 cube write bursts (the stream is then cut),
@@ -535,6 +669,33 @@ and every ``DROP_COUNT`` to be zero.
        counters must show at least one reset after tile 0's last read beat
        and before its first write-back burst
      - R2, corner case of a head reset with a Doppler tile in flight
+
+Deadline monitors
+~~~~~~~~~~~~~~~~~
+
+The summary's ``deadline`` flag is part of every ring comparison. In the
+other tests ``DEADLINE`` is written with its largest value, so the model
+expects the flag clear. A head of a case can name its own ``deadline`` and
+whether its frames are all expected late.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_deadline``
+     - The two heads of ``top_smallest_sizes``, 2 frames each. Head 0 has a
+       deadline of 100 cycles, less than any frame's processing after its
+       end marker, head 1 a deadline of 200,000 cycles. Both enable the
+       deadline-miss interrupt alone
+     - Every summary of head 0 has the ``deadline`` flag and none of head 1
+       has it (records and summaries exact), ``DEADLINE_MISSES`` reads 2 and
+       0, ``STATUS`` bit 3 is set for head 0 alone, and ``irq_head[0]`` is
+       high and ``irq_head[1]`` low after the last summaries. The case fails
+       unless it has both a late head and a head on time
+     - Deadline monitors, deadline-miss event and interrupt
 
 Isolation
 ~~~~~~~~~
@@ -662,9 +823,11 @@ compared with the model.
        the band every 279 samples (sweep 1/40, amplitude 6,000). Heads 0 and
        2 have mitigation on (threshold 4.0, guard 6, ``k`` = 3, wide 45/256),
        head 1 has it off and is otherwise the same. The memory is ready 90%
-       of cycles with 10 to 60 cycles of latency, because at 70% the Doppler
-       engine's tile rate checker fails with three heads streaming (see the
-       README's known issues)
+       of cycles with 10 to 60 cycles of latency. That was chosen when the
+       rate checker measured fence spacing, which failed at 70% with three
+       heads streaming. Every head has weight 1, so every pair of Doppler
+       tiles is split by another head's turn and the rate checker measures
+       no tile
      - Records and summaries of all three heads exact, every range sample in
        the cube equal to the model's, ``STATUS`` bit 13 and ``INTF_WIDE`` as
        modelled. Heads 1 and 2 got identical samples and head 0 differs from
@@ -698,8 +861,10 @@ the Doppler engine and the angle engine around the unit:
   only after the frame before it in that slot has popped its frame-end marker
   and its busy bit is clear, and the epochs are fixed per slot.
 * Tiles are dispatched round robin over heads whose
-  ``detect_sched_line_room`` is high, at least three cycles apart, because the
-  flag shows a dispatch two cycles after the dispatch cycle. A model engine
+  ``detect_sched_line_room`` is high. Dispatches to different heads can come
+  in consecutive cycles, and dispatches to one head are at least three cycles
+  apart, because the flag shows a dispatch two cycles after the dispatch
+  cycle. A model engine
   sends each tile's rows at least 16 cycles after its dispatch, one cell per
   accepted cycle in range order, with ``row_last`` and ``frame_last``, and
   random idle cycles.
@@ -724,8 +889,8 @@ row is picked.
      - Drives
      - Covers
    * - ``full``
-     - 78 frames. Every range window size (T = 1 to 16) with CA and every
-       range rank with OS (T = 1 and 2, ranks 1 to 2T), every Doppler window
+     - 102 frames. Every range window size (T = 1 to 16) with CA and every
+       range rank with OS (T = 1 to 8, ranks 1 to 2T), every Doppler window
        size with CA and every Doppler rank with OS (T = 1 to 16, ranks 1 to
        2T), each with its dimension enabled, random guards of 0 to 3, AND of
        both dimensions and each alone, D' from 2 to 128, N of 64 and 128,
@@ -750,10 +915,23 @@ row is picked.
        already dispatched are still sent with the old epoch, and no pop or
        dispatch of the head is made until the unit's busy bits and the
        engine are clear. The later frames of those heads reuse the slot with
-       the new epoch
-     - Purge, stale rows, and a slot reused after an abort. The cut frame may
-       show any prefix of its cells and no marker, and every later frame must
-       be exact
+       the new epoch. In heads 0 and 3 one frame each turns stale without a
+       purge, after a quarter to three quarters of its cells: the slot's
+       epoch advances, the frame's tiles not yet dispatched are dropped, the
+       dispatched ones are still sent with the old epoch, and the head's next
+       frame in the other slot may already be arriving. The frame counts as
+       ended once the unit's busy bit of its slot is clear
+     - Purge, stale rows, a stale front frame dropped beside a later frame,
+       and a slot reused after an abort. A cut frame may show any prefix of
+       its cells and no marker, and every later frame must be exact
+   * - ``rate``
+     - Eight frames, two per head, of range OS alone over 16 training cells
+       (T = 8, random rank and guard) at N = 128 and D' = 64, popped whenever
+       a head has an item, with no idle input cycles. The run must end
+       within 110% of one cycle per cell sent, and the rest allows for the
+       model engine's 16 to 79 cycles between a dispatch and its first cell
+     - Range OS at its largest window keeping up with one NCI cell per
+       cycle
 
 Point output testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -831,6 +1009,11 @@ may be set and every room flag must be high.
        every 1,000 cycles
      - Purge, stale messages discarded, an aborted frame writes only a prefix
        of what was taken before the abort, the slot reused with its new epoch
+   * - ``stale_epoch``
+     - As ``abort``, but the epoch of one slot advances with no purge, as a
+       frame drop does it
+     - As ``abort``, and every summary's ``points_written`` counts only its
+       own frame's records
    * - ``errors``
      - 15% of bursts answered with an error
      - ``RING_WR_PTR`` advances over errored bursts, their summaries are
@@ -851,11 +1034,6 @@ head's previous burst waits for its response, and ``backpressure`` with
 seeds 17, 19 and 30. These stopped on the bound checker's response
 assertion until it was changed to look at the front of the head's
 completion queue.
-
-``make -f dv/output/output.mk known`` (``unit_output_known``) runs
-``stale_epoch``, which fails against the current design and is listed in
-``dv/tests/known_failures.txt``. It is ``abort`` with the epoch of one slot
-advanced and no purge, as a frame drop does it.
 
 The testbench does not check the exact cycle of a room flag, the pop to
 message latency, or which cycle a written summary's report comes in. It
@@ -882,9 +1060,9 @@ same ring entries, so exact records show that the OS path ran.
      - Covers
    * - ``top_os_cfar``
      - Four heads at N = 64, N_c = 32, 4 RX, one TX, B = 2 (D' = 16), rect
-       windows, DC removal off, two frames each. Head 0 has range OS (T = 2,
-       rank 2) with Doppler CA, and a target of amplitude 0.03 two range bins
-       from a full target. Head 1 has range CA with Doppler OS (T = 2,
+       windows, DC removal off, two frames each. Head 0 has range OS over 16
+       training cells (T = 8, rank 12) with Doppler CA, and a target of
+       amplitude 0.03 two range bins from a full target. Head 1 has range CA with Doppler OS (T = 2,
        rank 2), and a weak target two Doppler bins from a full one. Head 2
        has OS in both dimensions (range rank 1 of 4, Doppler rank 3 of 8)
        with targets at range bins 0 and 63 and at ``d'`` 0 and 15. Head 3 has
@@ -946,9 +1124,11 @@ hashes of the cycle and of each ID's own transaction count
 (``+mem_hashed``), so a head's memory timing changes only when its own
 requests do. Latency is counted from a frame's end beat to the write of its
 summary record, which follows its last point record. The Doppler tile-rate
-checker is switched off in these tests (``+tile_rate_unchecked``), because
-four heads sharing a memory with random ready make the tile rate a memory
-figure. It fired in the first runs of the use case 2 and peak-rate scenes.
+check is switched off in these tests (``+tile_rate_unchecked``), and the
+checker only prints its figures. The switch dates from the fence-spacing
+measure, which four heads sharing a memory with random ready made a memory
+figure, and it was not revisited when the checker moved to the engine's
+ports.
 
 Share measurement
 ^^^^^^^^^^^^^^^^^
@@ -956,7 +1136,9 @@ Share measurement
 Two bound monitors give the testbench the engine and write shares. The
 scheduler's trace checker (``sfr_sched_trace_checker``, ``+sched_trace``)
 logs every Doppler dispatch, angle pop, hold report and fence, the slot
-states and the cell-queue flags, each with the testbench's cycle. The
+states, the cell-queue flags, both engines' ready flags and the head whose
+turn each round robin runs (its ``decide_head``), each with the testbench's
+cycle. The
 fabric's share checker (``sfr_fabric_share_checker``) counts the write beats
 granted in the cycles in which the cube writer's request waits, from the
 write arbiter signals that the microarchitecture document lists, and prints
@@ -969,7 +1151,34 @@ fifths. The fabric testbench runs every seed with the same checker and
 charged other clients two credits per beat instead of four failed both
 seeds that were run (share 0.79).
 
-An engine share is engine time, the sum of the hold reports, over whole
+After its saturated phase the fabric testbench returns head 0's stream
+bucket to its reset settings, with all four heads in RUN, and floods the cube
+writer for 30,000 cycles with head 0's 16-beat bursts against 16-beat
+Doppler write-back and ring writes. Its cube writer model takes a burst of
+head 0 only while ``fabric_cube_stream_open[0]`` is set, at most every
+other cycle so that each decision sees the previous debit. The test requires
+the bytes taken to stay within the write credit rate and depth (6.25 bytes
+per cycle plus 64 KB and one burst), the regulator to hold head 0 in some
+cycles, and the other clients to receive at least 40 % of the write beats
+granted from cycle 10,000 of the phase, when the depth is spent. The 40 %
+bound was derived for the former arbiter, in which bursts above the rate
+took the other clients' turns, and is kept. The write arbiter's bound checker
+asserts in every run that the cube writer is never granted through the other
+clients' round robin. In the bucket phases the model takes bursts on the
+stream bucket's own open bit, so that the buckets' rates are measured without
+the regulator. Every isolation phase starts with full regulators.
+
+The scheduler reserves every head's turns and lends no idle time, so a head's
+share of an engine is first the turn time it holds. A head's turn time is
+counted as the specification defines the turn's counted cycles: a cycle of
+the head's turn counts when the engine's ready is high, and every later cycle
+of the turn counts once the head has dispatched in it. A round starts when
+the turn moves to the lowest head. The turn share is measured over the whole
+rounds from the engine's first dispatch to its last hold report, and the
+measurement fails when there is no whole round or less turn time than one
+round of full quanta.
+
+A share of engine time used is the sum of the hold reports over whole
 rounds in which every head was backlogged. Hold reports are matched to the
 dispatches in order. Because the round visits the heads in order 0 to 3, a
 dispatch for a lower head than the one before it starts a new round. A head
@@ -986,7 +1195,11 @@ four rounds at the weights.
 
 Each use case 3 test runs the scene twice. The baseline run is the same
 scene with the faulted head enabled, with the same weight, running its normal
-frames. The faulted run differs from it only in the fault. The test then
+frames. The faulted run differs from it only in the fault. Both runs enable
+their heads in cycle 26,000 (``enable_cycle`` of the scene, the script's
+``wait_until``), which fails the run if its programming is not done by then,
+because the round robins' phase at the enable depends on the enable cycle and
+a faulted head's settings can take longer to program. The test then
 requires the other three heads' ring entries to be bit-identical between the
 two runs (and equal to the model's in both) and the latency of each of their
 frames to grow by at most 5 % against the same frame of the baseline. Every
@@ -1042,9 +1255,15 @@ interrupt lines high, and no open transaction or request of the head.
        then five with starts 43,000 cycles apart. Memory with 70 % ready and 10 to 80 cycles of
        latency
      - Records exact. Every frame of every head within 600,000 cycles from
-       last chirp to summary. Doppler and angle shares within ±5 % of the
-       weight's share, measured from the scheduler trace over whole rounds in
-       which every head was backlogged (see `Share measurement`_).
+       last chirp to summary. Each head's share of the Doppler and of the
+       angle engine's turn time within ±5 % of the weight's share over the
+       whole rounds of the ten frames. Each head's share of the Doppler
+       engine's time within ±5 % of the weight's share over the whole rounds
+       in which every head was backlogged (see `Share measurement`_), failing
+       when no round counts. The same share of the angle engine is measured
+       when the scene has such a round, and it has none (the cells take 4 to
+       24 cycles and the queues empty as fast as the Doppler engine fills
+       them), so ``top_angle_shares`` measures it on a scene of its own.
        ``DOPPLER_TIME`` and ``ANGLE_TIME`` equal to the sum of the head's
        hold reports, ``DOPPLER_BACKLOG_TIME`` and ``ANGLE_BACKLOG_TIME``
        between the sums of the reports that the trace places in a backlogged
@@ -1070,6 +1289,15 @@ interrupt lines high, and no open transaction or request of the head.
        counters and hold reports of both engines checked as in
        ``top_uc2_four_heads``
      - Use case 2 (angle share), R10
+   * - ``top_angle_shares_short``
+     - As ``top_angle_shares``, with the channel counts, transmitters, bands
+       and one-row grids of the four use case 2 heads (16 RX and 3 TX at
+       ``N_az = 64``, 8 RX and 2 TX at 32, 8 RX and 3 TX at 32, 4 RX and 1 TX
+       at 16), so a cell holds the angle engine about 24, 8, 12 and 4 cycles.
+       Point limits of 512, 512, 512 and 1,000
+     - As ``top_angle_shares``. A dispatch charged ``e + 2`` would give these
+       holds shares of about 0.542, 0.235, 0.126 and 0.098
+     - Use case 2 (angle share), R10, charge of a dispatch
    * - ``top_peak_rate``
      - Four heads at 16 RX and 40 Msps (256 x 32, 128 x 64, 64 x 128 and
        256 x 32 with 6 TX), three frames each with 50,000 cycles between
@@ -1079,10 +1307,14 @@ interrupt lines high, and no open transaction or request of the head.
      - No frame dropped, records exact. The cube writer's share of the write
        beats granted while its request waits at the write arbiter at least
        80 %, with at least 256 beats of other clients granted in those
-       cycles (see `Share measurement`_). For information the test prints
-       the cube writer's share of W beats in windows of 1,024 cycles with the
-       W channel at least 90 % busy and other clients writing
-     - R8
+       cycles (see `Share measurement`_). Every head's ingest buffer below
+       its size at its highest fill, with the margin printed. The longest
+       wait of a Doppler or point output write, counted in the cycles in
+       which it could be granted, within the specification's bound of 983
+       cycles. For information the test prints the cube writer's share of W
+       beats in windows of 1,024 cycles with the W channel at least 90 % busy
+       and other clients writing
+     - R8, P2, P3
    * - ``top_doppler_mixed_sizes``
      - Two heads, one frame each with aligned starts: 64 x 256 x 4 (5 TX in 8
        bands) and 512 x 32 x 4 (1 TX in 2 bands), weights 1 and 1, the head
@@ -1119,12 +1351,14 @@ interrupt lines high, and no open transaction or request of the head.
        a depth of 65,536 bytes, which pays for one tile. The baseline refills
        it at 65,535 bytes per 16 cycles
      - Head 1 stays in RUN with no fatal error and fewer frames done than
-       sent, drop counts only of cause 6
+       sent, drop counts only of cause 6, and every frame it sent either
+       accepted (``FRAMES_STARTED``) or counted in ``DROP_COUNT[6]``, at least
+       one of them
      - R1, starved bucket
    * - ``top_isolation4_overrun``
-     - Head 1 at 64 x 128 x 1 with 7 TX in 8 bands at 160 Msps, whose VC
-       write-back holds the Doppler engine about 7,200 cycles per tile
-       against a charge of 2,050. The baseline runs head 1's normal settings
+     - Head 1 at 64 x 128 x 1 with 7 TX in 8 bands at 160 Msps. Its tiles
+       report 2,048 cycles of hold and their fences follow their dispatch
+       by about 3,900 cycles. The baseline runs head 1's normal settings
      - Head 1's records exact in both runs
      - Head whose jobs overrun
    * - ``top_isolation4_flood``
@@ -1134,38 +1368,131 @@ interrupt lines high, and no open transaction or request of the head.
        head 1 in RUN with no fatal error
      - Use case 3, flood
 
+Turn rules and the write credit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below run the four-head scene of the use case 3 tests twice, as
+those do, and check the turn rules of "Shares" and the write arbitration of
+"Arbitration" in the interface specification. Each requires the other three
+heads' ring entries to be bit-identical to the baseline and their latency per
+frame to grow by at most 5 %, and the turn tests add the checks below on the
+turn trace of both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Drives
+     - Checks
+     - Covers
+   * - ``top_turn_late_admission``
+     - Head 1 at 64 x 32 x 16 (1 TX, B = 2, two tiles of ``F = 4096``) with
+       40,000 cycles between frames, in both runs. Its job bucket is one tile
+       deep (98,304 bytes) and refills at 52 bytes per 16 cycles, about
+       30,200 cycles a tile, a little longer than a Doppler round of 28,686
+       counted cycles, so its second tile of a frame is admitted part-way
+       into its turn. The baseline refills the same bucket at 65,535 bytes
+       per 16 cycles
+     - Every Doppler dispatch of every head, in both runs, finds budget and
+       at least two cycles left in its turn, and a turn's first dispatch after
+       its first counted cycle has ``e + 2 <= T`` in its decision cycle, so no
+       late admission holds the engine past its turn uncharged and no other
+       head's turn starts late because of it. The longest stretch that is not
+       counted at the start of each head's Doppler turns is printed. Head 1's
+       records exact in both runs
+     - Late admission
+   * - ``top_turn_halted``
+     - Head 1 halts on a firewall violation (its ring past its window) while
+       head 0, the head before it in the round, detects nearly every cell
+       (range CFAR alone at half the training mean, point limit 256) and pops
+       cells up to the end of its turns. The baseline runs head 1's frames
+     - Every turn of every head in both runs, not skipped or cut, lasts
+       exactly its timer load in counted cycles, all of them in a row from
+       its first ready cycle. Head 1's halted angle turns are no longer than
+       their not-ready start plus their load, as a working turn that
+       dispatches at once, and their lengths are printed against head 1's
+       working turns of the baseline. Head-fatal as in the use case 3 tests
+     - A halted head's angle turn
+   * - ``top_turn_idle``
+     - Head 1 at weight 4, so its turns fill 40 % of each round, is soft-reset
+       3,000, 9,000 and 15,000 cycles after its frame starts, started again
+       between resets by a write of 1 to every enable bit, and left in IDLE.
+       The baseline runs its three frames
+     - From its first member turn on, no turn of head 1 is passed or cut in
+       IDLE or in RUN, and every turn lasts exactly its timer load in counted
+       cycles. Head 1 ends IDLE with drain done after each reset and no
+       transaction after its drains
+     - A head entering IDLE mid-turn
+   * - ``top_turn_disable_halted``
+     - Head 1 halts on a firewall violation in both runs. In the faulted run
+       software then writes ``HEAD_ENABLE`` with head 1's bit at 0
+     - Head 1 stays HALTED, ``HEAD_ENABLE`` reads 0 for it, and every turn
+       of head 1 that starts after the write is a member turn in both rounds,
+       none passed. Head-fatal as in the use case 3 tests in both runs
+     - ``HEAD_ENABLE`` written 0 while HALTED
+   * - ``top_flood_no_bucket``
+     - Head 1 streams one beat per cycle back to back with its stream bucket
+       disabled, as ``top_isolation4_flood``, with the memory ready in 50 % of
+       cycles, so that the flood alone needs the whole write channel and the
+       cube writer waits nearly all the time
+     - As ``top_isolation4_flood``
+     - Write credit regulator holding a flood before the shared queue
+   * - ``top_flood_stream_bucket``
+     - As ``top_flood_no_bucket``, with head 1's stream bucket enabled at 64
+       bytes per 16 cycles and 16 KB deep in both runs
+     - As ``top_isolation4_flood``
+     - Write credit with a flood within a stream bucket
+   * - ``top_isolation4_slow_writeback``
+     - In the faulted run the memory answers head 1's Doppler write-back
+       30,000 cycles late (``+mem_b_extra_doppler_h1``), longer than a
+       Doppler round, while every other transaction keeps the baseline's
+       timing rules. Head 1 runs its normal frames in both runs
+     - The use case 3 checks of the other heads. Head 1's records exact in
+       both runs, in RUN with no fatal error, drop or drain. The case fails
+       unless a Doppler turn of another head starts in the faulted run with
+       at least 1,000 more cycles before its first counted cycle than any
+       such turn of the baseline, which shows a held write-back context at
+       another head's turn start. The longest such stretch of each head is
+       printed for both runs
+     - Design review V2, slow write-back of one head
+
 SECDED
 ~~~~~~
 
 The tests below inject errors through ``ECC_INJECT`` while frames run and
 check the ECC registers, the head states and the records against the
-specification's SECDED section and error table. Each injection is written
-once the head's ``FRAMES_STARTED`` shows the frame under way, so the flipped
-word is written inside that frame. Because one injection counts once per copy
-of the RAM and per read of the word, a test requires only that the count it
-expects advances by at least one and that the other count does not move. The
-word address in ``ECC_FIRST`` is not predicted. For a shared group the head
-field is not checked, and the injection carries the number of the head
-whose frame it is timed on.
+specification's SECDED section and error table. A write-side injection is
+written once the head's ``FRAMES_STARTED`` shows the frame under way, so the
+flipped word is written inside that frame. A write-side flip counts once per
+copy of the RAM and per read of the word, and a read-side flip once per copy
+that fires, so a single-bit test requires only that the corrected count
+advances by at least one and that the uncorrectable count does not move. A
+read-side flip of a group with one copy counts exactly once, and the framing
+test requires that. The word address in ``ECC_FIRST`` is not predicted. For
+a shared group the head field is not checked, and the injection carries the
+number of the head whose frame it is timed on. After each frame the flows
+write ``ECC_INJECT`` with no flip bit, so a copy that the frame did not
+reach cannot fire in the next one.
 
 Every test sets ``SAFETY_IRQ_ENABLE`` to all bits and reads the ECC
 registers after each frame's summary. A single-bit injection must leave
 every record equal to the model's, set ``ECC_STATUS`` bits 0 and 3 and
 ``SAFETY_STATUS`` bit 13 alone, raise ``irq_safety`` until the bit is
 cleared, and leave the head in RUN with no fatal bit. A two-bit injection
-flips check bits only, so the records of every head that keeps running must
-still equal the model's.
+of check bits leaves the data as written, so the records of every head that
+keeps running must still equal the model's.
 
 The two-bit tests into a head RAM run the four-head scene of the use case 3
 tests with head 1 faulted and follow the same comparison with a baseline run
 (records bit-identical, latency per frame within +5 %). The baseline writes
-``ECC_INJECT`` at the same point with neither flip bit set, which has no
-effect, so the two scripts differ only in that bit, and the baseline must end
-with every ECC register and ``SAFETY_STATUS`` at zero.
+``ECC_INJECT`` at the same point with neither flip bit set, which disarms
+nothing because nothing is armed, so the two scripts differ only in that
+bit, and the baseline must end with every ECC register and
+``SAFETY_STATUS`` at zero.
 
-Only groups 2, 3, 15 and 16 report to control in this release, so the tests
-of other groups fail until their taps are added and are listed in
-``dv/tests/known_failures.txt``.
+Every RAM group is injected by a top-level test: groups 0, 2, 3, 4, 9, 12,
+15 and 16 on the write side, and the others, including the tables that are
+written once, on the read side.
 
 .. list-table::
    :header-rows: 1
@@ -1191,7 +1518,30 @@ of other groups fail until their taps are added and are listed in
        buffer (0), the Doppler tile buffers (4), the detection line buffers
        (9) and the angle gather buffers (12)
      - As ``top_ecc_single``
-     - The same for groups without a tap in this release
+     - The same for four more groups
+   * - ``top_ecc_single_read``
+     - As ``top_ecc_single_more``, ten frames, each with one bit flipped on
+       the next read (``ECC_INJECT`` bit 14) of the ingest window table (1),
+       the Doppler transpose buffer (5), column accumulators (6), window
+       table (7), band-power rings (8), the detection training sums (10),
+       cell queue (11), the angle tables (13), angle grid (14) and the FFT
+       delay lines (17)
+     - As ``top_ecc_single``
+     - SECDED single error on the read side, tables written once
+   * - ``top_ecc_double_framing``
+     - Head 2 alone, four frames. Before the first, two data bits flipped
+       on the next read (``ECC_INJECT`` bits 13 to 15) of the shared segment
+       queue (3), and before the third of the beat buffer (16). The second and fourth frames have no injection. The AXI
+       protocol and cube checkers run throughout
+     - ``ECC_FIRST`` the group with the uncorrectable and shared bits, the
+       uncorrectable count advanced by exactly one in the injected frame and
+       not at all in the clean one, ``SAFETY_STATUS`` bit 12 alone, head in
+       RUN with no error, no AXI or cube checker error. Every frame ends with
+       its summary, the injected frame of group 16 differs from the model in
+       its first entry alone when that entry starts at an even ring index and
+       in none otherwise, and every clean frame is exact
+     - SECDED, double error in the data bits of a write-data queue, AXI
+       framing kept
    * - ``top_ecc_double_chirp``
      - Two flipped check bits in head 1's chirp buffers (group 2) during
        its first of 3 frames, while heads 0, 2 and 3 send 3 frames each
@@ -1212,7 +1562,7 @@ of other groups fail until their taps are added and are listed in
    * - ``top_ecc_double_ingest``
      - As ``top_ecc_double_chirp``, into head 1's ingest buffer (group 0)
      - As ``top_ecc_double_chirp``
-     - The same for a group without a tap in this release
+     - The same for the ingest buffer
    * - ``top_ecc_double_shared``
      - The four heads of the use case 3 scene send one frame each, twice.
        Two flipped check bits in the shared segment queue (group 3) during
@@ -1229,7 +1579,202 @@ of other groups fail until their taps are added and are listed in
      - As ``top_ecc_double_shared``, into the Doppler tile buffers (4) and
        the angle gather buffers (12)
      - As ``top_ecc_double_shared``
-     - The same for groups without a tap in this release
+     - The same for two more shared groups
+
+Coverage
+--------
+
+``make test`` builds every testbench with Verilator's line and branch coverage
+(``--coverage-line``) and with the cover properties of the bound checkers
+(``--coverage-user``). Every simulation writes its own data file into
+``build/coverage/data``. ``make coverage`` merges these files with
+``verilator_coverage`` and reports the lines and branches of every file under
+``rtl/`` in ``build/coverage/report.txt``, with annotated sources in
+``build/coverage/annotated``. A line or branch counts as hit when any
+instance of its module hits it in any unit or top-level test. When the
+sources have changed since the last ``make test``, ``make coverage`` runs the
+tests first.
+
+``make coverage`` fails when the whole RTL is below 90% of its lines or of
+its branches, when an RTL file or a test has no data, or when a cover point
+of the table below is not hit. Every excluded line or branch is listed with
+its reason in ``dv/coverage/exclusions.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Checker
+     - Event
+   * - ``c_detect_range_bin0``
+     - ``sfr_detect_cfar_checker``
+     - A detection at range bin 0
+   * - ``c_detect_doppler_bin0``
+     - ``sfr_detect_cfar_checker``
+     - A detection at ``d' = 0``, where the Doppler training window wraps
+   * - ``c_carry_into_next_chirp``
+     - ``sfr_ingest_accum_checker``
+     - A zeroed interference span that runs on into the next channel-chirp
+   * - ``c_abort_doppler_busy``
+     - ``sfr_sched_checker``
+     - A head aborted while a Doppler tile of that head is in flight
+   * - ``c_last_stage_sat``
+     - ``sfr_fft_checker``
+     - Saturation in the last stage of an FFT job
+   * - ``c_start_without_slot``
+     - ``sfr_sched_checker``
+     - A frame that starts while neither cube buffer of its head is free
+   * - ``c_two_contexts_waiting``
+     - ``sfr_doppler_writer_checker``
+     - A write response while two finished write-back contexts of one head
+       wait for responses
+   * - ``c_pipe_switch``
+     - ``sfr_top_range_checker``
+     - A head's channel-chirp entering the other range pipeline while its
+       previous output is still inside
+   * - ``c_three_chirps``
+     - ``sfr_cube_head_checker``
+     - Three chirp buffer slots of a head used or reserved at once
+   * - ``c_retire``
+     - ``sfr_cube_writer_checker``
+     - A queued burst of a stale slot retired without being issued
+   * - ``c_written``
+     - ``sfr_cube_writer_checker``
+     - A cube buffer fully written
+   * - ``c_full``
+     - ``sfr_doppler_beatq_checker``
+     - The Doppler write-back beat queue full
+   * - ``c_vc_eight_lanes``
+     - ``sfr_doppler_checker``
+     - All eight VC read lanes in one cycle
+   * - ``c_other_behind_data``
+     - ``sfr_fabric_wr_arb_checker``
+     - Another client granted while the cube writer waits with granted data
+       only
+   * - ``c_input_done``
+     - ``sfr_ingest_checker``
+     - The end of a head's input of a channel-chirp
+   * - ``c_aw_checked``
+     - ``sfr_top_window_checker``
+     - A write burst checked against its head's window
+   * - ``c_ar_checked``
+     - ``sfr_top_window_checker``
+     - A read burst checked against its head's window
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses under ``formal/``. Each
+harness instantiates the RTL as it is, starts in reset and then lets the reset
+and every input run free, except for the assumptions listed below. Every
+property is one expression over registered state, and where a property is
+about time, a counter in the harness turns it into a safety property. The same
+properties are concurrent assertions in the unit's bound checker, which runs
+in every Verilator test that builds the unit. A proof passes only when
+SymbiYosys reports PASS, so a counterexample, an undecided induction, a
+missing tool or a crashed run fails the target, and each proof prints whether
+it is unbounded or the depth it reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Design and size
+     - Properties
+     - Result
+   * - ``heads3``, ``heads2``
+     - ``sfr_sched_dwrr`` with three and with two heads, base 4, weights 0 to
+       3 (quanta of 4 to 12 cycles), job estimates of 0 to 7 cycles. Debts,
+       timers and budgets keep their full width. Hold reports of any value
+       and head, any membership, job readiness and weight changes. A head is
+       in RUN only while it is a member, and the engine is never without
+       ready for more than ``U = 3`` cycles in a row
+     - ``a_wait_bound``: while a member waits, the counted cycles since its
+       last turn ended (a skipped turn or a passed head counts as one) never
+       exceed ``W_h``, the sum of the other heads' largest quanta so far.
+       ``a_wait_clock``: the wall-clock cycles never exceed
+       ``W_h + (number of heads - 1) x U``. ``a_first_dispatch``: in a turn
+       loaded with two cycles or more, a head in RUN with a job ready in
+       every cycle of the turn dispatches in the turn's first counted cycle.
+       ``a_dispatch_bound`` and ``a_dispatch_clock``: that dispatch comes
+       within ``W_h + 1`` counted and ``W_h + (number of heads) x U + 1``
+       wall-clock cycles of the head's previous turn end
+     - Unbounded, by k-induction of depth 4 with helper invariants on the
+       turn's timer, budget and output register
+   * - ``cover``
+     - ``sfr_sched_dwrr``, three heads, as above
+     - Each head's turn starts at exactly ``W_h`` counted and exactly
+       ``W_h + 2 x U`` wall-clock cycles, and dispatches at exactly
+       ``W_h + 3 x U + 1`` wall-clock cycles, with every quantum loaded
+     - Every cover reached within 30 cycles
+   * - ``port``
+     - ``sfr_fabric_port``, two heads, windows held
+     - A request that the port lets pass lies inside its head's window
+     - Unbounded, by k-induction of depth 8
+   * - ``fabric``
+     - ``sfr_fabric``, four heads, windows held, every AXI response and
+       client input free
+     - No burst on the AXI port leaves the window of the head in its ID
+       (``a_ar_inside_window``, ``a_aw_inside_window``)
+     - Unbounded, by k-induction of depth 2 with helper invariants on the
+       ports' stages and the address skid buffers
+   * - ``wr_arb``
+     - ``sfr_fabric_wr_arb`` alone
+     - While the cube writer waits, every other client's write grant is
+       covered by the cube writer's granted beats
+     - Unbounded, by k-induction of depth 4
+
+The round robin's properties are asserted in ``sfr_sched_dwrr_checker`` with
+the same counters, so they run in ``unit_sched`` and in every top-level test.
+In simulation nothing bounds the time without engine ready, so the checker
+takes the longest wait for the engine at a turn start seen so far in the run
+in place of ``U``. It asserts ``a_wait_clock`` at each turn start and
+``a_dispatch_clock`` at the dispatch.
+
+The turns that a head skips while it owes a quantum or more, and a turn
+loaded with one cycle, each add a round before the dispatch. They are outside
+the proved dispatch bound, which holds for a turn loaded with two cycles or
+more. ``U`` is an assumption of the proof, because the specification does not
+bound the memory time in it. The sizes above are the only bound on the
+proofs: more heads, wider estimates and larger quanta are not covered by
+them.
+
+Gate-level checks
+-----------------
+
+``make gate`` and ``make gate-reset`` check the netlists of the reduced build
+(``NUM_HEADS=2``, ``RANGE_FFT_SIZE=256``) that ``syn/run_synth.py`` writes
+under ``build/synth/reduced``. A unit without a netlist there is synthesized
+first, and a netlist whose RTL differs from the checked-out commit is refused.
+The ASAP7 cell models of the platform are read where they lie, and the RAM
+macros of synthesis run on ``dv/gate/sfr_gate_ram.v``. That model returns the
+old word on a read of the address being written, as the RTL array does, and
+turns an unknown enable or address into unknown words. Neither target is in
+CI.
+
+``make gate`` builds the top-level testbench with the netlists of the units
+named in ``GATE_UNITS`` in place of their RTL and runs ``top_reduced_build`` on
+it. The test's own checks are the pass condition: records and summaries
+against the model, the memory's checks and every bound checker that can still
+bind. Each netlist sits in a module with the unit's name and RTL header, which
+stops at time zero when a port's width differs from the netlist's. A checker
+that reads a replaced unit's internals cannot bind to a netlist, so it is left
+out, and the script prints each one with the signals it reads. Checkers bound
+to modules inside a netlist, and the RAM checkers of its RAMs, are left
+without an instance, and the script prints those too. ``--lint`` elaborates
+the same testbench without building it.
+
+``make gate-reset`` simulates each netlist of ``GATE_RESET_UNITS`` alone in
+Icarus Verilog. Every flop starts at X through the cell models' primitives,
+and every RAM word and read register of the macro model starts at X. The
+inputs are held at 0, each reset is held for 16 cycles of its own clock and
+released on it, and each output named as a valid or a ready, ``pready``,
+``pslverr`` and the interrupts must be 0 or 1 in each of the 64 core clock
+cycles after the release. Outputs that still hold X at the end are printed
+without failing. Before each netlist a copy is run in which the first of
+these outputs is XORed with a register that is never reset, and that copy
+must fail and name that output, or the target fails. ``--whole`` adds the
+whole reduced netlist, the top's own netlist linked with all ten units.
 
 Not covered yet
 ---------------

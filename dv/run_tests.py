@@ -2,30 +2,93 @@
 """Silverfish-RSP test runner."""
 
 import argparse
+import hashlib
+import json
 import os
+import shutil
+import signal
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[1]
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+DURATIONS = ROOT / "dv" / "tests" / "durations.txt"
 CASES = ROOT / "dv" / "tests" / "cases"
 
+# Wall-clock limit of every test. It only stops a hung process on a loaded machine; a test's own
+# cycle watchdog is its check. A top-level build took more than an hour on a machine loaded
+# three times over, so builds get four.
+HANG_LIMIT_S = 3600
+BUILD_LIMIT_S = 4 * 3600
 
-# Testbench builds: the full build, and the reduced build used for place and route
+# Line, branch and cover-point data of every RTL block and bound checker
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Stress variants that run in make regress and not in CI, each with the reason it moved
+REGRESS = {
+}
+
+
+# Testbench builds: the full build, the reduced build used for place and route, and a build
+# with the smallest Doppler tile
 TB_BUILDS = {
     "tb": [],
     "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
+    "tb_tile4k": ["-GTILE_SIZE=4096"],
 }
-REDUCED_CASES = ("reduced_build",)
+# cases that run on a build other than the full one
+CASE_BUILDS = {"reduced_build": "tb_reduced", "tile_size_4k": "tb_tile4k"}
 
 
-def tb_build_command(build, name="tb"):
+def cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
+
+
+def build_jobs(jobs):
+    """Compile jobs of one unit build: SFR_BUILD_JOBS, or one task's share of the cores."""
+    return os.environ.get("SFR_BUILD_JOBS") or str(max(1, cores() // max(1, jobs)))
+
+
+def tb_build_jobs(name="tb"):
+    """Compile jobs of a top-level build: SFR_BUILD_JOBS, or every core for the full build, which
+    every top-level test waits for, and a quarter of them for each of the others, which one test
+    each waits for. All three start together."""
+    if os.environ.get("SFR_BUILD_JOBS"):
+        return os.environ["SFR_BUILD_JOBS"]
+    return str(cores() if name == "tb" else max(1, cores() // 4))
+
+
+def tb_build_command(build, name="tb", coverage=False):
+    # one C++ file per piece of Verilator's output rather than one per job, so that the work
+    # spreads over every job and ccache keeps the pieces that a mutant leaves alone; functions are
+    # split too, because one sequential block function of 34,000 lines took GCC most of an hour
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
-            "--timescale", "1ps/1ps", "-O2", "-j", str(os.cpu_count() or 2), "--Mdir", str(build / name / "obj"),
-            "-f", "dv/tb/tb.f", "--top-module", "sfr_tb_top", "-o", "sfr_tb"] + TB_BUILDS[name]
+            "--timescale", "1ps/1ps", "-O2", "-j", tb_build_jobs(name), "--output-groups", "0",
+            "--output-split-cfuncs", "2000",
+            "--Mdir", str(build / name / "obj"), "-f", "dv/tb/tb.f",
+            "--top-module", "sfr_tb_top", "-o", "sfr_tb"] \
+        + (COVERAGE_FLAGS if coverage else []) + TB_BUILDS[name] \
+        + os.environ.get("SFR_VERILATOR_FLAGS", "").split()
+
+
+def compiler_cache(env, build):
+    """Send every C++ compile through ccache when it is installed, with one cache in the build
+    folder that make mutants shares."""
+    if not shutil.which("ccache"):
+        return "no ccache"
+    env.setdefault("OBJCACHE", "ccache")
+    env.setdefault("CCACHE_DIR", str(build / "ccache"))
+    # copies of the repository differ only in their folder, so paths below it are made relative
+    env.setdefault("CCACHE_BASEDIR", str(ROOT))
+    env.setdefault("CCACHE_NOHASHDIR", "1")
+    # Verilator includes its precompiled header with -include, which ccache takes only when told
+    # that the header's macros and time stamps do not matter
+    env.setdefault("CCACHE_SLOPPINESS",
+                   "pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return f"ccache in {env['CCACHE_DIR']}"
 
 
 def case_command(build, name, tb="tb"):
@@ -34,7 +97,7 @@ def case_command(build, name, tb="tb"):
 
 
 def test_list(build):
-    """Every test as (name, command, time limit in seconds). The build runs first, alone."""
+    """Every test as (name, command, time limit in seconds), CI and regress alike."""
     tests = [
         ("model_fft", [sys.executable, "model/tests/test_fft.py"], 120),
         ("model_chain", [sys.executable, "model/tests/test_chain.py"], 300),
@@ -43,24 +106,22 @@ def test_list(build):
     for unit in ("fft", "angle", "fabric", "sched", "ingest", "detect", "ram", "output"):
         tests.append((f"unit_{unit}", ["make", "--no-print-directory", "-f", f"dv/{unit}/{unit}.mk",
                                        "test", f"BUILD={build / unit}"], 900))
-    # point output cases that fail against the current design, in a build folder of their own
-    tests.append(("unit_output_known", ["make", "--no-print-directory", "-f", "dv/output/output.mk",
-                                        "known", f"BUILD={build / 'output_known'}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
                  "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_decerr",
-                 "isolation_flood",
+                 "isolation_flood", "writeback_order",
                  "slow_memory", "interference", "interference_boundary", "doppler_rate_1rx",
                  "doppler_rate_2rx", "doppler_rate_3rx", "doppler_rate_3rx_pairs", "doppler_rate_16rx",
                  "fast_chirps", "marker_fence", "second_frame", "both_slots", "max_channels",
                  "doppler_512", "range_1024", "points_limit"):
         tests.append((f"top_{name}", case_command(build, name), 900))
-    for name in REDUCED_CASES:
-        tests.append((f"top_{name}", case_command(build, name, "tb_reduced"), 900))
+    for name, tb in CASE_BUILDS.items():
+        tests.append((f"top_{name}", case_command(build, name, tb), 900))
     for name in ("saturation", "reconfig_heads", "os_cfar"):
         tests.append((f"top_{name}", case_command(build, name), 900))
-    for name, limit in (("uc2_four_heads", 1800), ("angle_shares", 600), ("peak_rate", 1200),
+    for name, limit in (("uc2_four_heads", 1800), ("angle_shares", 600), ("angle_shares_short", 600),
+                        ("peak_rate", 1200),
                         ("doppler_mixed_sizes", 600),
                         ("isolation4_markers", 900), ("isolation4_stall", 900),
                         ("isolation4_slverr", 900), ("isolation4_decerr", 900),
@@ -68,9 +129,17 @@ def test_list(build):
                         ("isolation4_bucket", 900), ("isolation4_overrun", 900),
                         ("isolation4_flood", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
-    for name, limit in (("ecc_single", 600), ("ecc_single_more", 600), ("ecc_double_chirp", 900),
-                        ("ecc_double_stage", 900), ("ecc_double_ingest", 900),
-                        ("ecc_double_shared", 900), ("ecc_double_shared_more", 900)):
+    for name, limit in (("ecc_single", 600), ("ecc_single_more", 600), ("ecc_single_read", 900),
+                        ("ecc_double_chirp", 900), ("ecc_double_stage", 900),
+                        ("ecc_double_ingest", 900), ("ecc_double_shared", 900),
+                        ("ecc_double_shared_more", 900), ("ecc_double_framing", 600)):
+        tests.append((f"top_{name}", case_command(build, name), limit))
+    for name, limit in (("turn_late_admission", 900), ("turn_halted", 900), ("turn_idle", 900),
+                        ("turn_disable_halted", 900), ("flood_no_bucket", 900),
+                        ("flood_stream_bucket", 900), ("reconfig_fields", 1200)):
+        tests.append((f"top_{name}", case_command(build, name), limit))
+    for name, limit in (("deadline", 600), ("config_refused", 600),
+                        ("isolation4_slow_writeback", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     return tests
 
@@ -87,18 +156,57 @@ def load_known_failures():
     return known
 
 
-def run(name, command, limit, logs):
+def load_durations():
+    durations = {}
+    if DURATIONS.exists():
+        for line in DURATIONS.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, seconds = line.split()
+                durations[name] = float(seconds)
+    return durations
+
+
+def save_durations(results):
+    """Merge this run's wall-clock times into the table the runner orders its tests by."""
+    durations = load_durations()
+    durations.update({name: seconds for name, _, seconds in results if not name.startswith("tb")})
+    lines = ["# Wall-clock seconds of each test in its last full run, written by",
+             "# dv/run_tests.py --save-durations. The runner starts the longest tests first."]
+    lines += [f"{name} {durations[name]:.0f}" for name in sorted(durations)]
+    DURATIONS.write_text("\n".join(lines) + "\n")
+
+
+def source_hash():
+    """Digest of every tracked file that a test reads, to tell whose coverage data is whose."""
+    files = subprocess.run(["git", "ls-files", "rtl", "dv", "model", "syn/lint.vlt"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    digest = hashlib.sha256()
+    for name in sorted(files):
+        path = ROOT / name
+        if path.is_file():
+            digest.update(name.encode() + b"\0" + path.read_bytes() + b"\0")
+    return digest.hexdigest()
+
+
+def run(name, command, limit, logs, env=None):
     start = time.time()
     log_path = logs / f"{name}.log"
     try:
         with open(log_path, "w") as out:
-            proc = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=limit)
+            # a session of its own, so that a time-out stops the compilers and simulators below
+            proc = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                    env=env, start_new_session=True)
+            try:
+                proc.wait(timeout=limit)
+            except subprocess.TimeoutExpired:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                raise
         ok = proc.returncode == 0
         detail = f"exit {proc.returncode}"
     except subprocess.TimeoutExpired:
         ok = False
-        detail = f"timed out after {limit} s"
+        detail = f"no result after {limit} s, stopped as hung"
     except OSError as exc:
         ok = False
         detail = f"could not start: {exc}"
@@ -108,36 +216,87 @@ def run(name, command, limit, logs):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--only", nargs="*", help="run only these tests")
+    parser.add_argument("--regress", action="store_true",
+                        help="run the stress variants kept out of CI instead of the CI tests")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build every testbench with coverage and keep each run's data")
+    parser.add_argument("--coverage-build", action="store_true",
+                        help="run on the coverage build, as make mutants does to take make test's "
+                             "compiled objects from ccache, and tag no data for make coverage")
+    parser.add_argument("--save-durations", action="store_true",
+                        help="write this run's times into dv/tests/durations.txt")
     args = parser.parse_args()
-    build = Path(args.build).resolve()
+    # a coverage build lives in a folder of its own, so that no binary is taken for the other kind
+    coverage = args.coverage or args.coverage_build
+    build = Path(args.build).resolve() / ("coverage" if coverage else "")
     logs = build / "tb" / "logs"
     logs.mkdir(parents=True, exist_ok=True)
     known = load_known_failures()
+    jobs = max(1, args.jobs)
 
+    # choose the tests
     tests = test_list(build)
+    unknown = sorted(set(REGRESS) - {n for n, _, _ in tests})
+    if unknown:
+        print(f"regress list names tests that do not exist: {' '.join(unknown)}", flush=True)
+        return 1
     if args.only:
+        missing = sorted(set(args.only) - {n for n, _, _ in tests})
+        if missing:
+            print(f"no such test: {' '.join(missing)}", flush=True)
+            return 1
         tests = [t for t in tests if t[0] in args.only]
+    elif args.regress:
+        tests = [t for t in tests if t[0] in REGRESS]
+        for name in tests:
+            print(f"regress: {name[0]} ({REGRESS[name[0]]})", flush=True)
+        if not tests:
+            print("regress: the regress list is empty, every test runs in CI", flush=True)
+    else:
+        tests = [t for t in tests if t[0] not in REGRESS]
+
+    # coverage data goes to one folder per run, tagged with the sources it was taken from
+    env = dict(os.environ, JOBS=build_jobs(jobs))
+    print(f"compiler: {compiler_cache(env, Path(args.build).resolve())}", flush=True)
+    coverage_dir = build / "data"
+    if coverage:
+        shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir(parents=True)
+        env["SFR_COVERAGE_DIR"] = str(coverage_dir)
+        print(f"coverage data goes to {coverage_dir}", flush=True)
+    unit_args = [f"JOBS={build_jobs(jobs)}"] + (["COVERAGE=1"] if coverage else [])
+    tests = [(n, c + unit_args if c[0] == "make" else c, l) for n, c, l in tests]
+
+    # tests without a top-level build go first, so that they run beside the builds, then the
+    # longest first, so that the pool ends together; a test with no measured time counts as long
+    durations = load_durations()
+    tests.sort(key=lambda t: (t[0].startswith("top_"), -durations.get(t[0], 600)))
+
+    # each top-level testbench is built once, as a task of the pool, when a test needs it
+    needed = {tb: any(n.startswith("top_") and CASE_BUILDS.get(n[4:], "tb") == tb
+                      for n, _, _ in tests) for tb in TB_BUILDS}
     results = []
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        builds = {}
+        for tb, need in needed.items():
+            if need:
+                (build / tb).mkdir(parents=True, exist_ok=True)
+                print(f"building the top-level testbench ({tb}) with {tb_build_jobs(tb)} jobs",
+                      flush=True)
+                builds[tb] = pool.submit(run, f"{tb}_build",
+                                         tb_build_command(build, tb, coverage),
+                                         BUILD_LIMIT_S, logs, env)
 
-    # build each top-level testbench once, when a top-level test needs it
-    needed = {"tb": any(n.startswith("top_") and n[4:] not in REDUCED_CASES for n, _, _ in tests),
-              "tb_reduced": any(n[4:] in REDUCED_CASES for n, _, _ in tests)}
-    for tb, need in needed.items():
-        if not need:
-            continue
-        print(f"building the top-level testbench ({tb})", flush=True)
-        (build / tb).mkdir(parents=True, exist_ok=True)
-        name, ok, detail, seconds, log_path = run(f"{tb}_build", tb_build_command(build, tb), 900, logs)
-        print(f"{'PASS' if ok else 'FAIL'} {tb}_build ({seconds:.0f} s, {detail})", flush=True)
-        results.append((name, ok))
-        if not ok:
-            print(f"  see {log_path}", flush=True)
+        def task(name, command, limit):
+            tb = CASE_BUILDS.get(name[4:], "tb")
+            if name.startswith("top_") and not builds[tb].result()[1]:
+                return name, False, f"testbench {tb} did not build", 0.0, logs / f"{tb}_build.log"
+            return run(name, command, max(limit, HANG_LIMIT_S), logs, env)
 
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run, n, c, t, logs) for n, c, t in tests]
-        for future in futures:
+        futures = list(builds.values()) + [pool.submit(task, n, c, t) for n, c, t in tests]
+        for future in as_completed(futures):
             name, ok, detail, seconds, log_path = future.result()
             status = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
             print(f"{status} {name} ({seconds:.0f} s, {detail})", flush=True)
@@ -145,12 +304,19 @@ def main():
                 print(f"  see {log_path}", flush=True)
                 if name in known:
                     print(f"  known failure: {known[name]}", flush=True)
-            results.append((name, ok))
+            results.append((name, ok, seconds))
 
-    passed = sum(1 for _, ok in results if ok)
+    if args.coverage:
+        tag = {"sources": source_hash(), "regress": args.regress, "only": args.only,
+               "tests": [n for n, _, _ in tests]}
+        (coverage_dir / "run.json").write_text(json.dumps(tag, indent=1) + "\n")
+    if args.save_durations:
+        save_durations(results)
+
+    passed = sum(1 for _, ok, _ in results if ok)
     failed = len(results) - passed
-    unexpected = [n for n, ok in results if not ok and n not in known]
-    stale = [n for n, ok in results if ok and n in known]
+    unexpected = [n for n, ok, _ in results if not ok and n not in known]
+    stale = [n for n, ok, _ in results if ok and n in known]
     for name in stale:
         print(f"note: {name} passes but is listed as a known failure", flush=True)
     print(f"{passed} passed, {failed} failed", flush=True)

@@ -482,11 +482,24 @@ package sfr_pkg;
     logic [ECC_ADDR_W-1:0]    addr;
   } sfr_ecc_evt_t;
 
+  // One request per write of ECC_INJECT. One with no flip bit disarms every copy.
   typedef struct packed {
+    logic                 request;
     logic                 flip_one;
     logic                 flip_two;
+    logic                 read_side;
+    logic                 data_pair;
     logic [HEAD_W-1:0]    head;
     logic [ECC_RAM_W-1:0] ram;
   } sfr_ecc_ctl_t;
+
+  // Flip of one RAM access, from a tap to its wrapper
+  typedef struct packed {
+    logic write_one;
+    logic write_two;
+    logic read_one;
+    logic read_two;
+    logic data_pair;
+  } sfr_ecc_flip_t;
 
 endpackage

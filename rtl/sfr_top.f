@@ -20,6 +20,7 @@ rtl/ingest/sfr_ingest_pkg.sv
 rtl/ingest/sfr_ingest_frame.sv
 rtl/ingest/sfr_ingest_accum.sv
 rtl/ingest/sfr_ingest_meta.sv
+rtl/ingest/sfr_ingest_window.sv
 rtl/ingest/sfr_ingest_head.sv
 rtl/ingest/sfr_ingest_taper_rom.sv
 rtl/ingest/sfr_ingest_pipe.sv
@@ -46,14 +47,18 @@ rtl/doppler/sfr_doppler_reader.sv
 rtl/doppler/sfr_doppler_feed.sv
 rtl/doppler/sfr_doppler_colout.sv
 rtl/doppler/sfr_doppler_xbuf.sv
+rtl/doppler/sfr_doppler_eval.sv
 rtl/doppler/sfr_doppler_search.sv
 rtl/doppler/sfr_doppler_vcgen.sv
 rtl/doppler/sfr_doppler_beatq.sv
 rtl/doppler/sfr_doppler_writer.sv
 rtl/doppler/sfr_doppler_hold.sv
+rtl/doppler/sfr_doppler_ctx.sv
+rtl/doppler/sfr_doppler_setup.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect_pkg.sv
 rtl/detect/sfr_detect_line.sv
+rtl/detect/sfr_detect_rank.sv
 rtl/detect/sfr_detect_seq.sv
 rtl/detect/sfr_detect_cfar.sv
 rtl/detect/sfr_detect_push.sv
@@ -63,8 +68,11 @@ rtl/angle/sfr_angle_pkg.sv
 rtl/angle/sfr_angle_power.sv
 rtl/angle/sfr_angle_divider.sv
 rtl/angle/sfr_angle_gather.sv
+rtl/angle/sfr_angle_tables.sv
+rtl/angle/sfr_angle_grid.sv
 rtl/angle/sfr_angle_place.sv
 rtl/angle/sfr_angle_azimuth.sv
+rtl/angle/sfr_angle_elevation_peak.sv
 rtl/angle/sfr_angle_elevation.sv
 rtl/angle/sfr_angle_interp.sv
 rtl/angle/sfr_angle.sv
@@ -76,8 +84,11 @@ rtl/output/sfr_output.sv
 rtl/fabric/sfr_fabric_skid.sv
 rtl/fabric/sfr_fabric_order.sv
 rtl/fabric/sfr_fabric_bucket.sv
+rtl/fabric/sfr_fabric_credit.sv
 rtl/fabric/sfr_fabric_local.sv
 rtl/fabric/sfr_fabric_port.sv
 rtl/fabric/sfr_fabric_wr_arb.sv
+rtl/fabric/sfr_fabric_wdata.sv
+rtl/fabric/sfr_fabric_resp.sv
 rtl/fabric/sfr_fabric.sv
 rtl/sfr_top.sv

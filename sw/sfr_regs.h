@@ -74,6 +74,9 @@
   (((uint32_t)(ram) & 0x3Fu) | (((uint32_t)(h) & 3u) << 8) | (1u << 12))
 #define SFR_ECC_INJECT_TWO(ram, h) \
   (((uint32_t)(ram) & 0x3Fu) | (((uint32_t)(h) & 3u) << 8) | (1u << 13))
+#define SFR_ECC_INJECT_READ          (1u << 14)
+#define SFR_ECC_INJECT_DATA_PAIR     (1u << 15)
+#define SFR_ECC_INJECT_DISARM        0u
 
 /* RAM groups of ECC_FIRST and ECC_INJECT */
 #define SFR_RAM_INGEST_BUFFER        0u

@@ -6,11 +6,26 @@ set apb_period  10000
 # Clocks
 create_clock -name clk -period $core_period [get_ports clk]
 set has_pclk [llength [get_ports -quiet pclk]]
+
+# Port delays are taken from a virtual copy of clk whose source latency
+# stands for the clock tree of the flip-flops on the other side of the port.
+# Before the tree is built the same figure is the ideal latency of clk, so
+# both sides move together. After it, clk is propagated and the port paths
+# see a real skew instead of the whole insertion delay, which would
+# otherwise fail hold on every input.
+set clock_tree_latency 250
+set_clock_latency $clock_tree_latency [get_clocks clk]
+create_clock -name clk_port -period $core_period
+set_clock_latency -source $clock_tree_latency [get_clocks clk_port]
+
 if {$has_pclk} {
   create_clock -name pclk -period $apb_period [get_ports pclk]
+  set_clock_latency $clock_tree_latency [get_clocks pclk]
+  create_clock -name pclk_port -period $apb_period
+  set_clock_latency -source $clock_tree_latency [get_clocks pclk_port]
 
   # The domains meet only through the synchronizer wrappers
-  set_clock_groups -asynchronous -group {clk} -group {pclk}
+  set_clock_groups -asynchronous -group {clk clk_port} -group {pclk pclk_port}
 }
 
 # Port delays in ps, as {max min} per class of port.
@@ -58,7 +73,7 @@ foreach port [all_inputs] {
   }
   set class [port_class $name $apb_ports $axi_prefix]
   lassign [dict get $port_delays $class] in_max in_min
-  set clock [expr {$class eq "apb" && $has_pclk ? "pclk" : "clk"}]
+  set clock [expr {$class eq "apb" && $has_pclk ? "pclk_port" : "clk_port"}]
   set_input_delay -max $in_max -clock $clock $port
   set_input_delay -min $in_min -clock $clock $port
 }
@@ -66,7 +81,7 @@ foreach port [all_outputs] {
   set name [get_full_name $port]
   set class [port_class $name $apb_ports $axi_prefix]
   lassign [dict get $port_delays $class] - - out_max out_min
-  set clock [expr {$class eq "apb" && $has_pclk ? "pclk" : "clk"}]
+  set clock [expr {$class eq "apb" && $has_pclk ? "pclk_port" : "clk_port"}]
   set_output_delay -max $out_max -clock $clock $port
   set_output_delay -min $out_min -clock $clock $port
 }

@@ -314,8 +314,8 @@ def main():
     parser.add_argument("--config", choices=sorted(BUILDS), default="full",
                         help="shipped build to measure")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--timeout", type=int, default=3600,
-                        help="limit in seconds for each synthesis or timing step")
+    parser.add_argument("--timeout", type=int, default=4 * 3600,
+                        help="limit in seconds for each synthesis or timing step, set so that only a hang reaches it")
     parser.add_argument("--units", nargs="*",
                         help="run only these units, and the top only if it is named")
     parser.add_argument("--sta-only", action="store_true",

@@ -77,24 +77,180 @@ cycle.
 The read arbiter is a round robin over the clients with a read waiting (the
 Doppler and angle engines).
 
-The write arbiter counts beats. The cube writer waits while it has a write
-request at the arbiter or a granted burst whose write data has not all been
-taken. A granted burst counts because its data can sit behind other clients'
-write data, and the cube writer's next request follows only once its write
-queue has drained. While the cube writer waits it earns one credit per beat
-granted to it, up to 68 credits, and another client may be granted only when
-the credits cover four credits per beat of its burst plus four for the burst
-itself. The grant spends those credits. When the cube writer stops waiting,
-the credits are cleared and the other clients are granted freely. The cube
-writer therefore receives at least four fifths of the write beats granted
-while it waits. Between the Doppler engine and point output the write
-arbiter is a round robin. Every client makes progress: the cube writer is
-never held back by credits, its granted data leaves in grant order, and the
-others are granted as soon as the cube writer has earned enough credit or
-stops waiting.
+The write arbiter counts beats. It reserves four fifths of the write beats
+for the cube writer, whose bursts are all within their heads' write credit
+rates.
+
+Each head has a write credit regulator in the fabric. It keeps a signed level
+in sixteenths of a byte like the token buckets (see `Token buckets`_), with
+these settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Stream bucket enabled
+     - Stream bucket disabled
+   * - Rate (sixteenths of a byte per cycle)
+     - ``min(rate, cap)``, with ``rate`` from ``STREAM_BUCKET[h]``
+     - ``cap``
+   * - Depth
+     - 65,536 bytes
+     - 65,536 bytes
+   * - Level after reset
+     - 65,536 bytes
+     - 65,536 bytes
+
+The cap divides 400 (25 bytes per cycle) among the heads in RUN and is
+rounded down: 400, 200, 133 and 100 with one, two, three and four heads in
+RUN, and 400 with none. A new rate applies from the second cycle after the
+head states or the stream bucket settings change. The caps of the heads in
+RUN add up to at most 25 bytes per cycle, within four fifths of the 32-byte
+write channel (25.6 bytes per cycle).
+
+The regulator acts where the stream bucket acts. The cube writer takes a
+burst of head ``h`` from the head's segment generator into its shared write
+queue only in a cycle in which the levels of ``h``'s regulator and of its
+stream bucket, as registered at the start of the cycle, are both zero or
+above. Taking the burst debits both by 32 bytes per beat, so the regulator's
+level can drop to at most 512 bytes below zero. A burst that the regulator
+holds waits in its head's chirp buffer, and the other heads' bursts are taken
+meanwhile. A burst in the shared queue is never held back by a regulator.
+
+Over any ``W`` cycles the bytes taken from a head are at most
+``rate x W / 16`` plus 64 KB plus 512 bytes, with the regulator's rate. The
+smallest cap, 100 with four heads in RUN, is 6.25 bytes per cycle, above the
+peak input of one head (16 RX at 40 Msps, 6.03 bytes per cycle), so four
+heads within that input (25.0 bytes per cycle) fit in four fifths of the
+write channel. A head that writes faster than its rate, for example a
+flooding head without a stream bucket, is held to that rate once it has
+spent the depth (see `Flooding head`_).
+
+The cube writer waits while it has a request at the arbiter or a granted
+burst whose write data has not all been taken. A granted burst counts because
+its data can sit behind other clients' write data, and the cube writer's next
+request follows only once its write queue has drained. While the cube writer
+waits it earns one credit per beat granted to it, up to 68 credits, and
+another client may be granted only when the credits cover four credits per
+beat of its burst plus four for the burst itself. The grant spends those
+credits. When the cube writer stops waiting, the credits are cleared and the
+other clients are granted freely. The cube writer therefore receives at least
+four fifths of the write beats granted while it waits.
+
+Between the Doppler engine and point output the write arbiter is a round
+robin. Their writes together hold at most 8 of the 32 write slots until their
+responses return, so the cube writer keeps the other 24. Every client makes
+progress: the cube writer's requests are never held back by credits, its
+granted data leaves in grant order, and the others are granted as soon as the
+cube writer has earned enough credit or stops waiting.
 
 Each client holds its requests in order, so a client's later request waits
 behind its earlier one even when the two belong to different heads.
+
+Flooding head
+~~~~~~~~~~~~~
+
+A head floods when its input exceeds its write credit rate for longer than
+the regulator's depth lasts, for example a head that streams one beat per
+cycle (16 bytes per cycle) with its stream bucket disabled. The cases below
+follow such a head ``f`` while the other heads run normal frames.
+
+* While the depth lasts (the onset), ``f``'s bursts enter the shared queue as
+  fast as the write channel takes them. Its regulator passes 64 KB beyond its
+  rate, which at 16 bytes per cycle and a rate of 6.25 takes about 6,700
+  cycles. The cube writer waits nearly all of that time, so the Doppler
+  engine and point output receive at least one fifth of the write beats
+  granted meanwhile, as they would with four heads at the peak input.
+* After the onset ``f``'s bursts enter at its regulator's rate. The rest wait
+  in ``f``'s chirp buffer, its range jobs wait for chirp slots, and its
+  ingest buffer overflows and drops frames with cause 5. ``f`` stays in RUN
+  and its drops are counted in ``DROP_COUNT[5]``.
+* Another head's burst waits at the entry to the shared queue for at most
+  one burst of each other head, because the cube writer takes bursts from the
+  heads in round robin. In the shared queue it waits behind at most 16
+  requests and 64 beats, all granted at the cube writer's share, and never
+  for one of the other clients' 8 write slots.
+* The Doppler engine's and point output's writes of every head keep their 8
+  slots and at least one fifth of the write beats while the cube writer
+  waits, and all the beats while it does not.
+
+A head that is not flooding but whose input exceeds 6.25 bytes per cycle is
+outside the specification's 40 Msps per receive channel. Its regulator holds
+none of its bursts while its cap is above its input, for example a
+lone head at 1 RX and 800 Msps (7.5 bytes per cycle) or at 2 RX and 600 Msps
+(11.3 bytes per cycle) under a cap of 400. With four heads in RUN the same
+head is treated as flooding once it has passed 64 KB beyond 6.25 bytes per
+cycle, and it can drop frames with cause 5.
+
+Peak write rate
+~~~~~~~~~~~~~~~
+
+Four heads at 16 RX and 40 Msps deliver 4 x 16 x 40 Msps x 4 bytes =
+10.24 GB/s. At the 425 MHz core clock that is 24.1 bytes per cycle, or 0.753
+of the write channel's beats. With a memory that takes an AW and a W beat in
+every cycle, the write channel carries it as follows.
+
+* Each head's input is 6.03 bytes per cycle, below its write credit rate of
+  6.25. A chirp of a head is at most 64 KB (``N = 1,024``), which is the
+  regulator's depth, and the regulator refills 68 KB in the chirp's
+  duration, so the regulator holds no segment while the cube writer writes
+  each chirp before the next one is complete. The depth is one chirp so
+  that a head that starts to flood passes at most 64 KB beyond its rate.
+* While the cube writer waits it receives at least four fifths of the beats
+  granted, 25.6 bytes per cycle, which is 6 % above the input.
+* When the cube writer stops waiting its write queue is empty, so it is not
+  behind. Until it waits again the other clients can be
+  granted at most their 8 slots (128 beats), and the cube writer's next data
+  leaves behind them, at most 128 cycles later. The input of those cycles
+  (3.1 KB for four heads) waits in the heads' chirp and ingest buffers.
+* The cube writer keeps at least 24 of the 32 write slots, one burst per
+  slot. At 16 RX a segment is ``R_t x 64`` bytes, 128 bytes at the smallest
+  tile height (``N_c = 512``). 24 slots of 128 bytes carry 24.1 bytes per cycle
+  only while a write's response returns within 127 cycles of its grant. Each
+  doubling of the segment size doubles that limit.
+
+``top_peak_rate`` runs this load with response latencies of 10 to 80 cycles.
+It requires the cube writer's share of the beats granted while it waits to
+be at least four fifths, every head's ingest buffer (4,096 samples, 1,024
+beats) to stay below its size at its highest fill, which it prints with the
+margin left, and the other clients' writes to wait no longer than the bound
+below.
+
+Wait of the other clients' writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A write request of the Doppler engine or point output can be granted in a
+cycle in which it has passed its checks, one of the 8 slots is free, fewer
+than 32 writes are outstanding, and the AW path and the write order have
+room. When the 8 slots are taken it waits for a response, which depends on
+the memory alone. Counted in the cycles in which it can be granted, and with
+a memory that takes a W beat in every cycle, the request is granted within:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycles spent on
+     - At most
+   * - One burst of each other round robin member granted ahead of it
+     - 2
+   * - Cube writer grants while the credits do not cover the request
+       or one of the two members ahead (68 credits each, at least one per
+       grant)
+     - 204
+   * - Cycles in which nothing is granted because the cube writer waits only
+       for its queued data, one W beat each: the data queued at the
+       start (fewer than 32 writes, 496 beats), the cube writer's beats of the
+       row above (3 x 83) and the members' bursts (2 x 16)
+     - 777
+   * - Total
+     - 983
+
+Each refused request granted meanwhile adds one cycle, and each cycle in
+which the memory holds WREADY low adds one to the third row. In beats, the
+request waits for at most 3 x 83 + 2 x 16 = 281 beats granted after it
+arrives. Since each grant of another client follows at most 83 beats of the
+cube writer, the other clients together keep at least 16 of every 99 beats
+while they have 16-beat writes ready.
 
 Firewall
 ~~~~~~~~
@@ -247,6 +403,10 @@ least ``rate x W / 16`` minus 512 bytes. A
 rate of zero with the bucket enabled stops the head's segments once the level
 is below zero.
 
+The rate of an enabled stream bucket, limited to the cap, is also the rate of
+the head's write credit regulator, which holds the head's bursts at the same
+point (see `Arbitration`_).
+
 A starved head sees its own pipeline fill up. Its chirp buffers stay full, its
 range jobs are not admitted, its ingest buffer overflows and ingest drops the
 rest of the frame with cause 5, counted in ``DROP_COUNT[5]``. Frames that are
@@ -359,10 +519,12 @@ Ordering
        client
      - The later requests are granted after it, each delayed by at most one
        grant cycle, and by at most 16 write data cycles for a refused write
-   * - Cube writer and another client both waiting to write
+   * - A cube writer request and another client both waiting to write
      - The cube writer is granted unless the other client has enough credit
    * - Another client's write request while the cube writer's granted data
        is still queued and the cube writer has no request at the arbiter
      - The other client is granted only when the credits cover it
+   * - Doppler engine and point output both waiting to write
+     - Round robin, with the credit rule above while the cube writer waits
    * - Doppler and angle engine both waiting to read
      - Round robin

@@ -97,20 +97,46 @@ Shares
 
 The Doppler and angle engines each have one weighted round robin over the
 heads, with every share reserved. The round visits the heads in order 0 to 3.
-A head is a member of both rounds while it is in RUN, DRAINING or HALTED, and
-gets one turn per round in each of these states. Only a head in RUN that is
-not draining dispatches in its turn, so the turns of a draining or halted head
-run idle. A head in IDLE has no turn, and the round passes it in one cycle. A
-turn that is running when its head enters IDLE ends in that cycle, and the
-next turn starts in the cycle after. A fault, a frame drop or an abort of one
-head therefore never takes it out of the round. Only software changes the
-members or their quanta, by taking a head into or out of IDLE or by writing a
-weight. A halted head keeps its share reserved until the soft reset takes it
-to IDLE.
+Membership follows what software wrote to ``HEAD_ENABLE``, not the head
+state. Each head has a member flag that is set when a write of 1 to its
+``HEAD_ENABLE`` bit takes it from IDLE to RUN, and cleared by a write of 0 to
+that bit in any state but HALTED. A refused enable leaves the flag as it was.
+A head is a member of both rounds while its flag is set or while it is not in
+IDLE, and gets one turn per round. Only a head in RUN that is not draining
+dispatches in its turn, so the turns of a draining, halted or idle member run
+idle for their whole load, as the turns of a working head without an admitted
+job do. A head that is not a member has no turn, and the round passes it in
+one cycle. While no head is a member, the round rests at head 0, so heads
+that join an empty round in the same cycle always start with the lowest
+member's turn, whatever the cycle of the join.
+
+A fault, a frame drop, an abort or a soft reset of one head therefore never
+takes it out of the round, and a head that software soft-resets and starts
+again keeps its place, so the other heads' turns do not move. Only software
+changes the members or their quanta, by writing ``HEAD_ENABLE`` or a weight.
+A halted head keeps its share reserved, and after the soft reset it stays a
+member in IDLE until a write of 0 to its bit. A write of 0 (or 1) to its
+``HEAD_ENABLE`` bit while it is HALTED has no effect, so the head stays
+HALTED and a member, and ``HEAD_ENABLE`` reads 0 for it as before. A write
+of 0 while the head is DRAINING clears its flag, so the head leaves the round
+when the drain ends in IDLE, and it does not change where the drain ends.
+Because ``HEAD_ENABLE`` reads 1 only for heads in RUN, a read-modify-write of
+the register clears the flag of a member that is in IDLE after a soft reset.
+To keep such a head's turns, write 1 to its bit together with the others,
+which also starts it again.
+
+A turn that is running when its head leaves the round is cut short: it ends
+in that cycle, and the next turn starts in the cycle after. A head leaves the
+round only in IDLE, so it has not dispatched since it left RUN and its debt
+is already zero. The cut turn's budget remainder or overdraw is dropped, and
+jobs that the head dispatched before it left RUN are not charged (see `Engine
+time charged as used`_). A cut turn is the only turn that lasts fewer counted
+cycles than its timer was loaded with.
 
 Each head has a quantum ``Q_h = max(w_h, 1) x base`` in engine cycles, where
-``w_h`` is its weight for the engine and the base is 4,098 for the Doppler
-engine and 202 for the angle engine. The quantum is computed from the
+``w_h`` is its weight for the engine and the base is ``TILE_SIZE / 4 + 2``
+for the Doppler engine (4,098 at the default ``TILE_SIZE``) and 202 for the
+angle engine. The quantum is computed from the
 ``WEIGHT`` register as it was three cycles before the turn starts, so a weight
 written while the head runs applies from its next turn start.
 
@@ -153,51 +179,149 @@ dispatch and their report.
 Turns
 ^^^^^
 
-A turn has a timer that sets its length and a budget that limits its
-dispatches, and each head carries a signed debt ``D_h`` in engine cycles. The
-debt is the engine time that the head's jobs took outside the head's own
+A turn has a timer ``T`` that sets its length and a budget ``B`` that limits
+its dispatches, and each head carries a signed debt ``D_h`` in engine cycles.
+The debt is the engine time that the head's jobs took outside the head's own
 turns, and the head pays it by shortening its own later turns. When head
 ``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
 decreases by ``Q_h`` and the round moves to the next head in the next cycle,
-as for a head in IDLE. Otherwise the timer and the budget are both loaded with
+as for a head that is not a member. Otherwise ``T`` and ``B`` are both loaded with
 ``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to zero.
 A negative debt is forgiven at this point, because the engine time it stands
 for was reserved for the head and lay idle. The rule uses the debt as it
-stands in the last cycle before the turn starts, after the remainder of the
+stands in the last cycle before the turn starts, after the overdraw of the
 turn that ends in that cycle has been added. A report that changes ``D_h`` at
 the same clock edge is added after the rule.
 
 The timer decreases by one in every counted cycle of the turn. A cycle is
 counted when the engine is ready (``doppler_sched_ready`` or
-``angle_sched_ready`` high), and once the head has dispatched in the turn
-every later cycle of the turn is counted. The cycles that are not counted are
-therefore those before the head's first dispatch in which the engine is not
-ready, which happens only while it holds jobs of earlier turns. Jobs left over
-from earlier turns delay the start of a turn's count but never shorten the
-turn. The turn ends in the cycle in which the timer reaches zero, and the next
-turn starts in the cycle after. A turn of
-``h`` therefore lasts exactly as many counted cycles as its timer was loaded
-with, whether ``h`` dispatches, has no admitted job, drains or is halted, and
-never more than ``Q_h``.
+``angle_sched_ready`` high, see `Engine ready`_), and every cycle of the turn
+after its first counted cycle is counted too. The cycles that are not counted
+are therefore those at the start of a turn before the engine is first ready.
+Their number depends only on the jobs that earlier turns left in the engine,
+never on what the head does in its own turn. The turn ends in the cycle in
+which the timer reaches zero, and the next turn starts in the cycle after. A
+turn of ``h`` therefore lasts its cycles that are not counted followed by
+exactly as many cycles as its timer was loaded with, whether ``h``
+dispatches, has no admitted job, drains or is halted, and never more than
+``Q_h`` counted cycles.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
-apart. A job of the head is dispatched in a decision cycle in which the engine
-is ready, the head is in RUN and not draining, the job is admitted and the
-budget is above zero. The budget then decreases by ``e + 2`` (the estimate
-plus the decision cycle and the output cycle). Otherwise nothing is
-dispatched. Time left in a turn is never lent to another head, because lending
-it would let one head's load change another head's latency.
+apart. A job of the head is dispatched in a decision cycle in which all of
+these hold:
 
-When the turn ends with a negative budget, the overdraw (the budget's
-magnitude) is added to ``D_h``, so a job may be dispatched with any budget
-left. Its excess over the budget,
-which it holds the engine after the turn has ended, is paid from the head's
-next turns. A positive remainder is dropped. A job whose estimate is
-larger than the quantum is paid by skipped turns.
+* the engine is ready,
+* the head is in RUN and not draining, and the job is admitted,
+* the budget is above zero (``B > 0``) and at least two cycles are left in
+  the turn (``T >= 2``), with ``T`` as it stands in the decision cycle,
+* the job fits in the cycles left in the turn (``e + 2 <= T``), unless the
+  head has already dispatched in this turn or the cycle is the turn's first
+  counted cycle.
+
+The budget then decreases by the job's charge ``max(e, 2)``. Otherwise nothing
+is dispatched. Time left in a turn is never lent to another head, because
+lending it would let one head's load change another head's latency.
+
+The charge is the estimate alone because a backlogged engine works a job for
+``e`` cycles, and the decision and output cycles of its dispatch overlap the
+work on the jobs ahead of it. Charging the two cycles as well would give a
+head of short jobs less engine time than its weight (an angle head of 4-cycle
+items would be charged 6 cycles for every 4 it holds). The charge is never
+less than two cycles, because a head dispatches at most once in two cycles.
+The fit test above keeps the two cycles, so a job admitted late in a turn
+still ends inside the turn when the engine is idle.
+
+A job that is admitted only after the turn's first counted cycle, in a turn in
+which its head has not dispatched, is therefore dispatched only if it fits,
+and otherwise waits for the head's next turn. A head that has already
+dispatched in the turn, or that dispatches in its first counted cycle, may
+overdraw its budget with its last job of the turn. This keeps the share of a
+head whose jobs are comparable to its quantum (an angle item of up to 256
+cycles against a quantum of 202), and it lets a job whose estimate is larger
+than the quantum be dispatched at all. Because a dispatch needs ``T >= 2``,
+its output cycle lies inside the turn, so the last cycle of a turn never
+dispatches and the first cycle of every turn is a decision cycle.
+
+The budget never exceeds the timer. In a counted cycle without a dispatch in
+which ``B = T``, the budget decreases by one with the timer. The estimates of
+the head's jobs that the engine has not yet worked off therefore never exceed
+``T - B``, counting from the turn's first counted cycle as if the engine
+worked on them from then on. When the turn ends with a negative budget, the
+overdraw (the budget's magnitude) is added to ``D_h``. It covers the
+estimated work of the head that the engine still holds after the turn's end,
+which the head pays from its next turns. A positive remainder is dropped. A
+head's jobs therefore never hold the engine past its turn for longer than the
+overdraw and the work that the engine still held from earlier turns at the
+turn's first counted cycle, plus the two cycles of a dispatch into an idle
+engine, which starts the job two cycles after its decision cycle. Only the
+last dispatch of a turn, made with less budget than
+its charge, overdraws, and it overdraws by less than its charge. A job whose
+estimate is larger than the quantum is paid by skipped turns.
+
+For example, take a head of Doppler weight 1 (``Q_h = 4,098``) with full
+tiles (``e = 4,096``) whose job bucket covers its next tile only in the 100th
+counted cycle of its turn. Then ``T = 3,998`` and the tile does not fit, so
+the head dispatches nothing in this turn and the next head's turn starts on
+time. The tile is dispatched in the first counted cycle of the head's next
+turn, if the bucket still covers it then.
 
 When exactly one head is a member, the end of its turn is followed at once by
 its own next turn, with the same start rule.
+
+Worked cases
+^^^^^^^^^^^^
+
+The cases below follow the rules above with full Doppler tiles of
+``e = 4,096`` cycles and a Doppler engine with two tile buffers.
+
+A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
+loads its first turn with 4,098 cycles. Its first tile leaves ``B = 2``, and
+two cycles later the second tile buffer takes a second tile, which leaves
+``B = -4,094``. The turn ends 4,098 counted cycles after its first, with a
+debt of 4,094, so the next turn is loaded with 4 cycles. That turn counts
+from the cycle in which a tile buffer is free again and dispatches the third
+tile in its first counted cycle, leaving a debt of 4,092. Every later turn is
+loaded with two cycles more than the one before and refills the tile buffer
+that has just been freed, so the engine feeds its tiles back to back. Were
+each dispatch charged ``e + 2``, the first tile would leave ``B = 0``, the
+turn would take one tile in 4,098 counted cycles, and the engine would lose
+two cycles per tile.
+
+Two members of Doppler weights 2 and 1 (quanta 8,196 and 4,098), both with
+tiles always admitted, are charged 4,096 per tile against quanta that exceed
+two tiles and one tile by 4 and 2 cycles. Each turn dispatches while its
+budget is positive and a tile buffer is free, and the overdraw of its last
+tile is paid by the head's next turn, so over rounds the heads take their
+tiles in the ratio 2 to 1. A turn that has taken its last tile into the
+second buffer leaves the engine busy for up to one tile into the next turn,
+which counts from the next free buffer on.
+
+The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
+cell at weights 4, 2, 1 and 1. Charged ``e + 2``, they would be charged 26,
+10, 14 and 6 cycles, which gives engine shares of 0.542, 0.235, 0.126 and
+0.098 while all four are backlogged. Charged ``e``, every head's charge per
+round equals its quantum. The engine's ready signal counts items and not
+cycles, so a head of short items can run fewer cycles ahead of the engine
+than a head of long items, and a head whose turn follows a head of longer
+items waits in its own counted cycles while those items are worked off. The
+charge does not remove this difference.
+
+A job admitted late in a turn (the example above) meets the fit test, which
+still counts the two cycles of a dispatch, so the charge does not change when
+it is dispatched. A head that has dispatched in its first counted cycle may
+still take a second tile while its budget is positive, and the overdraw is
+paid from its next turn.
+
+The turns of a halted head, a draining head and an idle member dispatch
+nothing, so the charge does not apply to them. Each lasts its cycles that are
+not counted and then its load, and the head's debt is zero.
+
+A head that is soft-reset enters IDLE as a member, so its running turn is not
+cut and runs to its load. Its later turns run idle until software starts it
+again, and the other heads' turns stay where they were. A turn is cut only
+when software writes 0 to the head's ``HEAD_ENABLE`` bit and the head is, or
+then becomes, IDLE.
 
 Engine time charged as used
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -262,46 +386,101 @@ starts without debt. Its jobs are still reported and still counted in its
 engine-time counters. The rest of such a job's hold falls into the turns that
 follow, at most one tile and the items in the angle engine.
 
+Engine ready
+^^^^^^^^^^^^
+
+Both ready signals are registered, and they fall only after an acceptance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - High in a cycle exactly when
+     - Low for at most
+   * - ``doppler_sched_ready``
+     - After the acceptances up to the previous cycle, the next of the four
+       contexts (taken in ring order) and the next of the two tile buffers
+       (taken alternately) are both free. A tile buffer is taken at
+       acceptance and freed when the last column beat of its tile has been
+       fed. A context is taken at acceptance and freed when its tile retires
+       (reads returned, columns fed, NCI taken, write-back written and
+       answered, fence sent or tile abandoned)
+     - The time until the older of the two tiles in the tile buffers has
+       finished its reads and its feed of ``F`` cycles, or until the oldest
+       tile holding a context has retired, whichever frees the missing
+       resource
+   * - ``angle_sched_ready``
+     - The engine's input queue of 8 items held at most 4 items after the
+       previous cycle's push and pop
+     - The time until the gather stage has taken enough items from the
+       queue to leave at most 4 (at most 4, because at most 4 pops are on
+       their way to the queue). The gather stage takes an item when one of
+       its 8 descriptors is free, that is when placement has finished an
+       earlier item
+
+Each not-ready stretch therefore ends when the engine has worked off part of
+the jobs it already holds, so it is made of engine work (at most one tile's
+feed, or the placement of the items ahead in the angle engine) and of memory
+time (a tile's reads and write responses, the items' gather reads). This
+specification does not bound the memory time in cycles while other heads
+share the port. The longest not-ready stretch at the start of a turn is
+called ``U`` below.
+
 Bounds
 ^^^^^^
 
-The bound is counted in the counted cycles of the turns as defined above,
-and a turn that is skipped or a head in IDLE that the round passes counts as
-one cycle. Let ``h`` be a member with an admitted job at every decision of its
-turns. Between the end of one of its turns and the start of the next, every
-other member ``g`` runs a turn of at most ``Q_g`` counted cycles or is
-skipped in one cycle, and every head in IDLE is passed in one cycle. Head
-``h``'s next turn therefore starts within
+The bound is first counted in the counted cycles of the turns as defined
+above, and a turn that is skipped or a head that is not a member, which the
+round passes, counts as one cycle. Let ``h`` be a member with an admitted job at every
+decision of its turns. Between the end of one of its turns and the start of
+the next, every other member ``g`` runs a turn of at most ``Q_g`` counted
+cycles or is skipped in one cycle, and every head that is not a member is
+passed in one cycle. A member in IDLE runs its turns idle, so it costs its
+whole quantum in ``W_h`` like a working member. Head ``h``'s next turn therefore starts within
 
 .. code-block:: text
 
    W_h = sum over g != h of Q_g
 
-counted cycles. If ``D_h < Q_h`` at that start, ``h`` dispatches in one of
-the first two counted cycles of its turn (the first may be the output cycle of
-the previous head's last dispatch). A debt ``D_h >= Q_h`` makes ``h`` skip
-``floor(D_h / Q_h)`` turns first, each adding one round of at most ``W_h +
-1`` counted cycles. Cycles that are not counted come on top in wall-clock
-time. They occur only before a turn's first dispatch, while the engine is not
-ready with jobs of earlier turns. The bound checker asserts that every turn
-lasts exactly the counted cycles its timer was loaded with, never more than
-its quantum, that a skipped turn or a head in IDLE is passed in one cycle,
-and that every member's next turn starts within ``W_h``.
+counted cycles. In wall-clock cycles every other member's turn adds at most
+``U`` cycles that are not counted, so the next turn starts within
 
-A fault of one head does not move the other heads' turns. A halted or
-draining head keeps its turns, and a turn lasts its counted cycles whether
-its head dispatches or not. In wall-clock time a halted or idle head only
-makes the engine ready sooner, so the other heads' turns start no later than
-with that head working. The engine time that a head's jobs hold outside its
-own turns (a job dispatched with little budget left, or a job that holds the
-engine longer than its estimate) delays the turns that follow it, and the
-head's debt gives the same time back by shortening or skipping the head's own
-later turns. Over a few rounds the other heads therefore keep their place.
-The exception is the hold that is not charged: the rest of a job whose head
-left RUN, and the angle cells dispatched before their slot's first report, at
-most 32 items of at most 256 cycles once per frame of the head. A head's
-settings therefore slow its own frames, and another head's frames only for
-the round or two in which its debt is paid, or by the uncharged hold.
+.. code-block:: text
+
+   W_h + (number of heads - 1) x U
+
+cycles. A halted, draining or idle member and a head without admitted work
+never lengthen this, because the cycles that are not counted depend only on
+the jobs already in the engine.
+
+If ``D_h < Q_h`` when its turn starts and the turn is loaded with at least
+two cycles, ``h`` dispatches in the turn's first counted cycle, which is a
+decision cycle. A debt ``D_h >= Q_h`` makes ``h`` skip ``floor(D_h / Q_h)``
+turns first, each adding one round of at most ``W_h + (number of heads - 1)
+x U + 1`` cycles, and a turn loaded with one cycle adds one more round.
+
+The bound checker asserts the counted form: every turn lasts exactly the
+counted cycles its timer was loaded with, never more than its quantum,
+except a turn cut short when its head leaves the round, a skipped turn or a
+head that is not a member is passed in one cycle, and every member's next turn starts within
+``W_h`` counted cycles.
+
+A fault, a soft reset or a restart of one head does not move the other
+heads' turns, because the head keeps its turns in every state until software
+clears its enable bit. Only a head that joins or leaves the round changes it,
+and that moves the other heads' turns by up to its quantum. A turn lasts
+its counted cycles whether its head dispatches or not. The engine time that
+a head's jobs hold outside its own turns (the last job of a turn dispatched
+with less budget than its charge, or a job that holds the engine longer
+than its estimate) delays the
+turns that follow it, and the head's debt gives the same time back by
+shortening or skipping the head's own later turns. Over a few rounds the
+other heads therefore keep their place. The exception is the hold that is
+not charged: the rest of a job whose head left RUN, and the angle cells
+dispatched before their slot's first report, at most 32 items of at most 256
+cycles once per frame of the head. A head's settings therefore slow its own
+frames, and another head's frames only for the round or two in which its
+debt is paid, or by the uncharged hold.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
@@ -311,7 +490,7 @@ weights, because idle turns are not lent. For the CI scene (16 tiles and 256
 cells per head) the head of smallest weight ``w_min`` gets ``w_min`` tiles
 per Doppler round of ``sum(w) x 4,098`` counted cycles and ``w_min`` cells
 per angle round of ``sum(w) x 202`` counted cycles, whatever the other heads
-still have to do. The sum runs over the members, halted heads included. With
+still have to do. The sum runs over the members, halted and idle members included. With
 ``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
 ``16 / w_min`` rounds, ``65,568 r`` counted cycles, and its cells ``256 /
 w_min`` rounds, ``51,712 r`` counted cycles, even if none of its cells can be

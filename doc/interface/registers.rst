@@ -130,8 +130,21 @@ Supervisor page
    * - ``0x0C8``
      - ``ECC_INJECT``
      - WO
-     - [5:0] RAM index, [9:8] head, [12] flip one bit, [13] flip two bits
-       of the next word written to the selected RAM
+     - [5:0] RAM index, [9:8] head, [12] flip one bit, [13] flip two
+       bits, [14] flip on the next read instead of the next write, [15]
+       flip two data bits instead of two check bits. A write with neither
+       bit 12 nor 13 set disarms every copy
+
+The window registers of a head can be written only while the head is IDLE or
+HALTED and the windows are not locked; otherwise the write completes with
+PSLVERR and has no effect. The token-bucket registers can be written at any
+time and take effect in the next cycle. A bucket whose enable bit is clear
+holds nothing back, which is the state after reset. The enable bit and the
+rate of ``STREAM_BUCKET[h]`` also set the rate of head ``h``'s write credit
+regulator, which the memory traffic section describes. Bits [30:16] of
+``STREAM_BUCKET`` and ``JOB_BUCKET`` and bits [31:24] of the depth registers
+are stored and have no effect. The buckets are described in the memory
+traffic section.
 
 SECDED
 ~~~~~~
@@ -227,25 +240,63 @@ the word may be wrong.
      - Shared
 
 A RAM group marked "by address" keeps every head's words in its own address
-range, and the head is taken from the failing address. ``ECC_INJECT`` arms
-every copy in the selected group (for head RAMs, only the copies of the
-selected head). Each armed copy flips data bit 0 (one bit) or the first two
-check bits (two bits) of the next word written to it, and then disarms. A
-two-bit injection therefore reports an uncorrectable error but leaves the
-word's data as written. The error is
-seen when that word is read, so one injection can count once per copy and
-per read of the word. Injection has no effect on a RAM that is not written
-again. Writing ``ECC_INJECT`` with neither bit 12 nor 13 set cancels nothing
-and has no effect.
+range, and the head is taken from the failing address.
 
-The window registers of a head can be written only while the head is IDLE or
-HALTED and the windows are not locked; otherwise the write completes with
-PSLVERR and has no effect. The token-bucket registers can be written at any
-time and take effect in the next cycle. A bucket whose enable bit is clear
-holds nothing back, which is the state after reset. Bits [30:16] of
-``STREAM_BUCKET`` and ``JOB_BUCKET`` and bits [31:24] of the depth registers
-are stored and have no effect. The buckets are described in the memory
-traffic section.
+Error injection
+~~~~~~~~~~~~~~~
+
+``ECC_INJECT`` arms every copy in the selected group (for head RAMs, only
+the copies of the selected head). An armed copy fires once and then
+disarms. A request replaces an earlier one in the copies it arms and leaves
+the other groups' copies as they are, so several groups can be armed at
+once. A write with neither bit 12 nor 13 set disarms every copy.
+
+.. list-table:: Injection modes
+   :header-rows: 1
+
+   * - Bit 14
+     - A copy fires on
+     - The flip
+   * - 0
+     - The next word written to it (for a group by address, the next word
+       written in the selected head's range)
+     - Is stored with the word. It is seen on every read of the word until
+       the word is written again, and counts once per read
+   * - 1
+     - Its next checked read (for a group by address, the next checked read
+       in the selected head's range)
+     - Is applied to the word read from the array, in front of the decoder,
+       and is not stored. It counts once in every copy that fires
+
+The read-side mode reaches tables that are written once and then only read
+(the windows, calibration and geometry) without a rewrite of the table.
+Reads that are never checked (see above) never fire. Note that a copy that
+is not written, or not read, after the request stays armed, and can fire in
+a later frame. Write ``ECC_INJECT`` with bits 12 and 13 clear when the frame
+that the injection was meant for is done.
+
+A one-bit flip inverts data bit 0, which is always corrected. A two-bit flip
+inverts the first two check bits, so the word is reported as uncorrectable
+but its data are returned as written. With bit 15 set, a two-bit flip
+inverts two data bits instead, as a real double error would, and the data
+are returned with both bits inverted. They are the two highest data bits of
+the word's first code word. A word of up to 64 bits is one code word, and a
+wider one is split evenly into code words of at most 64 bits, lowest bits
+first (bits 57 and 56 of the segment queue's 288-bit word, bits 51 and 50 of
+the beat buffer's 258-bit word, whose bits 1:0 are the half enables).
+
+Write bursts under an uncorrectable error
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cube writer's segment queue and point output's beat buffer hold the
+data and strobes (or half enables) of write beats, and never the last-beat
+flag. The last beat of each burst is found by counting beats against the
+burst's length, which is kept in flip-flops. An uncorrectable error in
+either queue therefore never cuts or stretches a burst, and the AXI write
+framing is kept. The beat itself is written as read, like every other word
+of shared state. A double error in its data bits writes wrong data, and one
+in its strobe or half-enable bits writes part of a sample or a half beat
+more or less than intended.
 
 Head page
 ~~~~~~~~~
@@ -563,11 +614,13 @@ Head states
        finish and are discarded
      - Drain done
    * - HALTED
-     - After a fatal error, stream discarded
+     - After a fatal error, stream discarded. Writes to ``HEAD_ENABLE`` have
+       no effect on the head
      - The soft reset (IDLE)
 
-A head in RUN, DRAINING or HALTED holds its turns in the Doppler and angle
-round robins (see `Shares`_), and only a head in IDLE leaves the round.
+A head holds its turns in the Doppler and angle round robins (see `Shares`_)
+from the enable that starts it until it is in IDLE with its ``HEAD_ENABLE``
+bit written 0. A soft reset or a fatal error keeps its turns.
 
 Enabling a head is refused when its window is empty, when its window overlaps
 the window of another head that is not IDLE, or when the head has neither an

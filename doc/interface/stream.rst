@@ -90,7 +90,9 @@ except one already offered for dispatch, which is described under
 pipeline are finished and then discarded by their stale epoch.
 
 A head soft reset, a fatal error or a disable purges the head. The open frame
-is closed without an event and every buffered channel-chirp is discarded.
+is closed without an event. Buffered channel-chirps are discarded, and a
+channel-chirp already on its way to a range pipeline is sent whole, as
+described under "Ordering" below.
 
 Channel-chirp buffer
 ~~~~~~~~~~~~~~~~~~~~
@@ -181,6 +183,13 @@ Ordering
    * - Purge and an open frame
      - The frame is closed without an event. Channel-chirps already in a
        range pipeline finish and are discarded by epoch
+   * - Purge while a channel-chirp of the head is sent
+     - A purge never cuts a channel-chirp short. A channel-chirp whose
+       dispatch reaches ingest before the purge or in its first cycle sends
+       all ``N/4`` of its beats, in consecutive cycles from its first beat,
+       and its range output is discarded at the cube writer. No dispatch of
+       the head is decided while its purge is held, and the head's buffered
+       channel-chirps are discarded unread
    * - Dispatch to a head with nothing buffered (only around a purge)
      - Nothing is sent, and the head's input-done pulse follows one cycle
        later

@@ -7,10 +7,14 @@ BUILD   ?= build/angle
 PYTHON  ?= python3
 JOBS    ?= 2
 
+# Coverage build (COVERAGE=1), each run's data in SFR_COVERAGE_DIR
+COVERAGE ?=
+COVERAGE_RUN = $(if $(SFR_COVERAGE_DIR),+verilator+coverage+file+$(SFR_COVERAGE_DIR)/unit_angle_$$name.dat)
+
 # The testbench drives its stimulus from clocked processes with blocking
 # assignments, so those two warnings are off for it only
 TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKSEQ \
-            --x-assign unique --x-initial unique -j $(JOBS) \
+            --x-assign unique --x-initial unique -j $(JOBS) $(if $(COVERAGE),--coverage-line --coverage-user) \
             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt dv/angle/tb.vlt
 
 ANGLE_FILES := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_ram_ecc_tap.sv rtl/common/sfr_ram_ecc_merge.sv rtl/common/sfr_fifo.sv \
@@ -33,8 +37,8 @@ test: $(TB_BIN) cases
 	for test in $(TESTS); do \
 	  IFS=: read -r name case seed args <<< "$$test"; \
 	  echo "angle test: $$name (case $$case, seed $$seed)"; \
-	  if timeout 300 $(TB_BIN) +case=$(BUILD)/$$case +verilator+rand+reset+2 +verilator+seed+$$seed \
-	       $$args > $(BUILD)/$$name.log 2>&1 && grep -q '^angle tb: PASS' $(BUILD)/$$name.log; then \
+	  if timeout 3600 $(TB_BIN) +case=$(BUILD)/$$case +verilator+rand+reset+2 +verilator+seed+$$seed \
+	       $$args $(COVERAGE_RUN) > $(BUILD)/$$name.log 2>&1 && grep -q '^angle tb: PASS' $(BUILD)/$$name.log; then \
 	    pass=$$((pass + 1)); \
 	  else \
 	    fail=$$((fail + 1)); \

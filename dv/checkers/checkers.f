@@ -11,9 +11,11 @@ dv/checkers/sfr_detect_checker.sv
 dv/checkers/sfr_detect_cfar_checker.sv
 dv/checkers/sfr_detect_line_checker.sv
 dv/checkers/sfr_detect_push_checker.sv
+dv/checkers/sfr_detect_rank_checker.sv
 dv/checkers/sfr_detect_seq_checker.sv
 dv/checkers/sfr_doppler_beatq_checker.sv
 dv/checkers/sfr_doppler_checker.sv
+dv/checkers/sfr_doppler_writer_checker.sv
 dv/checkers/sfr_fabric_checker.sv
 dv/checkers/sfr_fabric_wr_arb_checker.sv
 dv/checkers/sfr_fabric_port_checker.sv

@@ -10,7 +10,9 @@ module sfr_cube_wqueue_checker #(
   input logic                             req_push,
   input logic                             req_in_ready,
   input logic                             prefetch_push,
-  input logic                             prefetch_in_ready
+  input logic                             prefetch_in_ready,
+  input logic                             wdat_valid,
+  input logic                             burst_valid
 );
 
   // The data RAM, the request FIFO and the prefetch queue never overflow
@@ -22,6 +24,10 @@ module sfr_cube_wqueue_checker #(
 
   a_prefetch_room : assert property (@(posedge clk) disable iff (!rst_n)
     prefetch_push |-> prefetch_in_ready);
+
+  // Every beat offered belongs to an accepted burst whose length is known
+  a_burst_known : assert property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid |-> burst_valid);
 
 endmodule
 
@@ -35,5 +41,7 @@ bind sfr_cube_wqueue sfr_cube_wqueue_checker #(
   .req_push          (req_push),
   .req_in_ready      (req_in_ready),
   .prefetch_push     (read_pipe_q[1]),
-  .prefetch_in_ready (prefetch_in_ready)
+  .prefetch_in_ready (prefetch_in_ready),
+  .wdat_valid        (cube_fabric_wdat_valid),
+  .burst_valid       (burst_valid)
 );

@@ -12,7 +12,10 @@ module sfr_detect_cfar_checker
   input logic [DOPPLER_OS_SIDE-1:0]  lead_hit,
   input logic [DOPPLER_OS_SIDE-1:0]  lag_hit,
   input logic                        seq_cfar_row_valid,
-  input sfr_detect_row_t             seq_cfar_row
+  input sfr_detect_row_t             seq_cfar_row,
+  input logic                        cfar_push_valid,
+  input sfr_detect_ctx_t             cfar_push_ctx,
+  input logic                        cfar_push_detect
 );
 
   default clocking cb @(posedge clk);
@@ -33,8 +36,15 @@ module sfr_detect_cfar_checker
         (32'(seq_cfar_row.doppler_pick) < (2 << seq_cfar_row.doppler_train_log2))
         && (seq_cfar_row.doppler_train_log2 <= 3'd4));
 
+  // Detections at the range edge and where the Doppler window wraps
+  c_detect_range_bin0 : cover property (
+    cfar_push_valid && cfar_push_detect && (cfar_push_ctx.range_bin == '0));
+
+  c_detect_doppler_bin0 : cover property (
+    cfar_push_valid && cfar_push_detect && (cfar_push_ctx.dprime == '0));
+
   logic unused_ok;
-  assign unused_ok = ^{s1_ctx_q, seq_cfar_row};
+  assign unused_ok = ^{s1_ctx_q, seq_cfar_row, cfar_push_ctx};
 
 endmodule
 
@@ -47,5 +57,8 @@ bind sfr_detect_cfar sfr_detect_cfar_checker u_sfr_detect_cfar_checker (
   .lead_hit           (lead_hit),
   .lag_hit            (lag_hit),
   .seq_cfar_row_valid (seq_cfar_row_valid),
-  .seq_cfar_row       (seq_cfar_row)
+  .seq_cfar_row       (seq_cfar_row),
+  .cfar_push_valid    (cfar_push_valid),
+  .cfar_push_ctx      (cfar_push_ctx),
+  .cfar_push_detect   (cfar_push_detect)
 );

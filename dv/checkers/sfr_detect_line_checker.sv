@@ -11,8 +11,8 @@ module sfr_detect_line_checker
   input logic                   cell_fresh,
   input logic                   cell_starts,
   input logic [1:0]             desc_count_q,
-  input logic [LINE_PTR_W-1:0]  wr_ptr_q,
-  input logic [LINE_PTR_W-1:0]  free_ptr_q,
+  input logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] wr_ptr_q,
+  input logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] free_ptr_q,
   input logic                   line_ram_wr_en,
   input logic                   pick_line_take,
   input logic                   line_pick_ready
@@ -26,12 +26,14 @@ module sfr_detect_line_checker
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  logic [LINE_PTR_W-1:0] held;
+  // Held rows never exceed a bank, so no arriving row overwrites a held one
+  for (genvar b = 0; b < LINE_BANKS; b++) begin : g_bank
+    logic [LINE_PTR_W-1:0] held;
 
-  assign held = wr_ptr_q - free_ptr_q;
+    assign held = wr_ptr_q[b] - free_ptr_q[b];
 
-  // Held rows never exceed the buffer, so no arriving row overwrites a held one
-  a_held: assert property (32'(held) <= LINE_WORDS);
+    a_held: assert property (32'(held) <= BANK_WORDS);
+  end
 
   // At most two frames, one per slot
   a_desc_count: assert property (desc_count_q <= 2'd2);

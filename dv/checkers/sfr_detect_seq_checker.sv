@@ -21,11 +21,7 @@ module sfr_detect_seq_checker
   input logic        seq_cfar_feed_valid,
   input logic        seq_cfar_feed_ready,
   input logic        seq_cfar_range_valid,
-  input logic        seq_cfar_range_ready,
-  input logic        ret_range,
-  input sfr_detect_rtag_t    ret_tag,
-  input sfr_detect_os_word_t os_base,
-  input sfr_detect_os_word_t os_next
+  input logic        seq_cfar_range_ready
 );
 
   default clocking cb @(posedge clk);
@@ -48,17 +44,6 @@ module sfr_detect_seq_checker
   // A training-sum word is never read while its update is pending
   a_sum_hazard: assert property (job_start |-> !job_hazard);
 
-  // Range order statistic: an insert never drops a value, and the ranked place is filled
-  for (genvar l = 0; l < LINE_LANES; l++) begin : g_lane
-    a_os_room: assert property (
-      ret_range && ret_tag.os && ret_tag.use_data |-> os_base[l][RANGE_OS_CELLS-1].empty);
-    a_os_pick: assert property (
-      ret_range && ret_tag.os && ret_tag.result |-> !os_next[l][ret_tag.os_pick].empty);
-  end
-
-  logic unused_ok;
-  assign unused_ok = ^{ret_tag, os_base, os_next};
-
 endmodule
 
 bind sfr_detect_seq sfr_detect_seq_checker #(
@@ -69,7 +54,7 @@ bind sfr_detect_seq sfr_detect_seq_checker #(
   .clk                  (clk),
   .rst_n                (rst_n),
   .ret_feed             (ret_feed),
-  .range_push           (range_push),
+  .range_push           (range_push_q),
   .row_load             (row_load),
   .feed_count           (5'(feed_count)),
   .range_count          (5'(range_count)),
@@ -79,9 +64,5 @@ bind sfr_detect_seq sfr_detect_seq_checker #(
   .seq_cfar_feed_valid  (seq_cfar_feed_valid),
   .seq_cfar_feed_ready  (seq_cfar_feed_ready),
   .seq_cfar_range_valid (seq_cfar_range_valid),
-  .seq_cfar_range_ready (seq_cfar_range_ready),
-  .ret_range            (ret_range),
-  .ret_tag              (ret_tag),
-  .os_base              (os_base),
-  .os_next              (os_next)
+  .seq_cfar_range_ready (seq_cfar_range_ready)
 );

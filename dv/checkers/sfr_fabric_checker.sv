@@ -181,7 +181,7 @@ bind sfr_fabric sfr_fabric_checker #(
   .drop_last                 (drop_last),
   .w_take                    (w_take),
   .w_last                    (w_last),
-  .wr_order_front_client     (wr_order_front.client),
+  .wr_order_front_client     (wr_order_front_client),
   .r1_valid_q                (r1_valid_q),
   .r1_last_q                 (r1_last_q),
   .r1_known                  (r1_known),

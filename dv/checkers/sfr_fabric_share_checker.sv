@@ -13,7 +13,9 @@ module sfr_fabric_share_checker
   input logic                        grant_other,
   input logic [1:0]                  arb_grant_client,
   input logic [NUM_CLIENTS-1:0][3:0] port_arb_len,
-  input logic                        arb_grant_pass
+  input logic                        arb_grant_valid,
+  input logic                        arb_grant_pass,
+  input logic [NUM_CLIENTS-1:0]      other_valid
 );
 
   // The cube writer is guaranteed four fifths of the write beats granted while it waits
@@ -61,11 +63,46 @@ module sfr_fabric_share_checker
     end
   end
 
+  // Longest wait of a Doppler or point output write, in the cycles in which it could be
+  // granted (checks passed, a slot of the 8 free, the port able to take it)
+  int unsigned wait_q   [NUM_CLIENTS];
+  int unsigned wait_max [NUM_CLIENTS];
+  int unsigned wait_limit;
+
+  initial begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      wait_q[client]   = 0;
+      wait_max[client] = 0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int client = 1; client < NUM_CLIENTS; client++) begin
+        if (arb_grant_valid && (arb_grant_client == 2'(client))) begin
+          wait_q[client] = 0;
+        end else if (other_valid[client]) begin
+          wait_q[client]++;
+          if (wait_q[client] > wait_max[client]) wait_max[client] = wait_q[client];
+        end
+      end
+    end else begin
+      for (int client = 0; client < NUM_CLIENTS; client++) wait_q[client] = 0;
+    end
+  end
+
   // A run that names a minimum of other clients' beats checks the share; with fewer beats
   // the run did not make the cube writer compete and fails
   final begin
     real share;
     real worst;
+    $display("Write arbiter: longest wait of a Doppler engine write %0d cycles and of a point output write %0d cycles while it could be granted",
+             wait_max[CLIENT_DOPPLER], wait_max[CLIENT_OUTPUT]);
+    if ($value$plusargs("write_wait_max=%d", wait_limit)) begin
+      if ((wait_max[CLIENT_DOPPLER] > wait_limit) || (wait_max[CLIENT_OUTPUT] > wait_limit)) begin
+        $error("Write arbiter: a write of another client waited longer than %0d cycles", wait_limit);
+      end
+    end
     share = (cube_q + other_q == 0) ? 1.0 : real'(cube_q) / real'(cube_q + other_q);
     worst = (worst_cube_q + worst_other_q == 0) ? 1.0
           : real'(worst_cube_q) / real'(worst_cube_q + worst_other_q);
@@ -97,5 +134,7 @@ bind sfr_fabric_wr_arb sfr_fabric_share_checker #(
   .grant_other      (grant_other),
   .arb_grant_client (arb_grant_client),
   .port_arb_len     (port_arb_len),
-  .arb_grant_pass   (arb_grant_pass)
+  .arb_grant_valid  (arb_grant_valid),
+  .arb_grant_pass   (arb_grant_pass),
+  .other_valid      (other_valid)
 );

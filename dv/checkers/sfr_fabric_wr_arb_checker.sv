@@ -12,6 +12,7 @@ module sfr_fabric_wr_arb_checker
   input logic                cube_waiting,
   input logic                grant_cube,
   input logic                grant_other,
+  input logic [1:0]          arb_grant_client,
   input logic [CREDIT_W-1:0] cube_beats,
   input logic [CREDIT_W-1:0] other_cost,
   input logic [CREDIT_W-1:0] credit_q
@@ -55,6 +56,13 @@ module sfr_fabric_wr_arb_checker
   a_share : assert property (@(posedge clk) disable iff (!rst_n)
     other_sum_q <= cube_sum_q);
 
+  a_other_spends : assert property (@(posedge clk) disable iff (!rst_n)
+    grant_other && cube_waiting |=> credit_q <= $past(credit_q) - $past(other_cost));
+
+  // Every cube writer burst is within its head's write credit, so none takes the others' turn
+  a_cube_own_share : assert property (@(posedge clk) disable iff (!rst_n)
+    grant_other |-> (arb_grant_client != 2'(CLIENT_CUBE)));
+
   c_other_behind_data : cover property (@(posedge clk) disable iff (!rst_n)
     grant_other && cube_data_queued && !cube_request);
 
@@ -70,6 +78,7 @@ bind sfr_fabric_wr_arb sfr_fabric_wr_arb_checker #(
   .cube_waiting     (cube_waiting),
   .grant_cube       (grant_cube),
   .grant_other      (grant_other),
+  .arb_grant_client (arb_grant_client),
   .cube_beats       (cube_beats),
   .other_cost       (other_cost),
   .credit_q         (credit_q)

@@ -111,6 +111,14 @@ module sfr_fft_checker
   a_sat_within_size : assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && out_last |-> (out_sat >> log2_history_q[slot_q]) == '0);
 
+  // Saturation in the last stage of a job
+  logic last_stage_sat;
+  assign last_stage_sat = out_valid && out_last
+      && (((out_sat >> (log2_history_q[slot_q] - 4'd1)) & MAX_LOG2'(1)) != '0);
+
+  c_last_stage_sat : cover property (@(posedge clk) disable iff (!rst_n)
+    last_stage_sat);
+
 endmodule
 
 bind sfr_fft sfr_fft_checker #(

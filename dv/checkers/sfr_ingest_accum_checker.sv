@@ -41,6 +41,10 @@ module sfr_ingest_accum_checker
   a_carry_within_guard : assert property (@(posedge clk) disable iff (!rst_n)
     carry_write |-> (carry_out <= guard));
 
+  // A zeroed span runs on into the next channel-chirp
+  c_carry_into_next_chirp : cover property (@(posedge clk) disable iff (!rst_n)
+    carry_write && (carry_out != '0));
+
 endmodule
 
 bind sfr_ingest_accum sfr_ingest_accum_checker u_sfr_ingest_accum_checker (

@@ -3,7 +3,9 @@
 module sfr_ingest_head_checker
   import sfr_pkg::*;
   import sfr_ingest_pkg::*;
-(
+#(
+  parameter int HEAD_ID = 0
+) (
   input logic                        clk,
   input logic                        rst_n,
   input logic                        frame_start,
@@ -73,9 +75,24 @@ module sfr_ingest_head_checker
   a_tready : assert property (@(posedge clk) disable iff (!rst_n)
     $past(rst_n) |-> s_axis_tready);
 
+  // Highest fill of the buffer, printed for the margin at peak input
+  int unsigned fill_max;
+
+  initial fill_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && (int'(occupancy) > fill_max)) fill_max = int'(occupancy);
+  end
+
+  final begin
+    $display("Ingest head %0d: highest fill %0d of %0d beats", HEAD_ID, fill_max, INGEST_BUF_BEATS);
+  end
+
 endmodule
 
-bind sfr_ingest_head sfr_ingest_head_checker u_sfr_ingest_head_checker (
+bind sfr_ingest_head sfr_ingest_head_checker #(
+  .HEAD_ID (HEAD_ID)
+) u_sfr_ingest_head_checker (
   .clk            (clk),
   .rst_n          (rst_n),
   .frame_start    (head_sched_frame_start),

@@ -1,6 +1,8 @@
 // RAM wrapper SECDED assertions
 
-module sfr_ram_checker #(
+module sfr_ram_checker
+  import sfr_pkg::*;
+#(
   parameter int  DEPTH        = 256,
   parameter int  READ_LATENCY = 2,
   localparam int ADDR_W       = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -11,7 +13,7 @@ module sfr_ram_checker #(
   input logic [ADDR_W-1:0] wr_addr,
   input logic              rd_en,
   input logic [ADDR_W-1:0] rd_addr,
-  input logic [1:0]        ecc_inject,
+  input sfr_ecc_flip_t     ecc_inject,
   input logic              ecc_corrected,
   input logic              ecc_uncorrected
 );
@@ -24,7 +26,8 @@ module sfr_ram_checker #(
   default disable iff (!rst_n);
   /* verilator lint_on SYNCASYNCNET */
 
-  // Per word: written since reset, and the error injected by its last write
+  // Per word: written since reset, and the error injected by its last write.
+  // A read-side flip on a word that already holds one has no expected result.
   logic [DEPTH-1:0]        written_q;
   logic [DEPTH-1:0]        one_q;
   logic [DEPTH-1:0]        two_q;
@@ -32,6 +35,9 @@ module sfr_ram_checker #(
   logic [READ_LATENCY-1:0] known_q;
   logic [READ_LATENCY-1:0] expect_one_q;
   logic [READ_LATENCY-1:0] expect_two_q;
+  logic                    read_flip;
+
+  assign read_flip = ecc_inject.read_one || ecc_inject.read_two;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -45,13 +51,15 @@ module sfr_ram_checker #(
     end else begin
       if (wr_en) begin
         written_q[wr_addr] <= 1'b1;
-        one_q[wr_addr]     <= ecc_inject == 2'b01;
-        two_q[wr_addr]     <= ecc_inject[1];
+        one_q[wr_addr]     <= ecc_inject.write_one && !ecc_inject.write_two;
+        two_q[wr_addr]     <= ecc_inject.write_two;
       end
       read_q       <= {read_q[READ_LATENCY-2:0], rd_en};
-      known_q      <= {known_q[READ_LATENCY-2:0], rd_en && written_q[rd_addr]};
-      expect_one_q <= {expect_one_q[READ_LATENCY-2:0], rd_en && one_q[rd_addr]};
-      expect_two_q <= {expect_two_q[READ_LATENCY-2:0], rd_en && two_q[rd_addr]};
+      known_q      <= {known_q[READ_LATENCY-2:0],
+                       rd_en && written_q[rd_addr] && !(read_flip && (one_q[rd_addr] || two_q[rd_addr]))};
+      expect_one_q <= {expect_one_q[READ_LATENCY-2:0],
+                       rd_en && (one_q[rd_addr] || (ecc_inject.read_one && !ecc_inject.read_two))};
+      expect_two_q <= {expect_two_q[READ_LATENCY-2:0], rd_en && (two_q[rd_addr] || ecc_inject.read_two)};
     end
   end
 

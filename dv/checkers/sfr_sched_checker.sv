@@ -204,6 +204,22 @@ module sfr_sched_checker
     end
   end
 
+  // Head abort with a Doppler tile in flight, and a frame start with no free slot
+  logic [NUM_HEADS-1:0] abort_doppler_busy;
+  logic [NUM_HEADS-1:0] start_without_slot;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      abort_doppler_busy[h] = ctrl_sched_abort[h] && (doppler_sched_busy[h] != '0);
+      start_without_slot[h] = ingest_sched_frame_start[h] && !sched_ingest_slot_free[h];
+    end
+  end
+
+  c_abort_doppler_busy: cover property (@(posedge clk) disable iff (!rst_n)
+    abort_doppler_busy != '0);
+  c_start_without_slot: cover property (@(posedge clk) disable iff (!rst_n)
+    start_without_slot != '0);
+
   // Job buckets cover every dispatch, stale items aside
   a_doppler_bucket: assert property (@(posedge clk) disable iff (!rst_n)
     doppler_decide |-> doppler_covered[doppler_decide_head]);

@@ -3,7 +3,8 @@
 module sfr_sched_trace_checker
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int  NUM_HEADS = NUM_HEADS_MAX,
+  localparam int TURN_W    = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1
 ) (
   input logic                                          clk,
   input logic                                          rst_n,
@@ -18,13 +19,19 @@ module sfr_sched_trace_checker
   input logic [HEAD_W-1:0]                             sched_detect_pop_head,
   input logic [NUM_HEADS-1:0]                          detect_sched_cell_valid,
   input logic                                          angle_sched_hold_valid,
-  input sfr_angle_hold_t                               angle_sched_hold
+  input sfr_angle_hold_t                               angle_sched_hold,
+  input logic                                          doppler_sched_ready,
+  input logic                                          angle_sched_ready,
+  input logic [TURN_W-1:0]                             doppler_turn,
+  input logic [TURN_W-1:0]                             angle_turn
 );
 
   int                                           trace;
   longint unsigned                              cycle;
   sfr_slot_state_e [NUM_HEADS-1:0][NUM_SLOTS-1:0] state_seen;
   logic [NUM_HEADS-1:0]                         cell_seen;
+  logic [1:0]                                   ready_seen;
+  logic [1:0][TURN_W-1:0]                       turn_seen;
 
   // Open the trace only when a file is named. The cycle count starts at time zero like the
   // testbench's, so the lines line up with its AXI trace.
@@ -33,6 +40,8 @@ module sfr_sched_trace_checker
     cycle = 0;
     state_seen = '{default: '{default: SLOT_FREE}};
     cell_seen = '0;
+    ready_seen = '0;
+    turn_seen = '1;
     if ($value$plusargs("sched_trace=%s", path)) trace = $fopen(path, "w");
     else trace = 0;
   end
@@ -49,6 +58,20 @@ module sfr_sched_trace_checker
       end
       if (detect_sched_cell_valid != cell_seen) begin
         $fdisplay(trace, "cv %0d %0d", cycle, detect_sched_cell_valid);
+      end
+
+      // Log the turns of both round robins and the engines' ready when they change
+      if (doppler_turn != turn_seen[0]) begin
+        $fdisplay(trace, "dt %0d %0d", cycle, doppler_turn);
+      end
+      if (angle_turn != turn_seen[1]) begin
+        $fdisplay(trace, "at %0d %0d", cycle, angle_turn);
+      end
+      if (doppler_sched_ready != ready_seen[0]) begin
+        $fdisplay(trace, "dr %0d %0d", cycle, doppler_sched_ready);
+      end
+      if (angle_sched_ready != ready_seen[1]) begin
+        $fdisplay(trace, "ar %0d %0d", cycle, angle_sched_ready);
       end
 
       // Log dispatches, hold reports and fences
@@ -74,6 +97,10 @@ module sfr_sched_trace_checker
     end
     state_seen <= sched_slot_state;
     cell_seen  <= detect_sched_cell_valid;
+    if (trace != 0 && rst_n) begin
+      ready_seen <= {angle_sched_ready, doppler_sched_ready};
+      turn_seen  <= {angle_turn, doppler_turn};
+    end
     cycle      <= cycle + 1;
   end
 
@@ -99,5 +126,9 @@ bind sfr_sched sfr_sched_trace_checker #(
   .sched_detect_pop_head     (sched_detect_pop_head),
   .detect_sched_cell_valid   (detect_sched_cell_valid),
   .angle_sched_hold_valid    (angle_sched_hold_valid),
-  .angle_sched_hold          (angle_sched_hold)
+  .angle_sched_hold          (angle_sched_hold),
+  .doppler_sched_ready       (doppler_sched_ready),
+  .angle_sched_ready         (angle_sched_ready),
+  .doppler_turn              (doppler_decide_head),
+  .angle_turn                (angle_decide_head)
 );

@@ -22,7 +22,7 @@ NCI_MAX = (1 << 32) - 1
 def range_settings():
     """Every range window size with CA, and every window size and rank with OS."""
     settings = [(0, t, 0) for t in range(5)]
-    for t in (0, 1):
+    for t in range(4):
         settings += [(1, t, k) for k in range(1, (2 << t) + 1)]
     return settings
 
@@ -103,6 +103,8 @@ def plan_frames(rng, case):
     ranges = range_settings()
     dopplers = doppler_settings()
     plan = []
+    if case == "rate":
+        return [(1, (1, 3, int(rng.integers(1, 17))), (0, 0, 0)) for _ in range(8)]
     if case in ("queue", "purge"):
         for d in dopplers[:12]:
             plan.append((len(plan) % 3, ranges[len(plan) % len(ranges)], d))
@@ -115,31 +117,52 @@ def plan_frames(rng, case):
     return plan
 
 
+def rate_config(rng, range_setting):
+    """Range OS alone over 16 training cells at N = 128 and D' = 64, so that the datapath
+    spends one cycle per cell and the line reads set the pace."""
+    range_os, range_train, range_rank = range_setting
+    return HeadConfig(cfar_dims=1, range_os=range_os, range_train_log2=range_train,
+                      range_rank=range_rank, range_guard=int(rng.integers(0, 4)),
+                      range_alpha=int(rng.integers(256, 17 * 256)), band_log2=1, chirp_log2=7,
+                      range_log2=7, num_rx=4, num_tx=1, tx_band=[0], point_limit=4096)
+
+
 def write_case(case, path, seed):
     rng = np.random.default_rng(seed)
     plan = plan_frames(rng, case)
     epochs = rng.integers(0, 16, size=(HEADS, SLOTS))
     frames = []
     for i, (dims, r_set, d_set) in enumerate(plan):
+        if case == "rate":
+            cfg = rate_config(rng, r_set)
+            frames.append((i % HEADS, cfg, *frame_values(rng, cfg)))
+            continue
         cfg = frame_config(rng, dims, r_set, d_set, dense=case == "queue")
         if case == "purge":
             cfg.point_limit = 4096
         nci, shift = frame_values(rng, cfg)
         frames.append((i % HEADS, cfg, nci, shift))
 
-    # a purge cuts frame 5 (head 1) and frame 10 (head 2) after part of their cells
+    # a purge cuts frame 5 (head 1) and frame 10 (head 2) after part of their cells, and frame 4
+    # (head 0) and frame 7 (head 3) turn stale without a purge
     purges = {}
+    stales = {}
     if case == "purge":
         for f in (5, 10):
             size = frames[f][2].size
             purges[f] = int(rng.integers(size // 4, 3 * size // 4))
+        for f in (4, 7):
+            size = frames[f][2].size
+            stales[f] = int(rng.integers(size // 4, 3 * size // 4))
 
     os.makedirs(path, exist_ok=True)
-    stimulus = [f"heads {HEADS} frames {len(frames)} purges {len(purges)}"]
+    stimulus = [f"heads {HEADS} frames {len(frames)} purges {len(purges) + len(stales)}"]
     for h in range(HEADS):
         stimulus.append("epochs " + " ".join(str(int(e)) for e in epochs[h]))
     for f, after in purges.items():
         stimulus.append(f"purge {f} {after}")
+    for f, after in stales.items():
+        stimulus.append(f"stale {f} {after}")
     expected = []
     counts = [0] * HEADS
     cells = 0
@@ -148,7 +171,8 @@ def write_case(case, path, seed):
         slot = counts[head] % SLOTS
         counts[head] += 1
         epoch = int(epochs[head][slot])
-        if index in purges:
+        cut = index in purges or index in stales
+        if cut:
             epochs[head][slot] = (epoch + 1) % 16
         stimulus.append(
             f"frame {head} {slot} {cfg.range_log2} {cfg.chirp_log2} {cfg.num_rx} {cfg.band_log2} "
@@ -164,13 +188,13 @@ def write_case(case, path, seed):
         det, noise = cfar(nci, cfg)
         found = [(r, d) for r in range(cfg.n) for d in range(cfg.dprime) if det[r, d]]
         detections += len(found)
-        # a purged frame may show any prefix of its cells and no marker
-        prefix = "cut " if index in purges else ""
+        # a cut frame may show any prefix of its cells and no marker
+        prefix = "cut " if cut else ""
         for r, d in found[:cfg.point_limit]:
             expected.append(f"{prefix}{head} {slot} {epoch} 0 {r} {d} {int(shift[r, d])} "
                             f"{int(nci[r, d]):x} {int(noise[r, d]):x} 0")
         excess = max(0, len(found) - cfg.point_limit)
-        if index not in purges:
+        if not cut:
             expected.append(f"{head} {slot} {epoch} 1 - - - - - {excess}")
     with open(os.path.join(path, "stimulus.txt"), "w") as f:
         f.write("\n".join(stimulus) + "\nend\n")
@@ -201,7 +225,7 @@ def parse_item(line):
 
 def check_case(path, observed_path):
     """Every head's popped items equal the model's cells and markers, in order. Of a frame
-    cut by a purge, any prefix of its cells may appear."""
+    cut by a purge or turned stale, any prefix of its cells may appear."""
     want = {h: [] for h in range(HEADS)}
     cut = {h: [] for h in range(HEADS)}
     with open(os.path.join(path, "expected.txt")) as f:
@@ -233,8 +257,8 @@ def check_case(path, observed_path):
                    and got[h][at + taken] == cells[taken]):
                 taken += 1
             del got[h][at:at + taken]
-            print(f"detect check: head {h}: {taken} of the {len(cells)} cells of the purged frame "
-                  f"popped before the purge")
+            print(f"detect check: head {h}: {taken} of the {len(cells)} cells of the cut frame "
+                  f"popped before the cut")
         shown = 0
         for i in range(max(len(got[h]), len(want[h]))):
             g = got[h][i] if i < len(got[h]) else None
@@ -256,7 +280,7 @@ def check_case(path, observed_path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("full", "queue", "purge", "check"))
+    parser.add_argument("mode", choices=("full", "queue", "purge", "rate", "check"))
     parser.add_argument("path")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--observed")

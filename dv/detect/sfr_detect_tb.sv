@@ -88,6 +88,7 @@ module sfr_detect_tb;
   int           pop_pct;
   int           gap_pct;
   int           max_cycles;
+  int           rate_pct;
   longint       cycle;
   int           errors;
   int           frame_count;
@@ -101,6 +102,9 @@ module sfr_detect_tb;
   int           excess_events [NUM_HEADS];
   int           purge_count;
   int           purge_after [MAX_FRAMES];
+  int           stale_after [MAX_FRAMES];
+  int           stale_request [NUM_HEADS];
+  int           engine_frame;
   int           frame_sent [MAX_FRAMES];
   int           purge_request [NUM_HEADS];
   int           engine_head;
@@ -145,12 +149,18 @@ module sfr_detect_tb;
       sched_slot_epoch[h][0] = EPOCH_W'(epoch0);
       sched_slot_epoch[h][1] = EPOCH_W'(epoch1);
     end
-    for (int f = 0; f < MAX_FRAMES; f++) purge_after[f] = -1;
+    for (int f = 0; f < MAX_FRAMES; f++) begin
+      purge_after[f] = -1;
+      stale_after[f] = -1;
+    end
     for (int p = 0; p < purge_count; p++) begin
       int frame, after;
       code = $fscanf(file, "%s %d %d", key, frame, after);
-      if (code != 3 || key != "purge") $fatal(1, "detect tb: malformed purge line %0d", p);
-      purge_after[frame] = after;
+      if (code != 3 || (key != "purge" && key != "stale")) begin
+        $fatal(1, "detect tb: malformed cut line %0d", p);
+      end
+      if (key == "purge") purge_after[frame] = after;
+      else stale_after[frame] = after;
     end
 
     // size the cell store from a first pass over the frame lines
@@ -245,23 +255,24 @@ module sfr_detect_tb;
     end
   endtask
 
-  // Dispatch tiles round robin over the heads with room. The room flag shows a dispatch two
-  // cycles after the dispatch cycle, so the next decision reads it no earlier than that.
+  // Dispatch tiles round robin over the heads with room, back to back when heads differ. The
+  // room flag shows a dispatch two cycles after the dispatch cycle, so the next decision for
+  // the same head reads it no earlier than that.
   task automatic dispatcher();
     int delay;
     int next_head;
-    longint last;
+    longint last [NUM_HEADS];
     next_head = 0;
-    last = -8;
+    for (int h = 0; h < NUM_HEADS; h++) last[h] = -8;
     forever begin
       @(posedge clk);
       sched_doppler_valid <= 1'b0;
-      if (cycle - last >= 3 && engine_queue.size() < ENGINE_QUEUE
-          && ($urandom % 100) >= gap_pct) begin
+      if (engine_queue.size() < ENGINE_QUEUE && ($urandom % 100) >= gap_pct) begin
         for (int i = 0; i < NUM_HEADS; i++) begin
           int h;
           h = (next_head + i) % NUM_HEADS;
-          if (tile_queue[h].size() > 0 && detect_sched_line_room[h] && !sched_head_purge[h]) begin
+          if (tile_queue[h].size() > 0 && detect_sched_line_room[h] && !sched_head_purge[h]
+              && cycle - last[h] >= 3) begin
             job_t job;
             job = tile_queue[h].pop_front();
             job.epoch = sched_slot_epoch[h][frames[job.frame].slot];
@@ -278,7 +289,7 @@ module sfr_detect_tb;
               $display("detect tb: cycle %0d dispatch head %0d frame %0d tile %0d", cycle, h,
                        job.frame, job.tile);
             end
-            last = cycle;
+            last[h] = cycle;
             next_head = (h + 1) % NUM_HEADS;
             break;
           end
@@ -297,6 +308,7 @@ module sfr_detect_tb;
       job = engine_queue.pop_front();
       fr  = frames[job.frame];
       engine_head = fr.head;
+      engine_frame = job.frame;
       for (int r = job.tile * fr.tile_rows; r < (job.tile + 1) * fr.tile_rows; r++) begin
         for (int d = 0; d < fr.dprime; d++) begin
           logic [35:0] word;
@@ -319,10 +331,12 @@ module sfr_detect_tb;
           cells_sent++;
           frame_sent[job.frame]++;
           if (frame_sent[job.frame] == purge_after[job.frame]) purge_request[fr.head] = job.frame;
+          if (frame_sent[job.frame] == stale_after[job.frame]) stale_request[fr.head] = job.frame;
         end
       end
       doppler_detect_valid <= 1'b0;
       engine_head = -1;
+      engine_frame = -1;
     end
   endtask
 
@@ -395,6 +409,38 @@ module sfr_detect_tb;
     end
   endtask
 
+  // Turn a frame stale without a purge, as a new frame start on its slot does: advance the
+  // slot's epoch, drop the frame's tiles not yet dispatched, let the dispatched ones arrive with
+  // the old epoch, and count the frame as ended once detection no longer holds its slot
+  task automatic staler(input int head);
+    forever begin
+      int f;
+      @(posedge clk);
+      if (stale_request[head] < 0) continue;
+      f = stale_request[head];
+      stale_request[head] = -1;
+      $display("detect tb: cycle %0d frame %0d of head %0d turns stale after %0d cells", cycle, f,
+               head, frame_sent[f]);
+      sched_slot_epoch[head][frames[f].slot] <= sched_slot_epoch[head][frames[f].slot] + 1'b1;
+      for (int i = tile_queue[head].size() - 1; i >= 0; i--) begin
+        if (tile_queue[head][i].frame == f) tile_queue[head].delete(i);
+      end
+      do begin
+        @(posedge clk);
+      end while (engine_frame == f || queued_frame_jobs(f) > 0
+                 || detect_sched_busy[head][frames[f].slot]);
+      ends_seen[head]++;
+      $display("detect tb: cycle %0d stale frame %0d of head %0d dropped", cycle, f, head);
+    end
+  endtask
+
+  function automatic int queued_frame_jobs(input int frame);
+    int count;
+    count = 0;
+    foreach (engine_queue[i]) if (engine_queue[i].frame == frame) count++;
+    return count;
+  endfunction
+
   function automatic int queued_jobs(input int head);
     int count;
     count = 0;
@@ -430,12 +476,17 @@ module sfr_detect_tb;
     if (!$value$plusargs("pop_pct=%d", pop_pct)) pop_pct = 60;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
+    if (!$value$plusargs("rate_pct=%d", rate_pct)) rate_pct = 0;
     trace = $test$plusargs("trace");
     cycle                = 0;
     errors               = 0;
     ready_from           = 64'(RESET_CYCLES) + 64'd2;
     engine_head          = -1;
-    for (int h = 0; h < NUM_HEADS; h++) purge_request[h] = -1;
+    engine_frame         = -1;
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      purge_request[h] = -1;
+      stale_request[h] = -1;
+    end
     excess_only          = '0;
     excess_only.point_excess = 1'b1;
     rst_n                = 1'b0;
@@ -468,6 +519,10 @@ module sfr_detect_tb;
       purger(1);
       purger(2);
       purger(3);
+      staler(0);
+      staler(1);
+      staler(2);
+      staler(3);
     join_none
 
     // run until every frame-end marker has been popped, or the watchdog
@@ -489,6 +544,14 @@ module sfr_detect_tb;
     if (detect_sched_busy != '0) fail($sformatf("busy bits %h left after the last frame", detect_sched_busy));
     if (detect_sched_cell_valid != '0) fail("a queue still holds an item after the last frame");
     if (engine_queue.size() != 0) fail("dispatched tiles were not sent");
+
+    // the run's cycles against one cycle per cell sent
+    if (rate_pct > 0) begin
+      $display("detect tb: %0d cycles for %0d cells, %0d%% allowed", cycle, cells_sent, rate_pct);
+      if (cycle * 100 > longint'(cells_sent) * longint'(rate_pct)) begin
+        fail($sformatf("%0d cycles exceed %0d%% of the %0d cells", cycle, rate_pct, cells_sent));
+      end
+    end
     for (int h = 0; h < NUM_HEADS; h++) begin
       $fdisplay(out_file, "excess_events %0d %0d", h, excess_events[h]);
     end

@@ -3,6 +3,11 @@
 BUILD  ?= build/fabric
 SEEDS  ?= 1 2 3 4
 CYCLES ?= 60000
+JOBS   ?= 2
+
+# Coverage build (COVERAGE=1), each run's data in SFR_COVERAGE_DIR
+COVERAGE ?=
+COVERAGE_RUN = $(if $(SFR_COVERAGE_DIR),+verilator+coverage+file+$(SFR_COVERAGE_DIR)/unit_fabric_seed$$seed.dat)
 ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 
 SOURCES := \
@@ -11,9 +16,12 @@ SOURCES := \
   $(ROOT)/rtl/fabric/sfr_fabric_skid.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_order.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_bucket.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_credit.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_local.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_port.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_wr_arb.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_wdata.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_resp.sv \
   $(ROOT)/rtl/fabric/sfr_fabric.sv \
   $(ROOT)/rtl/sched/sfr_sched_bucket.sv \
   $(ROOT)/dv/checkers/sfr_fabric_checker.sv \
@@ -29,7 +37,7 @@ build: $(BUILD)/obj/Vtb_fabric
 
 $(BUILD)/obj/Vtb_fabric: $(SOURCES)
 	@mkdir -p $(BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) $(if $(COVERAGE),--coverage-line --coverage-user) \
 	  --top-module tb_fabric -Mdir $(BUILD)/obj $(SOURCES) > $(BUILD)/build.log 2>&1 \
 	  || (tail -40 $(BUILD)/build.log; exit 1)
 
@@ -38,7 +46,7 @@ test: build
 	for seed in $(SEEDS); do \
 	  echo "fabric: seed $$seed"; \
 	  $(BUILD)/obj/Vtb_fabric +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    +cycles=$(CYCLES) +write_share_min=256 > $(BUILD)/seed$$seed.log 2>&1; \
+	    +cycles=$(CYCLES) +write_share_min=256 $(COVERAGE_RUN) > $(BUILD)/seed$$seed.log 2>&1; \
 	  status=$$?; \
 	  grep -E "^(end of run|before reset|outstanding|cube|Write arbiter|completed|FAILED|ERROR|%Error|.*passed)" $(BUILD)/seed$$seed.log | tail -16; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/seed$$seed.log | tail -1); \

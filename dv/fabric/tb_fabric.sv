@@ -16,6 +16,15 @@ module tb_fabric;
   localparam int FLOOD_BURST      = 4;
   localparam real ISO_LATENCY_MAX = 1.05;
 
+  // Unmetered phase: head 0 floods the cube writer without a stream bucket, so its write
+  // credit regulator lets its bursts through at 6.25 bytes per cycle once the 64 KB depth
+  // is spent, and holds the rest before the fabric. The others keep at least the bound
+  // derived for the former design, (1 - 0.1953) / 2 of the beats.
+  localparam int  CREDIT_RATE         = 100;
+  localparam int  CREDIT_DEPTH        = 65536;
+  localparam int  UNMETERED_SETTLE    = 10000;
+  localparam real UNMETERED_OTHER_MIN = 40.0;
+
   // Bucket phase: rates in sixteenths of a byte per cycle, one per head, and the window
   localparam int BUCKET_CYCLES = 40000;
   localparam int BUCKET_DEPTH  = 2048;
@@ -39,7 +48,8 @@ module tb_fabric;
     PHASE_ISO_FLOOD = 6,
     PHASE_BUCKET    = 7,
     PHASE_STARVED   = 8,
-    PHASE_DONE      = 9
+    PHASE_DONE      = 9,
+    PHASE_UNMETERED = 10
   } phase_e;
 
   typedef struct {
@@ -190,6 +200,11 @@ module tb_fabric;
   logic [31:0]           rng;
   longint unsigned       share_cube;
   longint unsigned       share_other;
+  longint unsigned       unmetered_cube;
+  longint unsigned       unmetered_other;
+  longint unsigned       metered_bytes;
+  longint unsigned       held_cycles;
+  logic                  flood_take_q;
   logic                  busy_check_on;
   sfr_head_evt_t         fabric_events;
   phase_e                after_drain;
@@ -235,6 +250,10 @@ module tb_fabric;
     flood_rng = flood_rng ^ (flood_rng >> 17);
     flood_rng = flood_rng ^ (flood_rng << 5);
     return (range == 0) ? 0 : (flood_rng % range);
+  endfunction
+
+  function automatic bit saturating();
+    return (phase == PHASE_SATURATE) || (phase == PHASE_UNMETERED);
   endfunction
 
   function automatic bit iso_phase();
@@ -315,7 +334,7 @@ module tb_fabric;
       CLIENT_CUBE:    write = 1'b1;
       CLIENT_OUTPUT:  write = 1'b1;
       CLIENT_ANGLE:   write = 1'b0;
-      default:        write = (phase == PHASE_SATURATE) ? 1'b1 : (draw(2) == 0);
+      default:        write = saturating() ? 1'b1 : (draw(2) == 0);
     endcase
     request.write = write;
     request.head  = head;
@@ -328,8 +347,21 @@ module tb_fabric;
       if (client == CLIENT_CUBE) request.len = 3;
       if (client == CLIENT_DOPPLER) request.len = 15;
     end
+
+    // The unmetered flood is head 0's full-length segments against 16-beat write-back
+    if (phase == PHASE_UNMETERED) begin
+      if (client == CLIENT_CUBE) begin
+        // Take a burst through the regulator only while it is open, one every other cycle
+        // so that the next decision sees the debit
+        if (!stream_open[0] || flood_take_q) return 1'b0;
+        head         = 0;
+        request.head = 0;
+        request.len  = 15;
+      end
+      if (client == CLIENT_DOPPLER) request.len = 15;
+    end
     roll = draw(100);
-    if ((phase == PHASE_SATURATE) || iso_phase() || (roll < 80)) begin
+    if (saturating() || iso_phase() || (roll < 80)) begin
       request.kind = KIND_OK;
     end else if (roll < 90) begin
       request.kind = KIND_BUS;
@@ -427,7 +459,7 @@ module tb_fabric;
   endfunction
 
   function automatic int unsigned issue_percent(input int client);
-    if (phase == PHASE_SATURATE) return 100;
+    if (saturating()) return 100;
     if ((phase != PHASE_RANDOM) && (phase != PHASE_RESET) && (phase != PHASE_MIXED)
         && (phase != PHASE_STARVED) && !iso_phase()) return 0;
 
@@ -642,11 +674,16 @@ module tb_fabric;
     ready_percent   = 70;
     delay_max       = 40;
     ctrl_sup        = '0;
+    ctrl_sup.head_enable[NUM_HEADS-1:0] = '1;
     cycle           = 0;
     phase           = PHASE_RANDOM;
     phase_cycle     = 0;
     share_cube      = 0;
     share_other     = 0;
+    unmetered_cube  = 0;
+    unmetered_other = 0;
+    metered_bytes   = 0;
+    held_cycles     = 0;
     total_firewall  = 0;
     total_bus       = 0;
     responses       = 0;
@@ -695,15 +732,19 @@ module tb_fabric;
 
   // Requesters of the bucket phases: the cube writer has a burst ready for every head and
   // takes it while the head's stream bucket is open, and the scheduler model admits a tile
-  // or a cell of a head while its job bucket covers it
+  // or a cell of a head while its job bucket covers it. The stream bucket's own open bit is
+  // read so that the write credit regulator, checked in the flood phase, holds nothing here.
+  logic [NUM_HEADS-1:0]      bucket_open;
+
+  assign bucket_open = u_dut.u_credit.bucket_open;
   logic                      bucket_phase;
   logic [NUM_HEADS-1:0][3:0] stream_len_q;
   logic [HEAD_W-1:0]         dop_rr_q;
   logic [HEAD_W-1:0]         ang_rr_q;
 
   assign bucket_phase      = (phase == PHASE_BUCKET) || (phase == PHASE_STARVED);
-  assign stream_take       = bucket_phase ? stream_open : '0;
-  assign stream_len        = stream_len_q;
+  assign stream_take       = bucket_phase ? bucket_open : NUM_HEADS'(flood_take_q);
+  assign stream_len        = bucket_phase ? stream_len_q : {NUM_HEADS{4'd15}};
   assign job_doppler_head  = dop_rr_q;
   assign job_angle_head    = ang_rr_q;
   assign job_doppler_debit = bucket_phase && job_doppler_covered[dop_rr_q];
@@ -728,6 +769,7 @@ module tb_fabric;
       req_valid        <= '0;
       wdat_valid       <= '0;
       busy_check_on    <= 1'b0;
+      flood_take_q     <= 1'b0;
       clear_scoreboard();
     end else begin
       int unsigned delivered;
@@ -839,6 +881,16 @@ module tb_fabric;
         if (awid[3:2] == CLIENT_CUBE) share_cube += longint'(awlen) + 1;
         else share_other += longint'(awlen) + 1;
       end
+      if ((phase == PHASE_UNMETERED) && (phase_cycle > UNMETERED_SETTLE) && awvalid && awready) begin
+        if (awid[3:2] == CLIENT_CUBE) unmetered_cube += longint'(awlen) + 1;
+        else unmetered_other += longint'(awlen) + 1;
+      end
+
+      // Head 0's bytes taken through its regulator, and the cycles it held them, over the phase
+      if (phase == PHASE_UNMETERED) begin
+        if (stream_take[0]) metered_bytes += 32 * (longint'(stream_len[0]) + 1);
+        if (!stream_open[0]) held_cycles++;
+      end
 
       // Bytes taken through the buckets, and the next burst length of each head
       for (int head = 0; head < NUM_HEADS; head++) begin
@@ -854,7 +906,7 @@ module tb_fabric;
       if (phase == PHASE_BUCKET) begin
         dop_rr_q <= (dop_rr_q >= 2) ? '0 : (dop_rr_q + 1'b1);
         if ((phase_cycle % 2) == 0) ang_rr_q <= (ang_rr_q >= 2) ? '0 : (ang_rr_q + 1'b1);
-        check("bucket_disabled_open", stream_open[3] && job_doppler_covered[3] && job_angle_covered[3],
+        check("bucket_disabled_open", bucket_open[3] && job_doppler_covered[3] && job_angle_covered[3],
               "a head without buckets was held");
       end else begin
         dop_rr_q <= dop_rr_q + 1'b1;
@@ -938,6 +990,7 @@ module tb_fabric;
       end
 
       // Offer new requests
+      flood_take_q <= 1'b0;
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (!req_valid[client] || req_ready[client]) begin
           expect_t      request;
@@ -966,6 +1019,7 @@ module tb_fabric;
             pending[client] = request;
             pending_beats[client].delete();
             if (request.write) make_beats(client, request);
+            if ((phase == PHASE_UNMETERED) && (client == CLIENT_CUBE)) flood_take_q <= 1'b1;
             req_valid[client] <= 1'b1;
             req[client]       <= fields;
             if (client == CLIENT_DOPPLER) req_write[CLIENT_DOPPLER] <= request.write;
@@ -990,11 +1044,28 @@ module tb_fabric;
         end
         PHASE_SATURATE: begin
           if (phase_cycle >= saturate_cycles) begin
+            // Head 0 back to the reset settings, every other head metered at a rate it never reaches
+            ctrl_sup.stream_bucket_enable[0] = 1'b0;
+            ctrl_sup.stream_bucket_rate[0]   = '0;
+            ctrl_sup.stream_bucket_depth[0]  = '0;
+            phase <= PHASE_UNMETERED;
+            phase_cycle = 0;
+            $display("cycle %0d: saturation done, head 0 floods the cube writer without a bucket", cycle);
+          end
+        end
+        PHASE_UNMETERED: begin
+          if (phase_cycle >= saturate_cycles / 2) begin
+            // Heads 0 and 1 with stream buckets at the highest rate, heads 2 and 3 without
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              ctrl_sup.stream_bucket_enable[head] = (head < 2);
+              ctrl_sup.stream_bucket_rate[head]   = '1;
+              ctrl_sup.stream_bucket_depth[head]  = '1;
+            end
             phase <= PHASE_MIXED;
             phase_cycle = 0;
             ready_percent = 70;
             delay_max     = 40;
-            $display("cycle %0d: saturation done, mixed traffic with errors again", cycle);
+            $display("cycle %0d: flood without a bucket done, mixed traffic with errors again", cycle);
           end
         end
         PHASE_MIXED: begin
@@ -1084,19 +1155,37 @@ module tb_fabric;
             phase <= PHASE_DRAIN;
             phase_cycle = 0;
             after_drain = (phase == PHASE_ISO_BASE) ? PHASE_ISO_FLOOD : PHASE_BUCKET;
+
+            // The bucket phase starts from disabled stream buckets of zero depth, so empty
+            if (phase == PHASE_ISO_FLOOD) begin
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                ctrl_sup.stream_bucket_enable[head] = 1'b0;
+                ctrl_sup.stream_bucket_rate[head]   = '0;
+                ctrl_sup.stream_bucket_depth[head]  = '0;
+              end
+            end
             for (int client = 0; client < NUM_CLIENTS; client++) flood_left[client] = 0;
             $display("cycle %0d: isolation phase %0d done, draining", cycle, phase);
           end
         end
         PHASE_DRAIN: begin
           bit empty;
+          bit refilled;
+          refilled = 1'b1;
           empty = (busy == '0) && (mem_reads_outstanding == 0) && (mem_writes_outstanding == 0);
           for (int client = 0; client < NUM_CLIENTS; client++) begin
             for (int head = 0; head < NUM_HEADS; head++) begin
               if ((exp_rd[client][head].size() != 0) || (exp_wr[client][head].size() != 0)) empty = 0;
             end
           end
-          if (empty && (req_valid == '0)) begin
+          // The isolation phases start with every write credit regulator full, so both see
+          // the same metering
+          if ((after_drain == PHASE_ISO_BASE) || (after_drain == PHASE_ISO_FLOOD)) begin
+            for (int head = 0; head < NUM_HEADS; head++) begin
+              if (u_dut.u_credit.u_credit_bucket.level_q[head] != 30'(CREDIT_DEPTH * 16)) refilled = 1'b0;
+            end
+          end
+          if (empty && (req_valid == '0) && refilled) begin
             phase <= after_drain;
             phase_cycle = 0;
 
@@ -1108,6 +1197,13 @@ module tb_fabric;
               delay_max     = 40;
               mem_fixed     = 1'b1;
               mem_reseed   <= 1'b1;
+
+              // Stream buckets enabled and full, so the cube writer is metered as in the starved phase
+              for (int head = 0; head < NUM_HEADS; head++) begin
+                ctrl_sup.stream_bucket_enable[head] = 1'b1;
+                ctrl_sup.stream_bucket_rate[head]   = '1;
+                ctrl_sup.stream_bucket_depth[head]  = '1;
+              end
               for (int head = 0; head < NUM_HEADS; head++) begin
                 if (after_drain == PHASE_ISO_BASE) begin
                   readable_saved[head] = readable[head];
@@ -1136,8 +1232,11 @@ module tb_fabric;
               end
               $display("cycle %0d: bucket phase, requesters of every head always ready", cycle);
             end
-          end else if (phase_cycle > drain_limit) begin
+          end else if ((!empty || (req_valid != '0)) && (phase_cycle > drain_limit)) begin
             check("drain", 1'b0, "responses missing after the drain limit");
+            phase <= PHASE_DONE;
+          end else if (phase_cycle > drain_limit + CREDIT_DEPTH * 16 / CREDIT_RATE) begin
+            check("credit_refill", 1'b0, "write credit regulators not full after their refill time");
             phase <= PHASE_DONE;
           end
         end
@@ -1168,6 +1267,13 @@ module tb_fabric;
     phase_cycle = 0;
     ready_percent = 100;
     delay_max     = 2;
+
+    // Every head metered, with buckets that never close since no burst is taken through them
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      ctrl_sup.stream_bucket_enable[head] = 1'b1;
+      ctrl_sup.stream_bucket_rate[head]   = '1;
+      ctrl_sup.stream_bucket_depth[head]  = '1;
+    end
     $display("cycle %0d: reset released, saturating every client", cycle);
   end
 
@@ -1193,9 +1299,9 @@ module tb_fabric;
     // by a few cycles. A held request would wait for a refill that never comes.
     check("admitted_never_held", (iso_count[3] >= 1000) && (iso_count[3] == iso_count[1])
           && (real'(iso_sum[3]) <= real'(iso_sum[1]) * 1.01),
-          $sformatf("%0d transactions in %0d cycles with every bucket empty, %0d in %0d with none enabled",
+          $sformatf("%0d transactions in %0d cycles with every bucket empty, %0d in %0d with full stream buckets",
                     iso_count[3], iso_sum[3], iso_count[1], iso_sum[1]));
-    $display("requests with every bucket empty: %0d taken, longest wait at a port %0d cycles, latency %0d cycles over %0d transactions (buckets off: %0d over %0d)",
+    $display("requests with every bucket empty: %0d taken, longest wait at a port %0d cycles, latency %0d cycles over %0d transactions (stream buckets full and job buckets off: %0d over %0d)",
              starved_offered, starved_wait_max, iso_sum[3], iso_count[3], iso_sum[1], iso_count[1]);
     check("busy_clear", busy == '0, "busy bits left set");
     for (int client = 0; client < NUM_CLIENTS; client++) begin
@@ -1232,6 +1338,25 @@ module tb_fabric;
       $display("cube writer share of write beats while backlogged: %0.2f %% of %0d beats (target 80.00)",
                share, share_cube + share_other);
       check("cube_share", share >= 80.0, $sformatf("share %0.2f %%", share));
+    end
+
+    // Head 0 without a stream bucket passes its regulator only within the credit rate and depth
+    begin
+      real bound;
+      bound = real'(CREDIT_RATE) * real'(saturate_cycles / 2) / 16.0 + real'(CREDIT_DEPTH) + 512.0;
+      $display("head 0 flooding without a bucket: %0d bytes taken (bound %0.0f), held in %0d of %0d cycles",
+               metered_bytes, bound, held_cycles, saturate_cycles / 2);
+      check("credit_rate", (real'(metered_bytes) <= bound) && (held_cycles > 0),
+            $sformatf("%0d bytes taken against %0.0f, held in %0d cycles", metered_bytes, bound, held_cycles));
+    end
+    if (unmetered_cube + unmetered_other < 1000) begin
+      check("unmetered_share", 1'b0, $sformatf("%0d write beats measured", unmetered_cube + unmetered_other));
+    end else begin
+      real share;
+      share = 100.0 * real'(unmetered_other) / real'(unmetered_cube + unmetered_other);
+      $display("other clients' share of write beats while head 0 floods the cube writer past its credit: %0.2f %% of %0d beats (at least %0.2f)",
+               share, unmetered_cube + unmetered_other, UNMETERED_OTHER_MIN);
+      check("unmetered_share", share >= UNMETERED_OTHER_MIN, $sformatf("share %0.2f %%", share));
     end
     begin
       int unsigned passed;

@@ -8,10 +8,14 @@ PYTHON  ?= python3
 JOBS    ?= 2
 SEEDS   ?= 1 2
 
+# Coverage build (COVERAGE=1), each run's data in SFR_COVERAGE_DIR
+COVERAGE ?=
+COVERAGE_RUN = $(if $(SFR_COVERAGE_DIR),+verilator+coverage+file+$(SFR_COVERAGE_DIR)/unit_fft_seed$$seed.dat)
+
 # Testbenches drive reset from the clock process and use blocking
 # assignments in their monitors, so those two warnings are off for them only
 TB_FLAGS := --quiet --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-BLKSEQ \
-            --x-assign unique --x-initial unique -j $(JOBS) \
+            --x-assign unique --x-initial unique -j $(JOBS) $(if $(COVERAGE),--coverage-line --coverage-user) \
             -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" syn/lint.vlt
 
 CORE_FILES  := rtl/sfr_pkg.sv rtl/common/sfr_ram_array.sv rtl/common/sfr_ram_1r1w.sv rtl/common/sfr_ram_ecc_tap.sv rtl/common/sfr_ram_ecc_merge.sv $(shell cat rtl/fft/sfr_fft.f)
@@ -27,7 +31,7 @@ BENCH_SRC := dv/fft/sfr_fft_tb.sv dv/fft/sfr_range_tb.sv dv/fft/sfr_fft_bench.sv
 test: vectors $(BENCH_BIN)
 	@set -eo pipefail; for seed in $(SEEDS); do \
 	  echo "fft test: core and range testbenches, seed $$seed"; \
-	  $(BENCH_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet \
+	  $(BENCH_BIN) +build=$(BUILD) +verilator+rand+reset+2 +verilator+seed+$$seed +verilator+quiet $(COVERAGE_RUN) \
 	    | tee $(BUILD)/bench_seed$$seed.log; \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/bench_seed$$seed.log | tail -n 1 \
 	    | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'; \

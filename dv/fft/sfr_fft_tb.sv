@@ -226,6 +226,7 @@ module sfr_fft_tb
     repeat (3) @(posedge clk);
 
     // Flip one bit in the next word of every delay line, each is corrected on its way out
+    fft_ecc_control.request  <= 1'b1;
     fft_ecc_control.flip_one <= 1'b1;
     fft_ecc_control.ram      <= ECC_RAM_W'(ECC_RAM_FFT_DELAY);
     @(posedge clk);

@@ -1,6 +1,10 @@
 # Ingest interference testbench
 
 BUILD ?= build/ingest
+JOBS  ?= 2
+
+# Coverage build (COVERAGE=1); the runner puts each run's data in SFR_COVERAGE_DIR
+COVERAGE ?=
 SIM   := $(BUILD)/sim/Vtb_ingest
 SRCS  := rtl/sfr_pkg.sv \
          rtl/common/sfr_ram_array.sv \
@@ -11,6 +15,7 @@ SRCS  := rtl/sfr_pkg.sv \
          rtl/ingest/sfr_ingest_frame.sv \
          rtl/ingest/sfr_ingest_accum.sv \
          rtl/ingest/sfr_ingest_meta.sv \
+         rtl/ingest/sfr_ingest_window.sv \
          rtl/ingest/sfr_ingest_head.sv \
          rtl/ingest/sfr_ingest_taper_rom.sv \
          rtl/ingest/sfr_ingest_pipe.sv \
@@ -29,7 +34,7 @@ build: $(SIM)
 $(SIM): $(SRCS) dv/ingest/ingest.mk
 	@echo "ingest: building testbench"
 	@mkdir -p $(BUILD)/sim
-	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+	@verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) $(if $(COVERAGE),--coverage-line --coverage-user) \
 	  -Mdir $(BUILD)/sim --top-module tb_ingest -o Vtb_ingest syn/lint.vlt $(SRCS) \
 	  > $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 

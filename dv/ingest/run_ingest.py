@@ -7,6 +7,7 @@ The expected samples are computed here from the interface specification
 
 import argparse
 import math
+import os
 import random
 import re
 import subprocess
@@ -190,12 +191,16 @@ def run_case(sim, build, case):
            f"+dc_enable={dc}", f"+intf_enable={intf}", f"+threshold={thr}", f"+guard={guard}",
            f"+taper_log2={k}", f"+wide={wide}", f"+beats={beat_path}", f"+out={out_path}",
            "+cycles=2000000", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    # coverage data of each run, when the testbench is built with coverage
+    if os.environ.get("SFR_COVERAGE_DIR"):
+        cmd.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/unit_ingest_{name}.dat")
     print(f"ingest: running {name}", flush=True)
+    # the limit only stops a hung simulator; +cycles ends every run
     try:
-        result = subprocess.run(cmd, capture_output=True, text=True, timeout=300)
+        result = subprocess.run(cmd, capture_output=True, text=True, timeout=3600)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
-        output = "timeout\n"
+        output = "no result after 3600 s, simulator stopped\n"
     (build / f"{name}.log").write_text(output)
     errors = 0
     if "error" in output or "Assertion failed" in output or "watchdog" in output:

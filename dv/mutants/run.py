@@ -2,10 +2,13 @@
 """Apply each mutant of the table to a copy of the repository and run its test."""
 
 import argparse
+import os
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -155,9 +158,96 @@ def apply(copy, row):
     return None
 
 
-def run_one(row, build):
+def cores():
+    return len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
+
+
+def mutant_env(build, jobs):
+    """Environment of every mutant's test run: its share of the cores for builds, and the ccache
+    folder of make test, whose compiled objects the copies reuse."""
+    env = dict(os.environ)
+    env.setdefault("SFR_BUILD_JOBS", str(max(1, cores() // jobs)))
+    if shutil.which("ccache"):
+        env.setdefault("CCACHE_DIR", str(pathlib.Path(build).parent / "ccache"))
+    return env
+
+
+EQUIVALENCE_SCRIPT = """read_slang {gold} --top {top}
+prep -top {top}
+memory_map
+async2sync
+rename {top} gold
+design -stash gold
+read_slang {gate} --top {top}
+prep -top {top}
+memory_map
+async2sync
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct
+equiv_status -assert
+"""
+
+
+def prove_equivalent(copy, row):
+    """Prove the mutated module equal to the original with Yosys's equivalence passes. Returns
+    None when proved, or the reason it is not."""
+    files = [x for x in (ROOT / "rtl" / "sfr_top.f").read_text().split() if x.endswith(".sv")]
+    script = copy / "equivalence.ys"
+    script.write_text(EQUIVALENCE_SCRIPT.format(
+        gold=" ".join(str(ROOT / f) for f in files), gate=" ".join(str(copy / f) for f in files),
+        top=pathlib.Path(row["file"]).stem))
+    result = subprocess.run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
+                            cwd=copy, capture_output=True, text=True)
+    log_text = (copy / "equivalence.log").read_text(errors="replace") \
+        if (copy / "equivalence.log").exists() else ""
+    if result.returncode == 0 and "Equivalence successfully proven!" in log_text:
+        return None
+    return f"not proved equivalent, see {copy / 'equivalence.log'}"
+
+
+def load_equivalent(table):
+    """Rows listed as equivalent mutants: id and reason."""
+    path = pathlib.Path(table).with_name("equivalent.txt")
+    rows = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition(" ")
+                rows[name] = reason.strip()
+    return rows
+
+
+def unit_build_failed(log_path):
+    """Whether a test's own Verilator or C++ build failed, which is no kill."""
+    if not log_path.exists():
+        return False
+    text = log_path.read_text(errors="replace")
+    return "%Error: Exiting due to" in text or re.search(
+        r"^make(\[\d+\])?: \*\*\* \[[^\]]*/(obj|obj_\w+|sim)/\w+\] Error", text, re.M) is not None
+
+
+def run_one(row, build, env, equivalent=()):
+    row, outcome, detail = run_test(row, build, env)
+    if row["id"] in equivalent and outcome in ("survived", "not run"):
+        problem = prove_equivalent(pathlib.Path(build) / row["id"], row)
+        if problem is None:
+            how = "its test did not run" if outcome == "not run" else "it survived its test"
+            return row, "equivalent", f"{how}, proved equivalent by Yosys equiv"
+        return row, outcome, f"{detail}; {problem}" if detail else problem
+    return row, outcome, detail
+
+
+def run_test(row, build, env):
     if row["test"].startswith("waived"):
         return row, "waived", row["test"][len("waived: "):]
+    start = time.time()
+    print(f"mutant {row['id']}: started", flush=True)
     copy = pathlib.Path(build) / row["id"]
     copy_repo(copy)
     problem = apply(copy, row)
@@ -169,17 +259,23 @@ def run_one(row, build):
                           cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "not run", "does not build"
+    # the coverage build is the one make test compiled, so ccache holds every unchanged object
     result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1",
-                             "--only", row["test"]],
-                            cwd=copy, capture_output=True, text=True)
+                             "--coverage-build", "--only", row["test"]],
+                            cwd=copy, capture_output=True, text=True, env=env)
     (copy / "mutant.log").write_text(result.stdout + result.stderr)
+    seconds = f"{time.time() - start:.0f} s"
     if result.returncode == 0:
-        return row, "survived", ""
-    if "FAIL tb_build" in result.stdout:
+        return row, "survived", seconds
+    if "FAIL tb_build" in result.stdout or "did not build" in result.stdout:
         return row, "not run", "testbench does not build"
-    if "timed out after" in result.stdout:
+    # a unit testbench builds inside its test, some with every warning fatal
+    test_log = copy / "build" / "coverage" / "tb" / "logs" / f"{row['test']}.log"
+    if unit_build_failed(test_log):
+        return row, "not run", f"the testbench of {row['test']} does not build"
+    if "stopped as hung" in result.stdout:
         return row, "not run", "wall-clock time-out"
-    return row, "killed", ""
+    return row, "killed", seconds
 
 
 def main():
@@ -188,7 +284,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids")
     parser.add_argument("--tests", nargs="*", default=None, help="run only mutants of these tests")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=max(1, cores() // 2))
     parser.add_argument("--follow", action="store_true",
                         help="move every row to its line after a change of whitespace, such as "
                              "make format, against the version in --base, and run nothing")
@@ -200,6 +296,8 @@ def main():
     rows = [r for r in load(args.table)
             if (args.only is None or r["id"] in args.only)
             and (args.tests is None or r["test"] in args.tests)]
+    # top-level mutants first, since their builds take longest
+    rows.sort(key=lambda r: not r["test"].startswith("top_"))
     for row in rows:
         print(f"mutant {row['id']}: {row['file']}:{row['line']} '{row['old']}' -> '{row['new']}', "
               f"test {row['test']}", flush=True)
@@ -210,17 +308,24 @@ def main():
             if line.strip() and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
                 known[name] = reason.strip()
-    counts = {"killed": 0, "survived": 0, "not run": 0, "waived": 0, "known survivor": 0}
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.build), rows):
+    counts = {"killed": 0, "survived": 0, "not run": 0, "waived": 0, "known survivor": 0,
+              "equivalent": 0}
+    jobs = max(1, args.jobs)
+    env = mutant_env(args.build, jobs)
+    print(f"mutants: {jobs} at a time, {env['SFR_BUILD_JOBS']} build jobs each"
+          f"{', ccache in ' + env['CCACHE_DIR'] if 'CCACHE_DIR' in env else ', no ccache'}", flush=True)
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        equivalent = load_equivalent(args.table)
+        for row, outcome, detail in pool.map(lambda r: run_one(r, args.build, env, equivalent),
+                                             rows):
             if outcome == "survived" and row["id"] in known:
                 outcome, detail = "known survivor", known[row["id"]]
             counts[outcome] += 1
             print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['known survivor']} known survivors, {counts['not run']} not run, "
-          f"{counts['waived']} waived")
-    print(f"{counts['killed']} passed, "
+          f"{counts['waived']} waived, {counts['equivalent']} proved equivalent")
+    print(f"{counts['killed'] + counts['equivalent']} passed, "
           f"{counts['survived'] + counts['not run'] + counts['known survivor']} failed")
     return 0 if counts["survived"] == 0 and counts["not run"] == 0 else 1
 

@@ -4,9 +4,13 @@ SHELL := /bin/bash
 BUILD ?= build/output
 JOBS  ?= 2
 
+# Coverage build (COVERAGE=1), each run's data in SFR_COVERAGE_DIR
+COVERAGE ?=
+COVERAGE_RUN = $(if $(SFR_COVERAGE_DIR),+verilator+coverage+file+$(SFR_COVERAGE_DIR)/unit_output_$$name.dat)
+
 # Random initial state comes from --x-initial unique and +verilator+rand+reset+2
 TB_FLAGS := --quiet --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-            --x-assign unique --x-initial unique -j $(JOBS) \
+            --x-assign unique --x-initial unique -j $(JOBS) $(if $(COVERAGE),--coverage-line --coverage-user) \
             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 OUTPUT_FILES := rtl/sfr_pkg.sv \
@@ -15,25 +19,24 @@ OUTPUT_FILES := rtl/sfr_pkg.sv \
 CHECKERS     := dv/checkers/sfr_output_checker.sv dv/checkers/sfr_ram_checker.sv
 TB_BIN       := $(BUILD)/obj/sfr_output_tb
 
-# name:test:seed. The cases in KNOWN fail against the current design, see the known failures list.
+# name:test:seed
 TESTS := basic:basic:1 backpressure:backpressure:2 ring_full:ring_full:3 abort:abort:4 \
          errors:errors:5 stall:stall:6 reset:reset:7 ring_full_slow:ring_full_slow:3 \
-         backpressure_17:backpressure:17 backpressure_19:backpressure:19 backpressure_30:backpressure:30
-KNOWN := stale_epoch:stale_epoch:8
+         backpressure_17:backpressure:17 backpressure_19:backpressure:19 backpressure_30:backpressure:30 \
+         stale_epoch:stale_epoch:8
 
-.PHONY: test known build
+.PHONY: test build
 
 build: $(TB_BIN)
 
 test: LIST = $(TESTS)
-known: LIST = $(KNOWN)
 
-test known: $(TB_BIN)
+test: $(TB_BIN)
 	@pass=0; fail=0; \
 	for test in $(LIST); do \
 	  IFS=: read -r name case seed <<< "$$test"; \
 	  echo "output test: $$name (seed $$seed)"; \
-	  if timeout 300 $(TB_BIN) +test=$$case +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  if timeout 3600 $(TB_BIN) +test=$$case +verilator+rand+reset+2 +verilator+seed+$$seed $(COVERAGE_RUN) \
 	       > $(BUILD)/$$name.log 2>&1 && grep -q "^output tb: PASS $$case" $(BUILD)/$$name.log; then \
 	    pass=$$((pass + 1)); \
 	  else \

@@ -29,7 +29,7 @@ module sfr_ram_tap_tb_part
   logic         [COPIES-1:0][ADDR_W-1:0] rd_addr;
   logic         [COPIES-1:0]          rd_written;
   logic         [COPIES-1:0][WIDTH-1:0]  rd_data;
-  logic         [COPIES-1:0][1:0]     inject;
+  sfr_ecc_flip_t [COPIES-1:0]         inject;
   logic         [COPIES-1:0]          corrected;
   logic         [COPIES-1:0]          uncorrected;
   sfr_ecc_evt_t [COPIES-1:0]          tap_event;
@@ -150,13 +150,23 @@ module sfr_ram_tap_tb_part
     end
   endtask
 
-  task automatic request(input bit two, input int head, input int ram);
+  task automatic request(input bit two, input int head, input int ram, input bit read_side = 1'b0);
     @(negedge clk);
-    control          = '0;
-    control.flip_one = !two;
-    control.flip_two = two;
-    control.head     = HEAD_W'(head);
-    control.ram      = ECC_RAM_W'(ram);
+    control           = '0;
+    control.request   = 1'b1;
+    control.flip_one  = !two;
+    control.flip_two  = two;
+    control.read_side = read_side;
+    control.head      = HEAD_W'(head);
+    control.ram       = ECC_RAM_W'(ram);
+    @(negedge clk);
+    control = '0;
+  endtask
+
+  task automatic disarm_all();
+    @(negedge clk);
+    control         = '0;
+    control.request = 1'b1;
     @(negedge clk);
     control = '0;
   endtask
@@ -286,6 +296,47 @@ module sfr_ram_tap_tb_part
     read_words('{-1, -1, -1, 13}, 1'b1);
     check(seen[2].size() == 1 && seen[2][0].fatal_head == 4'b0100 && seen[2][0].head == 2
           && seen[2][0].addr == 13, "head 2's RAM reports its own fatal error");
+
+    $display("tap: requests for two groups both stay armed, a request with no flip bit disarms both");
+    request(1'b0, 0, RAM_SHARED);
+    request(1'b0, 2, RAM_OWNED);
+    write_words('{-1, -1, 41, 14});
+    clear_seen();
+    read_words('{-1, -1, 41, 14}, 1'b1);
+    check(seen[1].size() == 1 && seen[1][0].addr == 41, "the first request was dropped by the second");
+    check(seen[2].size() == 1 && seen[2][0].addr == 14, "the second request did not fire");
+    request(1'b0, 0, RAM_SHARED);
+    request(1'b0, 2, RAM_OWNED);
+    disarm_all();
+    write_words('{-1, -1, 43, 15});
+    clear_seen();
+    read_words('{-1, -1, 43, 15}, 1'b1);
+    check(seen[1].size() == 0 && seen[2].size() == 0, "a copy fired after the disarm");
+
+    $display("tap: a read-side flip hits the next reported read of the armed head's word only");
+    request(1'b0, 2, RAM_BY_ADDRESS, 1'b1);
+    write_words('{2 * STRIDE + 5, -1, -1, -1});
+    clear_seen();
+    read_words('{2 * STRIDE + 5, -1, -1, -1}, 1'b0);
+    read_words('{5, -1, -1, -1}, 1'b1);
+    check(seen[0].size() == 0, "report before the armed head's reported read");
+    read_words('{2 * STRIDE + 5, -1, -1, -1}, 1'b1);
+    check(seen[0].size() == 1 && seen[0][0].corrected == 1 && seen[0][0].head == 2
+          && seen[0][0].addr == 2 * STRIDE + 5, "one corrected read of head 2's word");
+    clear_seen();
+    read_words('{2 * STRIDE + 5, -1, -1, -1}, 1'b1);
+    check(seen[0].size() == 0, "a read-side flip stayed in the array or fired twice");
+
+    $display("tap: a two-bit read-side flip in shared state, once");
+    request(1'b1, 0, RAM_SHARED, 1'b1);
+    write_words('{-1, -1, 42, -1});
+    clear_seen();
+    read_words('{-1, -1, 42, -1}, 1'b1);
+    check(seen[1].size() == 1 && seen[1][0].uncorrected == 1 && seen[1][0].fatal_shared
+          && seen[1][0].addr == 42, "shared uncorrectable read-side report");
+    clear_seen();
+    read_words('{-1, -1, 42, -1}, 1'b1);
+    check(seen[1].size() == 0, "the second read of the word reported");
 
     $display("tap: a two-level merge keeps the lowest input and adds every count");
     @(negedge clk);

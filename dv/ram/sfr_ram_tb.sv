@@ -1,6 +1,8 @@
 // RAM wrapper testbench
 
-module sfr_ram_tb_lane #(
+module sfr_ram_tb_lane
+  import sfr_pkg::*;
+#(
   parameter int WIDTH = 32,
   parameter int DEPTH = 64,
   parameter int SEED  = 1
@@ -23,7 +25,7 @@ module sfr_ram_tb_lane #(
   logic              rd_en;
   logic [ADDR_W-1:0] rd_addr;
   logic [WIDTH-1:0]  rd_data;
-  logic [1:0]        ecc_inject;
+  sfr_ecc_flip_t     ecc_inject;
   logic              ecc_corrected;
   logic              ecc_uncorrected;
 
@@ -114,33 +116,65 @@ module sfr_ram_tb_lane #(
     end
   endtask
 
-  task automatic write_word(input int addr, input logic [WIDTH-1:0] data, input logic [1:0] inject);
+  // Injection modes: 0 none, 1 one bit, 2 two check bits, 3 the two highest data bits of the first code word
+  function automatic sfr_ecc_flip_t flip_of(input int mode, input bit read_side);
+    sfr_ecc_flip_t flip;
+    flip           = '0;
+    flip.data_pair = (mode == 3);
+    if (read_side) begin
+      flip.read_one = (mode == 1);
+      flip.read_two = (mode >= 2);
+    end else begin
+      flip.write_one = (mode == 1);
+      flip.write_two = (mode >= 2);
+    end
+    return flip;
+  endfunction
+
+  task automatic write_word(input int addr, input logic [WIDTH-1:0] data, input int mode);
     @(negedge clk);
     wr_en      = 1'b1;
     wr_addr    = ADDR_W'(addr);
     wr_data    = data;
-    ecc_inject = inject;
+    ecc_inject = flip_of(mode, 1'b0);
     @(negedge clk);
     wr_en      = 1'b0;
-    ecc_inject = 2'b00;
+    ecc_inject = '0;
   endtask
 
-  // Read every address back to back and check data and flags two cycles later
-  task automatic read_all();
+  // Read every address back to back and check data and flags two cycles later. With read_flips,
+  // each clean word takes a random read-side flip that must not stay in the array.
+  task automatic read_all(input bit read_flips = 1'b0);
+    logic [WIDTH-1:0] want_data [DEPTH];
+    logic [1:0]       want_flags [DEPTH];
+    int               mode;
+    for (int a = 0; a < DEPTH; a++) begin
+      want_data[a]  = expect_data[a];
+      want_flags[a] = expect_flags[a];
+    end
     for (int a = 0; a < DEPTH + 2; a++) begin
       @(negedge clk);
-      rd_en   = (a < DEPTH);
-      rd_addr = ADDR_W'(a % DEPTH);
+      rd_en      = (a < DEPTH);
+      rd_addr    = ADDR_W'(a % DEPTH);
+      ecc_inject = '0;
+      if (read_flips && a < DEPTH && expect_flags[a] == 2'b00) begin
+        mode       = $urandom_range(0, 3);
+        ecc_inject = flip_of(mode, 1'b1);
+        if (mode == 1) want_flags[a] = 2'b01;
+        if (mode >= 2) want_flags[a] = 2'b10;
+        if (mode == 3 && CODE_K > 1) want_data[a][CODE_K-1-:2] = ~want_data[a][CODE_K-1-:2];
+      end
       if (a >= 2) begin
-        check(rd_data === expect_data[a-2], $sformatf("data at %0d: %h, expected %h", a - 2, rd_data,
-                                                       expect_data[a-2]));
-        check({ecc_uncorrected, ecc_corrected} === expect_flags[a-2],
+        check(rd_data === want_data[a-2], $sformatf("data at %0d: %h, expected %h", a - 2, rd_data,
+                                                     want_data[a-2]));
+        check({ecc_uncorrected, ecc_corrected} === want_flags[a-2],
               $sformatf("flags at %0d: %b%b, expected %b", a - 2, ecc_uncorrected, ecc_corrected,
-                        expect_flags[a-2]));
+                        want_flags[a-2]));
       end
     end
     @(negedge clk);
-    rd_en = 1'b0;
+    rd_en      = 1'b0;
+    ecc_inject = '0;
 
     // Idle cycles raise no flag even though the array register holds its word
     repeat (3) begin
@@ -173,7 +207,7 @@ module sfr_ram_tb_lane #(
     wr_addr  = '0;
     rd_addr  = '0;
     wr_data  = '0;
-    ecc_inject = 2'b00;
+    ecc_inject = '0;
     seed_state = $urandom(SEED * 7919 + WIDTH);
     check($bits(dut.u_array.mem[0]) == stored_w, $sformatf("stored width %0d, expected %0d",
                                                           $bits(dut.u_array.mem[0]), stored_w));
@@ -185,28 +219,36 @@ module sfr_ram_tb_lane #(
     for (int pass_index = 0; pass_index < 4; pass_index++) begin
       for (int a = 0; a < DEPTH; a++) begin
         data = random_word();
-        mode = $urandom_range(0, 4);
+        mode = $urandom_range(0, 5);
         if (pass_index == 0) mode = 0;
-        write_word(a, data, (mode == 3) ? 2'b01 : (mode == 4) ? 2'b10 : 2'b00);
+        mode = (mode < 3) ? 0 : mode - 2;
+        write_word(a, data, mode);
         reference = reference_word(data);
-        if (mode == 3) reference[0] = !reference[0];
-        if (mode == 4) begin
+        if (mode == 1) reference[0] = !reference[0];
+        if (mode == 2 || (mode == 3 && CODE_K < 2)) begin
           reference[WIDTH]     = !reference[WIDTH];
           reference[WIDTH + 1] = !reference[WIDTH + 1];
+        end else if (mode == 3) begin
+          reference[CODE_K-1-:2] = ~reference[CODE_K-1-:2];
         end
         check(MAX_W'(dut.u_array.mem[a]) === reference,
               $sformatf("stored word at %0d: %h, expected %h", a, dut.u_array.mem[a], reference));
         expect_data[a]  = data;
-        expect_flags[a] = (mode == 3) ? 2'b01 : (mode == 4) ? 2'b10 : 2'b00;
+        if (mode == 3 && CODE_K > 1) expect_data[a][CODE_K-1-:2] = ~data[CODE_K-1-:2];
+        expect_flags[a] = (mode == 1) ? 2'b01 : (mode >= 2) ? 2'b10 : 2'b00;
       end
-      read_all();
+      read_all(pass_index >= 2);
     end
+
+    // Read-side flips leave the array as written
+    $display("ram %0d: read-side flips leave no trace in the array", WIDTH);
+    read_all();
 
     // Every single stored bit, data and check, is corrected
     for (int b = 0; b < stored_w; b++) begin
       int a = b % DEPTH;
       data = random_word();
-      write_word(a, data, 2'b00);
+      write_word(a, data, 0);
       flip(a, b);
       expect_data[a]  = data;
       expect_flags[a] = 2'b01;
@@ -227,7 +269,7 @@ module sfr_ram_tb_lane #(
     // Random pairs: in one code word uncorrectable, in two code words corrected
     for (int a = 0; a < DEPTH; a++) begin
       data = random_word();
-      write_word(a, data, 2'b00);
+      write_word(a, data, 0);
       first  = $urandom_range(0, stored_w - 1);
       second = $urandom_range(0, stored_w - 2);
       if (second >= first) second++;

@@ -2,6 +2,7 @@
 """Run the scheduler testbench on fixed seeds and report the results."""
 
 import argparse
+import os
 import re
 import subprocess
 import sys
@@ -19,6 +20,16 @@ RUNS = [
     ("overrun_triple", "overrun_triple", 1, 900000),
 ]
 
+# Directed turn cases on the round robin alone: name, test, cycles
+TURN_RUNS = [
+    ("turns_late_admit", "late_admit", 300000),
+    ("turns_halted_angle", "halted_angle", 300000),
+    ("turns_cut_idle", "cut_idle", 300000),
+    ("turns_halted_enable_write", "halted_enable_write", 300000),
+    ("turns_idle_round", "idle_round", 100000),
+    ("turns_solo_halt", "solo_halt", 20000),
+]
+
 # Allowed growth of the quiet head's mean latency when another head floods, and of the other
 # heads' frame latency when one head's tiles take three times their estimate
 QUIET_GROWTH_LIMIT = 0.05
@@ -27,17 +38,33 @@ OVERRUN_GROWTH_LIMIT = 0.05
 # Known failures: listed here with the reason, reported but not counted as failed
 KNOWN_FAILURES = {}
 
+# Wall-clock limit of one run. It only catches a hung simulator on a loaded machine; the
+# testbench's own cycle count ends every run.
+HANG_LIMIT_S = 3600
+
+
+def shown(line):
+    """Lines of a run's log that the summary repeats."""
+    if line.startswith("tb_sched_turns:"):
+        return " head " in line or "late admissions" in line or "cut short" in line
+    return ("share" in line or "latency" in line or "misses" in line or "aborts" in line
+            or "engine time" in line)
+
 
 def run_one(sim, build, name, test, seed, cycles):
     cmd = [sim, f"+test={test}", f"+seed={seed}", f"+cycles={cycles}",
            "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    # coverage data of each run, when the testbench is built with coverage
+    if os.environ.get("SFR_COVERAGE_DIR"):
+        cmd.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/unit_sched_{name}.dat")
     print(f"sched: running {name}", flush=True)
     log_path = f"{build}/{name}.log"
     try:
-        result = subprocess.run(cmd, capture_output=True, text=True, timeout=150)
+        result = subprocess.run(cmd, capture_output=True, text=True,
+                                timeout=HANG_LIMIT_S)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
-        output = "timeout\n"
+        output = f"no result after {HANG_LIMIT_S} s, simulator stopped\n"
     with open(log_path, "w") as log:
         log.write(output)
     match = re.search(r"^(\d+) passed, (\d+) failed$", output, re.M)
@@ -46,8 +73,7 @@ def run_one(sim, build, name, test, seed, cycles):
         return False, output
     passed, failed = int(match.group(1)), int(match.group(2))
     for line in output.splitlines():
-        if ("share" in line or "latency" in line or "misses" in line or "aborts" in line
-                or "engine time" in line):
+        if shown(line):
             print(f"  {line}")
     ok = failed == 0 and passed > 0 and "Assertion failed" not in output
     print(f"sched: {name} {'PASS' if ok else 'FAIL'} ({passed} passed, {failed} failed)")
@@ -57,6 +83,7 @@ def run_one(sim, build, name, test, seed, cycles):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--turns", required=True)
     parser.add_argument("--build", required=True)
     args = parser.parse_args()
 
@@ -76,6 +103,13 @@ def main():
         match = re.search(r"^OVERRUN_LATENCY (\d+) (\d+)$", output, re.M)
         if match:
             latency[test] = int(match.group(1))
+
+    for name, test, cycles in TURN_RUNS:
+        ok, _ = run_one(args.turns, args.build, name, test, 1, cycles)
+        if ok:
+            passed += 1
+        else:
+            failed += 1
 
     # Quiet head latency with another head flooding against the idle run
     if "quiet_idle" in latency and "quiet_flood" in latency and latency["quiet_idle"] > 0:

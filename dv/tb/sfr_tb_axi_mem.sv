@@ -168,6 +168,7 @@ module sfr_tb_axi_mem
   int              b_pick;
   int              r_pick;
   int unsigned     b_extra [4];
+  int unsigned     b_extra_head [4][1 << HEAD_W];
   int unsigned     r_extra [4];
   bit              summary_after_gathers;
   logic [31:0]     replay_state;
@@ -185,6 +186,14 @@ module sfr_tb_axi_mem
       name = client_name(2'(client));
       if (!$value$plusargs({"mem_b_extra_", name, "=%d"}, b_extra[client])) b_extra[client] = 0;
       if (!$value$plusargs({"mem_r_extra_", name, "=%d"}, r_extra[client])) r_extra[client] = 0;
+
+      // Slow the write responses of one head's client alone
+      for (int head = 0; head < (1 << HEAD_W); head++) begin
+        if (!$value$plusargs($sformatf("mem_b_extra_%s_h%0d=%%d", name, head),
+                             b_extra_head[client][head])) begin
+          b_extra_head[client][head] = 0;
+        end
+      end
     end
     summary_after_gathers = $test$plusargs("mem_summary_after_gathers");
     ar_log = 0;
@@ -763,7 +772,8 @@ module sfr_tb_axi_mem
 
         // Slow responses of one client alone make its transactions overlap
         if (w_beat_index == (REPLAY_TIMING ? cmd.len : 0)) begin
-          delay = latency(cmd.id, 1'b1) + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]]);
+          delay = latency(cmd.id, 1'b1) + longint'(b_extra[cmd.id[AXI_ID_W-1 -: 2]])
+                  + longint'(b_extra_head[cmd.id[AXI_ID_W-1 -: 2]][cmd.id[HEAD_W-1:0]]);
           b_pending[b_pending.size() - 1].due = cycle + delay;
         end
         write_beat(cmd, beat, resp);

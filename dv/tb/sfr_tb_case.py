@@ -4,6 +4,7 @@
 import argparse
 import json
 import math
+import os
 import subprocess
 import sys
 import time
@@ -23,13 +24,17 @@ from sfr_tb_corners import CORNER_FLOWS, run_baseline  # noqa: E402
 from sfr_tb_ecc import ECC_FLOWS  # noqa: E402
 from sfr_tb_four import FOUR_FLOWS, compare_with_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
+from sfr_tb_refused import REFUSED_FLOWS  # noqa: E402
 from sfr_tb_interference import INTERFERENCE_FLOWS  # noqa: E402
 from sfr_tb_ownership import OWNERSHIP_FLOWS  # noqa: E402
 from sfr_tb_regs import RegisterMap  # noqa: E402
 
 CORE_MHZ = 425.0
+
+# Wall-clock limit of one simulation, which only stops a hung simulator; +max_cycles is the check
+HANG_LIMIT_S = 3600
 FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS, **CORNER_FLOWS,
-         **FOUR_FLOWS, **ECC_FLOWS}
+         **FOUR_FLOWS, **ECC_FLOWS, **REFUSED_FLOWS}
 
 
 def log(message):
@@ -177,6 +182,8 @@ class HeadSetup:
         ops += regs.write_head(h, "RING_BASE_LO", self.ring_base & 0xFFFFFFFF)
         ops += regs.write_head(h, "RING_BASE_HI", self.ring_base >> 32)
         ops += regs.write_head(h, "RING_SIZE", self.ring_log2)
+        if "irq_enable" in self.spec:
+            ops += regs.write_head(h, "IRQ_ENABLE", self.spec["irq_enable"])
         ops += self.tables(regs, bank=1)
         ops += regs.write_head(h, "COMMIT", 0xF1)
         return ops
@@ -219,7 +226,7 @@ class HeadSetup:
             ("CFAR_ALPHA", cfg.range_alpha | (cfg.doppler_alpha << 16)),
             ("ANGLE", cfg.az_log2 | (cfg.el_log2 << 4)),
             ("POINT_LIMIT", cfg.point_limit),
-            ("DEADLINE", 0xFFFFFFFF),
+            ("DEADLINE", self.spec.get("deadline", 0xFFFFFFFF)),
             ("CUBE0_LO", self.cube_base[0] & 0xFFFFFFFF),
             ("CUBE0_HI", self.cube_base[0] >> 32),
             ("CUBE1_LO", self.cube_base[1] & 0xFFFFFFFF),
@@ -313,7 +320,8 @@ def expected_entries(results, ring_size, host_reads):
         summary = pack_summary(res.head, res.frame, points_written=written,
                                points_dropped=res.excess + dropped,
                                saturated=bool(res.sat_range or res.sat_doppler or res.sat_angle),
-                               truncated=res.excess > 0, ring_drop=dropped > 0, deadline=False,
+                               truncated=res.excess > 0, ring_drop=dropped > 0,
+                               deadline=getattr(res, "late", False),
                                intf_wide=res.intf_wide)
         if host_reads or ring_size - used >= 1:
             entries.append(summary)
@@ -417,7 +425,7 @@ class Case:
         ops = []
         for hs in self.heads:
             for name in ("FRAMES_STARTED", "FRAMES_DONE", "RING_DROPS", "SUMMARY_DROPS",
-                         "POINT_EXCESS", "RING_WR_PTR", "STATE"):
+                         "POINT_EXCESS", "RING_WR_PTR", "STATE", "DEADLINE_MISSES", "STATUS"):
                 ops.append(f"apb_dump {self.regs.head(hs.head, name):x}")
             for cause in range(7):
                 ops.append(f"apb_dump {self.regs.head(hs.head, 'DROP_COUNT', cause):x}")
@@ -455,6 +463,8 @@ class Case:
             ops += ["print streaming"] + self.ring_ops(0, frames) + self.stream_ops(0, frames)
             ops += [f"stream_wait {hs.head}" for hs in self.heads]
             ops += [f"ring_wait {hs.head}" for hs in self.heads]
+            ops += [f"irq_expect {hs.head} {hs.spec['irq_expect']}" for hs in self.heads
+                    if "irq_expect" in hs.spec]
             self.batches = [(0, frames, True)]
         elif flow == "ring_full":
             later = self.spec.get("later_frames", 2)
@@ -515,7 +525,8 @@ class Case:
 
     def simulate(self, binary):
         script = self.script()
-        mem = self.spec.get("mem", {})
+        # a run of a pair may change the memory, for example one head's response time
+        mem = {**self.spec.get("mem", {}), **self.spec.get(f"{self.run}_mem", {})}
         args = [str(binary), f"+script={script}", f"+dump={self.out / 'registers.txt'}",
                 f"+probe={self.out / 'probes.txt'}",
                 f"+max_cycles={self.spec.get('max_cycles', 2000000)}",
@@ -528,8 +539,6 @@ class Case:
         # a memory slower than the engine makes the tile rate a memory figure
         if self.spec.get("tile_rate_unchecked"):
             args.append("+tile_rate_unchecked")
-        if self.spec.get("tile_hold_rate"):
-            args.append("+tile_hold_rate")
         if self.spec.get("tile_rate_min"):
             args.append(f"+tile_rate_min={self.spec['tile_rate_min']}")
         for kind in ("b", "r"):
@@ -537,6 +546,11 @@ class Case:
                 extra = mem.get(f"{client}_{kind}_extra")
                 if extra:
                     args.append(f"+mem_{kind}_extra_{client}={extra}")
+        for hs in self.heads:
+            for client in ("cube", "doppler", "angle", "output"):
+                extra = mem.get(f"{client}_b_extra_h{hs.head}")
+                if extra:
+                    args.append(f"+mem_b_extra_{client}_h{hs.head}={extra}")
         if mem.get("summary_after_gathers"):
             args.append("+mem_summary_after_gathers")
         if mem.get("ar_log"):
@@ -549,18 +563,26 @@ class Case:
             args.append(f"+axi_trace={self.out / 'axi_trace.txt'}")
         if self.spec.get("sched_trace"):
             args.append(f"+sched_trace={self.out / 'sched_trace.txt'}")
+        if self.spec.get("turn_trace"):
+            args.append(f"+turn_trace={self.out / 'turns'}")
         if self.spec.get("doppler_trace"):
             args.append(f"+doppler_trace={self.out / 'doppler_trace.txt'}")
         # the cube writer's share of write beats is checked when the case names how many other
         # beats must compete with it
         if self.spec.get("write_share_min"):
             args.append(f"+write_share_min={self.spec['write_share_min']}")
+        if self.spec.get("write_wait_max"):
+            args.append(f"+write_wait_max={self.spec['write_wait_max']}")
+        # coverage data of each run, when the testbench is built with coverage
+        if os.environ.get("SFR_COVERAGE_DIR"):
+            run_name = self.name if self.run is None else f"{self.name}_{self.run}"
+            args.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/top_{run_name}.dat")
         label = self.name if self.run is None else f"{self.name} ({self.run})"
         log(f"{label}: simulating ({' '.join(args[1:])})")
         start = time.time()
         with open(self.out / "sim.log", "w") as sim_log:
             proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                  timeout=self.spec.get("timeout_s", 600))
+                                  timeout=max(self.spec.get("timeout_s", 0), HANG_LIMIT_S))
             sim_log.write(proc.stdout)
         lines = proc.stdout.splitlines()
         for line in lines:
@@ -597,6 +619,7 @@ class Case:
                 for i, (re, im) in enumerate(sample_frames):
                     res = process_frame(re, im, hs.cfg, head=hs.head, frame=frame_offset[hs.head] + i)
                     res.samples = (re, im)
+                    res.late = bool(hs.spec.get("late", False))
                     results.append(res)
                     log(f"    frame {res.frame}: {len(res.cells)} points, excess {res.excess}, "
                         f"saturation range {res.sat_range:#x} Doppler {res.sat_doppler:#x} "
@@ -637,6 +660,39 @@ class Case:
                         errors += 1
         if errors == 0:
             log("  counters: no frame dropped, every frame started")
+        return errors
+
+    def check_deadline(self):
+        """Every frame of a head marked late misses its deadline and no frame of another head
+        does: DEADLINE_MISSES and STATUS bit 3 of each head. The summaries' flags are compared
+        with the ring entries."""
+        path = self.out / "registers.txt"
+        if not path.exists():
+            log("  deadline: no register dump")
+            return 1
+        values = {}
+        for line in path.read_text().split("\n"):
+            if line.strip():
+                a, v = line.split()
+                values[int(a, 16)] = int(v, 16)
+        errors = 0
+        late_heads = 0
+        for hs in self.heads:
+            late = bool(hs.spec.get("late", False))
+            late_heads += late
+            frames = sum(f for _, f, _ in self.batches)
+            misses = values.get(self.regs.head(hs.head, "DEADLINE_MISSES"))
+            status = values.get(self.regs.head(hs.head, "STATUS"))
+            want = frames if late else 0
+            log(f"  head {hs.head}: deadline {hs.spec.get('deadline', 0xFFFFFFFF)} cycles, "
+                f"DEADLINE_MISSES {misses} (expected {want}), STATUS {status:#x}"
+                if status is not None else f"  head {hs.head}: no STATUS in the dump")
+            if misses != want or status is None or bool(status >> 3 & 1) != late:
+                log(f"  head {hs.head}: deadline misses or STATUS bit 3 not as expected")
+                errors += 1
+        if late_heads == 0 or late_heads == len(self.heads):
+            log("  deadline: the case needs a late head and a head on time")
+            errors += 1
         return errors
 
     def check_point_limit(self):

@@ -3,7 +3,7 @@
 from sfr_model.chain import process_frame
 from sfr_model.records import REC_SUMMARY, unpack
 
-from sfr_tb_flows import Batch, Script, mixed, read_probes, with_settings
+from sfr_tb_flows import PENDING_MASK, Batch, Script, mixed, read_probes, with_settings
 
 HEAD_RUN = 1
 SAT_MASK = 0x7FF
@@ -216,20 +216,30 @@ def ignored(cfg):
     return names
 
 
-def mixes(cfg, other, label):
+def changed_fields(cfg, other, names):
+    return [name for name in names
+            if getattr(cfg, name) != getattr(other, name) and name not in ignored(cfg)]
+
+
+def mixes(cfg, other, label, fields=False):
     """cfg with one changed register or table of other at a time, where the frame shape
-    allows. Fields that cfg does not read are left out, because a mix in them cannot show."""
+    allows, and with fields also one changed field of a register at a time. Fields that cfg
+    does not read are left out, because a mix in them cannot show."""
     if shape(cfg) != shape(other):
         return []
     result = []
     for register, names in REGISTERS.items():
-        changed = [name for name in names
-                   if getattr(cfg, name) != getattr(other, name) and name not in ignored(cfg)]
+        changed = changed_fields(cfg, other, names)
         if changed:
             mix = with_settings(cfg, other, changed)
             if valid_ranks(mix):
                 result.append((f"{label} with the {label_of(other)} {register} "
                                f"({', '.join(changed)})", mix))
+        if fields and len(changed) > 1:
+            for name in changed:
+                mix = with_settings(cfg, other, [name])
+                if valid_ranks(mix):
+                    result.append((f"{label} with the {label_of(other)} {name} alone", mix))
     for index in changed_tables(cfg, other):
         result.append((f"{label} with the {label_of(other)} {TABLE_NAMES[index]} table",
                        mixed(cfg, other, (TABLE_NAMES[index],))))
@@ -284,6 +294,8 @@ def flow_reconfig_heads(case):
                 commit |= 1 << (4 + index)
             s.write("COMMIT", commit)
             s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+            if case.spec.get("refuse_mixes"):
+                refuse_mixes(s, hs, previous, cfg)
         if i:
             s.add(f"stream_wait {hs.head}")
         s.add(f"print head 0 streams {step['frames']} frames under {label_of(cfg)}")
@@ -310,7 +322,8 @@ def flow_reconfig_heads(case):
                     alternatives.append((label_of(other_cfg), other_cfg))
             for neighbour in (i - 1, i + 1):
                 if 0 <= neighbour < len(sets):
-                    alternatives += mixes(cfg, sets[neighbour], label_of(cfg))
+                    alternatives += mixes(cfg, sets[neighbour], label_of(cfg),
+                                          case.spec.get("field_mixes", False))
         case.plan.append(Batch(hs.head, f"s{i}", step["frames"], cfg, "ring_h0_all.txt",
                                started, alternatives=alternatives))
         started += step["frames"]
@@ -324,6 +337,21 @@ def flow_reconfig_heads(case):
     case.frames_done = dict(case.frames_started)
     case.plan_checks.append(lambda: check_switches(case, switches, others, other_frames))
     return s.ops
+
+
+def refuse_mixes(s, hs, previous, cfg):
+    """While the commit is pending, a write of a changed register with one field old and the
+    others new must be refused, and the register must keep the committed value."""
+    committed = dict(hs.pending_values(cfg))
+    for register, names in REGISTERS.items():
+        changed = changed_fields(cfg, previous, names)
+        if len(changed) < 2:
+            continue
+        for name in changed:
+            mixed_value = dict(hs.pending_values(with_settings(cfg, previous, [name])))[register]
+            s.add(f"print a {register} write with {name} old and the other fields new, refused")
+            s.write(register, mixed_value, refused=True)
+        s.expect(register, committed[register], PENDING_MASK[register])
 
 
 def check_switches(case, switches, others, other_frames):

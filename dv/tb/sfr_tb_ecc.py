@@ -1,5 +1,6 @@
 """Top-level SECDED flows: single and double errors injected into head and shared RAMs."""
 
+from sfr_model.chain import process_frame
 from sfr_tb_flows import Batch, Script, read_probes
 from sfr_tb_four import on, start_all
 from sfr_tb_isolation import (HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE, STATUS_DRAIN_TIMEOUT,
@@ -25,6 +26,9 @@ FIRST_SHARED = 1 << 28
 # ECC_INJECT bits
 INJECT_ONE = 1 << 12
 INJECT_TWO = 1 << 13
+INJECT_READ = 1 << 14
+INJECT_DATA_PAIR = 1 << 15
+INJECT_DISARM = 0
 
 # SAFETY_STATUS bits
 SAFETY_ECC_SHARED = 1 << 12
@@ -172,11 +176,14 @@ def flow_ecc_single(case):
             s.expect_sup("ECC_STATUS", ECC_CAPTURED, ECC_STATUS_MASK)
         probe_sup(s, f"s{i}_before_ecc_count", "ECC_COUNT")
 
-        s.add(f"print frame {i}: one flipped bit in RAM {ram} ({owner})")
+        side = "read" if step.get("read") else "write"
+        s.add(f"print frame {i}: one flipped bit in RAM {ram} ({owner}) on the next {side}")
         s.stream(f"e{i}", 1, hs.cfg)
-        inject_in_frame(s, hs, i, ram, INJECT_ONE)
+        inject_in_frame(s, hs, i, ram, INJECT_ONE | (INJECT_READ if step.get("read") else 0))
         s.add(f"stream_wait {hs.head}", f"ring_start {hs.head} {i + 1}", f"ring_wait {hs.head}",
               "wait 200")
+        # disarm the copies this frame did not reach, so they cannot fire in the next one
+        s.add(f"apb_w {s.sup('ECC_INJECT'):x} {INJECT_DISARM:x}")
         probe_ecc(s, f"s{i}")
         s.expect_sup("ECC_STATUS", ECC_CORRECTED | ECC_CAPTURED, ECC_STATUS_MASK)
         s.expect_sup("SAFETY_STATUS", SAFETY_ECC_CORRECTED, SAFETY_MASK)
@@ -387,7 +394,126 @@ def check_shared(case, steps):
     return c.errors
 
 
+# double errors in the data bits of the write-data queues
+
+
+def flow_ecc_framing(case):
+    """One head streams frames in pairs. Before the first frame of a pair, a two-bit flip of
+    data bits is armed on the next read of the cube writer's segment queue or of point
+    output's beat buffer. The beat leaves as read inside a burst of its own length,
+    the AXI and cube checkers stay quiet, the safety line rises, the head keeps running and the
+    second frame of the pair is exact."""
+    hs = case.heads[0]
+    h = hs.head
+    s = start_all(case)
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} {SAFETY_MASK:x}")
+    steps = case.spec["injections"]
+    ring = f"ring_h{h}_all.txt"
+    s.ring(ring, 0)
+    probe_ecc(s, "reset")
+    case.plan = []
+    frames = []
+
+    for i, step in enumerate(steps):
+        ram = step["ram"]
+        hit = 2 * i
+        if i:
+            s.add("print arming the capture again")
+            s.add(f"apb_w {s.sup('ECC_STATUS'):x} {ECC_CAPTURED | ECC_SHARED:x}")
+            s.expect_sup("ECC_STATUS", 0, ECC_STATUS_MASK)
+        probe_sup(s, f"s{i}_before_ecc_count", "ECC_COUNT")
+        s.add(f"print frame {hit}: two flipped data bits on the next read of shared RAM {ram}")
+        s.add(f"apb_w {s.sup('ECC_INJECT'):x} "
+              f"{inject_word(ram, h, INJECT_TWO | INJECT_READ | INJECT_DATA_PAIR):x}")
+        s.stream(f"e{hit}", 1, hs.cfg)
+        s.add(f"stream_wait {h}", f"ring_start {h} {hit + 1}", f"ring_wait {h}", "wait 200")
+        probe_ecc(s, f"s{i}")
+        s.expect_sup("ECC_STATUS", ECC_SHARED | ECC_CAPTURED, ECC_STATUS_MASK)
+        s.expect_sup("SAFETY_STATUS", SAFETY_ECC_SHARED, SAFETY_MASK)
+        s.add("irq_safety_expect 1")
+        s.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        s.expect("STATUS", 0, STATUS_ERRORS)
+        s.add(f"irq_expect {h} 0")
+        s.add(f"apb_w {s.sup('SAFETY_STATUS'):x} {SAFETY_ECC_SHARED:x}")
+        s.expect_sup("SAFETY_STATUS", 0, SAFETY_MASK)
+        s.add("irq_safety_expect 0")
+        s.add(f"apb_w {s.sup('ECC_INJECT'):x} {INJECT_DISARM:x}")
+
+        s.add(f"print frame {hit + 1}: no injection, exact records expected")
+        s.stream(f"e{hit + 1}", 1, hs.cfg)
+        s.add(f"stream_wait {h}", f"ring_start {h} {hit + 2}", f"ring_wait {h}", "wait 200")
+        probe_sup(s, f"s{i}_after_ecc_count", "ECC_COUNT")
+        frames += [(f"e{hit}", ram), (f"e{hit + 1}", None)]
+
+    case.frames_started = {h: len(frames)}
+    case.frames_done = {h: len(frames)}
+    case.drops_expected = {}
+    case.plan_checks.append(lambda: check_framing(case, hs, steps, frames, ring))
+    return s.ops
+
+
+def split_frames(entries):
+    """Cut ring entries after each summary record."""
+    frames, current = [], []
+    for word in entries:
+        current.append(word)
+        if word & 3 == 2:
+            frames.append(current)
+            current = []
+    return frames, current
+
+
+def check_framing(case, hs, steps, frames, ring):
+    c = EccCheck(case)
+    beats_to_frames, read_beats, read_ring, expected_entries, compare_entries = case.helpers
+    for i, step in enumerate(steps):
+        c.first(f"s{i}_ecc_first", step["ram"], None, True)
+        before = c.value(f"s{i}_before_ecc_count")
+        after = c.value(f"s{i}_ecc_count")
+        clean = c.value(f"s{i}_after_ecc_count")
+        if None not in (before, after, clean):
+            case.log(f"  step {i} (RAM {step['ram']}): ECC_COUNT {before:#010x} to {after:#010x}, "
+                     f"then {clean:#010x} after the clean frame")
+            # one read-side flip of a one-copy group counts exactly once
+            if after - before != 1 << 16:
+                c.fail(f"step {i}: ECC_COUNT moved by {after - before:#x}, expected one "
+                       f"uncorrectable read")
+            if clean != after:
+                c.fail(f"step {i}: ECC_COUNT moved during the clean frame")
+
+    got, rest = split_frames(read_ring(case.out / ring))
+    if rest or len(got) != len(frames):
+        c.fail(f"ring holds {len(got)} frames and {len(rest)} entries after the last summary, "
+               f"expected {len(frames)} frames")
+    for f, ((name, ram), entries) in enumerate(zip(frames, got)):
+        start = sum(len(g) for g in got[:f])
+        logged, left = beats_to_frames(read_beats(case.out / f"beats_h{hs.head}_{name}.txt"), hs.cfg)
+        if len(logged) != 1 or left:
+            c.fail(f"frame {f}: {len(logged)} frames logged and {left} beats left over")
+            continue
+        res = process_frame(logged[0][0], logged[0][1], hs.cfg, head=hs.head, frame=f)
+        want = expected_entries([res], 1 << hs.ring_log2, True)
+        if ram is None:
+            c.errors += compare_entries(f"frame {f} (clean)", entries, want)
+            continue
+        differ = sum(1 for a, b in zip(entries, want) if a != b) + abs(len(entries) - len(want))
+        case.log(f"  frame {f} (RAM {ram}): {differ} of {len(want)} entries differ from the model")
+        # The flip hits the first beat of the frame, in its lower half, which holds the
+        # frame's first entry when that entry starts at an even ring index
+        if ram == 16:
+            first_even = start % 2 == 0
+            if len(entries) != len(want) or differ != int(first_even) \
+                    or (first_even and entries[0] == want[0]):
+                c.fail(f"frame {f}: starts at ring entry {start}, so exactly "
+                       f"{int(first_even)} entry (its first) must differ, {differ} do")
+            else:
+                case.log(f"  frame {f}: starts at ring entry {start}, the entries differ as "
+                         f"expected")
+    return c.errors
+
+
 ECC_FLOWS = {
+    "ecc_framing": flow_ecc_framing,
     "ecc_single": flow_ecc_single,
     "ecc_head": flow_ecc_head,
     "ecc_shared": flow_ecc_shared,

@@ -616,6 +616,7 @@ def check_plan(case, helpers):
         got = read_ring(case.out / ring)
         errors += compare_entries(ring, got, want)
     errors += check_plan_counters(case)
+    case.helpers = helpers
     for check in case.plan_checks:
         errors += check()
     return errors

@@ -4,7 +4,8 @@ import re
 from bisect import bisect_right
 
 from sfr_tb_flows import Batch, Script, read_probes
-from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE,
+from sfr_tb_turns import run_turn_checks
+from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
                               expect_good_head_clean, read_latency, safety_bits)
 
@@ -48,6 +49,10 @@ def start_all(case):
     for hs in case.heads:
         on(case, s, hs).write("IRQ_ENABLE", IRQ_EVENTS)
     s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} fff")
+    # a baseline and its faulted run enable the heads in the same cycle, however long each
+    # one's programming took, so that the two differ only in the fault
+    if "enable_cycle" in case.spec:
+        s.add(f"wait_until {case.spec['enable_cycle']}")
     s.enable(mask)
     for hs in case.heads:
         on(case, s, hs).poll_head_state(HEAD_RUN, 20000)
@@ -203,13 +208,15 @@ GATE_MARGIN = 2
 
 
 def read_sched_trace(case):
-    """Dispatches, hold reports, slot states and cell-queue flags that the scheduler's trace
-    checker logged, each with its cycle."""
+    """Dispatches, hold reports, slot states, cell-queue flags, turns and engine ready flags that
+    the scheduler's trace checker logged, each with its cycle."""
     path = case.out / "sched_trace.txt"
     if not path.exists():
         raise ValueError("no scheduler trace")
-    trace = {"ss": [], "cv": [], "dd": [], "dh": [], "df": [], "ap": [], "ah": []}
-    sizes = {"ss": 5, "cv": 3, "dd": 5, "dh": 5, "df": 5, "ap": 3, "ah": 6}
+    trace = {"ss": [], "cv": [], "dd": [], "dh": [], "df": [], "ap": [], "ah": [], "dt": [],
+             "at": [], "dr": [], "ar": []}
+    sizes = {"ss": 5, "cv": 3, "dd": 5, "dh": 5, "df": 5, "ap": 3, "ah": 6, "dt": 3, "at": 3,
+             "dr": 3, "ar": 3}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
@@ -295,7 +302,7 @@ def pair_reports(label, dispatches, reports):
     return list(zip(dispatches, reports))
 
 
-def round_shares(case, label, engine, pairs, backlog, floor):
+def round_shares(case, label, engine, pairs, backlog, floor, required=True):
     """Engine time per head over whole rounds in which every head was backlogged. The round
     visits the heads in order 0 to 3, so a dispatch of a lower head than the one before starts
     a round. A round counts when every head had work waiting from its first dispatch up to the
@@ -318,8 +325,9 @@ def round_shares(case, label, engine, pairs, backlog, floor):
     case.log(f"  {label}: {counted} of {len(rounds)} rounds with every head backlogged throughout, "
              f"engine time {', '.join(f'head {h} {v}' for h, v in measured.items())}")
     if counted == 0:
-        case.log(f"  {label}: no whole round with every head backlogged, so no share is measured")
-        return 1, {}
+        case.log(f"  {label}: no whole round with every head backlogged, so no share is measured"
+                 + ("" if required else " (not required of this scene)"))
+        return int(required), {}
     return share_errors(case, label, engine, measured, floor)
 
 
@@ -406,19 +414,82 @@ def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_
     return errors
 
 
+def turn_shares(case, label, engine, turns, ready, dispatches, last):
+    """Counted cycles of each head's turns over the whole rounds from the engine's first dispatch
+    to its last hold report. A cycle of a turn is counted when the engine is ready, and every
+    later cycle once the head has dispatched in the turn (interface specification, Turns). The
+    round visits the heads in order, so a turn of the lowest member starts a round."""
+    if not turns or not dispatches:
+        case.log(f"  {label}: no turn or no dispatch in the trace")
+        return 1, {}
+    first = dispatches[0][0]
+    lowest = min(hs.head for hs in case.heads)
+    events = [(c, 0, h) for c, h in turns] + [(c, 1, v) for c, v in ready]
+    events += [(d[0], 2, d[1]) for d in dispatches]
+    events.sort()
+    counted = {hs.head: 0 for hs in case.heads}
+    in_round = dict(counted)
+    rounds = 0
+    turn, engine_ready, worked, since = None, 0, False, 0
+    for cycle, kind, value in events + [(last, 3, 0)]:
+        if cycle > last:
+            cycle, kind = last, 3
+        # count the cycles since the last event into the running turn
+        if turn in in_round and (engine_ready or worked):
+            in_round[turn] += cycle - since
+        since = cycle
+        if kind == 3:
+            break
+        if kind == 0:
+            if value == lowest and value != turn and cycle >= first:
+                # a round ends: keep it only when it started after the first dispatch
+                if rounds:
+                    for h in counted:
+                        counted[h] += in_round[h]
+                rounds += 1
+                in_round = {h: 0 for h in counted}
+            turn, worked = value, False
+        elif kind == 1:
+            engine_ready = value
+        elif value == turn:
+            worked = True
+    whole = rounds - 1
+    case.log(f"  {label}: {whole} whole rounds from cycle {first} to {last}, counted turn cycles "
+             f"{', '.join(f'head {h} {v}' for h, v in counted.items())}")
+    if whole < 1:
+        case.log(f"  {label}: no whole round of turns")
+        return 1, {}
+    # a whole round of full turns is the least that shows every head's share
+    base = DOPPLER_BASE if engine == "doppler" else ANGLE_BASE
+    weights = sum(weight_of(hs, engine) for hs in case.heads)
+    return share_errors(case, label, engine, counted, weights * base)
+
+
 def check_shares(case, frames):
-    """Doppler and angle shares over the rounds in which every head was backlogged, measured
-    from the dispatches and hold reports, against the weights. The engine-time counters are
-    checked against the same hold reports."""
+    """Each head's share of turn time on both engines over the rounds of the ten frames, and its
+    share of engine time over the rounds in which every head was backlogged, against the
+    weights. The Doppler engine must have backlogged rounds; the angle engine is measured when
+    the scene has any. The engine-time counters are checked against the hold reports."""
+    trace = read_sched_trace(case)
     doppler, angle, doppler_wait, angle_wait = engine_trace(case)
     errors = check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_wait)
     doppler_weights = sum(weight_of(hs, "doppler") for hs in case.heads)
     angle_weights = sum(weight_of(hs, "angle") for hs in case.heads)
+
+    # turn time, which the scheduler reserves whether a head works or not
+    e, _ = turn_shares(case, "Doppler turn share", "doppler", trace["dt"], trace["dr"],
+                       trace["dd"], trace["dh"][-1][0] if trace["dh"] else 0)
+    errors += e
+    e, _ = turn_shares(case, "angle turn share", "angle", trace["at"], trace["ar"],
+                       [(c, h) for c, h in trace["ap"]], trace["ah"][-1][0] if trace["ah"] else 0)
+    errors += e
+
+    # engine time used while every head was backlogged
     e, _ = round_shares(case, "Doppler share", "doppler", doppler, doppler_wait,
                         4 * doppler_weights * DOPPLER_BASE)
     errors += e
     e, _ = round_shares(case, "angle share", "angle", angle, angle_wait,
-                        4 * angle_weights * ANGLE_BASE)
+                        4 * angle_weights * ANGLE_BASE, required=False)
     errors += e
     return errors
 
@@ -536,7 +607,43 @@ def flow_peak(case):
     case.frames_done = dict(case.frames_started)
     case.drops_expected = {}
     case.plan_checks.append(lambda: check_write_share(case))
+    case.plan_checks.append(lambda: check_ingest_fill(case))
     return s.ops
+
+
+INGEST_FILL_LINE = re.compile(r"Ingest head (\d+): highest fill (\d+) of (\d+) beats")
+WRITE_WAIT_LINE = re.compile(r"Write arbiter: longest wait of a Doppler engine write (\d+) cycles "
+                             r"and of a point output write (\d+) cycles")
+
+
+def check_ingest_fill(case):
+    """The input margin at peak rate: every head's ingest buffer stays below its size, and the
+    other clients' longest write wait stays within the specification's bound."""
+    errors = 0
+    sim_log = case.out / "sim.log"
+    text = sim_log.read_text() if sim_log.exists() else ""
+    fills = {int(h): (int(fill), int(size)) for h, fill, size in INGEST_FILL_LINE.findall(text)}
+    for hs in case.heads:
+        if hs.head not in fills:
+            case.log(f"  ingest fill: no count for head {hs.head}")
+            errors += 1
+            continue
+        fill, size = fills[hs.head]
+        case.log(f"  ingest fill: head {hs.head} highest {fill} of {size} beats, margin {size - fill} "
+                 f"beats ({100.0 * (size - fill) / size:.1f} %)")
+        if fill >= size:
+            errors += 1
+    found = WRITE_WAIT_LINE.search(text)
+    limit = case.spec.get("write_wait_max")
+    if found is None or limit is None:
+        case.log("  write wait: no count from the fabric's share checker or no bound in the case")
+        return errors + 1
+    doppler, output = (int(v) for v in found.groups())
+    case.log(f"  write wait: longest {doppler} cycles (Doppler engine) and {output} cycles (point "
+             f"output) while grantable, bound {limit}")
+    if max(doppler, output) > limit:
+        errors += 1
+    return errors
 
 
 WRITE_SHARE_LINE = re.compile(r"Write arbiter: (\d+) cube writer beats and (\d+) other beats granted "
@@ -640,6 +747,20 @@ def flow_isolation4(case):
     if fault in ("markers", "stall"):
         # the baseline sends the same frames one at a time, without their faults
         faulty_stream_faults(case, s, t, faulty, strip=not faulted)
+    elif fault == "halted_disable":
+        # both runs halt the head, and only the faulted run writes its enable bit to 0
+        t.add(f"print head {faulty.head} frames into a firewall fault")
+        t.stream("f", faulty_frames, faulty.cfg)
+        t.poll_head_state(HEAD_HALTED, 200000)
+        if faulted:
+            mask = sum(1 << hs.head for hs in case.heads) & ~(1 << faulty.head)
+            t.add(f"print writing HEAD_ENABLE {mask:#x} while head {faulty.head} is HALTED")
+            t.enable(mask)
+            t.add("wait 2000")
+            t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * faulty.head), 3 << (2 * faulty.head))
+            t.add(f"apb_probe disable_written {t.sup('HEAD_ENABLE'):x}")
+    elif fault == "soft_reset_idle":
+        soft_resets(case, s, t, faulty, faulted)
     elif not faulted:
         # baseline: the same head runs its normal frames
         t.add(f"print head {faulty.head} running its normal frames")
@@ -660,11 +781,11 @@ def flow_isolation4(case):
         scene.write_text(faulty.scene_text(case.spec.get("flood_frames", 60), faulty.cfg,
                                            stream=flood))
         t.add(f"stream {faulty.head} {scene} {case.out / f'beats_h{faulty.head}_flood.txt'}")
-    elif fault in ("bucket", "overrun"):
-        t.add(f"print head {faulty.head} frames with its {fault} settings")
-        t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames if fault == "overrun" else 0)
+    elif fault in ("bucket", "overrun", "late_admission", "slow_writeback"):
+        t.add(f"print head {faulty.head} frames with its {fault.replace('_', ' ')} settings")
+        t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames if fault != "bucket" else 0)
         t.stream("f", faulty_frames, faulty.cfg)
-        if fault == "overrun":
+        if fault != "bucket":
             case.plan.append(Batch(faulty.head, "f", faulty_frames, faulty.cfg,
                                    f"ring_h{faulty.head}_all.txt", 0))
             case.frames_started[faulty.head] = faulty_frames
@@ -674,9 +795,11 @@ def flow_isolation4(case):
 
     s.add(*[f"stream_wait {hs.head}" for hs in good])
     s.add(*[f"ring_wait {hs.head}" for hs in good])
-    if fault in ("markers", "stall"):
+    if fault in ("markers", "stall", "soft_reset_idle"):
         pass
-    elif not faulted or fault == "overrun":
+    elif fault == "halted_disable":
+        t.add(f"stream_wait {faulty.head}")
+    elif not faulted or fault in ("overrun", "late_admission", "slow_writeback"):
         t.add(f"stream_wait {faulty.head}", f"ring_wait {faulty.head}")
     elif fault == "flood":
         t.add(f"stream_abort {faulty.head}")
@@ -687,9 +810,46 @@ def flow_isolation4(case):
     for hs in good:
         expect_good_head_clean(on(case, s, hs), hs)
         s.add(f"irq_expect {hs.head} 0")
-    if faulted:
+    if faulted or fault == "halted_disable":
         faulty_reported(case, s, t, faulty, fault, faulty_frames)
     return s.ops
+
+
+def soft_resets(case, s, t, faulty, faulted):
+    """The faulted head is soft-reset in mid-frame, each time after a different wait, and
+    started again between resets. It ends in IDLE. The baseline runs the same number of frames
+    without the resets."""
+    h = faulty.head
+    waits = case.spec["reset_waits"]
+    if not faulted:
+        t.add(f"print head {h} running its normal frames")
+        t.ring(f"ring_h{h}_all.txt", len(waits))
+        t.stream("f", len(waits), faulty.cfg)
+        t.add(f"stream_wait {h}", f"ring_wait {h}")
+        case.plan.append(Batch(h, "f", len(waits), faulty.cfg, f"ring_h{h}_all.txt", 0))
+        case.frames_started[h] = len(waits)
+        case.frames_done[h] = len(waits)
+        return
+    everyone = sum(1 << hs.head for hs in case.heads)
+    for i, wait in enumerate(waits):
+        if i:
+            t.add(f"print starting head {h} again", f"axi_quiet {h} 0")
+            t.enable(everyone)
+            t.poll_head_state(HEAD_RUN, 20000)
+        t.add(f"print head {h} frame {i}, soft reset {wait} cycles after its frame start")
+        t.stream(f"r{i}", 1, faulty.cfg)
+        t.poll("FRAMES_STARTED", i + 1, 0xFFFFFFFF, 100000)
+        t.add(f"wait {wait}")
+        t.write("CONTROL", 1)
+
+        # drained to IDLE, then nothing of the head may move until it is started again
+        t.poll_head_state(HEAD_IDLE, 200000)
+        t.add(f"axi_quiet {h} 1")
+        t.expect("STATUS", STATUS_DRAIN_DONE, STATUS_DRAIN_DONE | STATUS_FATAL)
+        t.write("STATUS", STATUS_DRAIN_DONE)
+        t.add(f"stream_wait {h}", "wait 500")
+        t.add(f"cube_forget {faulty.cube_base[0]:x} {faulty.cube_base[1] + faulty.cube_span:x}")
+    case.unchecked_heads = {h}
 
 
 def faulty_stream_faults(case, s, t, faulty, strip):
@@ -738,7 +898,7 @@ def faulty_stream_faults(case, s, t, faulty, strip):
 def faulty_reported(case, s, t, faulty, fault, frames):
     """The faulted head's state, status, counters and interrupts as the specification gives them."""
     h = faulty.head
-    if fault in FATAL_KINDS:
+    if fault in FATAL_KINDS or fault == "halted_disable":
         # head-fatal: abort, drain, halt, reported in both status registers and both interrupts
         t.add("wait 200", f"axi_quiet {h} 1")
         t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * h), 3 << (2 * h))
@@ -768,14 +928,19 @@ def faulty_reported(case, s, t, faulty, fault, frames):
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT)
         t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
         t.probe("bucket_frames_done", "FRAMES_DONE")
+        t.probe("bucket_frames_started", "FRAMES_STARTED")
+        t.add(f"apb_probe bucket_drop6 {t.addr('DROP_COUNT', 6):x}")
         # its later frames find no free slot, and nothing else is dropped
         for cause in range(6):
             t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
         case.unchecked_heads = {h}
         case.plan_checks.append(lambda: check_starved(case, h, frames))
-    elif fault == "overrun":
+    elif fault in ("overrun", "late_admission", "slow_writeback"):
         t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DROPPED)
+    elif fault == "soft_reset_idle":
+        t.expect_sup("HEAD_STATE", HEAD_IDLE << (2 * h), 3 << (2 * h))
+        t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
     else:
         t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE)
@@ -800,16 +965,25 @@ def check_flood_counts(case, head):
 
 
 def check_starved(case, head, frames):
-    """A starved job bucket must hold the head's frames back: fewer of them finish than sent."""
-    done = read_probes(case)["reg"].get("bucket_frames_done")
-    if done is None:
-        case.log("  bucket: no FRAMES_DONE probe")
+    """A starved job bucket must hold the head's frames back: fewer of them finish than sent,
+    and every frame it sent is either accepted or counted as dropped for want of a slot."""
+    probes = read_probes(case)["reg"]
+    done = probes.get("bucket_frames_done")
+    started = probes.get("bucket_frames_started")
+    refused = probes.get("bucket_drop6")
+    if done is None or started is None or refused is None:
+        case.log("  bucket: no FRAMES_DONE, FRAMES_STARTED or DROP_COUNT[6] probe")
         return 1
-    case.log(f"  starved head {head}: {done} of {frames} frames done")
+    case.log(f"  starved head {head}: {done} of {frames} frames done, {started} accepted and "
+             f"{refused} refused for want of a slot")
+    errors = 0
     if done >= frames:
         case.log("  bucket: every frame of the starved head finished, so the bucket held nothing back")
-        return 1
-    return 0
+        errors += 1
+    if started + refused != frames or refused == 0:
+        case.log("  bucket: the starved head's frames are not all accepted or reported as refused")
+        errors += 1
+    return errors
 
 
 def compare_with_baseline(base, fault):
@@ -844,7 +1018,7 @@ def compare_with_baseline(base, fault):
             errors += 1
     base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
              f"(limit +{GROWTH_LIMIT:.0f} %)")
-    return errors
+    return errors + run_turn_checks(base, fault)
 
 
 FOUR_FLOWS = {

@@ -596,6 +596,15 @@ module sfr_tb_top
           code = $fscanf(fd, "%d", a);
           repeat (int'(a)) @(posedge clk);
         end
+        "wait_until": begin
+          // Fails when the cycle has already passed, since two runs aligned on it would differ
+          code = $fscanf(fd, "%d", a);
+          if (cycle > longint'(a)) begin
+            $display("%t TB ERROR: wait_until %0d reached at cycle %0d", $time, a, cycle);
+            tb_errors++;
+          end
+          while (cycle < longint'(a)) @(posedge clk);
+        end
         "core_reset": begin
           code = $fscanf(fd, "%d", a);
           $display("%t TB: core reset for %0d cycles", $time, a);

@@ -162,10 +162,11 @@ module sfr_fabric_formal
                        && (req.addr >= sup_q.window_base[req.tag.head])));
   endfunction
 
-  a_window_ends: assert property (@(posedge clk)
-    !started_q
-    || ((u_fabric.window_end_q[0] == ({1'b0, sup_q.window_base[0]} + {1'b0, sup_q.window_size[0]}))
-        && (u_fabric.window_end_q[1] == ({1'b0, sup_q.window_base[1]} + {1'b0, sup_q.window_size[1]}))));
+  for (genvar head = 0; head < NUM_HEADS; head++) begin : g_window_helpers
+    a_window_end: assert property (@(posedge clk)
+      !started_q || (u_fabric.window_end_q[head]
+                     == ({1'b0, sup_q.window_base[head]} + {1'b0, sup_q.window_size[head]})));
+  end
 
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port_helpers
     a_port_stage2: assert property (@(posedge clk)

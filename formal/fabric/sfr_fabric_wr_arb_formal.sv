@@ -77,11 +77,15 @@ module sfr_fabric_wr_arb_formal
     !started_q || !rst_n || !u_arb.grant_other || !u_arb.cube_waiting
     || (balance_q >= BALANCE_W'(u_arb.other_cost)));
 
+  // The cube writer never takes a turn or a slot of the other clients
+  a_cube_own_share: assert property (@(posedge clk)
+    !started_q || !rst_n || !u_arb.grant_other || (arb_grant_client != 2'(CLIENT_CUBE)));
+
   // The cube writer is never held back while it may issue and no refused request goes first
   a_cube_progress: assert property (@(posedge clk)
     !started_q || !rst_n || !u_arb.cube_eligible || arb_grant_valid);
 
   logic unused_ok;
-  assign unused_ok = ^{arb_grant_client, arb_grant_pass};
+  assign unused_ok = arb_grant_pass;
 
 endmodule

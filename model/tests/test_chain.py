@@ -146,15 +146,13 @@ def main():
     cases = 0
     mismatches = 0
     for dims in (0, 1, 2):
-        for tr in (0, 1, 2):
+        for tr in (0, 1, 2, 3):
             for td in (0, 1, 2, 3, 4):
                 n = 2 * (2 + (1 << tr)) + 3 + int(rng.integers(0, 6))
                 dp = max(2 * (1 + (1 << td)) + 1, 4)
                 nci = rng.integers(0, 12, size=(n, dp)) * int(rng.choice([1, 1000, 1 << 24]))
                 for range_os in (0, 1):
                     for doppler_os in (0, 1):
-                        if range_os and tr > 1:
-                            continue
                         ranks_r = range(1, (2 << tr) + 1) if range_os else [0]
                         ranks_d = range(1, (2 << td) + 1) if doppler_os else [0]
                         for kr in ranks_r:
@@ -194,6 +192,14 @@ def main():
     os_det, os_noise = cfar(nci, HeadConfig(**base, range_os=1, range_rank=2))
     check("masked neighbour missed by CA", ca_det[10, 3] and not ca_det[12, 3])
     check("masked neighbour found by OS", os_det[10, 3] and os_det[12, 3] and os_noise[12, 3] == 100)
+
+    # the same at 16 range training cells, eight per side
+    base = dict(cfar_dims=1, range_guard=1, range_train_log2=3, range_alpha=8 * 256)
+    ca_det, _ = cfar(nci, HeadConfig(**base))
+    os_det, os_noise = cfar(nci, HeadConfig(**base, range_os=1, range_rank=12))
+    check("masked neighbour missed by CA at 16 cells", ca_det[10, 3] and not ca_det[12, 3])
+    check("masked neighbour found by OS at 16 cells",
+          os_det[10, 3] and os_det[12, 3] and os_noise[12, 3] == 100)
 
     # SNR code
     check("L(x)", [log_code(v) for v in (0, 1, 2, 3, 8, 15, 16, 255)] == [0, 0, 8, 12, 24, 31, 32, 63])

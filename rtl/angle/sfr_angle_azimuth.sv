@@ -320,10 +320,10 @@ module sfr_angle_azimuth
   end
 
   // Row spectra for the elevation input
-  logic [1:0] spectrum_inject;
+  sfr_ecc_flip_t spectrum_inject;
   logic [1:0] spectrum_ecc;
 
-  logic [1:0] final_inject;
+  sfr_ecc_flip_t final_inject;
   logic [1:0] final_ecc;
 
 

@@ -391,10 +391,10 @@ module sfr_angle_gather
   end
 
   // Gather buffer, even and odd beats apart so that two neighbours read together
-  logic [1:0] buffer_even_inject;
+  sfr_ecc_flip_t buffer_even_inject;
   logic [1:0] buffer_even_ecc;
 
-  logic [1:0] buffer_odd_inject;
+  sfr_ecc_flip_t buffer_odd_inject;
   logic [1:0] buffer_odd_ecc;
 
 

@@ -72,6 +72,20 @@ package sfr_angle_pkg;
     logic [EL_LOG2_MAX-1:0]  el_scale;
   } sfr_angle_item_t;
 
+  // Grid write of one channel pair
+  typedef struct packed {
+    logic                   place0;
+    logic [EL_W-1:0]        el0;
+    logic [AZ_W-1:0]        az0;
+    sfr_cplx_fft_t          value0;
+    logic                   place1;
+    logic [EL_W-1:0]        el1;
+    logic [AZ_W-1:0]        az1;
+    sfr_cplx_fft_t          value1;
+    logic                   last;
+    logic                   bank;
+  } sfr_angle_grid_write_t;
+
   // Gathered item, handed to calibration
   typedef struct packed {
     sfr_angle_item_t            item;
@@ -139,6 +153,14 @@ package sfr_angle_pkg;
       end
     end
     return row;
+  endfunction
+
+  // Table base of a head's bank, {head, bank} times the pairs per bank
+  function automatic logic [TABLE_ADDR_W-1:0] sfr_angle_table_base(input logic [HEAD_W-1:0] head,
+                                                                   input logic bank);
+    logic [TABLE_ADDR_W-1:0] head_bank;
+    head_bank = TABLE_ADDR_W'({head, bank});
+    return (head_bank << 6) + (head_bank << 5);
   endfunction
 
 endpackage

@@ -65,19 +65,6 @@ module sfr_angle_place
   } pair_token_t;
 
   typedef struct packed {
-    logic                   place0;
-    logic [EL_W-1:0]        el0;
-    logic [AZ_W-1:0]        az0;
-    sfr_cplx_fft_t          value0;
-    logic                   place1;
-    logic [EL_W-1:0]        el1;
-    logic [AZ_W-1:0]        az1;
-    sfr_cplx_fft_t          value1;
-    logic                   last;
-    logic                   bank;
-  } grid_write_t;
-
-  typedef struct packed {
     sfr_angle_item_t        item;
     logic                   has_bank;
     logic                   bank;
@@ -123,16 +110,9 @@ module sfr_angle_place
   assign pair_issue         = (state_q == PLACE_RUN) && (tokens_q < WRITE_COUNT_W'(WRITE_DEPTH));
   assign token_issue        = pair_issue || (start && !gather_place_desc.has_data);
 
-  // Table bases of the item's banks, {head, bank} times the pairs per bank
-  function automatic logic [TABLE_ADDR_W-1:0] table_base(input logic [HEAD_W-1:0] head,
-                                                         input logic bank);
-    logic [TABLE_ADDR_W-1:0] head_bank;
-    head_bank = TABLE_ADDR_W'({head, bank});
-    return (head_bank << 6) + (head_bank << 5);
-  endfunction
-
-  assign calib_base    = table_base(gather_place_desc.item.tag.head, gather_place_desc.bank_calib);
-  assign geometry_base = table_base(gather_place_desc.item.tag.head, gather_place_desc.bank_geometry);
+  // Table bases of the item's banks
+  assign calib_base    = sfr_angle_table_base(gather_place_desc.item.tag.head, gather_place_desc.bank_calib);
+  assign geometry_base = sfr_angle_table_base(gather_place_desc.item.tag.head, gather_place_desc.bank_geometry);
 
   // Item walk, one pair of channels per cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -223,220 +203,29 @@ module sfr_angle_place
     end
   end
 
-  // Calibration and geometry tables, even and odd channels apart
-  logic                         table_wr_calib_q;
-  logic                         table_wr_geometry_q;
-  logic                         table_wr_odd_q;
-  logic [TABLE_ADDR_W-1:0]      table_wr_addr_q;
-  logic [31:0]                  table_wr_data_q;
-  logic                         table_wr_ok;
+  // Calibration and geometry tables
   logic [31:0]                  calib_even;
   logic [31:0]                  calib_odd;
   logic [GEOMETRY_W-1:0]        geometry_even;
   logic [GEOMETRY_W-1:0]        geometry_odd;
-  logic [GEOMETRY_W-1:0]        table_wr_geometry;
 
-  assign table_wr_ok = ctrl_tbl_wr_valid && (ctrl_tbl_wr.addr < TBL_ADDR_W'(VC_MAX))
-                       && (32'(ctrl_tbl_wr.head) < 32'(NUM_HEADS));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      table_wr_calib_q    <= 1'b0;
-      table_wr_geometry_q <= 1'b0;
-    end else begin
-      table_wr_calib_q    <= table_wr_ok && (ctrl_tbl_wr.table_id == TBL_CALIB);
-      table_wr_geometry_q <= table_wr_ok && (ctrl_tbl_wr.table_id == TBL_GEOMETRY);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (table_wr_ok) begin
-      table_wr_odd_q  <= ctrl_tbl_wr.addr[0];
-      table_wr_addr_q <= table_base(ctrl_tbl_wr.head, ctrl_tbl_wr.bank)
-                         + TABLE_ADDR_W'(ctrl_tbl_wr.addr[TBL_ADDR_W-1:1]);
-      table_wr_data_q <= ctrl_tbl_wr.data;
-    end
-  end
-
-  assign table_wr_geometry = {table_wr_data_q[15], table_wr_data_q[11:8], table_wr_data_q[5:0]};
-
-  logic [1:0] calib_even_inject;
-  logic [1:0] calib_even_ecc;
-
-
-  logic [1:0] calib_odd_inject;
-  logic [1:0] calib_odd_ecc;
-
-
-
-  logic [1:0] geometry_even_inject;
-  logic [1:0] geometry_even_ecc;
-
-
-
-
-  logic [1:0] geometry_odd_inject;
-  logic [1:0] geometry_odd_ecc;
-
-
-
-
-
-
-
-
-
-
-  sfr_ram_1r1w #(
-    .WIDTH        (32),
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2)
-  ) u_calib_even (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .wr_en           (table_wr_calib_q && !table_wr_odd_q),
-    .wr_addr         (table_wr_addr_q),
-    .wr_data         (table_wr_data_q),
-    .rd_en           (pair_issue),
-    .rd_addr         (calib_addr_q),
-    .rd_data         (calib_even),
-    .ecc_inject      (calib_even_inject),
-    .ecc_corrected   (calib_even_ecc[0]),
-    .ecc_uncorrected (calib_even_ecc[1])
-  );
-
-  sfr_ram_ecc_tap #(
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2),
-    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
-    .HEAD_STRIDE  (2 * VC_PAIRS)
-  ) u_calib_even_ecc (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_ecc_control    (ctrl_place_ecc),
-    .wr_en               (table_wr_calib_q && !table_wr_odd_q),
-    .wr_addr             (table_wr_addr_q),
-    .rd_en               (pair_issue),
-    .rd_addr             (calib_addr_q),
-    .rd_written          (1'b1),
-    .tap_ram_inject      (calib_even_inject),
-    .ram_tap_corrected   (calib_even_ecc[0]),
-    .ram_tap_uncorrected (calib_even_ecc[1]),
-    .tap_ctrl_event      (place_ctrl_table_ecc[0])
-  );
-
-  sfr_ram_1r1w #(
-    .WIDTH        (32),
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2)
-  ) u_calib_odd (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .wr_en           (table_wr_calib_q && table_wr_odd_q),
-    .wr_addr         (table_wr_addr_q),
-    .wr_data         (table_wr_data_q),
-    .rd_en           (pair_issue),
-    .rd_addr         (calib_addr_q),
-    .rd_data         (calib_odd),
-    .ecc_inject      (calib_odd_inject),
-    .ecc_corrected   (calib_odd_ecc[0]),
-    .ecc_uncorrected (calib_odd_ecc[1])
-  );
-
-  sfr_ram_ecc_tap #(
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2),
-    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
-    .HEAD_STRIDE  (2 * VC_PAIRS)
-  ) u_calib_odd_ecc (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_ecc_control    (ctrl_place_ecc),
-    .wr_en               (table_wr_calib_q && table_wr_odd_q),
-    .wr_addr             (table_wr_addr_q),
-    .rd_en               (pair_issue),
-    .rd_addr             (calib_addr_q),
-    .rd_written          (token_in.valid1),
-    .tap_ram_inject      (calib_odd_inject),
-    .ram_tap_corrected   (calib_odd_ecc[0]),
-    .ram_tap_uncorrected (calib_odd_ecc[1]),
-    .tap_ctrl_event      (place_ctrl_table_ecc[1])
-  );
-
-  sfr_ram_1r1w #(
-    .WIDTH        (GEOMETRY_W),
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2)
-  ) u_geometry_even (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .wr_en           (table_wr_geometry_q && !table_wr_odd_q),
-    .wr_addr         (table_wr_addr_q),
-    .wr_data         (table_wr_geometry),
-    .rd_en           (pair_issue),
-    .rd_addr         (geometry_addr_q),
-    .rd_data         (geometry_even),
-    .ecc_inject      (geometry_even_inject),
-    .ecc_corrected   (geometry_even_ecc[0]),
-    .ecc_uncorrected (geometry_even_ecc[1])
-  );
-
-  sfr_ram_ecc_tap #(
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2),
-    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
-    .HEAD_STRIDE  (2 * VC_PAIRS)
-  ) u_geometry_even_ecc (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_ecc_control    (ctrl_place_ecc),
-    .wr_en               (table_wr_geometry_q && !table_wr_odd_q),
-    .wr_addr             (table_wr_addr_q),
-    .rd_en               (pair_issue),
-    .rd_addr             (geometry_addr_q),
-    .rd_written          (1'b1),
-    .tap_ram_inject      (geometry_even_inject),
-    .ram_tap_corrected   (geometry_even_ecc[0]),
-    .ram_tap_uncorrected (geometry_even_ecc[1]),
-    .tap_ctrl_event      (place_ctrl_table_ecc[2])
-  );
-
-  sfr_ram_1r1w #(
-    .WIDTH        (GEOMETRY_W),
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2)
-  ) u_geometry_odd (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .wr_en           (table_wr_geometry_q && table_wr_odd_q),
-    .wr_addr         (table_wr_addr_q),
-    .wr_data         (table_wr_geometry),
-    .rd_en           (pair_issue),
-    .rd_addr         (geometry_addr_q),
-    .rd_data         (geometry_odd),
-    .ecc_inject      (geometry_odd_inject),
-    .ecc_corrected   (geometry_odd_ecc[0]),
-    .ecc_uncorrected (geometry_odd_ecc[1])
-  );
-
-  sfr_ram_ecc_tap #(
-    .DEPTH        (TABLE_DEPTH),
-    .READ_LATENCY (2),
-    .RAM_INDEX    (ECC_RAM_ANGLE_TABLE),
-    .HEAD_STRIDE  (2 * VC_PAIRS)
-  ) u_geometry_odd_ecc (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .ctrl_ecc_control    (ctrl_place_ecc),
-    .wr_en               (table_wr_geometry_q && table_wr_odd_q),
-    .wr_addr             (table_wr_addr_q),
-    .rd_en               (pair_issue),
-    .rd_addr             (geometry_addr_q),
-    .rd_written          (token_in.valid1),
-    .tap_ram_inject      (geometry_odd_inject),
-    .ram_tap_corrected   (geometry_odd_ecc[0]),
-    .ram_tap_uncorrected (geometry_odd_ecc[1]),
-    .tap_ctrl_event      (place_ctrl_table_ecc[3])
+  sfr_angle_tables #(
+    .NUM_HEADS(NUM_HEADS)
+  ) u_tables (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ctrl_tbl_wr_valid         (ctrl_tbl_wr_valid),
+    .ctrl_tbl_wr               (ctrl_tbl_wr),
+    .place_table_rd_en         (pair_issue),
+    .place_table_rd_odd_used   (token_in.valid1),
+    .place_table_calib_addr    (calib_addr_q),
+    .place_table_geometry_addr (geometry_addr_q),
+    .table_place_calib_even    (calib_even),
+    .table_place_calib_odd     (calib_odd),
+    .table_place_geometry_even (geometry_even),
+    .table_place_geometry_odd  (geometry_odd),
+    .ctrl_table_ecc            (ctrl_place_ecc),
+    .table_ctrl_ecc            (place_ctrl_table_ecc)
   );
 
   // Pair pipeline control
@@ -553,7 +342,7 @@ module sfr_angle_place
     return geometry[GEOMETRY_W-1] && ((el >> el_log2) == '0) && ((az >> az_log2) == '0);
   endfunction
 
-  grid_write_t write_in;
+  sfr_angle_grid_write_t write_in;
 
   pair_token_t token;
 
@@ -575,7 +364,7 @@ module sfr_angle_place
     write_in.bank        = token.bank;
   end
 
-  grid_write_t                  write_s7;
+  sfr_angle_grid_write_t                  write_s7;
   logic                         write_valid_s7;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -596,7 +385,7 @@ module sfr_angle_place
   logic                         write_valid;
   logic                         write_pop;
   logic                         write_in_ready;
-  grid_write_t                  write_head;
+  sfr_angle_grid_write_t                  write_head;
   logic [WRITE_COUNT_W-1:0]     write_count;
   logic                         first_done_q;
   logic                         conflict;
@@ -604,7 +393,7 @@ module sfr_angle_place
   logic                         do_write1;
 
   sfr_fifo #(
-    .T     (grid_write_t),
+    .T     (sfr_angle_grid_write_t),
     .DEPTH (WRITE_DEPTH)
   ) u_write_queue (
     .clk       (clk),
@@ -642,117 +431,29 @@ module sfr_angle_place
     end
   end
 
-  // Grid lanes by azimuth column modulo four
-  logic [LANES-1:0] mask_s1;
-  logic [LANES-1:0] mask_s2;
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_grid
-    logic                   lane_wr_en;
-    logic [GRID_ADDR_W-1:0] lane_wr_addr;
-    sfr_cplx_fft_t          lane_wr_data;
-    sfr_cplx_fft_t          lane_rd_data;
-    logic [1:0]             grid_lane_inject;
-    logic [1:0]             grid_lane_ecc;
-
-    always_comb begin
-      lane_wr_en   = 1'b0;
-      lane_wr_addr = {write_head.bank, write_head.el0, write_head.az0[AZ_W-1:2]};
-      lane_wr_data = write_head.value0;
-      if (do_write1 && (write_head.az1[1:0] == 2'(lane))) begin
-        lane_wr_en   = 1'b1;
-        lane_wr_addr = {write_head.bank, write_head.el1, write_head.az1[AZ_W-1:2]};
-        lane_wr_data = write_head.value1;
-      end else if (do_write0 && (write_head.az0[1:0] == 2'(lane))) begin
-        lane_wr_en = 1'b1;
-      end
-    end
-
-    sfr_ram_1r1w #(
-      .WIDTH        (2 * FFT_DATA_W),
-      .DEPTH        (1 << GRID_ADDR_W),
-      .READ_LATENCY (2)
-    ) u_grid_lane (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wr_en           (lane_wr_en),
-      .wr_addr         (lane_wr_addr),
-      .wr_data         (lane_wr_data),
-      .rd_en           (azimuth_place_rd_en),
-      .rd_addr         ({azimuth_place_rd_bank, azimuth_place_rd_row, azimuth_place_rd_beat}),
-      .rd_data         (lane_rd_data),
-      .ecc_inject      (grid_lane_inject),
-      .ecc_corrected   (grid_lane_ecc[0]),
-      .ecc_uncorrected (grid_lane_ecc[1])
-    );
-
-    assign place_azimuth_rd_data[lane] = mask_s2[lane] ? lane_rd_data : '0;
-
-    // Report only reads of occupied cells, the others were not written for this cell
-    sfr_ram_ecc_tap #(
-      .DEPTH        (1 << GRID_ADDR_W),
-      .READ_LATENCY (2),
-      .RAM_INDEX    (ECC_RAM_ANGLE_GRID)
-    ) u_grid_lane_ecc (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_ecc_control    (ctrl_place_ecc),
-      .wr_en               (lane_wr_en),
-      .wr_addr             (lane_wr_addr),
-      .rd_en               (azimuth_place_rd_en),
-      .rd_addr             ({azimuth_place_rd_bank, azimuth_place_rd_row, azimuth_place_rd_beat}),
-      .rd_written          (occupied_q[azimuth_place_rd_bank][azimuth_place_rd_row][LANES*azimuth_place_rd_beat + lane]),
-      .tap_ram_inject      (grid_lane_inject),
-      .ram_tap_corrected   (grid_lane_ecc[0]),
-      .ram_tap_uncorrected (grid_lane_ecc[1]),
-      .tap_ctrl_event      (place_ctrl_grid_ecc[lane])
-    );
-  end
-
-  // Occupancy of every grid position, cleared when a bank is taken
-  logic [1:0][EL_FFT_MAX-1:0][AZ_FFT_MAX-1:0] occupied_q;
-  logic [1:0][EL_FFT_MAX-1:0]                 rows_q;
-  logic [EL_FFT_MAX-1:0]                      rows_next;
-  logic                                       clear_bank;
+  // Grid lanes and occupancy
+  logic [EL_FFT_MAX-1:0] rows_next;
+  logic                  clear_bank;
 
   assign clear_bank = start && gather_place_desc.has_data;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      occupied_q <= '0;
-      rows_q     <= '0;
-    end else begin
-      if (clear_bank) begin
-        occupied_q[next_bank_q] <= '0;
-        rows_q[next_bank_q]     <= '0;
-      end
-      if (do_write0) begin
-        occupied_q[write_head.bank][write_head.el0][write_head.az0] <= 1'b1;
-        rows_q[write_head.bank][write_head.el0]                     <= 1'b1;
-      end
-      if (do_write1) begin
-        occupied_q[write_head.bank][write_head.el1][write_head.az1] <= 1'b1;
-        rows_q[write_head.bank][write_head.el1]                     <= 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    rows_next = rows_q[write_head.bank];
-    if (do_write0) begin
-      rows_next[write_head.el0] = 1'b1;
-    end
-    if (do_write1) begin
-      rows_next[write_head.el1] = 1'b1;
-    end
-  end
-
-  // Mask unplaced positions to zero on the read side
-  always_ff @(posedge clk) begin
-    if (azimuth_place_rd_en) begin
-      mask_s1 <= occupied_q[azimuth_place_rd_bank][azimuth_place_rd_row][LANES*azimuth_place_rd_beat +: LANES];
-    end
-    mask_s2 <= mask_s1;
-  end
+  sfr_angle_grid u_grid (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .place_grid_clear      (clear_bank),
+    .place_grid_clear_bank (next_bank_q),
+    .place_grid_write0     (do_write0),
+    .place_grid_write1     (do_write1),
+    .place_grid_write      (write_head),
+    .grid_place_rows       (rows_next),
+    .azimuth_grid_rd_en    (azimuth_place_rd_en),
+    .azimuth_grid_rd_bank  (azimuth_place_rd_bank),
+    .azimuth_grid_rd_row   (azimuth_place_rd_row),
+    .azimuth_grid_rd_beat  (azimuth_place_rd_beat),
+    .grid_azimuth_rd_data  (place_azimuth_rd_data),
+    .ctrl_grid_ecc         (ctrl_place_ecc),
+    .grid_ctrl_ecc         (place_ctrl_grid_ecc)
+  );
 
   // Bank ownership between placement and the azimuth feeder
   always_ff @(posedge clk or negedge rst_n) begin

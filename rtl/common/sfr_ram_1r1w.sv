@@ -1,6 +1,8 @@
 // Simple dual-port RAM wrapper with SECDED
 
-module sfr_ram_1r1w #(
+module sfr_ram_1r1w
+  import sfr_pkg::*;
+#(
   parameter int  WIDTH        = 32,
   parameter int  DEPTH        = 256,
   parameter int  READ_LATENCY = 2,
@@ -17,7 +19,7 @@ module sfr_ram_1r1w #(
   input  logic [ADDR_W-1:0] rd_addr,
   output logic [WIDTH-1:0]  rd_data,
 
-  input  logic [1:0]        ecc_inject,
+  input  sfr_ecc_flip_t     ecc_inject,
   output logic              ecc_corrected,
   output logic              ecc_uncorrected
 );
@@ -98,7 +100,11 @@ module sfr_ram_1r1w #(
   logic [STORED_W-1:0]       wr_flip;
 
   logic [STORED_W-1:0]       rd_word_s0;
+  logic [STORED_W-1:0]       rd_checked_s0;
   logic                      rd_valid_s0;
+  logic                      rd_flip_one_s0;
+  logic                      rd_flip_two_s0;
+  logic                      rd_flip_pair_s0;
   logic [PAD_W-1:0]          rd_padded_s0;
   logic [PAD_W-1:0]          fix_s0;
   logic [NUM_CODES-1:0]      single_s0;
@@ -123,13 +129,26 @@ module sfr_ram_1r1w #(
   end
 
   // Flip data bit 0 for a single error. A double error flips the first two
-  // check bits instead, so the word is reported but its fields stay intact.
-  always_comb begin
-    wr_flip            = '0;
-    wr_flip[0]         = ecc_inject[0] && !ecc_inject[1];
-    wr_flip[WIDTH]     = ecc_inject[1];
-    wr_flip[WIDTH + 1] = ecc_inject[1];
-  end
+  // check bits, so the word is reported but its fields stay intact, or with
+  // data_pair set the two highest data bits of the first code word, as a real
+  // double error would. Those bits hold data, not strobes, in both write queues.
+  function automatic logic [STORED_W-1:0] flip_mask(input logic one, input logic two,
+                                                    input logic data_pair);
+    logic [STORED_W-1:0] mask;
+    mask = '0;
+    if (two && data_pair && (CODE_K > 1)) begin
+      mask[CODE_K-1] = 1'b1;
+      mask[CODE_K-2] = 1'b1;
+    end else if (two) begin
+      mask[WIDTH]     = 1'b1;
+      mask[WIDTH + 1] = 1'b1;
+    end else if (one) begin
+      mask[0] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  assign wr_flip = flip_mask(ecc_inject.write_one, ecc_inject.write_two, ecc_inject.data_pair);
 
   sfr_ram_array #(
     .WIDTH (STORED_W),
@@ -144,17 +163,26 @@ module sfr_ram_1r1w #(
     .rd_data (rd_word_s0)
   );
 
-  // Track requested reads alongside the array register
+  // Track requested reads and their flips alongside the array register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_valid_s0 <= 1'b0;
+      rd_valid_s0     <= 1'b0;
+      rd_flip_one_s0  <= 1'b0;
+      rd_flip_two_s0  <= 1'b0;
+      rd_flip_pair_s0 <= 1'b0;
     end else begin
-      rd_valid_s0 <= rd_en;
+      rd_valid_s0     <= rd_en;
+      rd_flip_one_s0  <= rd_en && ecc_inject.read_one;
+      rd_flip_two_s0  <= rd_en && ecc_inject.read_two;
+      rd_flip_pair_s0 <= ecc_inject.data_pair;
     end
   end
 
+  // Flip the read word in front of the decoder
+  assign rd_checked_s0 = rd_word_s0 ^ flip_mask(rd_flip_one_s0, rd_flip_two_s0, rd_flip_pair_s0);
+
   // Decode every code word
-  assign rd_padded_s0 = PAD_W'(rd_word_s0[WIDTH-1:0]);
+  assign rd_padded_s0 = PAD_W'(rd_checked_s0[WIDTH-1:0]);
 
   always_comb begin
     logic [CODE_K-1:0]  data;
@@ -167,7 +195,7 @@ module sfr_ram_1r1w #(
     double_s0 = '0;
     for (int c = 0; c < NUM_CODES; c++) begin
       data         = rd_padded_s0[c*CODE_K +: CODE_K];
-      stored_check = rd_word_s0[WIDTH + c*CODE_C +: CODE_C];
+      stored_check = rd_checked_s0[WIDTH + c*CODE_C +: CODE_C];
       syndrome     = stored_check[CHECK_R-1:0] ^ hamming(data);
       parity_odd   = (^stored_check) ^ (^data);
 
@@ -187,7 +215,7 @@ module sfr_ram_1r1w #(
 
   // Register the corrected word and its flags
   always_ff @(posedge clk) begin
-    rd_data_q[0] <= rd_word_s0[WIDTH-1:0] ^ fix_s0[WIDTH-1:0];
+    rd_data_q[0] <= rd_checked_s0[WIDTH-1:0] ^ fix_s0[WIDTH-1:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

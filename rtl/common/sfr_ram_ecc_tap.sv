@@ -21,7 +21,7 @@ module sfr_ram_ecc_tap
   input  logic [ADDR_W-1:0] rd_addr,
   input  logic              rd_written,
 
-  output logic [1:0]        tap_ram_inject,
+  output sfr_ecc_flip_t     tap_ram_inject,
   input  logic              ram_tap_corrected,
   input  logic              ram_tap_uncorrected,
   output sfr_ecc_evt_t      tap_ctrl_event
@@ -30,25 +30,34 @@ module sfr_ram_ecc_tap
   localparam bit SHARED = (OWNER_HEAD < 0) && (HEAD_STRIDE == 0);
 
   logic                    select;
-  logic                    fire;
+  logic                    disarm;
+  logic                    fire_write;
+  logic                    fire_read;
   logic                    arm_one_q;
   logic                    arm_two_q;
+  logic                    arm_read_q;
+  logic                    arm_pair_q;
   logic [HEAD_W-1:0]       arm_head_q;
   logic [ADDR_W-1:0]       rd_addr_q [READ_LATENCY];
   logic [READ_LATENCY-1:0] rd_report_q;
   logic [HEAD_W-1:0]       wr_head;
+  logic [HEAD_W-1:0]       rd_now_head;
   logic [HEAD_W-1:0]       rd_head;
   logic                    corrected;
   logic                    uncorrected;
 
-  // Owner of the written and the reported word
+  // Owner of the written, the read and the reported word
   if (HEAD_STRIDE > 0) begin : g_by_address
     always_comb begin
-      wr_head = '0;
-      rd_head = '0;
+      wr_head     = '0;
+      rd_now_head = '0;
+      rd_head     = '0;
       for (int h = 1; h < NUM_HEADS_MAX; h++) begin
         if (32'(wr_addr) >= 32'(h * HEAD_STRIDE)) begin
           wr_head = HEAD_W'(h);
+        end
+        if (32'(rd_addr) >= 32'(h * HEAD_STRIDE)) begin
+          rd_now_head = HEAD_W'(h);
         end
         if (32'(rd_addr_q[READ_LATENCY-1]) >= 32'(h * HEAD_STRIDE)) begin
           rd_head = HEAD_W'(h);
@@ -59,6 +68,7 @@ module sfr_ram_ecc_tap
     logic unused_addr;
 
     assign wr_head     = (OWNER_HEAD > 0) ? HEAD_W'(OWNER_HEAD) : '0;
+    assign rd_now_head = wr_head;
     assign rd_head     = wr_head;
     assign unused_addr = ^wr_addr;
   end
@@ -72,25 +82,43 @@ module sfr_ram_ecc_tap
     end
   end
 
-  assign fire = wr_en && (arm_one_q || arm_two_q)
-             && ((HEAD_STRIDE == 0) || (wr_head == arm_head_q));
+  // Fire on the next write, or on the next reported read, of the armed head's word
+  assign fire_write = wr_en && (arm_one_q || arm_two_q) && !arm_read_q
+                   && ((HEAD_STRIDE == 0) || (wr_head == arm_head_q));
+  assign fire_read  = rd_en && rd_written && (arm_one_q || arm_two_q) && arm_read_q
+                   && ((HEAD_STRIDE == 0) || (rd_now_head == arm_head_q));
+
+  // A request for this copy replaces its arm, and one with no flip bit disarms every copy
+  assign disarm = ctrl_ecc_control.request
+               && !ctrl_ecc_control.flip_one && !ctrl_ecc_control.flip_two;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arm_one_q  <= 1'b0;
       arm_two_q  <= 1'b0;
+      arm_read_q <= 1'b0;
+      arm_pair_q <= 1'b0;
       arm_head_q <= '0;
-    end else if (select) begin
+    end else if (ctrl_ecc_control.request && select) begin
       arm_one_q  <= !ctrl_ecc_control.flip_two;
       arm_two_q  <= ctrl_ecc_control.flip_two;
+      arm_read_q <= ctrl_ecc_control.read_side;
+      arm_pair_q <= ctrl_ecc_control.data_pair;
       arm_head_q <= ctrl_ecc_control.head;
-    end else if (fire) begin
+    end else if (disarm || fire_write || fire_read) begin
       arm_one_q <= 1'b0;
       arm_two_q <= 1'b0;
     end
   end
 
-  assign tap_ram_inject = {fire && arm_two_q, fire && arm_one_q};
+  always_comb begin
+    tap_ram_inject           = '0;
+    tap_ram_inject.write_one = fire_write && arm_one_q;
+    tap_ram_inject.write_two = fire_write && arm_two_q;
+    tap_ram_inject.read_one  = fire_read && arm_one_q;
+    tap_ram_inject.read_two  = fire_read && arm_two_q;
+    tap_ram_inject.data_pair = arm_pair_q;
+  end
 
   // Follow each read's address to the wrapper's flags
   always_ff @(posedge clk) begin

@@ -131,6 +131,8 @@ module sfr_ctrl
   logic [NUM_HEADS-1:0]                  head_err;
   logic [NUM_HEADS-1:0]                  head_start;
   logic [NUM_HEADS-1:0]                  head_stop;
+  logic [NUM_HEADS-1:0]                  head_disable;
+  logic [NUM_HEADS-1:0]                  member_q;
   logic [NUM_HEADS-1:0]                  head_enable_refused;
   logic [NUM_HEADS-1:0]                  head_fatal;
   logic [NUM_HEADS-1:0]                  head_drain_timeout;
@@ -277,6 +279,8 @@ module sfr_ctrl
                    && (head_state[h] == HEAD_IDLE);
       head_stop[h]  = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0] && !regs_wdata[h]
                    && (head_state[h] == HEAD_RUN);
+      head_disable[h] = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0]
+                     && !regs_wdata[h] && (head_state[h] != HEAD_HALTED);
     end
   end
 
@@ -474,10 +478,13 @@ module sfr_ctrl
     end else begin
       ecc_control_q <= '0;
       if (sup_wr && sup_offset == OFS_ECC_INJECT) begin
-        ecc_control_q.ram      <= regs_strb[0] ? regs_wdata[ECC_RAM_W-1:0] : '0;
-        ecc_control_q.head     <= regs_strb[1] ? regs_wdata[8 +: HEAD_W] : '0;
-        ecc_control_q.flip_one <= regs_strb[1] && regs_wdata[12];
-        ecc_control_q.flip_two <= regs_strb[1] && regs_wdata[13];
+        ecc_control_q.request   <= 1'b1;
+        ecc_control_q.ram       <= regs_strb[0] ? regs_wdata[ECC_RAM_W-1:0] : '0;
+        ecc_control_q.head      <= regs_strb[1] ? regs_wdata[8 +: HEAD_W] : '0;
+        ecc_control_q.flip_one  <= regs_strb[1] && regs_wdata[12];
+        ecc_control_q.flip_two  <= regs_strb[1] && regs_wdata[13];
+        ecc_control_q.read_side <= regs_strb[1] && regs_wdata[14];
+        ecc_control_q.data_pair <= regs_strb[1] && regs_wdata[15];
       end
     end
   end
@@ -586,10 +593,25 @@ module sfr_ctrl
     end
   end
 
-  // Round membership, every state but IDLE
+  // Member flags from the enable bits software wrote
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      member_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (head_start[h] && !head_enable_refused[h]) begin
+          member_q[h] <= 1'b1;
+        end else if (head_disable[h]) begin
+          member_q[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Round membership, kept through a soft reset until software clears the enable bit
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
-      ctrl_sched_member[h] = (head_state[h] != HEAD_IDLE);
+      ctrl_sched_member[h] = member_q[h] || (head_state[h] != HEAD_IDLE);
     end
   end
 

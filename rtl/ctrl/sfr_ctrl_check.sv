@@ -129,7 +129,7 @@ module sfr_ctrl_check
                  && ((cfg.cfar_dims == CFAR_RANGE)
                      || ((13'd1 << dprime_log2) >= doppler_span))
                  && ((cfg.cfar_dims == CFAR_DOPPLER) || !cfg.range_os
-                     || ((cfg.range_train_log2 <= 3'd1) && (cfg.range_rank != '0)
+                     || ((cfg.range_train_log2 <= 3'd3) && (cfg.range_rank != '0)
                          && (7'(cfg.range_rank) <= (7'(range_train) << 1))))
                  && ((cfg.cfar_dims == CFAR_RANGE) || !cfg.doppler_os
                      || ((cfg.doppler_rank != '0)

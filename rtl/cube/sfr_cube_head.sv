@@ -266,7 +266,7 @@ module sfr_cube_head
   end
 
   // Sample banks
-  logic [CUBE_BANKS-1:0][1:0] bank_inject;
+  sfr_ecc_flip_t [CUBE_BANKS-1:0] bank_inject;
   logic [CUBE_BANKS-1:0]      bank_corrected;
   logic [CUBE_BANKS-1:0]      bank_uncorrected;
 
@@ -387,17 +387,32 @@ module sfr_cube_head
     end
   end
 
+  // Register the stale flags that the generator sees. This keeps the slot epoch
+  // and the purge off the path to the stream bucket's take, so a buffer's burst
+  // can still be handed over in the cycle after the buffer turned stale. The
+  // write queue retires that burst, and the buffer is released only after the
+  // generator has left it and its bursts are read out.
+  logic [CUBE_SLOTS-1:0] stale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale;
+    end
+  end
+
   // Offer the oldest complete buffer to the generator
   always_comb begin
     buffer_oldest = '0;
     for (int buffer = 0; buffer < CUBE_SLOTS; buffer++) begin
       logic younger;
       younger = 1'b0;
-      buffer_ready[buffer] = (state_q[buffer] == BUF_SEND) && !taken_q[buffer] && !stale[buffer];
+      buffer_ready[buffer] = (state_q[buffer] == BUF_SEND) && !taken_q[buffer] && !stale_q[buffer];
       buffer_tag[buffer]   = owner_q[buffer];
       buffer_chirp[buffer] = chirp_q[buffer];
       for (int other = 0; other < CUBE_SLOTS; other++) begin
-        if ((state_q[other] == BUF_SEND) && !taken_q[other] && !stale[other]
+        if ((state_q[other] == BUF_SEND) && !taken_q[other] && !stale_q[other]
             && older_q[other][buffer]) begin
           younger = 1'b1;
         end
@@ -408,7 +423,7 @@ module sfr_cube_head
     end
   end
 
-  assign buffer_stale = stale;
+  assign buffer_stale = stale_q;
 
   // Chirps dispatched whose first channel-chirp has not arrived, counted in
   // slots; a chirp reserves its slots from its first dispatch so that chirps

@@ -44,7 +44,14 @@ module sfr_cube_wqueue
 );
 
   localparam int PREFETCH_DEPTH = 4;
-  localparam int WDAT_W = $bits(sfr_mem_wdat_t);
+  localparam int BURST_DEPTH = 16;
+
+  // The RAM holds data and strobes only, the burst framing comes from counters
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } stored_t;
+
 
   // Requests wait here until the fabric takes them
   logic                    offered_q;
@@ -57,6 +64,7 @@ module sfr_cube_wqueue
   logic                    req_valid;
   sfr_cube_req_t           req_head;
   logic [REQ_CNT_W-1:0]    req_count;
+  logic                    burst_room;
 
   sfr_fifo #(
     .T     (sfr_cube_req_t),
@@ -77,7 +85,8 @@ module sfr_cube_wqueue
   // Requests and their data leave in order. A request whose slot went stale
   // before it was offered is retired unissued once the data of every earlier
   // burst has left, and its beats are then discarded from the queue head.
-  assign offer  = req_valid && req_allow && (discard_q == '0) && (offered_q || !req_stale);
+  assign offer  = req_valid && req_allow && (discard_q == '0) && (offered_q || !req_stale)
+               && burst_room;
   assign retire = req_valid && !offered_q && req_stale && (granted_q == '0) && (discard_q == '0);
 
   // A request waits while its head's response-order queue is full
@@ -101,14 +110,15 @@ module sfr_cube_wqueue
   logic [QUEUE_CNT_W-1:0]  stored_q;
   logic [1:0]              read_pipe_q;
   logic                    read_issue;
-  logic [WDAT_W-1:0]       read_data;
+  stored_t                 write_word;
+  stored_t                 read_data;
   logic                    prefetch_in_ready;
   logic                    prefetch_valid;
-  sfr_mem_wdat_t           prefetch_head;
+  stored_t                 prefetch_head;
   logic [2:0]              prefetch_count;
   logic                    wdat_pop;
   logic                    discard_pop;
-  logic [1:0]              ram_inject;
+  sfr_ecc_flip_t           ram_inject;
   logic                    ram_corrected;
   logic                    ram_uncorrected;
 
@@ -143,8 +153,11 @@ module sfr_cube_wqueue
     end
   end
 
+  assign write_word.data = wdat.data;
+  assign write_word.strb = wdat.strb;
+
   sfr_ram_1r1w #(
-    .WIDTH        (WDAT_W),
+    .WIDTH        ($bits(stored_t)),
     .DEPTH        (QUEUE_DEPTH),
     .READ_LATENCY (2)
   ) u_data (
@@ -152,7 +165,7 @@ module sfr_cube_wqueue
     .rst_n           (rst_n),
     .wr_en           (wdat_push),
     .wr_addr         (wr_ptr_q),
-    .wr_data         (wdat),
+    .wr_data         (write_word),
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q),
     .rd_data         (read_data),
@@ -181,7 +194,7 @@ module sfr_cube_wqueue
   );
 
   sfr_fifo #(
-    .T     (sfr_mem_wdat_t),
+    .T     (stored_t),
     .DEPTH (PREFETCH_DEPTH)
   ) u_prefetch (
     .clk       (clk),
@@ -189,7 +202,7 @@ module sfr_cube_wqueue
     .flush     (1'b0),
     .in_valid  (read_pipe_q[1]),
     .in_ready  (prefetch_in_ready),
-    .in_data   (sfr_mem_wdat_t'(read_data)),
+    .in_data   (read_data),
     .out_valid (prefetch_valid),
     .out_ready (wdat_pop || discard_pop),
     .out_data  (prefetch_head),
@@ -205,8 +218,43 @@ module sfr_cube_wqueue
     end
   end
 
+  // Lengths of the accepted bursts in data order
+  logic                          burst_valid;
+  logic [3:0]                    burst_len;
+  logic [3:0]                    beat_q;
+  logic                          beat_last;
+  logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
+
+  sfr_fifo #(
+    .T     (logic [3:0]),
+    .DEPTH (BURST_DEPTH)
+  ) u_burst (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (req_accept),
+    .in_ready  (burst_room),
+    .in_data   (req_head.req.len),
+    .out_valid (burst_valid),
+    .out_ready (wdat_pop && beat_last),
+    .out_data  (burst_len),
+    .count     (burst_count)
+  );
+
+  assign beat_last = (beat_q == burst_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (wdat_pop) begin
+      beat_q <= beat_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
   assign cube_fabric_wdat_valid = prefetch_valid && (granted_q != '0);
-  assign cube_fabric_wdat       = prefetch_head;
+  assign cube_fabric_wdat.data  = prefetch_head.data;
+  assign cube_fabric_wdat.strb  = prefetch_head.strb;
+  assign cube_fabric_wdat.last  = beat_last;
   assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
 
   // Discard the beats of a retired request
@@ -228,6 +276,6 @@ module sfr_cube_wqueue
   assign discard_tag  = discard_tag_q;
 
   logic unused_ok;
-  assign unused_ok = ^{prefetch_in_ready, req_in_ready};
+  assign unused_ok = ^{prefetch_in_ready, req_in_ready, burst_valid, burst_count, wdat.last};
 
 endmodule

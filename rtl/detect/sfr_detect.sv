@@ -59,6 +59,7 @@ module sfr_detect
 
   // Per-head line buffer state
   logic [NUM_HEADS-1:0]                   line_wr_en;
+  logic [NUM_HEADS-1:0][BANK_W-1:0]       line_wr_bank;
   logic [NUM_HEADS-1:0][LINE_ADDR_W-1:0]  line_wr_word;
   logic [NUM_HEADS-1:0][LANE_W-1:0]       line_wr_lane;
   logic [NUM_HEADS-1:0]                   line_pick_ready;
@@ -72,7 +73,7 @@ module sfr_detect
   logic                                   seq_line_free_valid;
   logic [HEAD_W-1:0]                      seq_line_free_head;
   logic [1:0]                             seq_line_free_gen;
-  logic [LINE_PTR_W-1:0]                  seq_line_free_ptr;
+  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0]  seq_line_free_ptr;
 
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_line
     sfr_detect_line #(
@@ -90,6 +91,7 @@ module sfr_detect
       .input_line_valid          (in_valid_q && in_cell_q.tag.head == HEAD_W'(h)),
       .input_line_cell           (in_cell_q),
       .line_ram_wr_en            (line_wr_en[h]),
+      .line_ram_wr_bank          (line_wr_bank[h]),
       .line_ram_wr_word          (line_wr_word[h]),
       .line_ram_wr_lane          (line_wr_lane[h]),
       .push_line_queue_free      (push_line_queue_free[h]),
@@ -110,6 +112,7 @@ module sfr_detect
   // Line RAM write, registered from the head that owns the cell
   logic                   wr_en_q;
   logic [RAM_ADDR_W-1:0]  wr_addr_q;
+  logic [BANK_W-1:0]      wr_bank_q;
   logic [LANE_W-1:0]      wr_lane_q;
   logic [CELL_W-1:0]      wr_data_q;
 
@@ -126,62 +129,70 @@ module sfr_detect
     for (int h = 0; h < NUM_HEADS; h++) begin
       if (line_wr_en[h]) begin
         wr_addr_q <= {HEAD_W'(h), line_wr_word[h]};
+        wr_bank_q <= line_wr_bank[h];
         wr_lane_q <= line_wr_lane[h];
       end
     end
   end
 
-  // Line RAM, one bank per lane so a row word reads in one access, one ring per built head
-  localparam int BANK_DEPTH = NUM_HEADS * LINE_WORDS;
+  // Line RAM, one RAM per row bank and lane so that a beat reads four rows of a word at once
+  localparam int BANK_DEPTH = NUM_HEADS * BANK_WORDS;
   localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int LINE_RAMS = LINE_BANKS * LINE_LANES;
 
-  logic                   seq_ram_rd_en;
-  logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr;
+  logic [LINE_BANKS-1:0]  seq_ram_rd_en;
+  logic [LINE_BANKS-1:0][RAM_ADDR_W-1:0] seq_ram_rd_addr;
   logic [LINE_LANES-1:0]  seq_ram_rd_lanes;
-  sfr_line_word_t         ram_seq_rd_data;
-  logic [LINE_LANES-1:0][1:0] bank_inject;
-  logic [LINE_LANES-1:0]  bank_ecc_corrected;
-  logic [LINE_LANES-1:0]  bank_ecc_uncorrected;
-  sfr_ecc_evt_t [LINE_LANES-1:0] bank_ecc;
+  sfr_line_beat_t         ram_seq_rd_data;
+  sfr_ecc_flip_t [LINE_RAMS-1:0] bank_inject;
+  logic [LINE_RAMS-1:0]   bank_ecc_corrected;
+  logic [LINE_RAMS-1:0]   bank_ecc_uncorrected;
+  sfr_ecc_evt_t [LINE_RAMS-1:0] bank_ecc;
 
-  for (genvar b = 0; b < LINE_LANES; b++) begin : g_bank
-    sfr_ram_1r1w #(
-      .WIDTH        (CELL_W),
-      .DEPTH        (BANK_DEPTH),
-      .READ_LATENCY (2)
-    ) u_ram (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wr_en           (wr_en_q && wr_lane_q == LANE_W'(b)),
-      .wr_addr         (wr_addr_q[BANK_ADDR_W-1:0]),
-      .wr_data         (wr_data_q),
-      .rd_en           (seq_ram_rd_en),
-      .rd_addr         (seq_ram_rd_addr[BANK_ADDR_W-1:0]),
-      .rd_data         (ram_seq_rd_data[b]),
-      .ecc_inject      (bank_inject[b]),
-      .ecc_corrected   (bank_ecc_corrected[b]),
-      .ecc_uncorrected (bank_ecc_uncorrected[b])
-    );
+  for (genvar k = 0; k < LINE_BANKS; k++) begin : g_row_bank
+    for (genvar b = 0; b < LINE_LANES; b++) begin : g_bank
+      logic ram_wr_en;
 
-    sfr_ram_ecc_tap #(
-      .DEPTH        (BANK_DEPTH),
-      .READ_LATENCY (2),
-      .RAM_INDEX    (ECC_RAM_DETECT_LINE),
-      .HEAD_STRIDE  (LINE_WORDS)
-    ) u_ram_ecc (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_ecc_control    (ctrl_detect_ecc),
-      .wr_en               (wr_en_q && wr_lane_q == LANE_W'(b)),
-      .wr_addr             (wr_addr_q[BANK_ADDR_W-1:0]),
-      .rd_en               (seq_ram_rd_en),
-      .rd_addr             (seq_ram_rd_addr[BANK_ADDR_W-1:0]),
-      .rd_written          (seq_ram_rd_lanes[b]),
-      .tap_ram_inject      (bank_inject[b]),
-      .ram_tap_corrected   (bank_ecc_corrected[b]),
-      .ram_tap_uncorrected (bank_ecc_uncorrected[b]),
-      .tap_ctrl_event      (bank_ecc[b])
-    );
+      assign ram_wr_en = wr_en_q && wr_bank_q == BANK_W'(k) && wr_lane_q == LANE_W'(b);
+
+      sfr_ram_1r1w #(
+        .WIDTH        (CELL_W),
+        .DEPTH        (BANK_DEPTH),
+        .READ_LATENCY (2)
+      ) u_ram (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .wr_en           (ram_wr_en),
+        .wr_addr         (wr_addr_q[BANK_ADDR_W-1:0]),
+        .wr_data         (wr_data_q),
+        .rd_en           (seq_ram_rd_en[k]),
+        .rd_addr         (seq_ram_rd_addr[k][BANK_ADDR_W-1:0]),
+        .rd_data         (ram_seq_rd_data[k][b]),
+        .ecc_inject      (bank_inject[k*LINE_LANES+b]),
+        .ecc_corrected   (bank_ecc_corrected[k*LINE_LANES+b]),
+        .ecc_uncorrected (bank_ecc_uncorrected[k*LINE_LANES+b])
+      );
+
+      sfr_ram_ecc_tap #(
+        .DEPTH        (BANK_DEPTH),
+        .READ_LATENCY (2),
+        .RAM_INDEX    (ECC_RAM_DETECT_LINE),
+        .HEAD_STRIDE  (BANK_WORDS)
+      ) u_ram_ecc (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ctrl_ecc_control    (ctrl_detect_ecc),
+        .wr_en               (ram_wr_en),
+        .wr_addr             (wr_addr_q[BANK_ADDR_W-1:0]),
+        .rd_en               (seq_ram_rd_en[k]),
+        .rd_addr             (seq_ram_rd_addr[k][BANK_ADDR_W-1:0]),
+        .rd_written          (seq_ram_rd_lanes[b]),
+        .tap_ram_inject      (bank_inject[k*LINE_LANES+b]),
+        .ram_tap_corrected   (bank_ecc_corrected[k*LINE_LANES+b]),
+        .ram_tap_uncorrected (bank_ecc_uncorrected[k*LINE_LANES+b]),
+        .tap_ctrl_event      (bank_ecc[k*LINE_LANES+b])
+      );
+    end
   end
 
   // Row picker, round robin over heads with a row ready
@@ -366,7 +377,7 @@ module sfr_detect
 
   // Merge the RAM reports, one port per group
   sfr_ram_ecc_merge #(
-    .NUM_INPUTS(LINE_LANES)
+    .NUM_INPUTS(LINE_RAMS)
   ) u_line_ecc_merge (
     .clk              (clk),
     .rst_n            (rst_n),

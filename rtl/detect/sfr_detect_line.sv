@@ -19,6 +19,7 @@ module sfr_detect_line
   input  logic                              input_line_valid,
   input  sfr_nci_t                          input_line_cell,
   output logic                              line_ram_wr_en,
+  output logic [BANK_W-1:0]                 line_ram_wr_bank,
   output logic [LINE_ADDR_W-1:0]            line_ram_wr_word,
   output logic [LANE_W-1:0]                 line_ram_wr_lane,
 
@@ -32,7 +33,7 @@ module sfr_detect_line
 
   input  logic                              seq_line_free_valid,
   input  logic [1:0]                        seq_line_free_gen,
-  input  logic [LINE_PTR_W-1:0]             seq_line_free_ptr,
+  input  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] seq_line_free_ptr,
 
   output logic                              line_sched_room,
   output logic [NUM_SLOTS-1:0]              line_busy
@@ -40,12 +41,12 @@ module sfr_detect_line
 
   localparam int DESC_NUM = 2;
   localparam int RESV_W = LINE_PTR_W + 1;
+  localparam int ROOM_W = LINE_PTR_W + 3;
 
   // Frame settings derived from a slot snapshot
   typedef struct packed {
     logic [3:0]        dprime_log2;
     logic [2:0]        word_log2;
-    logic [3:0]        tile_word_log2;
     logic [3:0]        tile_row_log2;
     logic [ROW_W-1:0]  last_row;
     logic [ROW_W-1:0]  last_tile;
@@ -70,7 +71,7 @@ module sfr_detect_line
   typedef struct packed {
     logic                   slot;
     logic [EPOCH_W-1:0]     epoch;
-    logic [LINE_PTR_W-1:0]  base;
+    logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] base;
     logic [ROW_W-1:0]       rows;
     logic                   complete;
   } frame_desc_t;
@@ -79,12 +80,13 @@ module sfr_detect_line
   frame_desc_t [DESC_NUM-1:0]            desc_q;
   logic                                  front_q;
   logic [1:0]                            desc_count_q;
-  logic [LINE_PTR_W-1:0]                 wr_ptr_q;
-  logic [LINE_PTR_W-1:0]                 free_ptr_q;
-  logic [NUM_SLOTS-1:0][RESV_W-1:0]      resv_rows_q;
+  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] wr_ptr_q;
+  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] free_ptr_q;
+  logic [NUM_SLOTS-1:0][LINE_BANKS-1:0][RESV_W-1:0] resv_rows_q;
   logic [NUM_SLOTS-1:0][EPOCH_W-1:0]     resv_epoch_q;
   logic                                  open_valid_q;
   logic                                  open_slot_q;
+  logic [BANK_W-1:0]                     open_tile_q;
   logic [ROW_W-1:0]                      test_row_q;
   logic [ROW_W-1:0]                      rows_inflight_q;
   logic                                  inflight_slot_q;
@@ -99,7 +101,6 @@ module sfr_detect_line
     p.word_log2          = (p.dprime_log2 > 4'd3) ? 3'(p.dprime_log2 - 4'd3) : 3'd0;
     tile_log2            = sfr_tile_log2(cfg, $clog2(TILE_SIZE));
     p.tile_row_log2      = tile_log2;
-    p.tile_word_log2     = tile_log2 + 4'(p.word_log2);
     p.last_row           = ROW_W'((1 << cfg.range_log2) - 1);
     p.last_tile          = ROW_W'((1 << (cfg.range_log2 - tile_log2)) - 1);
     p.range_en           = (cfg.cfar_dims != CFAR_DOPPLER);
@@ -148,7 +149,8 @@ module sfr_detect_line
   logic              accept_new;
   logic              accept_more;
   logic              cell_row_end;
-  logic [LINE_PTR_W-1:0] cell_base;
+  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] cell_base;
+  logic [BANK_W-1:0] cell_bank;
   slot_param_t       cell_param;
 
   assign cell_param  = param_q[input_line_cell.tag.slot];
@@ -162,13 +164,15 @@ module sfr_detect_line
                      && back_match;
   assign cell_row_end = (accept_new || accept_more) && input_line_cell.row_last;
   assign cell_base   = accept_new ? wr_ptr_q : back.base;
+  assign cell_bank   = input_line_cell.range_bin[BANK_W-1:0];
 
-  // Line RAM write address of the cell
+  // Line RAM write address of the cell, row r in bank r mod 4
   always_comb begin
     logic [LINE_PTR_W-1:0] row_offset;
-    row_offset       = LINE_PTR_W'(input_line_cell.range_bin) << cell_param.word_log2;
+    row_offset       = LINE_PTR_W'(input_line_cell.range_bin >> BANK_W) << cell_param.word_log2;
     line_ram_wr_en   = accept_new || accept_more;
-    line_ram_wr_word = LINE_ADDR_W'(cell_base + row_offset
+    line_ram_wr_bank = cell_bank;
+    line_ram_wr_word = LINE_ADDR_W'(cell_base[cell_bank] + row_offset
                                     + LINE_PTR_W'(input_line_cell.dprime >> LANE_W));
     line_ram_wr_lane = input_line_cell.dprime[LANE_W-1:0];
   end
@@ -232,7 +236,7 @@ module sfr_detect_line
       end
 
       if (cell_row_end) begin
-        wr_ptr_q <= wr_ptr_q + (LINE_PTR_W'(1) << cell_param.word_log2);
+        wr_ptr_q[cell_bank] <= wr_ptr_q[cell_bank] + (LINE_PTR_W'(1) << cell_param.word_log2);
       end
 
       // Retire the front frame
@@ -255,68 +259,108 @@ module sfr_detect_line
     end
   end
 
-  // Tile reservations per slot, released row by row as the tile arrives
+  // Rows of a tile that fall in one bank
+  function automatic logic [RESV_W-1:0] tile_bank_rows(
+      input logic [BANK_W-1:0] tile, input logic [3:0] row_log2, input logic [BANK_W-1:0] bank);
+    if (row_log2 >= 4'(BANK_W)) begin
+      return RESV_W'(1) << (row_log2 - 4'(BANK_W));
+    end
+    if (row_log2 == 4'd1) begin
+      return RESV_W'(bank[1] == tile[0]);
+    end
+    return RESV_W'(bank == tile);
+  endfunction
+
+  // Tile reservations per slot and bank, released row by row as the tile arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resv_rows_q  <= '0;
       resv_epoch_q <= '0;
       open_valid_q <= 1'b0;
       open_slot_q  <= 1'b0;
+      open_tile_q  <= '0;
     end else if (sched_head_purge) begin
       resv_rows_q  <= '0;
       open_valid_q <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        logic [RESV_W-1:0] rows;
-        rows = resv_rows_q[s];
-        if (resv_epoch_q[s] != sched_slot_epoch[s]) begin
-          rows = '0;
-        end
-        if (cell_row_end && input_line_cell.tag.slot == 1'(s) && rows != '0) begin
-          rows = rows - 1'b1;
-        end
-        if (sched_line_dispatch_valid && sched_line_dispatch_job.tag.slot == 1'(s)) begin
-          if (sched_line_dispatch_job.tag.epoch != resv_epoch_q[s]) begin
+        logic                   stale;
+        logic                   dispatch;
+        dispatch = sched_line_dispatch_valid && sched_line_dispatch_job.tag.slot == 1'(s);
+        stale    = (resv_epoch_q[s] != sched_slot_epoch[s])
+                 || (dispatch && sched_line_dispatch_job.tag.epoch != resv_epoch_q[s]);
+        for (int b = 0; b < LINE_BANKS; b++) begin
+          logic [RESV_W-1:0] rows;
+          rows = resv_rows_q[s][b];
+          if (resv_epoch_q[s] != sched_slot_epoch[s]) begin
             rows = '0;
           end
-          rows = rows + (RESV_W'(1) << param_q[s].tile_row_log2);
+          if (cell_row_end && input_line_cell.tag.slot == 1'(s) && cell_bank == BANK_W'(b)
+              && rows != '0) begin
+            rows = rows - 1'b1;
+          end
+          if (dispatch) begin
+            if (stale) begin
+              rows = '0;
+            end
+            rows = rows + tile_bank_rows(sched_line_dispatch_job.tile[BANK_W-1:0],
+                                         param_q[s].tile_row_log2, BANK_W'(b));
+          end
+          resv_rows_q[s][b] <= rows;
+        end
+        if (dispatch) begin
           resv_epoch_q[s] <= sched_line_dispatch_job.tag.epoch;
         end
-        resv_rows_q[s] <= rows;
       end
 
-      // Remember which slot the next tile comes from while a frame is half admitted
+      // Remember which slot and tile come next while a frame is half admitted
       if (sched_line_dispatch_valid) begin
         open_slot_q  <= sched_line_dispatch_job.tag.slot;
+        open_tile_q  <= sched_line_dispatch_job.tile[BANK_W-1:0] + 1'b1;
         open_valid_q <= (ROW_W'(sched_line_dispatch_job.tile)
                          != param_q[sched_line_dispatch_job.tag.slot].last_tile);
       end
     end
   end
 
-  // Room for one more tile beside the held rows and the reserved tiles
+  // Room for one more tile in every bank beside the held rows and the reserved tiles
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_q <= 1'b0;
     end else begin
-      logic [LINE_PTR_W+1:0] held;
-      logic [LINE_PTR_W+1:0] reserved;
-      logic [LINE_PTR_W+1:0] tile_words;
-      logic [3:0]            tile_log2;
-      held     = (LINE_PTR_W + 2)'(LINE_PTR_W'(wr_ptr_q - free_ptr_q));
-      reserved = ((LINE_PTR_W + 2)'(resv_rows_q[0]) << param_q[0].word_log2)
-               + ((LINE_PTR_W + 2)'(resv_rows_q[1]) << param_q[1].word_log2);
-      if (open_valid_q) begin
-        tile_log2 = param_q[open_slot_q].tile_word_log2;
-      end else if (param_q[0].tile_word_log2 > param_q[1].tile_word_log2) begin
-        tile_log2 = param_q[0].tile_word_log2;
-      end else begin
-        tile_log2 = param_q[1].tile_word_log2;
+      logic empty;
+      logic fits;
+      empty = 1'b1;
+      fits  = 1'b1;
+      for (int b = 0; b < LINE_BANKS; b++) begin
+        logic [ROOM_W-1:0] held;
+        logic [ROOM_W-1:0] reserved;
+        logic [ROOM_W-1:0] tile_words;
+        logic [ROOM_W-1:0] first_words;
+        first_words = '0;
+        held     = ROOM_W'(LINE_PTR_W'(wr_ptr_q[b] - free_ptr_q[b]));
+        reserved = (ROOM_W'(resv_rows_q[0][b]) << param_q[0].word_log2)
+                 + (ROOM_W'(resv_rows_q[1][b]) << param_q[1].word_log2);
+        if (open_valid_q) begin
+          tile_words = ROOM_W'(tile_bank_rows(open_tile_q, param_q[open_slot_q].tile_row_log2,
+                                              BANK_W'(b))) << param_q[open_slot_q].word_log2;
+        end else begin
+          tile_words  = ROOM_W'(tile_bank_rows('0, param_q[0].tile_row_log2, BANK_W'(b)))
+                      << param_q[0].word_log2;
+          first_words = ROOM_W'(tile_bank_rows('0, param_q[1].tile_row_log2, BANK_W'(b)))
+                      << param_q[1].word_log2;
+          if (first_words > tile_words) begin
+            tile_words = first_words;
+          end
+        end
+        if (held != '0 || reserved != '0) begin
+          empty = 1'b0;
+        end
+        if (held + reserved + tile_words > ROOM_W'(BANK_WORDS)) begin
+          fits = 1'b0;
+        end
       end
-      tile_words = (LINE_PTR_W + 2)'(1) << tile_log2;
-      room_q <= !sched_head_purge
-              && ((held == '0 && reserved == '0)
-                  || (held + reserved + tile_words <= (LINE_PTR_W + 2)'(LINE_WORDS)));
+      room_q <= !sched_head_purge && (empty || fits);
     end
   end
 

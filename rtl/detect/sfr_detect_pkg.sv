@@ -4,11 +4,14 @@ package sfr_detect_pkg;
 
   import sfr_pkg::*;
 
-  // Line buffer geometry
+  // Line buffer geometry, rows spread over four banks by range bin
   localparam int LINE_LANES = 8;
   localparam int LANE_W = 3;
+  localparam int LINE_BANKS = 4;
+  localparam int BANK_W = 2;
   localparam int LINE_WORDS = LINE_CELLS / LINE_LANES;
-  localparam int LINE_ADDR_W = $clog2(LINE_WORDS);
+  localparam int BANK_WORDS = LINE_WORDS / LINE_BANKS;
+  localparam int LINE_ADDR_W = $clog2(BANK_WORDS);
   localparam int LINE_PTR_W = LINE_ADDR_W + 1;
   localparam int CELL_W = POWER_W + BAND_W;
 
@@ -23,8 +26,8 @@ package sfr_detect_pkg;
   // Doppler delay line, 2 (guard + train) + 2 taps at the largest settings
   localparam int DELAY_LEN = 48;
 
-  // Order statistics: four range training cells per lane, 16 Doppler cells per side
-  localparam int RANGE_OS_CELLS = 4;
+  // Order statistics: 16 range training cells per lane, 16 Doppler cells per side
+  localparam int RANGE_OS_CELLS = 16;
   localparam int RANGE_PICK_W = $clog2(RANGE_OS_CELLS);
   localparam int DOPPLER_OS_SIDE = 16;
   localparam int DOPPLER_PICK_W = $clog2(2 * DOPPLER_OS_SIDE);
@@ -57,7 +60,7 @@ package sfr_detect_pkg;
     sfr_tag_t               tag;
     logic [ROW_W-1:0]       row;
     logic                   last_row;
-    logic [LINE_PTR_W-1:0]  frame_base;
+    logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] frame_base;
     logic [3:0]             dprime_log2;
     logic [2:0]             word_log2;
     logic [ROW_W-1:0]       free_row;
@@ -102,6 +105,8 @@ package sfr_detect_pkg;
   // Line read tag, travels beside the RAM read latency
   typedef struct packed {
     logic                   feed;
+    logic [BANK_W-1:0]      bank;
+    logic [LINE_BANKS-1:0]  beat;
     logic                   job_first;
     logic                   job_last;
     logic                   use_data;
@@ -116,6 +121,7 @@ package sfr_detect_pkg;
   } sfr_detect_rtag_t;
 
   typedef logic [LINE_LANES-1:0][CELL_W-1:0] sfr_line_word_t;
+  typedef sfr_line_word_t [LINE_BANKS-1:0] sfr_line_beat_t;
   typedef logic [LINE_LANES-1:0][SUM_W-1:0] sfr_sum_word_t;
 
   // Range training values of one lane in ascending order, empty places above them

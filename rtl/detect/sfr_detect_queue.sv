@@ -42,7 +42,7 @@ module sfr_detect_queue
   sfr_cell_t                           prefetch_cell;
   logic                                prefetch_take;
   logic                                prefetch_in_ready;
-  logic [1:0]                          ram_inject;
+  sfr_ecc_flip_t                       ram_inject;
   logic                                ram_ecc_corrected;
   logic                                ram_ecc_uncorrected;
   logic                                unused_ok;

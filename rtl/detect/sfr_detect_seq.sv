@@ -17,15 +17,15 @@ module sfr_detect_seq
   output logic                   pick_seq_ready,
   input  sfr_detect_row_t        pick_seq_row,
 
-  output logic                   seq_ram_rd_en,
-  output logic [RAM_ADDR_W-1:0]  seq_ram_rd_addr,
+  output logic [LINE_BANKS-1:0]  seq_ram_rd_en,
+  output logic [LINE_BANKS-1:0][RAM_ADDR_W-1:0] seq_ram_rd_addr,
   output logic [LINE_LANES-1:0]  seq_ram_rd_lanes,
-  input  sfr_line_word_t         ram_seq_rd_data,
+  input  sfr_line_beat_t         ram_seq_rd_data,
 
   output logic                   seq_line_free_valid,
   output logic [HEAD_W-1:0]      seq_line_free_head,
   output logic [1:0]             seq_line_free_gen,
-  output logic [LINE_PTR_W-1:0]  seq_line_free_ptr,
+  output logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] seq_line_free_ptr,
 
   output logic                   seq_cfar_row_valid,
   input  logic                   seq_cfar_row_ready,
@@ -126,19 +126,23 @@ module sfr_detect_seq
   assign job_issue  = job_active_q || job_start;
   assign feed_issue = !job_issue && !prefer_range && feed_pending && feed_room;
 
-  // Current read of the range job
-  logic [5:0]        job_init_left;
-  logic [ROW_W-1:0]  job_init_row;
-  logic [3:0]        job_steps;
-  logic              job_first;
-  logic [1:0]        step_index;
-  logic              read_init;
-  logic              read_step;
-  logic [5:0]        init_after;
-  logic [ROW_W-1:0]  init_next;
-  logic [3:0]        steps_after;
-  logic [ROW_W-1:0]  job_row;
-  logic              job_sub;
+  // Current read of the range job. An order-statistic job reads four consecutive training
+  // rows per beat, one from each bank, and jumps over the guard cells and the row itself.
+  logic [5:0]             job_init_left;
+  logic [ROW_W-1:0]       job_init_row;
+  logic [3:0]             job_steps;
+  logic                   job_first;
+  logic [1:0]             step_index;
+  logic                   read_init;
+  logic                   read_step;
+  logic [LINE_BANKS-1:0]  beat_valid;
+  logic [2:0]             beat_count;
+  logic                   beat_jump;
+  logic [5:0]             init_after;
+  logic [ROW_W-1:0]       init_next;
+  logic [3:0]             steps_after;
+  logic [ROW_W-1:0]       job_row;
+  logic                   job_sub;
 
   assign job_first     = !job_active_q;
   assign job_init_left = job_first ? (cur_q.plan.init ? cur_q.plan.init_count : 6'd0)
@@ -157,26 +161,54 @@ module sfr_detect_seq
     end
   end
 
-  assign init_after  = read_init ? job_init_left - 6'd1 : job_init_left;
-  assign init_next   = (cur_q.plan.skip_valid && (job_init_row + 1'b1 == cur_q.plan.skip_row))
-                     ? job_init_row + ROW_W'(cur_q.plan.skip) + 1'b1
-                     : job_init_row + 1'b1;
+  // Select the rows of this beat
+  assign beat_jump = cur_q.plan.skip_valid && (job_init_row < cur_q.plan.skip_row)
+                   && ((job_init_row + ROW_W'(LINE_BANKS)) >= cur_q.plan.skip_row);
+
+  always_comb begin
+    beat_count = '0;
+    for (int i = 0; i < LINE_BANKS; i++) begin
+      beat_valid[i] = read_init && (6'(i) < job_init_left) && (cur_q.plan.os || i == 0)
+                    && !(cur_q.plan.skip_valid && (job_init_row < cur_q.plan.skip_row)
+                         && ((job_init_row + ROW_W'(i)) >= cur_q.plan.skip_row));
+      beat_count    = beat_count + 3'(beat_valid[i]);
+    end
+  end
+
+  assign init_after  = job_init_left - 6'(beat_count);
+  assign init_next   = !cur_q.plan.os ? job_init_row + 1'b1
+                     : beat_jump ? cur_q.plan.skip_row + ROW_W'(cur_q.plan.skip)
+                     : job_init_row + ROW_W'(LINE_BANKS);
   assign steps_after = read_step ? (job_steps & ~(4'b0001 << step_index)) : job_steps;
   assign job_row     = read_init ? job_init_row : cur_q.plan.step_row[step_index];
   assign job_sub     = read_step && cur_q.plan.step_sub[step_index];
 
-  // Line RAM read request
+  // Line RAM read requests, row r at word (r / 4) of its row in bank r mod 4
   logic [ROW_W-1:0]       read_row;
   logic [ROW_WORD_W-1:0]  read_word;
-  logic [LINE_PTR_W-1:0]  read_ptr;
+  logic                   read_single;
+  logic [LINE_BANKS-1:0][LINE_PTR_W-1:0] read_ptr;
 
-  assign read_row  = job_issue ? job_row : cur_q.row;
-  assign read_word = job_issue ? range_word_q : feed_word_q;
-  assign read_ptr  = cur_q.frame_base + (LINE_PTR_W'(read_row) << cur_q.word_log2)
-                   + LINE_PTR_W'(read_word);
+  assign read_row    = job_issue ? job_row : cur_q.row;
+  assign read_word   = job_issue ? range_word_q : feed_word_q;
+  assign read_single = feed_issue || (job_issue && read_step);
 
-  assign seq_ram_rd_en   = job_issue || feed_issue;
-  assign seq_ram_rd_addr = {cur_q.head, read_ptr[LINE_ADDR_W-1:0]};
+  always_comb begin
+    for (int b = 0; b < LINE_BANKS; b++) begin
+      logic [ROW_W-BANK_W-1:0] group;
+      if (job_issue && read_init) begin
+        group            = job_init_row[ROW_W-1:BANK_W]
+                         + (ROW_W - BANK_W)'(BANK_W'(b) < job_init_row[BANK_W-1:0]);
+        seq_ram_rd_en[b] = beat_valid[BANK_W'(BANK_W'(b) - job_init_row[BANK_W-1:0])];
+      end else begin
+        group            = read_row[ROW_W-1:BANK_W];
+        seq_ram_rd_en[b] = read_single && (read_row[BANK_W-1:0] == BANK_W'(b));
+      end
+      read_ptr[b]        = cur_q.frame_base[b] + (LINE_PTR_W'(group) << cur_q.word_log2)
+                         + LINE_PTR_W'(read_word);
+      seq_ram_rd_addr[b] = {cur_q.head, read_ptr[b][LINE_ADDR_W-1:0]};
+    end
+  end
 
   // Mark the lanes that hold cells, a row shorter than a word leaves the upper lanes unwritten
   assign seq_ram_rd_lanes = (cur_q.dprime_log2 >= 4'(LANE_W)) ? '1
@@ -257,7 +289,11 @@ module sfr_detect_seq
       if (row_done) begin
         seq_line_free_head <= cur_q.head;
         seq_line_free_gen  <= cur_q.gen;
-        seq_line_free_ptr  <= cur_q.frame_base + (LINE_PTR_W'(cur_q.free_row) << cur_q.word_log2);
+        for (int b = 0; b < LINE_BANKS; b++) begin
+          seq_line_free_ptr[b] <= cur_q.frame_base[b]
+                                + (LINE_PTR_W'((cur_q.free_row + ROW_W'(LINE_BANKS - 1 - b)) >> BANK_W)
+                                   << cur_q.word_log2);
+        end
       end
     end
   end
@@ -267,15 +303,14 @@ module sfr_detect_seq
 
   always_comb begin
     issue_tag.feed       = feed_issue;
+    issue_tag.bank       = read_row[BANK_W-1:0];
+    issue_tag.beat       = seq_ram_rd_en;
     issue_tag.job_first  = job_first;
     issue_tag.job_last   = (init_after == '0) && (steps_after == '0);
     issue_tag.use_data   = read_init || read_step;
     issue_tag.sub        = job_sub;
     issue_tag.from_ram   = job_first && !cur_q.plan.init;
-    issue_tag.result     = job_first ? !cur_q.plan.init : (read_init && job_init_left == 6'd1);
-    if (job_first && cur_q.plan.init && read_init && job_init_left == 6'd1) begin
-      issue_tag.result = 1'b1;
-    end
+    issue_tag.result     = (job_first && !cur_q.plan.init) || (read_init && init_after == '0);
     issue_tag.write_back = cur_q.plan.write_back;
     issue_tag.os         = cur_q.plan.os;
     issue_tag.os_pick    = cur_q.plan.os_pick;
@@ -287,7 +322,7 @@ module sfr_detect_seq
     if (!rst_n) begin
       rtag_valid_q <= '0;
     end else begin
-      rtag_valid_q <= {rtag_valid_q[RD_LATENCY-2:0], seq_ram_rd_en};
+      rtag_valid_q <= {rtag_valid_q[RD_LATENCY-2:0], job_issue || feed_issue};
     end
   end
 
@@ -307,20 +342,25 @@ module sfr_detect_seq
   assign ret_feed  = rtag_valid_q[RD_LATENCY-1] && ret_tag.feed;
   assign ret_range = rtag_valid_q[RD_LATENCY-1] && !ret_tag.feed;
 
+  // Single reads return from the bank of their row
+  sfr_line_word_t ret_data;
+
+  assign ret_data = ram_seq_rd_data[ret_tag.bank];
+
   // Training sum rows, one word per head and row word
   sfr_sum_word_t    sum_rd_data;
   sfr_sum_word_t    acc_q;
   sfr_sum_word_t    acc_base;
   sfr_sum_word_t    acc_next;
   logic             sum_wr_en;
-  logic [1:0]       sum_inject;
+  sfr_ecc_flip_t    sum_inject;
   logic             sum_ecc_corrected;
   logic             sum_ecc_uncorrected;
 
   always_comb begin
     for (int l = 0; l < LINE_LANES; l++) begin
       logic [SUM_W-1:0] value;
-      value       = SUM_W'(ram_seq_rd_data[l][POWER_W-1:0]);
+      value       = SUM_W'(ret_data[l][POWER_W-1:0]);
       acc_base[l] = ret_tag.job_first ? (ret_tag.from_ram ? sum_rd_data[l] : '0) : acc_q[l];
       if (!ret_tag.use_data) begin
         acc_next[l] = acc_base[l];
@@ -338,39 +378,19 @@ module sfr_detect_seq
     end
   end
 
-  // Order-statistic rows: insert each training value into its lane's ascending list
-  sfr_detect_os_word_t os_q;
-  sfr_detect_os_word_t os_base;
-  sfr_detect_os_word_t os_next;
-  sfr_sum_word_t       os_value;
+  // Order-statistic rows, ranked place taken from the list in the cycle after the last beat
+  sfr_sum_word_t           os_value;
+  logic [RANGE_PICK_W-1:0] range_pick_q;
 
-  always_comb begin
-    for (int l = 0; l < LINE_LANES; l++) begin
-      sfr_detect_os_entry_t            entry;
-      logic [RANGE_OS_CELLS-1:0]       below;
-      entry = '{empty: 1'b0, value: ram_seq_rd_data[l][POWER_W-1:0]};
-      for (int i = 0; i < RANGE_OS_CELLS; i++) begin
-        os_base[l][i] = ret_tag.job_first ? '{empty: 1'b1, value: '0} : os_q[l][i];
-        below[i]      = ({os_base[l][i].empty, os_base[l][i].value} < {1'b0, entry.value});
-      end
-      for (int i = 0; i < RANGE_OS_CELLS; i++) begin
-        if (!ret_tag.use_data || below[i]) begin
-          os_next[l][i] = os_base[l][i];
-        end else if (i == 0 || below[i-1]) begin
-          os_next[l][i] = entry;
-        end else begin
-          os_next[l][i] = os_base[l][i-1];
-        end
-      end
-      os_value[l] = SUM_W'(os_next[l][ret_tag.os_pick].value);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ret_range && ret_tag.os) begin
-      os_q <= os_next;
-    end
-  end
+  sfr_detect_rank u_rank (
+    .clk            (clk),
+    .seq_rank_valid (ret_range && ret_tag.os),
+    .seq_rank_first (ret_tag.job_first),
+    .seq_rank_used  (ret_tag.use_data ? ret_tag.beat : '0),
+    .seq_rank_pick  (range_pick_q),
+    .seq_rank_data  (ram_seq_rd_data),
+    .rank_seq_value (os_value)
+  );
 
   logic [SUM_ADDR_W-1:0] sum_wr_addr;
   logic                  sum_wr_en_q;
@@ -437,11 +457,12 @@ module sfr_detect_seq
   );
 
   // Job scoreboard and FIFO reservations
-  logic range_push;
+  logic range_result;
+  logic range_push_q;
   logic job_retire;
   logic job_retire_valid_q;
 
-  assign range_push = ret_range && ret_tag.result;
+  assign range_result = ret_range && ret_tag.result;
   assign job_retire = ret_range && ret_tag.job_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -464,9 +485,9 @@ module sfr_detect_seq
         job_busy_q[job_retire_q] <= 1'b0;
         job_retire_q             <= job_retire_q + 1'b1;
       end
-      if (job_start && !range_push) begin
+      if (job_start && !range_push_q) begin
         range_resv_q <= range_resv_q + 1'b1;
-      end else if (!job_start && range_push) begin
+      end else if (!job_start && range_push_q) begin
         range_resv_q <= range_resv_q - 1'b1;
       end
       if (feed_issue && !ret_feed) begin
@@ -474,6 +495,27 @@ module sfr_detect_seq
       end else if (!feed_issue && ret_feed) begin
         feed_inflight_q <= feed_inflight_q - 1'b1;
       end
+    end
+  end
+
+  // Register a job's result before the range FIFO, so the merge and the rank selection take
+  // a cycle each
+  sfr_sum_word_t range_sum_q;
+  logic          range_os_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_push_q <= 1'b0;
+    end else begin
+      range_push_q <= range_result;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_result) begin
+      range_os_q   <= ret_tag.os;
+      range_pick_q <= ret_tag.os_pick;
+      range_sum_q  <= ret_tag.from_ram ? acc_base : acc_next;
     end
   end
 
@@ -486,7 +528,7 @@ module sfr_detect_seq
 
   assign unused_ready = rowq_in_ready ^ feed_in_ready ^ range_in_ready;
 
-  assign range_value = ret_tag.os ? os_value : (ret_tag.from_ram ? acc_base : acc_next);
+  assign range_value = range_os_q ? os_value : range_sum_q;
 
   sfr_fifo #(
     .T     (sfr_detect_row_t),
@@ -513,7 +555,7 @@ module sfr_detect_seq
     .flush     (1'b0),
     .in_valid  (ret_feed),
     .in_ready  (feed_in_ready),
-    .in_data   (ram_seq_rd_data),
+    .in_data   (ret_data),
     .out_valid (seq_cfar_feed_valid),
     .out_ready (seq_cfar_feed_ready),
     .out_data  (seq_cfar_feed),
@@ -527,7 +569,7 @@ module sfr_detect_seq
     .clk       (clk),
     .rst_n     (rst_n),
     .flush     (1'b0),
-    .in_valid  (range_push),
+    .in_valid  (range_push_q),
     .in_ready  (range_in_ready),
     .in_data   (range_value),
     .out_valid (seq_cfar_range_valid),

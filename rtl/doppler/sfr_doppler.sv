@@ -53,42 +53,25 @@ module sfr_doppler
   localparam int SRING_ADDR_W = $clog2(SRING_DEPTH);
   localparam int WFIFO_DEPTH = 64;
   localparam int WFIFO_COUNT_W = $clog2(WFIFO_DEPTH + 1);
-  localparam int SETUP_STAGES = 6;
 
   // Context table
-  logic [CTX_NUM-1:0]           ctx_valid_q;
-  logic [CTX_NUM-1:0]           ctx_setup_q;
-  logic [CTX_NUM-1:0]           ctx_read_done_q;
-  logic [CTX_NUM-1:0]           ctx_feed_done_q;
-  logic [CTX_NUM-1:0]           ctx_nci_done_q;
-  logic [CTX_NUM-1:0]           ctx_vc_done_q;
-  logic [CTX_NUM-1:0]           ctx_write_done_q;
-  logic [CTX_NUM-1:0]           ctx_fenced_q;
-  logic [CTX_NUM-1:0]           ctx_abandon_q;
-  sfr_tag_t [CTX_NUM-1:0]       ctx_tag_q;
-  sfr_dop_tile_t [CTX_NUM-1:0]  ctx_tile_q;
   logic [CTX_NUM-1:0]           ctx_alloc;
-  logic [CTX_NUM-1:0]           ctx_retire;
-  logic [CTX_NUM-1:0]           ctx_valid_next;
+  logic [CTX_NUM-1:0]           ctx_valid;
+  logic [CTX_NUM-1:0]           ctx_setup;
+  logic [CTX_NUM-1:0]           ctx_read_done;
+  logic [CTX_NUM-1:0]           ctx_feed_done;
+  logic [CTX_NUM-1:0]           ctx_vc_done;
+  logic [CTX_NUM-1:0]           ctx_write_done;
+  logic [CTX_NUM-1:0]           ctx_abandon;
+  sfr_tag_t [CTX_NUM-1:0]       ctx_tag;
+  sfr_dop_tile_t [CTX_NUM-1:0]  ctx_tile;
   logic [CTX_NUM-1:0]           write_idle;
-  logic [CTX_W-1:0]             alloc_ptr_q;
-  logic                         buffer_ptr_q;
-  logic [1:0]                   buffer_free_q;
-  logic [1:0]                   buffer_free_next;
-  logic                         ready_q;
   logic                         accept;
-
-  // Setup pipeline
-  logic [SETUP_STAGES:1]        setup_valid;
-  logic [CTX_W-1:0]             setup_ctx [SETUP_STAGES:1];
-  sfr_dop_tile_t                setup_tile [SETUP_STAGES:1];
-  sfr_cfg_t                     setup_cfg_s1;
-  logic [TILE_IDX_W+4:0]        offset_factor_s3;
-  logic [TILE_IDX_W+4:0]        offset_factor_s4;
-  logic [8:0]                   channels_s3;
-  logic [8:0]                   channels_s4;
-  logic [AXI_ADDR_W-1:0]        offset_s5;
-  logic [15:0]                  vc_samples_s5;
+  logic [CTX_W-1:0]             accept_ctx;
+  logic                         accept_buffer;
+  logic                         setup_done_valid;
+  logic [CTX_W-1:0]             setup_done_ctx;
+  sfr_dop_tile_t                setup_done_tile;
 
   // Unit events
   logic                         reader_done_valid;
@@ -173,300 +156,83 @@ module sfr_doppler
   logic                         vcgen_beat_valid;
   sfr_dop_beat_t                vcgen_beat;
   logic [WFIFO_COUNT_W-1:0]     wfifo_count;
-  logic                         fence_valid_q;
-  sfr_doppler_job_t             fence_q;
-  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] busy_q;
 
-  // Accept a tile when a context and a tile buffer are free
-  assign accept = sched_doppler_valid && ready_q;
+  // Context table, acceptance and fence
+  sfr_doppler_ctx #(
+    .NUM_HEADS(NUM_HEADS)
+  ) u_ctx (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sched_slot_epoch          (sched_slot_epoch),
+    .sched_head_purge          (sched_head_purge),
+    .sched_doppler_valid       (sched_doppler_valid),
+    .sched_doppler_tag         (sched_doppler_job.tag),
+    .doppler_sched_ready       (doppler_sched_ready),
+    .doppler_sched_fence_valid (doppler_sched_fence_valid),
+    .doppler_sched_fence       (doppler_sched_fence),
+    .doppler_sched_busy        (doppler_sched_busy),
+    .accept                    (accept),
+    .accept_ctx                (accept_ctx),
+    .accept_buffer             (accept_buffer),
+    .setup_done_valid          (setup_done_valid),
+    .setup_done_ctx            (setup_done_ctx),
+    .setup_done_tile           (setup_done_tile),
+    .reader_done_valid         (reader_done_valid),
+    .reader_done_ctx           (reader_done_ctx),
+    .reader_err_valid          (reader_err_valid),
+    .reader_err_ctx            (reader_err_ctx),
+    .feed_done_valid           (feed_done_valid),
+    .feed_done_ctx             (feed_done_ctx),
+    .feed_done_skip            (feed_done_skip),
+    .nci_done_valid            (nci_done_valid),
+    .nci_done_ctx              (nci_done_ctx),
+    .vc_done_valid             (vc_done_valid),
+    .vc_done_ctx               (vc_done_ctx),
+    .write_done_valid          (write_done_valid),
+    .write_done_ctx            (write_done_ctx),
+    .write_err_valid           (write_err_valid),
+    .write_err_ctx             (write_err_ctx),
+    .write_idle                (write_idle),
+    .fence_valid               (fence_valid),
+    .fence_ctx                 (fence_ctx),
+    .ctx_alloc                 (ctx_alloc),
+    .ctx_valid                 (ctx_valid),
+    .ctx_setup                 (ctx_setup),
+    .ctx_read_done             (ctx_read_done),
+    .ctx_feed_done             (ctx_feed_done),
+    .ctx_vc_done               (ctx_vc_done),
+    .ctx_write_done            (ctx_write_done),
+    .ctx_abandon               (ctx_abandon),
+    .ctx_tag                   (ctx_tag),
+    .ctx_tile                  (ctx_tile)
+  );
 
-  always_comb begin
-    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      ctx_alloc[ctx]  = accept && (alloc_ptr_q == CTX_W'(ctx));
-      ctx_retire[ctx] = ctx_valid_q[ctx] && ctx_setup_q[ctx] && ctx_read_done_q[ctx]
-                     && ctx_feed_done_q[ctx] && ctx_nci_done_q[ctx] && ctx_vc_done_q[ctx]
-                     && ctx_write_done_q[ctx] && write_idle[ctx]
-                     && (ctx_fenced_q[ctx] || ctx_abandon_q[ctx]);
-      ctx_valid_next[ctx] = (ctx_valid_q[ctx] && !ctx_retire[ctx]) || ctx_alloc[ctx];
-    end
-    buffer_free_next = buffer_free_q;
-    if (feed_done_valid) begin
-      buffer_free_next[ctx_tile_q[feed_done_ctx].buffer] = 1'b1;
-    end
-    if (accept) begin
-      buffer_free_next[buffer_ptr_q] = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_ptr_q   <= '0;
-      buffer_ptr_q  <= 1'b0;
-      buffer_free_q <= 2'b11;
-      ready_q       <= 1'b0;
-    end else begin
-      buffer_free_q <= buffer_free_next;
-      if (accept) begin
-        alloc_ptr_q  <= alloc_ptr_q + 1'b1;
-        buffer_ptr_q <= !buffer_ptr_q;
-      end
-      ready_q <= !ctx_valid_next[accept ? alloc_ptr_q + 1'b1 : alloc_ptr_q]
-              && buffer_free_next[accept ? !buffer_ptr_q : buffer_ptr_q];
-    end
-  end
-
-  assign doppler_sched_ready = ready_q;
-
-  // Return the transmitters per extraction step, so that the write-back of a
-  // range bin never takes longer than its transform
-  function automatic logic [3:0] vc_take(input logic [4:0] num_rx, input logic [2:0] band_log2);
-    if (num_rx == 5'd1) return 4'd8;
-    if (num_rx == 5'd2) return (band_log2 == 3'd4) ? 4'd2 : 4'd4;
-    if (num_rx == 5'd3) return (band_log2 == 3'd4) ? 4'd1 : 4'd2;
-    return 4'd1;
-  endfunction
-
-  // Return whether two transmitters B / 2 bands apart must take separate steps
-  function automatic logic vc_pair(input logic [4:0] num_rx, input logic [2:0] band_log2);
-    return ((num_rx == 5'd2) && (band_log2 == 3'd4)) || ((num_rx == 5'd3) && (band_log2 == 3'd3));
-  endfunction
-
-  // Derive the tile settings from the slot snapshot
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      setup_valid <= '0;
-    end else begin
-      setup_valid <= {setup_valid[SETUP_STAGES-1:1], accept};
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the Doppler settings of the snapshot are taken
-  always_ff @(posedge clk) begin
-    sfr_cfg_t cfg;
-    int       head;
-    head = (int'(sched_doppler_job.tag.head) < NUM_HEADS) ? int'(sched_doppler_job.tag.head) : 0;
-    cfg  = sched_snap[head][sched_doppler_job.tag.slot];
-    if (accept) begin
-      setup_cfg_s1              <= cfg;
-      setup_ctx[1]              <= alloc_ptr_q;
-      setup_tile[1]             <= '0;
-      setup_tile[1].tag         <= sched_doppler_job.tag;
-      setup_tile[1].tile        <= sched_doppler_job.tile;
-      setup_tile[1].buffer      <= buffer_ptr_q;
-      setup_tile[1].base        <= cfg.cube_base[sched_doppler_job.tag.slot];
-    end
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge clk) begin
-    sfr_dop_tile_t        tile;
-    logic [BANDS_MAX-1:0] occupied;
-    logic [3:0]           tile_log2;
-    logic [2:0]           rx_log2;
-    tile      = setup_tile[1];
-    tile_log2 = sfr_tile_log2(setup_cfg_s1, $clog2(TILE_SIZE));
-    rx_log2   = 3'(sfr_clog2_rx(setup_cfg_s1.num_rx));
-    for (int band = 0; band < BANDS_MAX; band++) begin
-      occupied[band] = (band >= (1 << setup_cfg_s1.band_log2));
-      for (int tx = 0; tx < TX_MAX; tx++) begin
-        if (tx < int'(setup_cfg_s1.num_tx) && int'(setup_cfg_s1.tx_band[tx]) == band) begin
-          occupied[band] = 1'b1;
-        end
-      end
-    end
-    tile.chirp_log2    = setup_cfg_s1.chirp_log2;
-    tile.num_rx        = setup_cfg_s1.num_rx;
-    tile.rx_log2       = rx_log2;
-    tile.num_tx        = setup_cfg_s1.num_tx;
-    tile.band_log2     = setup_cfg_s1.band_log2;
-    tile.dprime_log2   = setup_cfg_s1.chirp_log2 - 4'(setup_cfg_s1.band_log2);
-    tile.tile_log2     = tile_log2;
-    tile.row_log2      = 3'(tile_log2 + 4'(rx_log2) - 4'd3);
-    tile.empty         = ~occupied;
-    tile.vc_take       = vc_take(setup_cfg_s1.num_rx, setup_cfg_s1.band_log2);
-    tile.vc_pair       = vc_pair(setup_cfg_s1.num_rx, setup_cfg_s1.band_log2);
-    for (int tx = 0; tx < TX_MAX; tx++) begin
-      tile.vc_split[tx] = (tx + 1 < TX_MAX)
-                       && ((setup_cfg_s1.tx_band[tx] ^ setup_cfg_s1.tx_band[(tx + 1) % TX_MAX])
-                           == BAND_W'((1 << setup_cfg_s1.band_log2) >> 1));
-    end
-    tile.tx_band       = setup_cfg_s1.tx_band;
-    tile.doppler_scale = setup_cfg_s1.doppler_scale;
-    tile.nci_shift     = setup_cfg_s1.nci_shift;
-    tile.bank_win      = setup_cfg_s1.bank_doppler_win;
-    tile.last_tile     = (32'(tile.tile) == (1 << (setup_cfg_s1.range_log2 - tile_log2)) - 1);
-    tile.read_beats    = BEATS_W'(setup_cfg_s1.num_rx) << (tile_log2 + setup_cfg_s1.chirp_log2 - 4'd3);
-    tile.cols          = COLS_W'(setup_cfg_s1.num_rx) << tile_log2;
-    setup_tile[2]      <= tile;
-    setup_ctx[2]       <= setup_ctx[1];
-  end
-
-  // Offset and write-back size, multiplies with two register stages
-  always_ff @(posedge clk) begin
-    offset_factor_s3 <= setup_tile[2].tile * setup_tile[2].num_rx;
-    channels_s3      <= setup_tile[2].num_tx * setup_tile[2].num_rx;
-    offset_factor_s4 <= offset_factor_s3;
-    channels_s4      <= channels_s3;
-    setup_tile[3]    <= setup_tile[2];
-    setup_tile[4]    <= setup_tile[3];
-    setup_ctx[3]     <= setup_ctx[2];
-    setup_ctx[4]     <= setup_ctx[3];
-  end
-
-  always_ff @(posedge clk) begin
-    offset_s5     <= AXI_ADDR_W'(offset_factor_s4)
-                  << (5'(setup_tile[4].tile_log2) + 5'(setup_tile[4].chirp_log2) + 5'd2);
-    vc_samples_s5 <= 16'(channels_s4) << (setup_tile[4].tile_log2 + setup_tile[4].dprime_log2);
-    setup_tile[5] <= setup_tile[4];
-    setup_ctx[5]  <= setup_ctx[4];
-  end
-
-  always_ff @(posedge clk) begin
-    setup_tile[6]          <= setup_tile[5];
-    setup_tile[6].base     <= setup_tile[5].base + offset_s5;
-    setup_tile[6].vc_beats <= BEATS_W'((vc_samples_s5 + 16'd7) >> 3);
-    setup_tile[6].vc_tail  <= vc_samples_s5[2:0];
-    setup_ctx[6]           <= setup_ctx[5];
-  end
-
-  // Stale epoch or purge of the head
-  logic [CTX_NUM-1:0] ctx_stale;
-
-  always_comb begin
-    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      int head;
-      head           = (int'(ctx_tag_q[ctx].head) < NUM_HEADS) ? int'(ctx_tag_q[ctx].head) : 0;
-      ctx_stale[ctx] = ctx_valid_q[ctx]
-                    && ((sched_slot_epoch[head][ctx_tag_q[ctx].slot] != ctx_tag_q[ctx].epoch)
-                        || sched_head_purge[head]);
-    end
-  end
-
-  // Context state
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_valid_q      <= '0;
-      ctx_setup_q      <= '0;
-      ctx_read_done_q  <= '0;
-      ctx_feed_done_q  <= '0;
-      ctx_nci_done_q   <= '0;
-      ctx_vc_done_q    <= '0;
-      ctx_write_done_q <= '0;
-      ctx_fenced_q     <= '0;
-      ctx_abandon_q    <= '0;
-      ctx_tag_q        <= '0;
-    end else begin
-      ctx_valid_q <= ctx_valid_next;
-      for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-        if (ctx_alloc[ctx]) begin
-          ctx_tag_q[ctx]        <= sched_doppler_job.tag;
-          ctx_setup_q[ctx]      <= 1'b0;
-          ctx_read_done_q[ctx]  <= 1'b0;
-          ctx_feed_done_q[ctx]  <= 1'b0;
-          ctx_nci_done_q[ctx]   <= 1'b0;
-          ctx_vc_done_q[ctx]    <= 1'b0;
-          ctx_write_done_q[ctx] <= 1'b0;
-          ctx_fenced_q[ctx]     <= 1'b0;
-          ctx_abandon_q[ctx]    <= 1'b0;
-        end else begin
-          if (setup_valid[SETUP_STAGES] && setup_ctx[SETUP_STAGES] == CTX_W'(ctx)) begin
-            ctx_setup_q[ctx] <= 1'b1;
-          end
-          if (reader_done_valid && reader_done_ctx == CTX_W'(ctx)) begin
-            ctx_read_done_q[ctx] <= 1'b1;
-          end
-          if (feed_done_valid && feed_done_ctx == CTX_W'(ctx)) begin
-            ctx_feed_done_q[ctx] <= 1'b1;
-            if (feed_done_skip) begin
-              ctx_nci_done_q[ctx] <= 1'b1;
-              ctx_vc_done_q[ctx]  <= 1'b1;
-            end
-          end
-          if (nci_done_valid && nci_done_ctx == CTX_W'(ctx)) begin
-            ctx_nci_done_q[ctx] <= 1'b1;
-          end
-          if (vc_done_valid && vc_done_ctx == CTX_W'(ctx)) begin
-            ctx_vc_done_q[ctx] <= 1'b1;
-          end
-          if (write_done_valid && write_done_ctx == CTX_W'(ctx)) begin
-            ctx_write_done_q[ctx] <= 1'b1;
-          end
-          if (fence_valid && fence_ctx == CTX_W'(ctx)) begin
-            ctx_fenced_q[ctx] <= 1'b1;
-          end
-          if (ctx_stale[ctx]
-              || (reader_err_valid && reader_err_ctx == CTX_W'(ctx))
-              || (write_err_valid && write_err_ctx == CTX_W'(ctx))) begin
-            ctx_abandon_q[ctx] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      if (setup_valid[SETUP_STAGES] && setup_ctx[SETUP_STAGES] == CTX_W'(ctx)) begin
-        ctx_tile_q[ctx] <= setup_tile[SETUP_STAGES];
-      end
-    end
-  end
-
-  // Busy while any context of the slot is held
-  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] busy_next;
-
-  always_comb begin
-    busy_next = '0;
-    for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      logic [HEAD_W-1:0] tag_head;
-      logic              tag_slot;
-      tag_head = ctx_alloc[ctx] ? sched_doppler_job.tag.head : ctx_tag_q[ctx].head;
-      tag_slot = ctx_alloc[ctx] ? sched_doppler_job.tag.slot : ctx_tag_q[ctx].slot;
-      for (int head = 0; head < NUM_HEADS; head++) begin
-        if (ctx_valid_next[ctx] && int'(tag_head) == head) begin
-          busy_next[head][tag_slot] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-    end else begin
-      busy_q <= busy_next;
-    end
-  end
-
-  assign doppler_sched_busy = busy_q;
-
-  // Fence pulse
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fence_valid_q <= 1'b0;
-      fence_q       <= '0;
-    end else begin
-      fence_valid_q <= fence_valid;
-      if (fence_valid) begin
-        fence_q.tag  <= ctx_tile_q[fence_ctx].tag;
-        fence_q.tile <= ctx_tile_q[fence_ctx].tile;
-      end
-    end
-  end
-
-  assign doppler_sched_fence_valid = fence_valid_q;
-  assign doppler_sched_fence       = fence_q;
+  // Tile settings from the slot snapshot
+  sfr_doppler_setup #(
+    .NUM_HEADS (NUM_HEADS),
+    .TILE_SIZE (TILE_SIZE)
+  ) u_setup (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sched_snap        (sched_snap),
+    .sched_doppler_job (sched_doppler_job),
+    .accept            (accept),
+    .accept_ctx        (accept_ctx),
+    .accept_buffer     (accept_buffer),
+    .setup_done_valid  (setup_done_valid),
+    .setup_done_ctx    (setup_done_ctx),
+    .setup_done_tile   (setup_done_tile)
+  );
 
   // Hold time of every tile, reported in acceptance order
   sfr_doppler_hold u_hold (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .ctx_alloc                (ctx_alloc),
-    .ctx_valid                (ctx_valid_q),
-    .ctx_feed_done            (ctx_feed_done_q),
-    .ctx_vc_done              (ctx_vc_done_q),
-    .ctx_tag                  (ctx_tag_q),
+    .ctx_valid                (ctx_valid),
+    .ctx_feed_done            (ctx_feed_done),
+    .ctx_vc_done              (ctx_vc_done),
+    .ctx_tag                  (ctx_tag),
     .feed_buf_valid           (feed_buf_valid),
     .feed_done_valid          (feed_done_valid),
     .feed_done_ctx            (feed_done_ctx),
@@ -519,11 +285,11 @@ module sfr_doppler
   sfr_doppler_reader u_reader (
     .clk                       (clk),
     .rst_n                     (rst_n),
-    .ctx_valid                 (ctx_valid_q),
-    .ctx_setup                 (ctx_setup_q),
-    .ctx_read_done             (ctx_read_done_q),
-    .ctx_abandon               (ctx_abandon_q),
-    .ctx_tile                  (ctx_tile_q),
+    .ctx_valid                 (ctx_valid),
+    .ctx_setup                 (ctx_setup),
+    .ctx_read_done             (ctx_read_done),
+    .ctx_abandon               (ctx_abandon),
+    .ctx_tile                  (ctx_tile),
     .reader_done_valid         (reader_done_valid),
     .reader_done_ctx           (reader_done_ctx),
     .reader_err_valid          (reader_err_valid),
@@ -586,11 +352,13 @@ module sfr_doppler
     .rst_n                (rst_n),
     .ctrl_tbl_wr_valid    (ctrl_tbl_wr_valid),
     .ctrl_tbl_wr          (ctrl_tbl_wr),
-    .ctx_valid            (ctx_valid_q),
-    .ctx_read_done        (ctx_read_done_q),
-    .ctx_feed_done        (ctx_feed_done_q),
-    .ctx_abandon          (ctx_abandon_q),
-    .ctx_tile             (ctx_tile_q),
+    .ctx_valid            (ctx_valid),
+    .ctx_read_done        (ctx_read_done),
+    .reader_done_valid    (reader_done_valid),
+    .reader_done_ctx      (reader_done_ctx),
+    .ctx_feed_done        (ctx_feed_done),
+    .ctx_abandon          (ctx_abandon),
+    .ctx_tile             (ctx_tile),
     .feed_done_valid      (feed_done_valid),
     .feed_done_ctx        (feed_done_ctx),
     .feed_done_skip       (feed_done_skip),
@@ -632,8 +400,8 @@ module sfr_doppler
     .fft_out_data           (fft_out_data),
     .fft_out_sat            (fft_out_sat),
     .bin_table              (bin_table_q),
-    .ctx_abandon            (ctx_abandon_q),
-    .ctx_tile               (ctx_tile_q),
+    .ctx_abandon            (ctx_abandon),
+    .ctx_tile               (ctx_tile),
     .colout_xbuf_valid      (colout_xbuf_valid),
     .colout_xbuf_base       (colout_xbuf_base),
     .colout_xbuf_rx         (colout_xbuf_rx),
@@ -682,8 +450,8 @@ module sfr_doppler
     .colout_pring_data    (colout_pring_data),
     .colout_bin_done      (colout_bin_done),
     .bin_table            (bin_table_q),
-    .ctx_abandon          (ctx_abandon_q),
-    .ctx_tile             (ctx_tile_q),
+    .ctx_abandon          (ctx_abandon),
+    .ctx_tile             (ctx_tile),
     .pring_release_valid  (pring_release_valid),
     .pring_release        (pring_release),
     .search_bin_done      (search_bin_done),
@@ -708,8 +476,8 @@ module sfr_doppler
     .rst_n               (rst_n),
     .search_bin_done     (search_bin_done),
     .bin_table           (bin_table_q),
-    .ctx_abandon         (ctx_abandon_q),
-    .ctx_tile            (ctx_tile_q),
+    .ctx_abandon         (ctx_abandon),
+    .ctx_tile            (ctx_tile),
     .sring_rd_valid      (sring_rd_valid),
     .sring_rd_addr       (sring_rd_addr),
     .sring_rd_data       (sring_rd_data),
@@ -734,12 +502,12 @@ module sfr_doppler
   ) u_writer (
     .clk                        (clk),
     .rst_n                      (rst_n),
-    .ctx_valid                  (ctx_valid_q),
-    .ctx_setup                  (ctx_setup_q),
+    .ctx_valid                  (ctx_valid),
+    .ctx_setup                  (ctx_setup),
     .ctx_alloc                  (ctx_alloc),
-    .ctx_write_done             (ctx_write_done_q),
-    .ctx_abandon                (ctx_abandon_q),
-    .ctx_tile                   (ctx_tile_q),
+    .ctx_write_done             (ctx_write_done),
+    .ctx_abandon                (ctx_abandon),
+    .ctx_tile                   (ctx_tile),
     .write_done_valid           (write_done_valid),
     .write_done_ctx             (write_done_ctx),
     .write_err_valid            (write_err_valid),

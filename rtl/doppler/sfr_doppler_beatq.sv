@@ -41,7 +41,7 @@ module sfr_doppler_beatq
   logic [BEAT_W-1:0]  read_data;
   logic               prefetch_in_ready;
   logic [2:0]         prefetch_count;
-  logic [1:0]         ram_inject;
+  sfr_ecc_flip_t      ram_inject;
   logic               ram_corrected;
   logic               ram_uncorrected;
 

@@ -225,7 +225,7 @@ module sfr_doppler_colout
   end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_acc
-    logic [1:0] ecc_inject;
+    sfr_ecc_flip_t ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 

@@ -21,6 +21,8 @@ module sfr_doppler_feed
   // Tile contexts
   input  logic [CTX_NUM-1:0]            ctx_valid,
   input  logic [CTX_NUM-1:0]            ctx_read_done,
+  input  logic                          reader_done_valid,
+  input  logic [CTX_W-1:0]              reader_done_ctx,
   input  logic [CTX_NUM-1:0]            ctx_feed_done,
   input  logic [CTX_NUM-1:0]            ctx_abandon,
   input  sfr_dop_tile_t [CTX_NUM-1:0]   ctx_tile,
@@ -95,6 +97,7 @@ module sfr_doppler_feed
   logic               tile_skip;
   logic               tile_chain;
   logic [CTX_W-1:0]   ctx_next;
+  logic [CTX_NUM-1:0] read_done;
 
   logic [USED_W-1:0]  xring_used_q;
   logic [USED_W-1:0]  pring_used_q;
@@ -151,14 +154,19 @@ module sfr_doppler_feed
                    && (sring_used_q + sring_need <= USED_W'(SRING_DEPTH))
                    && (bins_used_q < (BIN_SEQ_W + 1)'(BIN_TABLE_DEPTH));
 
+  // Take the reader's completion in its own cycle, so that a tile whose last
+  // beat returns in the last cycle of the tile before still follows it
+  // directly
+  assign read_done  = ctx_read_done | ({CTX_NUM{reader_done_valid}} & (CTX_NUM'(1) << reader_done_ctx));
+
   assign issue      = (state_q == FEED_RUN) && (!bin_start || space_ok);
-  assign tile_start = (state_q == FEED_IDLE) && ctx_valid[ctx_q] && ctx_read_done[ctx_q]
+  assign tile_start = (state_q == FEED_IDLE) && ctx_valid[ctx_q] && read_done[ctx_q]
                    && !ctx_feed_done[ctx_q];
   assign tile_skip  = tile_start && ctx_abandon[ctx_q];
 
   // Go straight on to the next tile to keep the transform busy
   assign ctx_next   = ctx_q + 1'b1;
-  assign tile_chain = issue && tile_end && ctx_valid[ctx_next] && ctx_read_done[ctx_next]
+  assign tile_chain = issue && tile_end && ctx_valid[ctx_next] && read_done[ctx_next]
                    && !ctx_feed_done[ctx_next] && !ctx_abandon[ctx_next];
 
   // Column sequencer
@@ -256,7 +264,7 @@ module sfr_doppler_feed
   });
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_win
-    logic [1:0] ecc_inject;
+    sfr_ecc_flip_t ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 

@@ -67,6 +67,15 @@ package sfr_doppler_pkg;
     sfr_cplx16_t [SAMPLES_PER_BEAT-1:0] data;
   } sfr_dop_beat_t;
 
+  // Position of an evaluated cell
+  typedef struct packed {
+    logic [CTX_W-1:0]       ctx;
+    logic [RANGE_BIN_W-1:0] range_bin;
+    logic [DPRIME_W-1:0]    dprime;
+    logic                   row_last;
+    logic                   bin_last;
+  } sfr_dop_meta_t;
+
   // NCI cell with its context
   typedef struct packed {
     logic [CTX_W-1:0] ctx;

@@ -50,6 +50,7 @@ module sfr_doppler_reader
   logic [COLS_W-1:0]      col_q;
   logic [COLS_W-1:0]      remain;
   logic                   start;
+  logic                   take;
   logic                   finish;
   logic                   abandon;
   logic                   req_fire;
@@ -57,8 +58,14 @@ module sfr_doppler_reader
   assign abandon  = ctx_abandon[ctx_q];
   assign start    = !active_q && ctx_valid[ctx_q] && ctx_setup[ctx_q] && !ctx_read_done[ctx_q];
   assign req_fire = reader_req_valid && reader_req_ready;
-  assign finish   = active_q && !reader_req_valid && (received_q == issued_q)
-                  && ((issued_q == tile_q.read_beats) || abandon);
+  assign take     = fabric_doppler_rdat_valid && active_q;
+
+  // Finish in the cycle of the last beat. The feed may then chain to this tile
+  // in the same cycle, and the buffer write of that beat lands before the feed
+  // reads the last chirp rows.
+  assign finish   = active_q && !reader_req_valid
+                  && ((issued_q == tile_q.read_beats) || abandon)
+                  && ((received_q == issued_q) || (take && (received_q + 1'b1 == issued_q)));
 
   // Issue whole bursts, stop at a stale epoch but keep a request already offered
   assign reader_req_valid = active_q && (issued_q != tile_q.read_beats) && (!abandon || hold_q);
@@ -86,7 +93,7 @@ module sfr_doppler_reader
         if (req_fire) begin
           issued_q <= issued_q + BEATS_W'(BURST_BEATS_MAX);
         end
-        if (fabric_doppler_rdat_valid && active_q) begin
+        if (take) begin
           received_q <= received_q + 1'b1;
         end
       end
@@ -101,7 +108,7 @@ module sfr_doppler_reader
       tile_q  <= ctx_tile[ctx_q];
       chirp_q <= '0;
       col_q   <= '0;
-    end else if (fabric_doppler_rdat_valid && active_q) begin
+    end else if (take) begin
       if (remain > COLS_W'(SAMPLES_PER_BEAT)) begin
         col_q <= col_q + COLS_W'(SAMPLES_PER_BEAT);
       end else begin
@@ -111,7 +118,7 @@ module sfr_doppler_reader
     end
   end
 
-  assign reader_buf_valid    = fabric_doppler_rdat_valid && active_q;
+  assign reader_buf_valid    = take;
   assign reader_buf_buffer   = tile_q.buffer;
   assign reader_buf_chirp    = chirp_q;
   assign reader_buf_col      = col_q;
@@ -121,7 +128,7 @@ module sfr_doppler_reader
 
   assign reader_done_valid = finish;
   assign reader_done_ctx   = ctx_q;
-  assign reader_err_valid  = fabric_doppler_rdat_valid && active_q && fabric_doppler_rdat.err;
+  assign reader_err_valid  = take && fabric_doppler_rdat.err;
   assign reader_err_ctx    = ctx_q;
 
   logic unused_ok;

@@ -129,7 +129,7 @@ module sfr_doppler_tilebuf
   for (genvar buffer = 0; buffer < NUM_BUFFERS; buffer++) begin : g_buffer
     for (genvar bank = 0; bank < LANES; bank++) begin : g_bank
       for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-        logic [1:0] ecc_inject;
+        sfr_ecc_flip_t ecc_inject;
         logic ecc_corrected;
         logic ecc_uncorrected;
 

@@ -73,7 +73,7 @@ module sfr_doppler_xbuf
   end
 
   for (genvar bank = 0; bank < XRING_BANKS; bank++) begin : g_bank
-    logic [1:0] ecc_inject;
+    sfr_ecc_flip_t ecc_inject;
     logic ecc_corrected;
     logic ecc_uncorrected;
 

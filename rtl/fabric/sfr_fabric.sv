@@ -63,13 +63,7 @@ module sfr_fabric
   localparam int COUNT_W = $clog2(AXI_OUTSTANDING + 1);
   localparam int OTHER_SLOTS = 8;
   localparam int BUSY_W = 8;
-  localparam int WR_ORDER_DEPTH = AXI_OUTSTANDING + 1;
   localparam int LOCAL_DEPTH = 16;
-  localparam int CLIENT_DEPTH = WR_ORDER_DEPTH + LOCAL_DEPTH;
-
-  // IDs in use per direction, by client in the upper ID bits
-  localparam logic [NUM_IDS-1:0] READ_IDS = 16'h0FF0;
-  localparam logic [NUM_IDS-1:0] WRITE_IDS = 16'hF0FF;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -77,28 +71,11 @@ module sfr_fabric
     logic [3:0]            len;
   } addr_req_t;
 
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-    logic                  last;
-  } wr_beat_t;
-
-  typedef struct packed {
-    logic [1:0] client;
-    logic [3:0] len;
-  } wr_order_t;
-
-  typedef struct packed {
-    logic       drop;
-    logic [3:0] len;
-  } client_wr_t;
-
   logic active_q;
 
   logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0] window_base;
   logic [NUM_HEADS-1:0][AXI_ADDR_W:0]   window_end_q;
 
-  logic [NUM_CLIENTS-1:0]               bucket_open;
   logic [NUM_CLIENTS-1:0]               port_valid_s3;
   logic [NUM_CLIENTS-1:0]               port_write_s3;
   logic [NUM_CLIENTS-1:0]               port_pass_s3;
@@ -126,7 +103,6 @@ module sfr_fabric
   // Write issue
   logic                   wr_issue_ok;
   logic                   wr_others_ok;
-  logic                   wr_local_ok;
   logic                   wr_local_room;
   logic                   wr_grant_valid;
   logic [1:0]             wr_grant_client;
@@ -137,65 +113,30 @@ module sfr_fabric
   addr_req_t              aw_out;
   logic [COUNT_W-1:0]     wr_count_q;
   logic [COUNT_W-1:0]     others_count_q;
+  logic                   cube_data_queued;
 
   // Write data
   logic                   wr_order_in_ready;
-  wr_order_t              wr_order_in;
-  logic                   wr_order_valid;
-  logic                   wr_order_pop;
-  logic [$clog2(WR_ORDER_DEPTH+1)-1:0] wr_order_count;
-  wr_order_t              wr_order_front;
-  logic [NUM_CLIENTS-1:0]              client_wr_room;
-  logic [NUM_CLIENTS-1:0]              client_wr_valid;
-  logic [NUM_CLIENTS-1:0]              client_wr_pop;
-  client_wr_t [NUM_CLIENTS-1:0]        client_wr_front;
-  logic [NUM_CLIENTS-1:0][3:0]         client_beat_q;
-  logic [NUM_CLIENTS-1:0]              drop_take;
-  logic [NUM_CLIENTS-1:0]              drop_last;
-  logic [NUM_CLIENTS-1:0]              drop_done;
-  logic                   w_take_ok;
+  logic [NUM_CLIENTS-1:0] client_wr_room;
+  logic [NUM_CLIENTS-1:0] drop_take;
+  logic [NUM_CLIENTS-1:0] drop_last;
+  logic [NUM_CLIENTS-1:0] drop_done;
   logic                   w_take;
   logic                   w_last;
-  logic                   w_in_ready;
-  wr_beat_t               w_in;
-  wr_beat_t               w_out;
+  logic [1:0]             wr_order_front_client;
 
-  // Order of outstanding transactions per ID
-  logic [NUM_IDS-1:0]              rd_front_slot;
-  logic [NUM_IDS-1:0][COUNT_W-1:0] rd_id_count;
-  logic [NUM_IDS-1:0]              wr_front_slot;
-  logic [NUM_IDS-1:0][COUNT_W-1:0] wr_id_count;
-
-  // Read response path
-  logic                    r1_valid_q;
-  logic [AXI_ID_W-1:0]     r1_id_q;
-  logic [AXI_DATA_W-1:0]   r1_data_q;
-  logic [1:0]              r1_resp_q;
-  logic                    r1_last_q;
-  logic                    r1_known;
-  logic                    r1_done;
-  logic [NUM_CLIENTS-1:0]  rdat_valid_q;
-  sfr_mem_rdat_t           rdat_q;
-  logic [NUM_IDS-1:0]      rd_id_idle;
-  logic [NUM_IDS-1:0]      rd_poison;
-  logic                    local_rd_emit;
-  logic [AXI_ID_W-1:0]     local_rd_id;
-  logic                    local_rd_slot;
-  logic                    local_rd_last;
-
-  // Write response path
-  logic                    b1_valid_q;
-  logic [AXI_ID_W-1:0]     b1_id_q;
-  logic [1:0]              b1_resp_q;
-  logic                    b1_known;
-  logic [NUM_CLIENTS-1:0]  bresp_valid_q;
-  sfr_mem_bresp_t          bresp_q;
-  logic [NUM_IDS-1:0]      wr_id_idle;
-  logic [NUM_IDS-1:0]      wr_poison;
-  logic                    local_wr_emit;
-  logic [AXI_ID_W-1:0]     local_wr_id;
-  logic                    local_wr_slot;
-  logic                    local_wr_last;
+  // Responses
+  logic [NUM_IDS-1:0]     rd_poison;
+  logic [NUM_IDS-1:0]     wr_poison;
+  logic                   rd_retire;
+  logic                   wr_retire;
+  logic                   wr_retire_other;
+  logic                   r1_valid_q;
+  logic                   r1_last_q;
+  logic                   r1_known;
+  logic                   b1_valid_q;
+  logic                   b1_known;
+  logic [NUM_HEADS-1:0]   bus_error;
 
   // Slot accounting
   logic                    rd_done_valid;
@@ -232,21 +173,20 @@ module sfr_fabric
     end
   end
 
-  // No client request waits for a bucket here: the stream buckets hold the cube writer's
-  // bursts before its shared queue, and the job buckets act at admission
-  assign bucket_open = '1;
-
-  sfr_fabric_bucket #(
+  // Cube writer bursts wait for their head's stream bucket and write credit before they enter
+  // its shared queue, and the job buckets act at admission, so no request waits here
+  sfr_fabric_credit #(
     .NUM_HEADS(NUM_HEADS)
-  ) u_stream_bucket (
-    .clk                     (clk),
-    .rst_n                   (rst_n),
-    .bucket_enable           (ctrl_sup.stream_bucket_enable[NUM_HEADS-1:0]),
-    .bucket_rate             (ctrl_sup.stream_bucket_rate[NUM_HEADS-1:0]),
-    .bucket_depth            (ctrl_sup.stream_bucket_depth[NUM_HEADS-1:0]),
-    .cube_fabric_stream_take (cube_fabric_stream_take),
-    .cube_fabric_stream_len  (cube_fabric_stream_len),
-    .fabric_cube_stream_open (fabric_cube_stream_open)
+  ) u_credit (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ctrl_credit_head_run      (ctrl_sup.head_enable[NUM_HEADS-1:0]),
+    .ctrl_credit_bucket_enable (ctrl_sup.stream_bucket_enable[NUM_HEADS-1:0]),
+    .ctrl_credit_bucket_rate   (ctrl_sup.stream_bucket_rate[NUM_HEADS-1:0]),
+    .ctrl_credit_bucket_depth  (ctrl_sup.stream_bucket_depth[NUM_HEADS-1:0]),
+    .cube_fabric_stream_take   (cube_fabric_stream_take),
+    .cube_fabric_stream_len    (cube_fabric_stream_len),
+    .fabric_cube_stream_open   (fabric_cube_stream_open)
   );
 
   // Client request ports
@@ -288,7 +228,7 @@ module sfr_fabric
 
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      rd_eligible[client] = port_valid_s3[client] && !port_write_s3[client] && bucket_open[client]
+      rd_eligible[client] = port_valid_s3[client] && !port_write_s3[client]
                           && (port_issue_s3[client] ? rd_issue_ok : rd_local_room);
     end
   end
@@ -321,18 +261,17 @@ module sfr_fabric
   assign wr_issue_ok  = aw_in_ready && (wr_count_q < COUNT_W'(AXI_OUTSTANDING))
                      && wr_order_in_ready;
   assign wr_others_ok = (others_count_q < COUNT_W'(OTHER_SLOTS));
-  assign wr_local_ok  = wr_local_room;
 
   sfr_fabric_wr_arb u_wr_arb (
     .clk              (clk),
     .rst_n            (rst_n),
-    .port_arb_valid   (port_valid_s3 & port_write_s3 & bucket_open),
+    .port_arb_valid   (port_valid_s3 & port_write_s3),
     .port_arb_pass    (port_issue_s3),
     .port_arb_len     (port_len_s3),
-    .cube_data_queued (client_wr_valid[CLIENT_CUBE]),
+    .cube_data_queued (cube_data_queued),
     .issue_ok         (wr_issue_ok),
     .others_ok        (wr_others_ok),
-    .local_ok         (wr_local_ok),
+    .local_ok         (wr_local_room),
     .arb_grant_valid  (wr_grant_valid),
     .arb_grant_client (wr_grant_client),
     .arb_grant_pass   (wr_grant_pass)
@@ -392,315 +331,106 @@ module sfr_fabric
   assign m_axi_rready  = active_q;
   assign m_axi_bready  = active_q;
 
-  // Outstanding counts
+  // Outstanding counts. Only the Doppler engine and point output take the 8 shared slots.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_count_q     <= '0;
       wr_count_q     <= '0;
       others_count_q <= '0;
     end else begin
-      rd_count_q <= rd_count_q + COUNT_W'(rd_grant_valid && rd_grant_pass)
-                  - COUNT_W'(r1_valid_q && r1_last_q && r1_known);
-      wr_count_q <= wr_count_q + COUNT_W'(wr_grant_valid && wr_grant_pass)
-                  - COUNT_W'(b1_valid_q && b1_known);
+      rd_count_q     <= rd_count_q + COUNT_W'(rd_grant_valid && rd_grant_pass)
+                      - COUNT_W'(rd_retire);
+      wr_count_q     <= wr_count_q + COUNT_W'(wr_grant_valid && wr_grant_pass)
+                      - COUNT_W'(wr_retire);
       others_count_q <= others_count_q
                       + COUNT_W'(wr_grant_valid && wr_grant_pass && (wr_grant_client != CLIENT_CUBE))
-                      - COUNT_W'(b1_valid_q && b1_known && (b1_id_q[AXI_ID_W-1 -: 2] != CLIENT_CUBE));
+                      - COUNT_W'(wr_retire_other);
     end
   end
 
-  // Slot of every outstanding transaction, per ID in issue order
-  sfr_fabric_order #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (AXI_OUTSTANDING),
-    .ID_USED (READ_IDS)
-  ) u_rd_order (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (rd_grant_valid && rd_grant_pass),
-    .push_id    (ar_in.id),
-    .push_slot  (rd_grant_req.tag.slot),
-    .pop_valid  (r1_valid_q && r1_last_q),
-    .pop_id     (r1_id_q),
-    .front_slot (rd_front_slot),
-    .count      (rd_id_count)
+  // Write data in grant order
+  sfr_fabric_wdata #(
+    .LOCAL_DEPTH(LOCAL_DEPTH)
+  ) u_wdata (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .arb_wdata_grant_valid  (wr_grant_valid),
+    .arb_wdata_grant_client (wr_grant_client),
+    .arb_wdata_grant_pass   (wr_grant_pass),
+    .arb_wdata_grant_len    (wr_grant_req.len),
+    .wdata_arb_order_ready  (wr_order_in_ready),
+    .wdata_arb_cube_queued  (cube_data_queued),
+    .client_wdata_valid     (client_fabric_wdat_valid),
+    .wdata_client_ready     (client_fabric_wdat_ready),
+    .client_wdata           (client_fabric_wdat),
+    .wdata_local_drop_done  (drop_done),
+    .m_axi_wdata            (m_axi_wdata),
+    .m_axi_wstrb            (m_axi_wstrb),
+    .m_axi_wlast            (m_axi_wlast),
+    .m_axi_wvalid           (m_axi_wvalid),
+    .m_axi_wready           (m_axi_wready),
+    .wdata_client_room      (client_wr_room),
+    .wdata_drop_take        (drop_take),
+    .wdata_drop_last        (drop_last),
+    .wdata_w_take           (w_take),
+    .wdata_w_last           (w_last),
+    .wdata_front_client     (wr_order_front_client)
   );
 
-  sfr_fabric_order #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (AXI_OUTSTANDING),
-    .ID_USED (WRITE_IDS)
-  ) u_wr_order (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (wr_grant_valid && wr_grant_pass),
-    .push_id    (aw_in.id),
-    .push_slot  (wr_grant_req.tag.slot),
-    .pop_valid  (b1_valid_q),
-    .pop_id     (b1_id_q),
-    .front_slot (wr_front_slot),
-    .count      (wr_id_count)
+  // Responses and local completions
+  sfr_fabric_resp #(
+    .NUM_HEADS   (NUM_HEADS),
+    .LOCAL_DEPTH (LOCAL_DEPTH)
+  ) u_resp (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .arb_resp_rd_valid         (rd_grant_valid),
+    .arb_resp_rd_pass          (rd_grant_pass),
+    .arb_resp_rd_id            (ar_in.id),
+    .arb_resp_rd_slot          (rd_grant_req.tag.slot),
+    .arb_resp_rd_len           (rd_grant_req.len),
+    .arb_resp_wr_valid         (wr_grant_valid),
+    .arb_resp_wr_pass          (wr_grant_pass),
+    .arb_resp_wr_id            (aw_in.id),
+    .arb_resp_wr_slot          (wr_grant_req.tag.slot),
+    .arb_resp_wr_len           (wr_grant_req.len),
+    .wdata_resp_drop_done      (drop_done),
+    .resp_arb_rd_local_room    (rd_local_room),
+    .resp_arb_wr_local_room    (wr_local_room),
+    .resp_arb_rd_poison        (rd_poison),
+    .resp_arb_wr_poison        (wr_poison),
+    .m_axi_bid                 (m_axi_bid),
+    .m_axi_bresp               (m_axi_bresp),
+    .m_axi_bvalid              (m_axi_bvalid),
+    .m_axi_bready              (m_axi_bready),
+    .m_axi_rid                 (m_axi_rid),
+    .m_axi_rdata               (m_axi_rdata),
+    .m_axi_rresp               (m_axi_rresp),
+    .m_axi_rlast               (m_axi_rlast),
+    .m_axi_rvalid              (m_axi_rvalid),
+    .m_axi_rready              (m_axi_rready),
+    .fabric_client_rdat_valid  (fabric_client_rdat_valid),
+    .fabric_client_rdat        (fabric_client_rdat),
+    .fabric_client_bresp_valid (fabric_client_bresp_valid),
+    .fabric_client_bresp       (fabric_client_bresp),
+    .resp_rd_retire            (rd_retire),
+    .resp_wr_retire            (wr_retire),
+    .resp_wr_retire_other      (wr_retire_other),
+    .resp_rd_done_valid        (rd_done_valid),
+    .resp_rd_done_head         (rd_done_head),
+    .resp_rd_done_slot         (rd_done_slot),
+    .resp_wr_done_valid        (wr_done_valid),
+    .resp_wr_done_head         (wr_done_head),
+    .resp_wr_done_slot         (wr_done_slot),
+    .resp_bus_error            (bus_error),
+    .resp_r1_valid             (r1_valid_q),
+    .resp_r1_last              (r1_last_q),
+    .resp_r1_known             (r1_known),
+    .resp_b1_valid             (b1_valid_q),
+    .resp_b1_known             (b1_known)
   );
 
-  // Write data order of the issued writes
-  assign wr_order_in.client = wr_grant_client;
-  assign wr_order_in.len    = wr_grant_req.len;
-
-  sfr_fifo #(
-    .T     (wr_order_t),
-    .DEPTH (WR_ORDER_DEPTH)
-  ) u_wr_order_fifo (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (1'b0),
-    .in_valid  (wr_grant_valid && wr_grant_pass),
-    .in_ready  (wr_order_in_ready),
-    .in_data   (wr_order_in),
-    .out_valid (wr_order_valid),
-    .out_ready (wr_order_pop),
-    .out_data  (wr_order_front),
-    .count     (wr_order_count)
-  );
-
-  // Each client's writes in grant order. A refused write's beats are dropped on the client's
-  // own path, so they never hold the write data of another client.
-  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client_wr
-    client_wr_t client_wr_in;
-    logic [$clog2(CLIENT_DEPTH+1)-1:0] client_wr_count;
-
-    assign client_wr_in.drop = !wr_grant_pass;
-    assign client_wr_in.len  = wr_grant_req.len;
-
-    sfr_fifo #(
-      .T     (client_wr_t),
-      .DEPTH (CLIENT_DEPTH)
-    ) u_client_wr (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (1'b0),
-      .in_valid  (wr_grant_valid && (wr_grant_client == 2'(client))),
-      .in_ready  (client_wr_room[client]),
-      .in_data   (client_wr_in),
-      .out_valid (client_wr_valid[client]),
-      .out_ready (client_wr_pop[client]),
-      .out_data  (client_wr_front[client]),
-      .count     (client_wr_count)
-    );
-
-    assign drop_take[client] = client_wr_valid[client] && client_wr_front[client].drop
-                            && client_fabric_wdat_valid[client];
-    assign drop_last[client] = (client_beat_q[client] == client_wr_front[client].len);
-    assign drop_done[client] = drop_take[client] && drop_last[client];
-    assign client_wr_pop[client] = drop_done[client]
-                                || (w_take && w_last && (wr_order_front.client == 2'(client)));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        client_beat_q[client] <= '0;
-      end else if (client_wr_pop[client]) begin
-        client_beat_q[client] <= '0;
-      end else if (drop_take[client] || (w_take && (wr_order_front.client == 2'(client)))) begin
-        client_beat_q[client] <= client_beat_q[client] + 1'b1;
-      end
-    end
-
-    logic unused_client_ok;
-    assign unused_client_ok = ^client_wr_count;
-  end
-
-  // Pull issued write beats in grant order, once the client's earlier drops are done
-  assign w_take_ok = wr_order_valid && w_in_ready && client_wr_valid[wr_order_front.client]
-                  && !client_wr_front[wr_order_front.client].drop;
-  assign w_take    = w_take_ok && client_fabric_wdat_valid[wr_order_front.client];
-  assign w_last    = (client_beat_q[wr_order_front.client] == wr_order_front.len);
-  assign wr_order_pop = w_take && w_last;
-
-  always_comb begin
-    for (int client = 0; client < NUM_CLIENTS; client++) begin
-      client_fabric_wdat_ready[client] = (client_wr_valid[client] && client_wr_front[client].drop)
-                                      || (w_take_ok && (wr_order_front.client == 2'(client)));
-    end
-  end
-
-  assign w_in.data = client_fabric_wdat[wr_order_front.client].data;
-  assign w_in.strb = client_fabric_wdat[wr_order_front.client].strb;
-  assign w_in.last = w_last;
-
-  sfr_fabric_skid #(
-    .T(wr_beat_t)
-  ) u_w_skid (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (w_take),
-    .in_ready  (w_in_ready),
-    .in_data   (w_in),
-    .out_valid (m_axi_wvalid),
-    .out_ready (m_axi_wready),
-    .out_data  (w_out)
-  );
-
-  assign m_axi_wdata = w_out.data;
-  assign m_axi_wstrb = w_out.strb;
-  assign m_axi_wlast = w_out.last;
-
-  // Capture read data
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      r1_valid_q <= 1'b0;
-    end else begin
-      r1_valid_q <= m_axi_rvalid && m_axi_rready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_axi_rvalid) begin
-      r1_id_q   <= m_axi_rid;
-      r1_data_q <= m_axi_rdata;
-      r1_resp_q <= m_axi_rresp;
-      r1_last_q <= m_axi_rlast;
-    end
-  end
-
-  assign r1_known = (rd_id_count[r1_id_q] != '0);
-  assign r1_done  = r1_valid_q && r1_last_q && r1_known;
-
-  // Local read completions wait for their ID to drain, then fill free cycles
-  always_comb begin
-    for (int id = 0; id < NUM_IDS; id++) begin
-      rd_id_idle[id] = (rd_id_count[id] == '0);
-      wr_id_idle[id] = (wr_id_count[id] == '0);
-    end
-  end
-
-  sfr_fabric_local #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (LOCAL_DEPTH),
-    .WRITE   (1'b0)
-  ) u_rd_local (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (rd_grant_valid && !rd_grant_pass),
-    .push_ready (rd_local_room),
-    .push_id    (ar_in.id),
-    .push_slot  (rd_grant_req.tag.slot),
-    .push_len   (rd_grant_req.len),
-    .drop_done  ('0),
-    .id_idle    (rd_id_idle),
-    .emit_allow (!r1_valid_q),
-    .id_poison  (rd_poison),
-    .emit_valid (local_rd_emit),
-    .emit_id    (local_rd_id),
-    .emit_slot  (local_rd_slot),
-    .emit_last  (local_rd_last)
-  );
-
-  // Deliver read data
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdat_valid_q <= '0;
-    end else begin
-      rdat_valid_q <= '0;
-      if (r1_valid_q) begin
-        rdat_valid_q[r1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end else if (local_rd_emit) begin
-        rdat_valid_q[local_rd_id[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r1_valid_q) begin
-      rdat_q.data <= r1_data_q;
-      rdat_q.last <= r1_last_q;
-      rdat_q.err  <= r1_resp_q[1];
-      rdat_q.head <= r1_id_q[HEAD_W-1:0];
-    end else if (local_rd_emit) begin
-      rdat_q.data <= '0;
-      rdat_q.last <= local_rd_last;
-      rdat_q.err  <= 1'b1;
-      rdat_q.head <= local_rd_id[HEAD_W-1:0];
-    end
-  end
-
-  assign fabric_client_rdat_valid = rdat_valid_q;
-  assign fabric_client_rdat       = rdat_q;
-
-  // Capture write responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= m_axi_bvalid && m_axi_bready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_axi_bvalid) begin
-      b1_id_q   <= m_axi_bid;
-      b1_resp_q <= m_axi_bresp;
-    end
-  end
-
-  assign b1_known = (wr_id_count[b1_id_q] != '0);
-
-  // Local write responses after their beats, once their ID has drained
-  sfr_fabric_local #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (LOCAL_DEPTH),
-    .WRITE   (1'b1)
-  ) u_wr_local (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (wr_grant_valid && !wr_grant_pass),
-    .push_ready (wr_local_room),
-    .push_id    (aw_in.id),
-    .push_slot  (wr_grant_req.tag.slot),
-    .push_len   (wr_grant_req.len),
-    .drop_done  (drop_done),
-    .id_idle    (wr_id_idle),
-    .emit_allow (!b1_valid_q),
-    .id_poison  (wr_poison),
-    .emit_valid (local_wr_emit),
-    .emit_id    (local_wr_id),
-    .emit_slot  (local_wr_slot),
-    .emit_last  (local_wr_last)
-  );
-
-  // Deliver write responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bresp_valid_q <= '0;
-    end else begin
-      bresp_valid_q <= '0;
-      if (b1_valid_q) begin
-        bresp_valid_q[b1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end else if (local_wr_emit) begin
-        bresp_valid_q[local_wr_id[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b1_valid_q) begin
-      bresp_q.err  <= b1_resp_q[1];
-      bresp_q.head <= b1_id_q[HEAD_W-1:0];
-    end else if (local_wr_emit) begin
-      bresp_q.err  <= 1'b1;
-      bresp_q.head <= local_wr_id[HEAD_W-1:0];
-    end
-  end
-
-  assign fabric_client_bresp_valid = bresp_valid_q;
-  assign fabric_client_bresp       = bresp_q;
-
-  // Completed transactions per head and slot
-  assign rd_done_valid = r1_done || (local_rd_emit && local_rd_last);
-  assign rd_done_head  = r1_valid_q ? r1_id_q[HEAD_W-1:0] : local_rd_id[HEAD_W-1:0];
-  assign rd_done_slot  = r1_valid_q ? rd_front_slot[r1_id_q] : local_rd_slot;
-  assign wr_done_valid = (b1_valid_q && b1_known) || local_wr_emit;
-  assign wr_done_head  = b1_valid_q ? b1_id_q[HEAD_W-1:0] : local_wr_id[HEAD_W-1:0];
-  assign wr_done_slot  = b1_valid_q ? wr_front_slot[b1_id_q] : local_wr_slot;
-
+  // Outstanding transactions per head and slot
   always_comb begin
     for (int head = 0; head < NUM_HEADS; head++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
@@ -741,8 +471,7 @@ module sfr_fabric
   always_comb begin
     for (int head = 0; head < NUM_HEADS; head++) begin
       evt_next[head] = '0;
-      evt_next[head].bus_error = (r1_valid_q && r1_resp_q[1] && (r1_id_q[HEAD_W-1:0] == HEAD_W'(head)))
-                              || (b1_valid_q && b1_resp_q[1] && (b1_id_q[HEAD_W-1:0] == HEAD_W'(head)));
+      evt_next[head].bus_error = bus_error[head];
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (port_firewall_s3[client] && (port_req_s3[client].tag.head == HEAD_W'(head))) begin
           evt_next[head].firewall = 1'b1;
@@ -761,13 +490,14 @@ module sfr_fabric
 
   assign fabric_ctrl_evt = evt_q;
 
-  // Bucket settings are read by the regulators of a later version
+  // Fields read only in part
   logic unused_ok;
-  assign unused_ok = ^{ctrl_sup.head_enable, ctrl_sup.weight_range, ctrl_sup.weight_doppler,
+  assign unused_ok = ^{ctrl_sup.weight_range, ctrl_sup.weight_doppler,
                        ctrl_sup.weight_angle, ctrl_sup.stream_bucket_rate,
                        ctrl_sup.stream_bucket_depth, ctrl_sup.stream_bucket_enable,
                        ctrl_sup.job_bucket_rate, ctrl_sup.job_bucket_depth,
-                       ctrl_sup.job_bucket_enable, rd_front_slot[0], local_wr_last, client_wr_room,
-                       r1_resp_q[0], b1_resp_q[0], wr_order_count};
+                       ctrl_sup.job_bucket_enable, client_wr_room, drop_take, drop_last, w_take,
+                       w_last, wr_order_front_client, r1_valid_q, r1_last_q, r1_known, b1_valid_q,
+                       b1_known};
 
 endmodule

@@ -3,8 +3,9 @@
 module sfr_fabric_bucket
   import sfr_pkg::*;
 #(
-  parameter int  NUM_HEADS = NUM_HEADS_MAX,
-  localparam int LEVEL_W   = 30
+  parameter int  NUM_HEADS   = NUM_HEADS_MAX,
+  parameter int  RESET_BYTES = 0,
+  localparam int LEVEL_W     = 30
 ) (
   input  logic                              clk,
   input  logic                              rst_n,
@@ -30,7 +31,7 @@ module sfr_fabric_bucket
   // Refill every cycle, debit 32 bytes per beat of a taken burst, saturate at the depth
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      level_q <= '0;
+      level_q <= {NUM_HEADS{LEVEL_W'(RESET_BYTES) << 4}};
     end else begin
       for (int h = 0; h < NUM_HEADS; h++) begin
         level_t depth;

@@ -48,8 +48,8 @@ module sfr_fabric_wr_arb
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       fail_valid[client]  = port_arb_valid[client] && !port_arb_pass[client] && local_ok;
-      other_valid[client] = (client != int'(CLIENT_CUBE)) && port_arb_valid[client]
-                          && port_arb_pass[client] && issue_ok && others_ok;
+      other_valid[client] = port_arb_valid[client] && port_arb_pass[client] && issue_ok && others_ok
+                          && (client != int'(CLIENT_CUBE));
     end
   end
 
@@ -79,8 +79,8 @@ module sfr_fabric_wr_arb
     end
   end
 
-  // The cube writer also waits while its granted data queues behind other clients' data,
-  // because its next request needs room in its own write queue
+  // The cube writer also waits while its granted data queues behind other clients'
+  // data, because its next request needs room in its own write queue
   assign cube_request     = port_arb_valid[CLIENT_CUBE] && port_arb_pass[CLIENT_CUBE];
   assign cube_waiting     = cube_request || cube_data_queued;
   assign cube_eligible    = cube_request && issue_ok;

@@ -68,7 +68,7 @@ module sfr_fft_delay
 
       logic [ADDR_W-1:0] wr_addr_q;
       logic [ADDR_W-1:0] rd_addr_q;
-      logic [1:0]        ecc_inject;
+      sfr_ecc_flip_t     ecc_inject;
       logic              ecc_corrected;
       logic              ecc_uncorrected;
       logic              read_written;

@@ -6,8 +6,6 @@ module sfr_ingest_head
 #(
   parameter int                HEAD_ID        = 0,
   parameter int                RANGE_FFT_SIZE = RANGE_FFT_MAX,
-  localparam int               WIN_DEPTH      = 2 * RANGE_FFT_SIZE / LANES,
-  localparam int               WIN_ADDR_W     = $clog2(WIN_DEPTH),
   localparam int               BUF_ADDR_W     = INGEST_PTR_W - 1,
   localparam int               META_PTR_W     = $clog2(INGEST_META_DEPTH),
   localparam int               META_CNT_W     = META_PTR_W + 1
@@ -451,7 +449,7 @@ module sfr_ingest_head
     end
   end
 
-  logic [1:0] buf_inject;
+  sfr_ecc_flip_t buf_inject;
   logic       buf_corrected;
   logic       buf_uncorrected;
 
@@ -493,70 +491,24 @@ module sfr_ingest_head
     .tap_ctrl_event      (head_ctrl_buffer_ecc[0])
   );
 
-  // Range window table, one RAM per lane
-  logic                  win_wr_en_q;
-  logic                  win_wr_bank_q;
-  logic [TBL_ADDR_W-1:0] win_wr_addr_q;
-  logic [WINDOW_W-1:0]   win_wr_data_q;
-  logic [LANES-1:0][1:0] win_inject;
-  logic [LANES-1:0]      win_corrected;
-  logic [LANES-1:0]      win_uncorrected;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      win_wr_en_q <= 1'b0;
-    end else begin
-      win_wr_en_q <= tbl_wr_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (tbl_wr_valid) begin
-      win_wr_bank_q <= tbl_wr_bank;
-      win_wr_addr_q <= tbl_wr_addr;
-      win_wr_data_q <= tbl_wr_data;
-    end
-  end
-
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_window
-    sfr_ram_1r1w #(
-      .WIDTH        (WINDOW_W),
-      .DEPTH        (WIN_DEPTH),
-      .READ_LATENCY (2)
-    ) u_window (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .wr_en           (win_wr_en_q && (win_wr_addr_q[1:0] == 2'(lane))),
-      .wr_addr         (WIN_ADDR_W'({win_wr_bank_q, win_wr_addr_q[TBL_ADDR_W-1:2]})),
-      .wr_data         (win_wr_data_q),
-      .rd_en           (egress_head_rd_en),
-      .rd_addr         (WIN_ADDR_W'({egress_head_win_bank, egress_head_win_index})),
-      .rd_data         (head_egress_win_data[lane]),
-      .ecc_inject      (win_inject[lane]),
-      .ecc_corrected   (win_corrected[lane]),
-      .ecc_uncorrected (win_uncorrected[lane])
-    );
-
-    sfr_ram_ecc_tap #(
-      .DEPTH        (WIN_DEPTH),
-      .READ_LATENCY (2),
-      .RAM_INDEX    (ECC_RAM_INGEST_WINDOW),
-      .OWNER_HEAD   (HEAD_ID)
-    ) u_window_ecc (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ctrl_ecc_control    (ctrl_head_ecc),
-      .wr_en               (win_wr_en_q && (win_wr_addr_q[1:0] == 2'(lane))),
-      .wr_addr             (WIN_ADDR_W'({win_wr_bank_q, win_wr_addr_q[TBL_ADDR_W-1:2]})),
-      .rd_en               (egress_head_rd_en),
-      .rd_addr             (WIN_ADDR_W'({egress_head_win_bank, egress_head_win_index})),
-      .rd_written          (1'b1),
-      .tap_ram_inject      (win_inject[lane]),
-      .ram_tap_corrected   (win_corrected[lane]),
-      .ram_tap_uncorrected (win_uncorrected[lane]),
-      .tap_ctrl_event      (head_ctrl_window_ecc[lane])
-    );
-  end
+  // Range window table
+  sfr_ingest_window #(
+    .HEAD_ID        (HEAD_ID),
+    .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
+  ) u_window (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .tbl_wr_valid         (tbl_wr_valid),
+    .tbl_wr_bank          (tbl_wr_bank),
+    .tbl_wr_addr          (tbl_wr_addr),
+    .tbl_wr_data          (tbl_wr_data),
+    .egress_head_rd_en    (egress_head_rd_en),
+    .egress_head_win_bank (egress_head_win_bank),
+    .egress_head_win_index(egress_head_win_index),
+    .head_egress_win_data (head_egress_win_data),
+    .ctrl_head_ecc        (ctrl_head_ecc),
+    .head_ctrl_window_ecc (head_ctrl_window_ecc)
+  );
 
   // Frame events
   assign head_sched_frame_start  = ev_start;

@@ -153,7 +153,7 @@ module sfr_ingest_meta
   end
 
   // Entry storage
-  logic [1:0] ram_inject;
+  sfr_ecc_flip_t ram_inject;
   logic       ram_corrected;
   logic       ram_uncorrected;
 

@@ -71,8 +71,12 @@ module sfr_output_pack
   logic [NUM_HEADS-1:0]                 room_point_q;
   logic [NUM_HEADS-1:0]                 room_summary_q;
   logic [AXI_ADDR_W-1:0]                next_addr_q;
-  logic [NUM_HEADS-1:0][POINT_CNT_W-1:0] written_q;
-  logic [NUM_HEADS-1:0][POINT_CNT_W-1:0] dropped_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][POINT_CNT_W-1:0] written_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][POINT_CNT_W-1:0] dropped_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][EPOCH_W-1:0]     epoch_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]                  count_clear;
+  logic [POINT_CNT_W-1:0]                               written_base;
+  logic [POINT_CNT_W-1:0]                               dropped_base;
 
   logic                          open_q;
   sfr_tag_t                      burst_tag_q;
@@ -161,18 +165,18 @@ module sfr_output_pack
   end
 
   // Summary of the frame closed by a marker
-  assign dropped_sum = (POINT_CNT_W + 1)'(entry.excess) + (POINT_CNT_W + 1)'(dropped_q[head_q]);
+  assign dropped_sum = (POINT_CNT_W + 1)'(entry.excess) + (POINT_CNT_W + 1)'(dropped_base);
 
   always_comb begin
     summary                = '0;
     summary.rec_type       = REC_SUMMARY;
     summary.head           = entry.record[3:2];
     summary.frame          = entry.record[23:8];
-    summary.points_written = written_q[head_q];
+    summary.points_written = written_base;
     summary.points_dropped = dropped_sum[POINT_CNT_W] ? '1 : dropped_sum[POINT_CNT_W-1:0];
     summary.flag_saturated = sched_slot_sat[head_q][entry.tag.slot];
     summary.flag_truncated = (entry.excess != '0);
-    summary.flag_ring_drop = (dropped_q[head_q] != '0);
+    summary.flag_ring_drop = (dropped_base != '0);
     summary.flag_deadline  = sched_slot_late[head_q][entry.tag.slot];
     summary.intf_wide      = ingest_slot_wide[head_q][entry.tag.slot];
   end
@@ -278,37 +282,67 @@ module sfr_output_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alloc_q        <= '0;
-      written_q      <= '0;
-      dropped_q      <= '0;
       ring_drop_q    <= '0;
       summary_drop_q <= '0;
     end else begin
       ring_drop_q    <= '0;
       summary_drop_q <= '0;
-      for (int head = 0; head < NUM_HEADS; head++) begin
-        if (sched_head_purge[head]) begin
-          written_q[head] <= '0;
-          dropped_q[head] <= '0;
-        end
-      end
       if (do_append) begin
         alloc_q[head_q] <= alloc_q[head_q] + 1'b1;
       end
-      if (do_append && !entry.frame_end && (written_q[head_q] != '1)) begin
-        written_q[head_q] <= written_q[head_q] + 1'b1;
-      end
       if (do_drop_point) begin
         ring_drop_q[head_q] <= 1'b1;
-        if (dropped_q[head_q] != '1) begin
-          dropped_q[head_q] <= dropped_q[head_q] + 1'b1;
-        end
       end
       if (do_drop_summary) begin
         summary_drop_q[head_q] <= 1'b1;
       end
+    end
+  end
+
+  // Count each slot's records until its summary. A purge or a new epoch of the
+  // slot clears the count, so a summary never counts an abandoned frame's records.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= '0;
+    end else begin
+      epoch_q <= sched_slot_epoch;
+    end
+  end
+
+  always_comb begin
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        count_clear[head][slot] = sched_head_purge[head]
+                               || (sched_slot_epoch[head][slot] != epoch_q[head][slot]);
+      end
+    end
+  end
+
+  assign written_base = count_clear[head_q][entry.tag.slot] ? '0 : written_q[head_q][entry.tag.slot];
+  assign dropped_base = count_clear[head_q][entry.tag.slot] ? '0 : dropped_q[head_q][entry.tag.slot];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_q <= '0;
+      dropped_q <= '0;
+    end else begin
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          if (count_clear[head][slot]) begin
+            written_q[head][slot] <= '0;
+            dropped_q[head][slot] <= '0;
+          end
+        end
+      end
+      if (do_append && !entry.frame_end && (written_base != '1)) begin
+        written_q[head_q][entry.tag.slot] <= written_base + 1'b1;
+      end
+      if (do_drop_point && (dropped_base != '1)) begin
+        dropped_q[head_q][entry.tag.slot] <= dropped_base + 1'b1;
+      end
       if ((do_append || do_drop_summary) && entry.frame_end) begin
-        written_q[head_q] <= '0;
-        dropped_q[head_q] <= '0;
+        written_q[head_q][entry.tag.slot] <= '0;
+        dropped_q[head_q][entry.tag.slot] <= '0;
       end
     end
   end

@@ -54,7 +54,7 @@ module sfr_output_stage
   logic                  in_keep;
   logic                  in_discard;
   logic [RAM_ADDR_W-1:0] ram_wr_addr;
-  logic [1:0]            ram_inject;
+  sfr_ecc_flip_t         ram_inject;
   logic                  ram_corrected;
   logic                  ram_uncorrected;
   logic [RAM_ADDR_W-1:0] ram_rd_addr;

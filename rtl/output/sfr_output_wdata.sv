@@ -26,12 +26,14 @@ module sfr_output_wdata
   localparam int READ_LATENCY = 2;
   localparam int PREFETCH_DEPTH = READ_LATENCY + 2;
   localparam int HALF_BYTES = AXI_STRB_W / 2;
+  localparam int BURST_DEPTH = 16;
 
+  // The RAM holds data and halves only, the burst framing comes from counters
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
     logic [1:0]            half;
-    logic                  last;
-  } beat_t;
+  } stored_t;
+
 
   logic [BUF_PTR_W-1:0]  wr_ptr_q;
   logic [BUF_PTR_W-1:0]  rd_ptr_q;
@@ -40,20 +42,28 @@ module sfr_output_wdata
   logic                  room_q;
   logic [READ_LATENCY-1:0] inflight_q;
   logic                  read_issue;
-  beat_t                 ram_wr_data;
-  logic [1:0]            ram_inject;
+  stored_t               ram_wr_data;
+  sfr_ecc_flip_t         ram_inject;
   logic                  ram_corrected;
   logic                  ram_uncorrected;
-  beat_t                 ram_rd_data;
+  stored_t               ram_rd_data;
   logic                  prefetch_in_ready;
   logic                  prefetch_valid;
-  beat_t                 prefetch_out;
+  stored_t               prefetch_out;
   logic [$clog2(PREFETCH_DEPTH+1)-1:0] prefetch_count;
   logic [2:0]            prefetch_pending;
+  logic                             burst_valid;
+  logic                             burst_room;
+  logic                             burst_push;
+  logic [3:0]                       burst_len;
+  logic [3:0]                       write_beat_q;
+  logic [3:0]                       beat_q;
+  logic                             beat_last;
+  logic                             beat_pop;
+  logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
 
   assign ram_wr_data.data = pack_wdata_data;
   assign ram_wr_data.half = pack_wdata_half;
-  assign ram_wr_data.last = pack_wdata_last;
 
   // Read ahead while the prefetch queue has space for everything in flight
   assign prefetch_pending = 3'(prefetch_count) + 3'(inflight_q[0]) + 3'(inflight_q[1]);
@@ -62,7 +72,7 @@ module sfr_output_wdata
   assign rd_ptr_next      = rd_ptr_q + BUF_PTR_W'(read_issue);
 
   sfr_ram_1r1w #(
-    .WIDTH        ($bits(beat_t)),
+    .WIDTH        ($bits(stored_t)),
     .DEPTH        (BUF_DEPTH),
     .READ_LATENCY (READ_LATENCY)
   ) u_beat_ram (
@@ -109,14 +119,15 @@ module sfr_output_wdata
       wr_ptr_q   <= wr_ptr_next;
       rd_ptr_q   <= rd_ptr_next;
       inflight_q <= {inflight_q[READ_LATENCY-2:0], read_issue};
-      room_q     <= ((wr_ptr_next - rd_ptr_next) <= BUF_PTR_W'(BUF_DEPTH - BURST_BEATS_MAX));
+      room_q     <= ((wr_ptr_next - rd_ptr_next) <= BUF_PTR_W'(BUF_DEPTH - BURST_BEATS_MAX))
+                 && (32'(burst_count) + 32'(burst_push) <= BURST_DEPTH - 2);
     end
   end
 
   assign wdata_pack_room = room_q;
 
   sfr_fifo #(
-    .T     (beat_t),
+    .T     (stored_t),
     .DEPTH (PREFETCH_DEPTH)
   ) u_prefetch (
     .clk       (clk),
@@ -126,17 +137,58 @@ module sfr_output_wdata
     .in_ready  (prefetch_in_ready),
     .in_data   (ram_rd_data),
     .out_valid (prefetch_valid),
-    .out_ready (output_fabric_wdat_ready),
+    .out_ready (beat_pop),
     .out_data  (prefetch_out),
     .count     (prefetch_count)
   );
 
-  assign output_fabric_wdat_valid = prefetch_valid;
+  // Burst lengths in data order, counted as the packer writes the beats. A
+  // beat leaves only once its burst is complete, because a fabric may take
+  // write data ahead of the request.
+
+  assign burst_push = pack_wdata_write && pack_wdata_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_beat_q <= '0;
+    end else if (pack_wdata_write) begin
+      write_beat_q <= pack_wdata_last ? '0 : write_beat_q + 1'b1;
+    end
+  end
+
+  sfr_fifo #(
+    .T     (logic [3:0]),
+    .DEPTH (BURST_DEPTH)
+  ) u_burst (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (1'b0),
+    .in_valid  (burst_push),
+    .in_ready  (burst_room),
+    .in_data   (write_beat_q),
+    .out_valid (burst_valid),
+    .out_ready (beat_pop && beat_last),
+    .out_data  (burst_len),
+    .count     (burst_count)
+  );
+
+  assign beat_pop  = prefetch_valid && burst_valid && output_fabric_wdat_ready;
+  assign beat_last = (beat_q == burst_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (beat_pop) begin
+      beat_q <= beat_last ? '0 : beat_q + 1'b1;
+    end
+  end
+
+  assign output_fabric_wdat_valid = prefetch_valid && burst_valid;
   assign output_fabric_wdat.data  = prefetch_out.data;
   assign output_fabric_wdat.strb  = {{HALF_BYTES{prefetch_out.half[1]}}, {HALF_BYTES{prefetch_out.half[0]}}};
-  assign output_fabric_wdat.last  = prefetch_out.last;
+  assign output_fabric_wdat.last  = beat_last;
 
   logic unused_ok;
-  assign unused_ok = prefetch_in_ready;
+  assign unused_ok = ^{prefetch_in_ready, burst_room};
 
 endmodule

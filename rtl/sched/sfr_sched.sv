@@ -287,7 +287,7 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE      (4096 + 2),
+    .BASE      (TILE_SIZE / 4 + 2),
     .RESERVED  (1'b1)
   ) u_doppler_dwrr (
     .clk           (clk),

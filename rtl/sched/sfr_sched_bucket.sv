@@ -27,12 +27,35 @@ module sfr_sched_bucket
   // Levels in sixteenths of a byte, signed because both engines may debit one head at once
   level_t [NUM_HEADS-1:0] level_q;
 
+  // Settings, registered so that the settings inputs pass no adder before a flop
+  logic   [NUM_HEADS-1:0] enable_q;
+  level_t [NUM_HEADS-1:0] rate_q;
+  level_t [NUM_HEADS-1:0] depth_q;
+  level_t [NUM_HEADS-1:0] headroom_q;
+
+  // Register the settings, and the depth less one refill for the saturation compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q   <= '0;
+      rate_q     <= '0;
+      depth_q    <= '0;
+      headroom_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        enable_q[h]   <= bucket_enable[h];
+        rate_q[h]     <= $signed(LEVEL_W'(bucket_rate[h]));
+        depth_q[h]    <= $signed(LEVEL_W'({bucket_depth[h], 4'd0}));
+        headroom_q[h] <= $signed(LEVEL_W'({bucket_depth[h], 4'd0})) - $signed(LEVEL_W'(bucket_rate[h]));
+      end
+    end
+  end
+
   // Admission against the level registered at the start of the cycle
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
-      doppler_covered[h] = !bucket_enable[h]
+      doppler_covered[h] = !enable_q[h]
                         || (level_q[h] >= $signed(LEVEL_W'({doppler_bytes[h], 4'd0})));
-      angle_covered[h]   = !bucket_enable[h]
+      angle_covered[h]   = !enable_q[h]
                         || (level_q[h] >= $signed(LEVEL_W'({angle_bytes[h], 4'd0})));
     end
   end
@@ -43,8 +66,6 @@ module sfr_sched_bucket
       level_q <= '0;
     end else begin
       for (int h = 0; h < NUM_HEADS; h++) begin
-        level_t depth;
-        level_t headroom;
         level_t doppler_cost;
         level_t angle_cost;
         level_t [3:0] drawn;
@@ -52,10 +73,8 @@ module sfr_sched_bucket
         logic [3:0] full;
         logic [1:0] debit;
 
-        // Compare the debited level against the depth less the refill, so the rate and the
-        // late decisions each pass one adder before the select
-        depth        = $signed(LEVEL_W'({bucket_depth[h], 4'd0}));
-        headroom     = depth - $signed(LEVEL_W'(bucket_rate[h]));
+        // Compare the debited level against the depth less the refill, so the late decisions
+        // pass one adder before the select
         doppler_cost = $signed(LEVEL_W'({doppler_bytes[h], 4'd0}));
         angle_cost   = $signed(LEVEL_W'({angle_bytes[h], 4'd0}));
         drawn[0]     = level_q[h];
@@ -63,14 +82,14 @@ module sfr_sched_bucket
         drawn[2]     = level_q[h] - angle_cost;
         drawn[3]     = drawn[1] - angle_cost;
         for (int k = 0; k < 4; k++) begin
-          full[k]     = drawn[k] > headroom;
-          refilled[k] = drawn[k] + $signed(LEVEL_W'(bucket_rate[h]));
+          full[k]     = drawn[k] > headroom_q[h];
+          refilled[k] = drawn[k] + rate_q[h];
         end
 
         debit[0] = doppler_debit && (doppler_debit_head == HEAD_W'(h));
         debit[1] = angle_debit && (angle_debit_head == HEAD_W'(h));
-        if (!bucket_enable[h] || full[debit]) begin
-          level_q[h] <= depth;
+        if (!enable_q[h] || full[debit]) begin
+          level_q[h] <= depth_q[h];
         end else begin
           level_q[h] <= refilled[debit];
         end

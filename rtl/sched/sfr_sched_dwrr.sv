@@ -30,7 +30,10 @@ module sfr_sched_dwrr
   output logic [COST_W-1:0]                   grant_cost_q
 );
 
-  // A dispatch holds the engine for two cycles beyond its cost: the decision and the valid
+  // A dispatch takes two cycles of the turn, the decision and the valid, so a turn fits a job
+  // only with two cycles left beyond its cost. The budget is charged the cost alone, because a
+  // backlogged engine overlaps both cycles with earlier work, and at least the two cycles, because
+  // no head dispatches faster.
   localparam int DISPATCH_CYCLES = 2;
   localparam int DEBT_MAX = (1 << (DEBT_W - 1)) - 1;
   localparam int ROOM_W = DEFICIT_W + 1;
@@ -80,9 +83,13 @@ module sfr_sched_dwrr
   // No decision while a grant is on the output, so grants are at least two cycles apart
   assign decide = !grant_valid_q;
 
-  // Next head in the round
+  // Next head in the round, which rests at head 0 while it has no member
+  // Resting keeps the phase of the first turns after an enable independent of the cycle of
+  // the enable, so that heads enabled together always start with the lowest member's turn.
   always_comb begin
-    if (turn_q == TURN_W'(NUM_HEADS - 1)) begin
+    if (head_member == '0) begin
+      turn_next = '0;
+    end else if (turn_q == TURN_W'(NUM_HEADS - 1)) begin
       turn_next = '0;
     end else begin
       turn_next = turn_q + 1'b1;
@@ -96,80 +103,55 @@ module sfr_sched_dwrr
     typedef logic signed [DEBT_W-1:0] debt_t;
     typedef logic signed [SUM_W-1:0] sum_t;
 
-    // Turn timer, dispatch budget, debt per head and the skip of a turn whose head owes a quantum
-    logic signed [ROOM_W-1:0]                   timer_next;
-    logic signed [ROOM_W-1:0]                   timer_after;
-    logic signed [ROOM_W-1:0]                   budget_next;
-    logic signed [ROOM_W-1:0]                   budget_after;
-    logic                                       worked_next;
-    logic                                       skip_next;
-    debt_t      [NUM_HEADS-1:0]                 debt_q;
-    debt_t      [NUM_HEADS-1:0]                 debt_next;
-    logic                                       turn_solo;
-    logic                                       start_other;
-    logic                                       timer_low;
-    logic                                       timer_out;
-    sum_t                                       cost_sum;
+    logic signed [ROOM_W-1:0]   timer_next;
+    logic signed [ROOM_W-1:0]   timer_after;
+    logic signed [ROOM_W-1:0]   budget_next;
+    logic signed [ROOM_W-1:0]   budget_after;
+    logic signed [ROOM_W-1:0]   budget_idle;
+    logic                       worked_next;
+    logic                       dispatched_q;
+    logic                       dispatched_next;
+    logic                       skip_next;
+    debt_t      [NUM_HEADS-1:0] debt_q;
+    debt_t      [NUM_HEADS-1:0] debt_next;
+    logic                       turn_solo;
+    logic                       start_other;
+    logic                       restart;
+    logic                       timer_low;
+    logic                       timer_out;
+    logic                       budget_at_timer;
+    logic                       cost_fits;
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The top bits of the start values are spare, the sums never reach them
-    // Early operands, from registers only
-    sum_t       [NUM_HEADS-1:0]                 settle_sum;
-    sum_t       [NUM_HEADS-1:0]                 keep_sum;
-    sum_t       [NUM_HEADS-1:0]                 owe_sum;
-    sum_t       [NUM_HEADS-1:0]                 owe_settle_sum;
-    sum_t       [NUM_HEADS-1:0]                 fresh_sum;
-    logic       [NUM_HEADS-1:0]                 fresh_skip;
-    sum_t                                       turn_debt;
-    sum_t                                       turn_settle;
-    sum_t                                       turn_quantum;
-    logic                                       turn_member;
-    sum_t                                       drawn_debt;
-    sum_t                                       drawn_owe;
-    sum_t                                       drawn_fresh;
-    logic                                       drawn_skip;
-    sum_t                                       spent_base;
-    sum_t                                       spent_settle;
-    sum_t                                       spent_owe;
-    sum_t                                       spent_owe_settle;
-    sum_t                                       spent_room;
-    sum_t                                       budget_spent;
+    // Debt terms of every head, from registers
+    sum_t       [NUM_HEADS-1:0] report_delta;
+    sum_t       [NUM_HEADS-1:0] debt_kept;
+    sum_t       [NUM_HEADS-1:0] debt_skipped;
+    sum_t       [NUM_HEADS-1:0] debt_skipped_kept;
+    sum_t       [NUM_HEADS-1:0] start_length;
+    logic       [NUM_HEADS-1:0] start_skip;
 
-    // Late operands, one add of the job cost each
-    sum_t                                       cost_budget;
-    sum_t                                       cost_debt;
-    sum_t                                       cost_owe;
-    sum_t                                       cost_room;
-    logic                                       cost_over;
-    logic                                       cost_skip;
-    sum_t                                       cost_fresh;
-    debt_t                                      cost_debt_held;
-    debt_t                                      cost_owe_held;
+    // Turn head terms, from registers
+    sum_t                       turn_debt;
+    sum_t                       turn_report;
+    sum_t                       turn_quantum;
+    logic                       turn_member;
+    sum_t                       end_debt;
+    sum_t                       end_debt_skipped;
+    logic signed [ROOM_W-1:0]   restart_length;
+    logic                       restart_skip;
+    debt_t                      turn_debt_next;
 
-    // Turn head debt and start values by overdraw kind
-    logic                                       over_cost;
-    logic                                       over_held;
-    logic                                       turn_starts;
-    debt_t                                      turn_total;
-    logic                                       turn_skip;
-    sum_t                                       turn_fresh;
-    logic                                       start_skip;
-    logic signed [ROOM_W-1:0]                   start_fresh;
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Dispatch terms with the job cost
+    sum_t                       cost_sum;
+    sum_t                       timer_room;
+    logic signed [ROOM_W-1:0]   budget_room;
+    logic signed [ROOM_W-1:0]   budget_cost;
+    logic                       cost_short;
+    logic signed [ROOM_W-1:0]   dispatch_budget;
 
-    // Saturate the sum of an early operand and the job cost, comparing the cost against the
-    // operand's limits so that the bound checks run beside the add instead of after it
-    function automatic debt_t saturate_cost(sum_t operand, sum_t cost);
-      debt_t total;
-      total = DEBT_W'(operand + cost);
-      if (cost > (SUM_W'(DEBT_MAX) - operand)) begin
-        return DEBT_W'(DEBT_MAX);
-      end else if (cost < (-SUM_W'(DEBT_MAX) - operand)) begin
-        return -DEBT_W'(DEBT_MAX);
-      end else begin
-        return total;
-      end
-    endfunction
+    // Start values of the next turn
+    logic                       next_skip;
+    logic signed [ROOM_W-1:0]   next_length;
 
     function automatic debt_t saturate(sum_t total);
       if (total > SUM_W'(DEBT_MAX)) begin
@@ -183,7 +165,7 @@ module sfr_sched_dwrr
 
     assign turn_solo = (head_member == (NUM_HEADS'(1) << turn_q));
 
-    // Count the cycle when the engine is ready, or every cycle once the head has dispatched
+    // Count from the turn's first ready cycle on
     assign turn_counted = engine_ready || worked_q;
 
     // Compare the timer ahead of the count so that engine_ready only selects
@@ -191,127 +173,109 @@ module sfr_sched_dwrr
     assign timer_out   = (timer_q <= 0);
     assign timer_after = turn_counted ? (timer_q - 1'b1) : timer_q;
 
-    // Running turn: dispatch while budget is left, run the timer down in counted cycles
+    // Take the turn head's terms
+    assign turn_debt    = SUM_W'(debt_q[turn_q]);
+    assign turn_report  = report_delta[turn_q];
+    assign turn_quantum = SUM_W'(quantum_s3[turn_q]);
+    assign turn_member  = head_member[turn_q];
+
+    // Check the job against the cycles left in the turn
+    // A first dispatch after the turn's first counted cycle must fit in the turn, so that a job
+    // admitted late does not overrun it. The job cost arrives late, through the turn head's
+    // select and its admission, so it meets operands formed from registers alone, one
+    // comparator before the grant and one subtractor before the budget.
+    assign cost_sum    = SUM_W'(turn_cost);
+    assign timer_room  = SUM_W'(timer_q) - SUM_W'(DISPATCH_CYCLES);
+    assign cost_fits   = (cost_sum <= timer_room) || dispatched_q || !worked_q;
+
+    // Charge the budget max(cost, 2), with both differences formed beside the compare
+    assign cost_short      = (turn_cost < DEFICIT_W'(DISPATCH_CYCLES));
+    assign budget_room     = budget_q - ROOM_W'(DISPATCH_CYCLES);
+    assign budget_cost     = budget_q - ROOM_W'(turn_cost);
+    assign dispatch_budget = cost_short ? budget_room : budget_cost;
+
+    // Dispatch while budget and two cycles are left and the job fits, run the timer down in
+    // counted cycles
     always_comb begin
       grant     = 1'b0;
       turn_over = 1'b1;
       if (turn_enable && !skip_q) begin
-        grant     = decide && engine_ready && turn_run && turn_ready && (budget_q > 0);
+        grant     = decide && engine_ready && turn_run && turn_ready && (budget_q > 0)
+                 && (timer_room >= 0) && cost_fits;
         turn_over = turn_counted ? timer_low : timer_out;
       end
     end
 
-    assign advance    = turn_over && !(turn_enable && turn_solo);
+    assign advance     = turn_over && !(turn_enable && turn_solo);
     // A turn that advances starts another head, unless the round has only one
     assign start_other = advance && (turn_next != turn_q);
+    assign restart     = turn_over && !start_other;
 
-    // Form every head's own debt and start values from registers
+    // Keep the budget at or below the timer
+    assign budget_at_timer = (budget_q >= timer_q);
+    assign budget_idle     = (turn_counted && budget_at_timer) ? (timer_q - 1'b1) : budget_q;
+    assign budget_after    = grant ? dispatch_budget : budget_idle;
+
+    // Form the debt terms of every head
     always_comb begin
       for (int h = 0; h < NUM_HEADS; h++) begin
         sum_t quantum;
         sum_t debt;
-        quantum           = SUM_W'(quantum_s3[h]);
-        debt              = SUM_W'(debt_q[h]);
-        settle_sum[h]     = (settle_valid && (settle_head == HEAD_W'(h))) ? sum_t'(settle_delta) : sum_t'(0);
-        keep_sum[h]       = debt + settle_sum[h];
-        owe_sum[h]        = debt - quantum;
-        owe_settle_sum[h] = owe_sum[h] + settle_sum[h];
-        fresh_sum[h]      = quantum - ((debt > 0) ? debt : sum_t'(0));
-        fresh_skip[h]     = head_member[h] && (owe_sum[h] >= 0);
+        quantum              = SUM_W'(quantum_s3[h]);
+        debt                 = SUM_W'(debt_q[h]);
+        report_delta[h]      = (settle_valid && (settle_head == HEAD_W'(h))) ? sum_t'(settle_delta)
+                                                                              : sum_t'(0);
+        debt_kept[h]         = debt + report_delta[h];
+        debt_skipped[h]      = debt - quantum;
+        debt_skipped_kept[h] = debt_skipped[h] + report_delta[h];
+        start_length[h]      = quantum - ((debt > 0) ? debt : sum_t'(0));
+        start_skip[h]        = head_member[h] && (debt_skipped[h] >= 0);
       end
     end
 
-    // Take the turn head's operands ahead of the job cost
-    assign turn_debt    = SUM_W'(debt_q[turn_q]);
-    assign turn_settle  = settle_sum[turn_q];
-    assign turn_quantum = SUM_W'(quantum_s3[turn_q]);
-    assign turn_member  = head_member[turn_q];
-
-    // Overdraw held from an earlier dispatch, budget_q below zero
-    assign drawn_debt  = turn_debt - SUM_W'(budget_q);
-    assign drawn_owe   = drawn_debt - turn_quantum;
-    assign drawn_fresh = turn_quantum - ((drawn_debt > 0) ? drawn_debt : sum_t'(0));
-    assign drawn_skip  = turn_member && (drawn_owe >= 0);
-
-    // Overdraw by this cycle's dispatch, all but the job cost
-    assign budget_spent     = SUM_W'(budget_q) - SUM_W'(DISPATCH_CYCLES);
-    assign spent_base       = turn_debt - budget_spent;
-    assign spent_settle     = spent_base + turn_settle;
-    assign spent_owe        = spent_base - turn_quantum;
-    assign spent_owe_settle = spent_owe + turn_settle;
-    assign spent_room       = turn_quantum - spent_base;
-
-    // Add the job cost to each operand in parallel
-    assign cost_sum         = SUM_W'(turn_cost);
-    assign cost_budget      = budget_spent - cost_sum;
-    assign cost_debt        = spent_base + cost_sum;
-    assign cost_owe         = spent_owe + cost_sum;
-    assign cost_room        = spent_room - cost_sum;
-    assign cost_over        = (cost_budget < 0);
-    assign cost_skip        = turn_member && (cost_owe >= 0);
-    assign cost_fresh       = (cost_debt > 0) ? cost_room : turn_quantum;
-    assign cost_debt_held   = saturate_cost(spent_settle, cost_sum);
-    assign cost_owe_held    = saturate_cost(spent_owe_settle, cost_sum);
-
-    assign budget_after = grant ? ROOM_W'(cost_budget) : budget_q;
-
-    // Pick the turn head's debt by the kind of overdraw at the turn end
-    assign over_cost   = turn_over && grant && cost_over;
-    assign over_held   = turn_over && !grant && (budget_q < 0);
-    assign turn_starts = turn_over && !start_other;
+    // Add the overdraw of the ending turn to the turn head's debt
+    // A grant needs two cycles left, so it never falls in the last cycle of a turn and the
+    // overdraw at the turn end is the registered budget alone.
+    assign end_debt         = turn_debt - ((budget_q < 0) ? SUM_W'(budget_q) : sum_t'(0));
+    assign end_debt_skipped = end_debt - turn_quantum;
+    assign restart_length   = ROOM_W'(turn_quantum - ((end_debt > 0) ? end_debt : sum_t'(0)));
+    assign restart_skip     = turn_member && (end_debt_skipped >= 0);
 
     always_comb begin
-      if (over_cost) begin
-        turn_skip  = cost_skip;
-        turn_fresh = cost_fresh;
-        if (!turn_starts) begin
-          turn_total = cost_debt_held;
-        end else if (cost_skip) begin
-          turn_total = cost_owe_held;
-        end else begin
-          turn_total = saturate(turn_settle);
-        end
-      end else if (over_held) begin
-        turn_skip  = drawn_skip;
-        turn_fresh = drawn_fresh;
-        if (!turn_starts) begin
-          turn_total = saturate(drawn_debt + turn_settle);
-        end else if (drawn_skip) begin
-          turn_total = saturate(drawn_owe + turn_settle);
-        end else begin
-          turn_total = saturate(turn_settle);
-        end
+      if (!turn_over) begin
+        turn_debt_next = saturate(debt_kept[turn_q]);
+      end else if (!restart) begin
+        turn_debt_next = saturate(end_debt + turn_report);
+      end else if (restart_skip) begin
+        turn_debt_next = saturate(end_debt_skipped + turn_report);
       end else begin
-        turn_skip  = fresh_skip[turn_q];
-        turn_fresh = fresh_sum[turn_q];
-        if (!turn_starts) begin
-          turn_total = saturate(keep_sum[turn_q]);
-        end else if (fresh_skip[turn_q]) begin
-          turn_total = saturate(owe_settle_sum[turn_q]);
-        end else begin
-          turn_total = saturate(turn_settle);
-        end
+        turn_debt_next = saturate(turn_report);
       end
     end
 
-    // Start values of the next turn
+    // Load the next turn at the turn end
+    // A head out of RUN owes nothing from its first cycle out of RUN, so its start values are
+    // selected after the debt terms. The dispatch enable then passes only the last selects.
     always_comb begin
       if (start_other) begin
-        start_skip  = fresh_skip[turn_next];
-        start_fresh = ROOM_W'(fresh_sum[turn_next]);
+        next_skip   = head_enable[turn_next] && start_skip[turn_next];
+        next_length = head_enable[turn_next] ? ROOM_W'(start_length[turn_next])
+                                             : ROOM_W'(quantum_s3[turn_next]);
       end else begin
-        start_skip  = turn_skip;
-        start_fresh = ROOM_W'(turn_fresh);
+        next_skip   = turn_run && restart_skip;
+        next_length = turn_run ? restart_length : ROOM_W'(quantum_s3[turn_q]);
       end
       timer_next  = timer_after;
       budget_next = budget_after;
-      worked_next = worked_q || grant;
-      skip_next   = 1'b0;
+      worked_next     = turn_counted;
+      dispatched_next = dispatched_q || grant;
+      skip_next       = 1'b0;
       if (turn_over) begin
-        worked_next = 1'b0;
-        skip_next   = start_skip;
-        timer_next  = start_skip ? '0 : start_fresh;
-        budget_next = start_skip ? '0 : start_fresh;
+        worked_next     = 1'b0;
+        dispatched_next = 1'b0;
+        skip_next   = next_skip;
+        timer_next  = next_skip ? '0 : next_length;
+        budget_next = next_skip ? '0 : next_length;
       end
     end
 
@@ -320,11 +284,11 @@ module sfr_sched_dwrr
       for (int h = 0; h < NUM_HEADS; h++) begin
         debt_t total;
         if (TURN_W'(h) == turn_q) begin
-          total = turn_total;
+          total = turn_debt_next;
         end else if (start_other && (turn_next == TURN_W'(h))) begin
-          total = saturate(fresh_skip[h] ? owe_settle_sum[h] : settle_sum[h]);
+          total = saturate(start_skip[h] ? debt_skipped_kept[h] : report_delta[h]);
         end else begin
-          total = saturate(keep_sum[h]);
+          total = saturate(debt_kept[h]);
         end
         debt_next[h] = head_enable[h] ? total : '0;
       end
@@ -332,21 +296,28 @@ module sfr_sched_dwrr
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        timer_q  <= '0;
-        budget_q <= '0;
-        worked_q <= 1'b0;
-        skip_q   <= 1'b0;
-        debt_q   <= '0;
+        timer_q      <= '0;
+        budget_q     <= '0;
+        worked_q     <= 1'b0;
+        dispatched_q <= 1'b0;
+        skip_q       <= 1'b0;
+        debt_q       <= '0;
       end else begin
-        timer_q  <= timer_next;
-        budget_q <= budget_next;
-        worked_q <= worked_next;
-        skip_q   <= skip_next;
-        debt_q   <= debt_next;
+        timer_q      <= timer_next;
+        budget_q     <= budget_next;
+        worked_q     <= worked_next;
+        dispatched_q <= dispatched_next;
+        skip_q       <= skip_next;
+        debt_q       <= debt_next;
       end
     end
 
-    assign debt_out = debt_q;
+    // Show a head's debt as zero from its first cycle out of RUN
+    always_comb begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        debt_out[h] = head_enable[h] ? debt_q[h] : '0;
+      end
+    end
   end else begin : g_deficit
     logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_q;
     logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_next;

@@ -1,0 +1,538 @@
+#!/usr/bin/env python3
+"""Gate-level checks of the synthesized reduced build."""
+
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "syn"))
+
+from run_synth import BUILDS, TOP, UNITS  # noqa: E402
+
+CONFIG = "reduced"
+TOP_PARAMS = [f"-G{setting}" for setting in BUILDS[CONFIG].split()]
+CELL_FILES = [
+    "asap7sc7p5t_AO_RVT_TT_201020.v",
+    "asap7sc7p5t_INVBUF_RVT_TT_201020.v",
+    "asap7sc7p5t_OA_RVT_TT_201020.v",
+    "asap7sc7p5t_SEQ_RVT_TT_220101.v",
+    "asap7sc7p5t_SIMPLE_RVT_TT_201020.v",
+]
+CASE = ROOT / "dv" / "tests" / "cases" / "reduced_build.json"
+RAM_MODEL = ROOT / "dv" / "gate" / "sfr_gate_ram.v"
+
+# Reset check: cycles of reset, then cycles checked after its release
+RESET_CYCLES = 16
+CHECK_CYCLES = 64
+CLOCKS = {"clk": 1175, "pclk": 4987}
+RESETS = {"rst_n": "clk", "presetn": "pclk"}
+CONTROL = re.compile(r"(valid|ready)$|^irq|^pready$|^pslverr$")
+
+BUILD_LIMIT_S = 3 * 3600
+RUN_LIMIT_S = 3600
+
+
+def log(message):
+    print(f"gate: {message}", flush=True)
+
+
+def run(command, log_path, limit, cwd=ROOT):
+    """Run a command with its output in a log, and return an error text or None."""
+    start = time.monotonic()
+    with open(log_path, "w") as out:
+        try:
+            result = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                    timeout=limit)
+        except subprocess.TimeoutExpired:
+            return f"no result after {limit} s, see {log_path}"
+        except OSError as exc:
+            return f"could not start {command[0]}: {exc}"
+    log(f"  {Path(command[0]).name} finished in {time.monotonic() - start:.0f} s")
+    if result.returncode != 0:
+        return f"exit code {result.returncode}, see {log_path}"
+    return None
+
+
+def cell_models():
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        raise RuntimeError("FLOW_HOME is not set, so the ASAP7 cell models cannot be found")
+    folder = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    paths = [folder / name for name in CELL_FILES]
+    missing = [str(path) for path in paths if not path.exists()]
+    if missing:
+        raise RuntimeError(f"missing cell models: {' '.join(missing)}")
+    return paths
+
+
+# Netlists
+
+
+def synth_dir(build):
+    return build / "synth" / CONFIG
+
+
+def ensure_netlists(build, units, jobs):
+    """Synthesize the units that have no netlist yet, and refuse netlists of other RTL."""
+    missing = [unit for unit in units if not (synth_dir(build) / unit / "netlist.v").exists()]
+    if missing:
+        log(f"synthesizing {' '.join(missing)} ({CONFIG} build)")
+        command = [sys.executable, str(ROOT / "syn" / "run_synth.py"), "--build",
+                   str(build / "synth"), "--config", CONFIG, "--jobs", str(jobs), "--units"]
+        error = run(command + missing, build / "gate" / "synth.log", 4 * 3600)
+        still = [unit for unit in missing if not (synth_dir(build) / unit / "netlist.v").exists()]
+        if still:
+            raise RuntimeError(f"no netlist for {' '.join(still)} ({error})")
+
+    # The netlists must come from the RTL of the checked-out commit
+    commit = (synth_dir(build) / "commit.txt").read_text().strip()
+    changed = subprocess.run(["git", "diff", "--quiet", commit, "HEAD", "--", "rtl"], cwd=ROOT)
+    if changed.returncode != 0:
+        raise RuntimeError(f"the netlists are of commit {commit[:7]}, whose RTL differs from "
+                           "HEAD, so synthesize them again")
+    dirty = subprocess.run(["git", "diff", "--quiet", "HEAD", "--", "rtl"], cwd=ROOT)
+    if dirty.returncode != 0:
+        raise RuntimeError("the work tree's RTL differs from HEAD, whose RTL was synthesized")
+    return commit
+
+
+def module_ports(text, module):
+    """Ports of one netlist module as (direction, name, width), in declaration order."""
+    match = re.search(rf"^module {re.escape(module)}\(.*?^endmodule", text, re.M | re.S)
+    if not match:
+        raise RuntimeError(f"no module {module} in the netlist")
+    ports = []
+    for direction, msb, lsb, name in re.findall(
+            r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);", match.group(0), re.M):
+        width = int(msb) - int(lsb) + 1 if msb else 1
+        ports.append((direction, name, width))
+    return ports
+
+
+def macro_shapes(build, units):
+    """Every RAM macro shape that the netlists of these units instantiate."""
+    shapes = {}
+    for unit in units:
+        for line in (synth_dir(build) / unit / "macros.txt").read_text().splitlines():
+            if line.strip():
+                name, depth, width, abits = line.split()
+                shapes[name] = (int(depth), int(width), int(abits))
+    return shapes
+
+
+def write_macros(path, shapes):
+    lines = ["// Generated by dv/gate/run_gate.py from the macro lists of synthesis", ""]
+    for name, (depth, width, abits) in sorted(shapes.items()):
+        lines += [
+            f"module {name} (clk, we_in, waddr_in, wd_in, ce_in, raddr_in, rd_out);",
+            "  input clk;",
+            "  input we_in;",
+            f"  input [{abits - 1}:0] waddr_in;",
+            f"  input [{width - 1}:0] wd_in;",
+            "  input ce_in;",
+            f"  input [{abits - 1}:0] raddr_in;",
+            f"  output [{width - 1}:0] rd_out;",
+            f"  sfr_gate_ram #(.DEPTH({depth}), .WIDTH({width}), .ABITS({abits})) u_model (",
+            "    .clk(clk), .we_in(we_in), .waddr_in(waddr_in), .wd_in(wd_in),",
+            "    .ce_in(ce_in), .raddr_in(raddr_in), .rd_out(rd_out));",
+            "endmodule",
+            "",
+        ]
+    path.write_text("\n".join(lines))
+
+
+# Top-level test with netlists in place of units
+
+
+def expand_filelist(path):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            files += expand_filelist(ROOT / line[3:].strip())
+        else:
+            files.append(line)
+    return files
+
+
+def rtl_file(unit):
+    matches = [name for name in expand_filelist(ROOT / "rtl" / "sfr_top.f")
+               if Path(name).name == f"{unit}.sv"]
+    if len(matches) != 1:
+        raise RuntimeError(f"cannot find the RTL file of {unit}")
+    return matches[0]
+
+
+def rtl_header(unit):
+    """The unit's module header, parameters and ports, as the RTL writes it."""
+    text = (ROOT / rtl_file(unit)).read_text()
+    match = re.search(rf"^module {unit}\b.*?^\);", text, re.M | re.S)
+    if not match:
+        raise RuntimeError(f"cannot read the header of {unit}")
+    return match.group(0)
+
+
+def write_wrapper(path, unit, ports):
+    """A module of the unit's name and header around its netlist, which fails at time zero
+    when a port's width differs from the netlist's."""
+    lines = [f"// Generated by dv/gate/run_gate.py around the netlist of {unit}", "",
+             rtl_header(unit), "",
+             f"  {unit}_netlist u_netlist (.*);", "",
+             "  // Stop on a port whose width differs from the netlist's",
+             "  initial begin"]
+    for _, name, width in ports:
+        lines.append(f"    if ($bits({name}) != {width}) "
+                     f"$fatal(1, \"gate: {unit}.{name} is %0d bits, the netlist's {width}\", "
+                     f"$bits({name}));")
+    lines += ["  end", "", "endmodule", ""]
+    path.write_text("\n".join(lines))
+
+
+def bind_statements(text):
+    return re.findall(r"^bind\s+(\w+)\s+\w+.*?;", text, re.M | re.S)
+
+
+def checker_ports(text):
+    header = re.search(r"^module\s+\w+.*?^\);", text, re.M | re.S)
+    return set(re.findall(r"^\s*(?:input|output)\b.*?(\w+)\s*,?\s*$", header.group(0), re.M))
+
+
+def excluded_checkers(units, instances):
+    """Bound checkers that reach into a replaced unit, each with its reason, and the checkers
+    left without an instance because their module lives inside a netlist now."""
+    excluded, unbound = {}, {}
+    inner = {}
+    for unit in units:
+        folder = ROOT / Path(rtl_file(unit)).parent
+        for source in folder.glob("*.sv"):
+            for name in re.findall(r"^module\s+(\w+)", source.read_text(), re.M):
+                if name != unit:
+                    inner[name] = unit
+    ports = {unit: {name for _, name, _ in units[unit]} for unit in units}
+    for checker in expand_filelist(ROOT / "dv" / "tb" / "tb.f"):
+        if not checker.startswith("dv/checkers/"):
+            continue
+        text = (ROOT / checker).read_text()
+        for match in re.finditer(r"^bind\s+(\w+)\s+\w+(.*?);", text, re.M | re.S):
+            target, body = match.group(1), match.group(2)
+            connections = re.split(r"\)\s*\(", body, maxsplit=1)[-1]
+            names = set(re.findall(r"\.\w+\s*\(([^()]*(?:\([^()]*\))?[^()]*)\)", connections))
+            words = set()
+            for expression in names:
+                words |= set(re.findall(r"[A-Za-z_][\w.]*", expression))
+
+            # An implicit connection reads every port of the checker by its own name
+            if re.search(r"\.\*", connections):
+                words |= checker_ports(text)
+            if target in units:
+                internal = sorted(word for word in words
+                                  if "." in word or (word not in ports[target]
+                                                     and not word.isupper()))
+                if internal:
+                    excluded[checker] = (f"binds into {target} and reads "
+                                         f"{', '.join(internal[:3])}"
+                                         + (" and more" if len(internal) > 3 else ""))
+            elif target == TOP:
+                reach = sorted(word for word in words
+                               if word.split(".")[0] in instances and "." in word)
+                if reach:
+                    excluded[checker] = f"binds into {TOP} and reads {', '.join(reach)}"
+            elif target in inner:
+                unbound[checker] = (f"binds into {target}, which is inside the "
+                                    f"{inner[target]} netlist")
+    for checker in ("dv/checkers/sfr_ram_checker.sv", "dv/checkers/sfr_ram_ecc_tap_checker.sv"):
+        unbound.setdefault(checker, "has no instance on the RAMs inside the netlists, whose "
+                           "RAM wrappers are flattened")
+    return excluded, unbound
+
+
+def run_top(build, units, jobs, lint=False):
+    names = "_".join(unit.removeprefix("sfr_") for unit in units)
+    tag = ("lint_" if lint else "top_") + names
+    work = build / "gate" / tag
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "src").mkdir(parents=True)
+
+    # Netlists under their own names, wrappers under the units' names
+    unit_ports = {}
+    sources = []
+    for unit in units:
+        text = (synth_dir(build) / unit / "netlist.v").read_text()
+        modules = re.findall(r"^module\s+(\S+?)\(", text, re.M)
+        if modules != [unit]:
+            raise RuntimeError(f"the netlist of {unit} holds modules {modules}, not {unit} alone")
+        unit_ports[unit] = module_ports(text, unit)
+        netlist = work / "src" / f"{unit}_netlist.v"
+        netlist.write_text(re.sub(rf"^module {unit}\(", f"module {unit}_netlist(", text,
+                                  flags=re.M))
+        wrapper = work / "src" / f"{unit}_wrapper.sv"
+        write_wrapper(wrapper, unit, unit_ports[unit])
+        sources += [netlist, wrapper]
+    macros = work / "src" / "rams.v"
+    write_macros(macros, macro_shapes(build, units))
+
+    # The testbench's file list less the units' RTL and the checkers that reach into them
+    instances = {instance for instance, name in UNITS if name in units}
+    excluded, unbound = excluded_checkers(unit_ports, instances)
+    replaced = {rtl_file(unit) for unit in units}
+    files = [name for name in expand_filelist(ROOT / "dv" / "tb" / "tb.f")
+             if name not in replaced and name not in excluded]
+    for checker, reason in sorted(excluded.items()):
+        log(f"excluded {checker}: {reason}")
+    for checker, reason in sorted(unbound.items()):
+        log(f"no instance of {checker} in the netlists: {reason}")
+
+    cells = cell_models()
+    config = work / "src" / "gate.vlt"
+    config.write_text("`verilator_config\n" + "".join(
+        f"lint_off -file \"{path}\"\n" for path in cells + sources + [macros, RAM_MODEL]))
+    filelist = work / "src" / "gate.f"
+    filelist.write_text("\n".join([str(config)] + [str(ROOT / name) for name in files]
+                                  + [str(path) for path in cells + [RAM_MODEL, macros]
+                                     + sources]) + "\n")
+
+    # Elaborate alone when asked, which finds a wrapper or file list fault in minutes
+    command = ["verilator", "--timing", "--assert", "-Wall", "-Wno-fatal", "--timescale",
+               "1ps/1ps", "-f", str(filelist), "--top-module", "sfr_tb_top"] + TOP_PARAMS
+    if lint:
+        log(f"elaborating the top-level testbench with {', '.join(units)} as netlists")
+        error = run(command + ["--lint-only"], work / "lint.log", BUILD_LIMIT_S)
+        log(f"FAIL: elaboration ({error})" if error else "PASS: elaboration, nothing run")
+        return error is None
+
+    # Build the top-level testbench, then run the reduced build's case on it
+    log(f"building the top-level testbench with {', '.join(units)} as netlists, "
+        f"{jobs} jobs, log in {work / 'build.log'}")
+    command += ["--binary", "-O2", "-j", str(jobs), "--Mdir", str(work / "obj"), "-o", "sfr_tb"]
+    error = run(command, work / "build.log", BUILD_LIMIT_S)
+    if error:
+        log(f"FAIL: the testbench did not build ({error})")
+        return False
+    log(f"running {CASE.relative_to(ROOT)}, log in {work / 'case.log'}")
+    error = run([sys.executable, str(ROOT / "dv" / "tb" / "sfr_tb_case.py"), str(CASE),
+                 "--build", str(work)], work / "case.log", RUN_LIMIT_S)
+    summary = [line for line in (work / "case.log").read_text().splitlines()
+               if re.search(r"PASS|FAIL|mismatch|record|error", line, re.I)]
+    for line in summary[-12:]:
+        log(f"  {line}")
+    if error:
+        log(f"FAIL: top_reduced_build with {', '.join(units)} as netlists ({error})")
+        return False
+    log(f"PASS: top_reduced_build with {', '.join(units)} as netlists")
+    return True
+
+
+# Reset from X in Icarus
+
+
+def write_reset_tb(path, module, ports):
+    """A testbench that starts every flop and RAM at X, holds the resets, releases them and
+    checks the control outputs in every cycle after the release."""
+    inputs = [(name, width) for direction, name, width in ports if direction == "input"]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    clocks = [name for name, _ in inputs if name in CLOCKS]
+    resets = [name for name, _ in inputs if name in RESETS]
+    if "clk" not in clocks or not resets:
+        raise RuntimeError(f"{module} has no clk or no known reset input")
+    control = [(name, width) for name, width in outputs if CONTROL.search(name)]
+    other = [(name, width) for name, width in outputs if not CONTROL.search(name)]
+    if not control:
+        raise RuntimeError(f"{module} has no valid, ready, APB or interrupt output to check")
+
+    def vector(width):
+        return f"[{width - 1}:0] " if width > 1 else ""
+
+    lines = ["// Generated by dv/gate/run_gate.py", "`timescale 1ps/1ps", "",
+             "module sfr_gate_reset_tb;"]
+    for name, width in inputs:
+        initial = "1'b0" if name in CLOCKS or name in RESETS else f"{width}'d0"
+        lines.append(f"  reg {vector(width)}{name} = {initial};")
+    for name, width in outputs:
+        lines.append(f"  wire {vector(width)}{name};")
+    lines += ["  integer cycle;", "  integer errors = 0;", "  integer unknown = 0;"]
+    for name, _ in control:
+        lines.append(f"  reg seen_{name} = 1'b0;")
+    connections = ", ".join(f".{name}({name})" for _, name, _ in ports)
+    lines += ["", f"  {module} u_dut ({connections});", ""]
+
+    # Clocks, resets held then released each on its own clock
+    lines.append("  // Run the clocks")
+    for name in clocks:
+        lines.append(f"  always #{CLOCKS[name]} {name} = ~{name};")
+    lines += ["", "  // Release each reset on its own clock"]
+    for name in resets:
+        clock = RESETS[name]
+        lines.append(f"  initial begin repeat ({RESET_CYCLES}) @(posedge {clock}); "
+                     f"@(negedge {clock}); {name} = 1'b1; end")
+
+    # Checks after every release
+    lines += ["", "  // Check the control outputs in every cycle after the release",
+              "  initial begin"]
+    lines.append(f"    wait ({' && '.join(resets)});")
+    lines.append(f"    $display(\"reset: {module} out of reset at %0t ps\", $time);")
+    lines.append(f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin")
+    lines.append("      @(negedge clk);")
+    for name, _ in control:
+        lines += [f"      if (^{name} === 1'bx && !seen_{name}) begin",
+                  f"        $display(\"reset: FAIL {name} = %b in cycle %0d after the release\", "
+                  f"{name}, cycle);",
+                  f"        seen_{name} = 1'b1;", "        errors = errors + 1;", "      end"]
+    lines.append("    end")
+    for name, _ in other:
+        lines += [f"    if (^{name} === 1'bx) begin",
+                  f"      $display(\"reset: data output {name} holds X\");",
+                  "      unknown = unknown + 1;", "    end"]
+    lines += [f"    $display(\"reset: %0d of {len(other)} other outputs hold X after "
+              f"{CHECK_CYCLES} cycles\", unknown);",
+              "    if (errors == 0)",
+              f"      $display(\"reset: PASS {len(control)} control outputs of {module} known in "
+              f"each of {CHECK_CYCLES} cycles after the release\");",
+              "    else",
+              f"      $display(\"reset: FAIL %0d of {len(control)} control outputs of {module} "
+              f"held X\", errors);",
+              "    $finish;", "  end", "", "endmodule", ""]
+    path.write_text("\n".join(lines))
+    return len(control)
+
+
+def plant(path, module, ports):
+    """The planted copy: the netlist renamed, inside a module of its name that XORs the first
+    control output with a register that has no reset and never loads, so the output holds X."""
+    target = next(name for direction, name, _ in ports
+                  if direction == "output" and CONTROL.search(name))
+    text = re.sub(rf"^module {module}\(", f"module {module}_core(", path.read_text(), flags=re.M)
+    lines = [f"module {module} ({', '.join(name for _, name, _ in ports)});"]
+    for direction, name, width in ports:
+        vector = f"[{width - 1}:0] " if width > 1 else ""
+        lines.append(f"  {direction} {vector}{name};")
+    width = next(width for _, name, width in ports if name == target)
+    lines += [f"  wire [{width - 1}:0] {target}_core;", "  reg stuck_q;",
+              "  always @(posedge clk) stuck_q <= stuck_q;",
+              f"  assign {target} = {target}_core ^ {{{width}{{stuck_q}}}};"]
+    connections = ", ".join(f".{name}({name}_core)" if name == target else f".{name}({name})"
+                            for _, name, _ in ports)
+    lines += [f"  {module}_core u_core ({connections});", "endmodule", ""]
+    path.write_text(text + "\n" + "\n".join(lines))
+    return target
+
+
+def run_reset(build, name, netlists, module, shapes, planted=False):
+    work = build / "gate" / "reset" / (name + ("_planted" if planted else ""))
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    sources = []
+    for netlist in netlists:
+        copy = work / f"{netlist.parent.name}.v"
+        shutil.copyfile(netlist, copy)
+        sources.append(copy)
+    ports = module_ports(sources[-1].read_text(), module)
+    target = None
+    if planted:
+        target = plant(sources[-1], module, ports)
+        log(f"  planted copy: {target} XORed with a register that is never reset")
+    macros = work / "rams.v"
+    write_macros(macros, shapes)
+    testbench = work / "sfr_gate_reset_tb.v"
+    write_reset_tb(testbench, module, ports)
+    binary = work / "sim.vvp"
+    command = ["iverilog", "-g2012", "-o", str(binary), "-s", "sfr_gate_reset_tb",
+               str(testbench), str(RAM_MODEL), str(macros)] \
+        + [str(path) for path in cell_models() + sources]
+    error = run(command, work / "compile.log", RUN_LIMIT_S)
+    if error:
+        return None, f"Icarus did not compile ({error})"
+    error = run(["vvp", "-n", str(binary)], work / "sim.log", RUN_LIMIT_S)
+    lines = [line for line in (work / "sim.log").read_text().splitlines()
+             if line.startswith("reset:")]
+    for line in lines:
+        log(f"  {line}")
+    if error:
+        return None, f"the simulation failed ({error})"
+    if any(line.startswith("reset: PASS") for line in lines):
+        return True, None
+    if target and not any(line.startswith(f"reset: FAIL {target} ") for line in lines):
+        return None, f"the planted output {target} was not reported"
+    if any(line.startswith("reset: FAIL") for line in lines):
+        return False, None
+    return None, f"no result line in {work / 'sim.log'}"
+
+
+def reset_checks(build, units, whole):
+    ok = True
+    runs = [(unit, [synth_dir(build) / unit / "netlist.v"], unit, [unit]) for unit in units]
+    if whole:
+        names = [name for _, name in UNITS]
+        runs.append((TOP, [synth_dir(build) / name / "netlist.v" for name in names]
+                     + [synth_dir(build) / TOP / "netlist.v"], TOP, names))
+    for name, netlists, module, macro_units in runs:
+        shapes = macro_shapes(build, macro_units)
+
+        # The check must fail on a copy whose flops keep their X
+        log(f"{name}: planted copy, which must fail")
+        result, error = run_reset(build, name, netlists, module, shapes, planted=True)
+        if result is not False:
+            log(f"FAIL: {name}: the check did not fail on the planted copy "
+                f"({error or 'it passed'})")
+            ok = False
+            continue
+        log(f"{name}: the check failed on the planted copy, as it must")
+
+        # Then the netlist as synthesized
+        log(f"{name}: netlist from X")
+        result, error = run_reset(build, name, netlists, module, shapes)
+        if result:
+            log(f"PASS: {name} leaves reset with every control output known")
+        else:
+            log(f"FAIL: {name}: {error or 'a control output held X after reset'}")
+            ok = False
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mode", choices=["top", "reset"],
+                        help="top: the reduced build's top-level test with unit netlists; "
+                             "reset: the unit netlists from X in Icarus")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--units", nargs="+", default=["sfr_output"])
+    parser.add_argument("--whole", action="store_true",
+                        help="reset: also the whole reduced netlist (every unit and the top)")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--lint", action="store_true",
+                        help="top: elaborate the testbench with the netlists, build nothing")
+    args = parser.parse_args()
+
+    build = Path(args.build).resolve()
+    (build / "gate").mkdir(parents=True, exist_ok=True)
+    names = [name for _, name in UNITS]
+    unknown = [unit for unit in args.units if unit not in names]
+    if unknown:
+        log(f"not a unit of {TOP}: {' '.join(unknown)}")
+        return 1
+    needed = list(args.units) + (names + [TOP] if args.whole else [])
+    try:
+        commit = ensure_netlists(build, list(dict.fromkeys(needed)), args.jobs)
+        log(f"netlists of the {CONFIG} build at commit {commit[:7]}")
+        if args.mode == "top":
+            ok = run_top(build, args.units, args.jobs, args.lint)
+        else:
+            ok = reset_checks(build, args.units, args.whole)
+    except (RuntimeError, OSError) as exc:
+        log(f"FAIL: {exc}")
+        return 1
+    log("passed" if ok else "failed")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,297 @@
+"""Turn checks of the reserved round robins, from the turn trace checker's logs."""
+
+from sfr_tb_flows import read_probes
+from sfr_tb_isolation import CLOCK_PS
+
+ENGINES = ("doppler", "angle")
+
+# Not-ready cycles at a turn start beyond the baseline's that show a held write-back context
+HELD_MARGIN = 1000
+
+
+class Turn:
+    """One turn as the trace logged it."""
+
+    def __init__(self, fields):
+        (self.head, self.start, self.end, self.load, self.counted, self.first_ready,
+         self.first_grant, self.member, self.skipped, self.next_head) = fields
+
+    @property
+    def cycles(self):
+        return self.end - self.start + 1
+
+    @property
+    def cut(self):
+        """A turn that ended early because its head left the round (entered IDLE)."""
+        return not self.member and self.end > self.start
+
+
+def read_turns(case):
+    """Turns and dispatches of each reserved round robin, by engine."""
+    result = {}
+    for path in sorted(case.out.glob("turns.*")):
+        name = path.name.lower()
+        engine = next((e for e in ENGINES if e in name), None)
+        if engine is None:
+            raise ValueError(f"turn trace of an unknown round robin: {path.name}")
+        turns, grants = [], []
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "turn" and len(fields) == 11:
+                turns.append(Turn([int(v) for v in fields[1:]]))
+            elif fields[0] == "grant" and len(fields) == 5:
+                grants.append(tuple(int(v) for v in fields[1:]))
+            else:
+                raise ValueError(f"unparsed turn trace line: {line}")
+        result[engine] = (turns, grants)
+    for engine in ENGINES:
+        if engine not in result or not result[engine][0]:
+            raise ValueError(f"no turn trace of the {engine} round robin")
+    return result
+
+
+def doppler_estimate(cfg):
+    """Doppler tile estimate: the feed time of a whole tile."""
+    return cfg.tile_rows * cfg.num_rx * cfg.n_chirps // 4
+
+
+def turn_of(turns, head, cycle):
+    """The turn of a head that holds a cycle, from turns sorted by their start."""
+    for turn in turns:
+        if turn.head == head and turn.start <= cycle <= turn.end:
+            return turn
+    return None
+
+
+def check_fit(case, label, traces):
+    """Every Doppler dispatch has budget and two cycles left, and a turn's first dispatch after
+    its first counted cycle fits in the cycles left, e + 2 <= T in its decision cycle
+    (interface specification, Turns). A job admitted late in a turn therefore never holds the
+    engine past the turn without being charged for it."""
+    turns, grants = traces["doppler"]
+    heads = {hs.head: hs for hs in case.heads}
+    late = []
+    for head, cycle, timer, budget in grants:
+        e = doppler_estimate(heads[head].cfg)
+        turn = turn_of(turns, head, cycle)
+        if turn is None:
+            late.append((head, cycle, timer, budget, e, "outside every turn of its head"))
+        elif budget <= 0 or timer < 2:
+            late.append((head, cycle, timer, budget, e, "without budget or two cycles left"))
+        elif e + 2 > timer and cycle == turn.first_grant and cycle != turn.first_ready:
+            late.append((head, cycle, timer, budget, e,
+                         f"as the turn's first dispatch, {cycle - turn.first_ready} cycles after "
+                         f"its first counted cycle, {e + 2 - timer} cycles past the turn"))
+    case.log(f"  {label}: {len(grants)} Doppler dispatches, {len(late)} against the turn rules")
+    for head, cycle, timer, budget, e, why in late[:8]:
+        case.log(f"    head {head} at cycle {cycle}: e + 2 = {e + 2}, timer {timer}, budget "
+                 f"{budget}, {why}")
+    if not grants:
+        case.log(f"  {label}: no Doppler dispatch in the turn trace")
+        return 1
+    return len(late)
+
+
+def check_counted(case, label, traces, heads=None, in_a_row=True):
+    """Every turn lasts exactly as many counted cycles as its timer was loaded with, and with
+    in_a_row all of them follow one another from its first ready cycle. Only a turn cut short
+    by its head entering IDLE is shorter."""
+    errors = 0
+    for engine in ENGINES:
+        turns, _ = traces[engine]
+        checked = 0
+        bad = []
+        for turn in turns:
+            if heads is not None and turn.head not in heads:
+                continue
+            if turn.skipped or turn.cut or not turn.member or turn.load <= 0:
+                continue
+            checked += 1
+            after_ready = turn.end - turn.first_ready + 1 if turn.first_ready >= 0 else -1
+            if turn.counted != turn.load or (in_a_row and after_ready != turn.load):
+                bad.append(turn)
+        who = "every head" if heads is None else "head " + ", ".join(map(str, sorted(heads)))
+        rule = "in a row from the first ready cycle" if in_a_row else "in counted cycles"
+        case.log(f"  {label} {engine}: {checked} turns of {who}, {len(bad)} not lasting their "
+                 f"load {rule}")
+        for turn in bad[:6]:
+            case.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: load {turn.load}, "
+                     f"counted {turn.counted}, first ready {turn.first_ready}, "
+                     f"{turn.end - turn.first_ready + 1} cycles from it to the end, "
+                     f"{'no dispatch' if turn.first_grant < 0 else 'dispatched'}")
+        if checked == 0:
+            case.log(f"  {label} {engine}: no turn to check")
+            errors += 1
+        errors += len(bad)
+    return errors
+
+
+def turn_lengths(traces, engine, head, dispatched):
+    """Wall-clock lengths of a head's member turns, with or without a dispatch."""
+    turns, _ = traces[engine]
+    return [t.cycles for t in turns if t.head == head and t.member and not t.skipped
+            and t.load > 0 and (t.first_grant >= 0) == dispatched]
+
+
+def compare_halted(base, fault, base_traces, fault_traces, head):
+    """A halted head's angle turns against the same head's working turns of the baseline. Both
+    are printed, and every halted turn must be no longer than its not-ready start plus its load,
+    which a working turn that dispatches in its first counted cycle also takes."""
+    errors = 0
+    working = turn_lengths(base_traces, "angle", head, True)
+    turns, _ = fault_traces["angle"]
+    halted = [t for t in turns if t.head == head and t.member and not t.skipped and t.load > 0
+              and t.first_grant < 0]
+    late = halted[len(halted) // 2:]
+    if not working or not late:
+        base.log(f"  head {head}: {len(working)} working and {len(late)} halted angle turns, "
+                 f"too few to compare")
+        return 1
+    longest = max(t.cycles for t in late)
+    base.log(f"  head {head} angle turns: working {min(working)} to {max(working)} cycles "
+             f"(mean {sum(working) / len(working):.0f}), halted {min(t.cycles for t in late)} "
+             f"to {longest} cycles (mean {sum(t.cycles for t in late) / len(late):.0f})")
+    for t in late:
+        limit = (t.first_ready - t.start if t.first_ready >= 0 else t.cycles) + t.load
+        if t.cycles > limit:
+            errors += 1
+            if errors <= 6:
+                base.log(f"    halted turn at {t.start}..{t.end}: {t.cycles} cycles, not ready "
+                         f"for {t.first_ready - t.start}, load {t.load}, so {t.cycles - limit} "
+                         f"more cycles than a working turn")
+    base.log(f"  head {head}: {errors} of {len(late)} halted angle turns longer than a working "
+             f"turn would be")
+    return errors
+
+
+def check_kept(case, label, traces, head):
+    """A head that is soft-reset and started again stays a member of both rounds: from its first
+    member turn on, none of its turns is passed or cut short, in IDLE as in RUN."""
+    errors = 0
+    for engine in ENGINES:
+        turns, _ = traces[engine]
+        own = [t for t in turns if t.head == head]
+        first = next((i for i, t in enumerate(own) if t.member), None)
+        if first is None:
+            case.log(f"  {label} {engine}: head {head} never had a member turn")
+            errors += 1
+            continue
+        kept = own[first:]
+        lost = [t for t in kept if not t.member or t.cut]
+        case.log(f"  {label} {engine}: head {head} has {len(kept)} turns from its first member "
+                 f"turn on, {len(lost)} of them passed or cut")
+        for turn in lost[:6]:
+            case.log(f"    head {head} turn at {turn.start}..{turn.end}: "
+                     f"{'cut' if turn.cut else 'passed'}")
+        errors += len(lost)
+    return errors
+
+
+def uncounted_starts(case, label, traces, heads):
+    """Print the longest stretch before the first counted cycle of each head's Doppler turns."""
+    turns, _ = traces["doppler"]
+    for head in heads:
+        waits = [t.first_ready - t.start for t in turns
+                 if t.head == head and t.member and not t.skipped and t.first_ready >= 0]
+        if waits:
+            case.log(f"  {label}: head {head} Doppler turns start with up to {max(waits)} cycles "
+                     f"that are not counted ({sum(waits)} over {len(waits)} turns)")
+
+
+def longest_uncounted(traces, heads):
+    """The longest stretch before the first counted cycle of the heads' Doppler turns."""
+    turns, _ = traces["doppler"]
+    waits = [t.first_ready - t.start for t in turns
+             if t.head in heads and t.member and not t.skipped and t.first_ready >= 0]
+    return max(waits) if waits else None
+
+
+def check_held(base, fault, base_traces, fault_traces, heads):
+    """The faulted run must start another head's Doppler turn with a not-ready stretch longer
+    than any of the baseline by at least HELD_MARGIN cycles, or the case never held a context
+    at another head's turn start."""
+    uncounted_starts(base, "baseline run", base_traces, heads)
+    uncounted_starts(fault, "fault run", fault_traces, heads)
+    before = longest_uncounted(base_traces, heads)
+    after = longest_uncounted(fault_traces, heads)
+    if before is None or after is None:
+        base.log("  held context: no member turn of the other heads in a trace")
+        return 1
+    base.log(f"  held context: other heads' Doppler turns start with up to {after} cycles not "
+             f"counted, against {before} in the baseline (at least {HELD_MARGIN} more needed)")
+    if after < before + HELD_MARGIN:
+        base.log("  held context: the slow write-back never held another head's turn start, so "
+                 "the case was not reached")
+        return 1
+    return 0
+
+
+def run_turn_checks(base, fault):
+    """The turn checks that a case names, on its baseline and faulted runs."""
+    checks = base.spec.get("turn_checks", [])
+    if not checks:
+        return 0
+    faulty = base.spec["faulty_head"]
+    others = [hs.head for hs in base.heads if hs.head != faulty]
+    try:
+        traces = {"baseline": read_turns(base), "fault": read_turns(fault)}
+    except ValueError as exc:
+        base.log(f"  turn checks could not run: {exc}")
+        return 1
+    errors = 0
+    for run, case in (("baseline", base), ("fault", fault)):
+        if "fit" in checks:
+            errors += check_fit(case, f"{run} run", traces[run])
+            uncounted_starts(case, f"{run} run", traces[run], others)
+        if "counted" in checks:
+            errors += check_counted(case, f"{run} run", traces[run])
+        if "loaded" in checks:
+            errors += check_counted(case, f"{run} run", traces[run], in_a_row=False)
+    if "held" in checks:
+        errors += check_held(base, fault, traces["baseline"], traces["fault"], others)
+    if "halted" in checks:
+        errors += compare_halted(base, fault, traces["baseline"], traces["fault"], faulty)
+    if "member" in checks:
+        errors += check_member(fault, traces["fault"], faulty)
+    if "kept" in checks:
+        errors += check_kept(fault, "fault run", traces["fault"], faulty)
+    return errors
+
+
+def probe_cycle(case, tag):
+    """Cycle at which the testbench logged a register probe, from the simulation log."""
+    path = case.out / "sim.log"
+    if not path.exists():
+        return None
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) > 3 and fields[1] == "TB:" and fields[2] == tag and fields[3] == "register":
+            return int(fields[0]) // CLOCK_PS
+    return None
+
+
+def check_member(case, traces, head):
+    """A head that stays HALTED keeps its turns: after the HEAD_ENABLE write the trace must
+    still show it as a member of both rounds, never passed, and HEAD_ENABLE must read 0 for
+    it."""
+    probes = read_probes(case)["reg"]
+    written = probe_cycle(case, "disable_written")
+    if "disable_written" not in probes or written is None:
+        case.log("  no probe of HEAD_ENABLE after the write")
+        return 1
+    errors = 0
+    if probes["disable_written"] >> head & 1:
+        case.log(f"  HEAD_ENABLE reads {probes['disable_written']:#x} after the write, head "
+                 f"{head} should read 0")
+        errors += 1
+    for engine in ENGINES:
+        later = [t for t in traces[engine][0] if t.head == head and t.start > written]
+        members = sum(1 for t in later if t.member)
+        passes = len(later) - members
+        case.log(f"  {engine}: head {head} after the HEAD_ENABLE write at cycle {written}: "
+                 f"{members} member turns, {passes} passes")
+        if members == 0 or passes:
+            errors += 1
+    return errors

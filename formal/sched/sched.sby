@@ -1,0 +1,25 @@
+[tasks]
+heads3
+heads2
+cover
+
+[options]
+heads3: mode prove
+heads3: depth 4
+heads2: mode prove
+heads2: depth 4
+cover: mode cover
+cover: depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+~heads2: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
+heads2: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
+prep -top sfr_sched_dwrr_formal
+
+[files]
+../../rtl/sfr_pkg.sv
+../../rtl/sched/sfr_sched_dwrr.sv
+sfr_sched_dwrr_formal.sv

@@ -1,0 +1,374 @@
+// Progress bound proof harness for the round robin
+
+module sfr_sched_dwrr_formal
+  import sfr_pkg::*;
+#(
+  parameter int  NUM_HEADS     = 3,
+  parameter int  COST_W        = 3,
+  parameter int  DEFICIT_W     = 24,
+  parameter int  BASE          = 4,
+  parameter int  WEIGHT_W      = 2,
+  parameter int  READY_GAP     = 3,
+  localparam int TURN_W        = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
+  localparam int DEBT_W        = 24,
+  localparam int ROOM_W        = DEFICIT_W + 1,
+  localparam int COUNT_W       = DEFICIT_W + 3,
+  localparam int WIDE_W        = COUNT_W + 2,
+  localparam int QUANTUM_LIMIT = ((1 << WEIGHT_W) - 1) * BASE
+) (
+  input logic                                    clk,
+  input logic                                    rst_n,
+  input logic        [NUM_HEADS-1:0]             head_member,
+  input logic        [NUM_HEADS-1:0]             head_enable,
+  input logic        [NUM_HEADS-1:0]             job_ready,
+  input logic        [NUM_HEADS-1:0][COST_W-1:0] job_cost,
+  input logic        [NUM_HEADS-1:0][WEIGHT_W-1:0] weight,
+  input logic                                    engine_ready,
+  input logic                                    settle_valid,
+  input logic        [HEAD_W-1:0]                settle_head,
+  input logic signed [DEBT_W-1:0]                settle_delta
+);
+
+  logic signed [NUM_HEADS-1:0][DEBT_W-1:0] debt_out;
+  logic                                    decide_grant;
+  logic        [TURN_W-1:0]                decide_head;
+  logic                                    grant_valid_q;
+  logic        [HEAD_W-1:0]                grant_head_q;
+  logic        [COST_W-1:0]                grant_cost_q;
+  logic        [NUM_HEADS-1:0][7:0]        weight_full;
+
+  // Widen the narrow weights
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      weight_full[h] = 8'(weight[h]);
+    end
+  end
+
+  // Debts, timers and budgets keep their full width, because the turn start values are sized
+  // from DEFICIT_W and a narrower one would wrap them
+  sfr_sched_dwrr #(
+    .NUM_HEADS (NUM_HEADS),
+    .COST_W    (COST_W),
+    .DEFICIT_W (DEFICIT_W),
+    .BASE      (BASE),
+    .RESERVED  (1'b1)
+  ) u_dwrr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .head_member   (head_member),
+    .head_enable   (head_enable),
+    .job_ready     (job_ready),
+    .job_cost      (job_cost),
+    .weight        (weight_full),
+    .engine_ready  (engine_ready),
+    .settle_valid  (settle_valid),
+    .settle_head   (settle_head),
+    .settle_delta  (settle_delta),
+    .debt_out      (debt_out),
+    .decide_grant  (decide_grant),
+    .decide_head   (decide_head),
+    .grant_valid_q (grant_valid_q),
+    .grant_head_q  (grant_head_q),
+    .grant_cost_q  (grant_cost_q)
+  );
+
+  // Start in reset, then let the reset and every input run free
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  a_reset_first: assume property (@(posedge clk) started_q || !rst_n);
+
+  // Only a member can run
+  a_enable_member: assume property (@(posedge clk) (head_enable & ~head_member) == '0);
+
+  // Keep every stretch without engine ready to READY_GAP cycles, the longest wait for the engine
+  // at a turn start
+  logic [COUNT_W-1:0] gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+    end else if (engine_ready) begin
+      gap_q <= '0;
+    end else begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  a_ready_gap: assume property (@(posedge clk)
+    !started_q || !rst_n || engine_ready || (gap_q < COUNT_W'(READY_GAP)));
+
+  // Round state seen from the harness
+  logic [TURN_W-1:0] turn;
+  logic [TURN_W-1:0] start_head;
+  logic              turn_over;
+  logic              step;
+  logic              grant;
+  logic              first_count;
+
+  assign turn        = u_dwrr.turn_q;
+  assign turn_over   = u_dwrr.turn_over;
+  assign grant       = u_dwrr.grant;
+  assign start_head  = u_dwrr.advance ? u_dwrr.turn_next : turn;
+  assign first_count = engine_ready && !u_dwrr.worked_q;
+
+  // Count a cycle when the turn counts it, or when a pass or a skip takes it
+  assign step = !u_dwrr.turn_enable || u_dwrr.skip_q || u_dwrr.turn_counted;
+
+  // Take the largest quantum of each head so far, one while it is still zero after reset
+  logic [NUM_HEADS-1:0][DEFICIT_W-1:0] quantum_max_q;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0]   quantum_eff;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0]   wait_bound;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0]   clock_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quantum_max_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (u_dwrr.quantum_s3[h] > quantum_max_q[h]) begin
+          quantum_max_q[h] <= u_dwrr.quantum_s3[h];
+        end
+      end
+    end
+  end
+
+  // Sum the other heads' quanta, and one wait for the engine per other head in wall-clock cycles
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      quantum_eff[h] = (quantum_max_q[h] == '0) ? COUNT_W'(1) : COUNT_W'(quantum_max_q[h]);
+    end
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      wait_bound[h] = '0;
+      for (int g = 0; g < NUM_HEADS; g++) begin
+        if (g != h) begin
+          wait_bound[h] = wait_bound[h] + quantum_eff[g];
+        end
+      end
+      clock_bound[h] = wait_bound[h] + COUNT_W'((NUM_HEADS - 1) * READY_GAP);
+    end
+  end
+
+  // Per head: counted and wall-clock cycles since its last turn ended, whether its running turn
+  // was loaded with two cycles or more, whether it has dispatched in the turn and whether it has
+  // been in RUN with a job ready in every cycle of the turn
+  logic [NUM_HEADS-1:0][COUNT_W-1:0] wait_q;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0] clock_q;
+  logic [NUM_HEADS-1:0]              first_q;
+  logic [NUM_HEADS-1:0]              load_ok;
+  logic [NUM_HEADS-1:0]              load_ok_q;
+  logic [NUM_HEADS-1:0]              granted_q;
+  logic [NUM_HEADS-1:0]              eligible;
+  logic [NUM_HEADS-1:0]              eligible_q;
+  logic [NUM_HEADS-1:0]              waiting;
+  logic [NUM_HEADS-1:0]              pending_turn;
+
+  always_comb begin
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      eligible[h]     = head_member[h] && head_enable[h] && job_ready[h];
+      load_ok[h]      = first_q[h] ? (!u_dwrr.skip_q && (u_dwrr.timer_q >= 2)) : load_ok_q[h];
+      waiting[h]      = head_member[h] && (turn != TURN_W'(h));
+      pending_turn[h] = head_member[h] && (turn == TURN_W'(h)) && !granted_q[h] && load_ok[h]
+                     && eligible_q[h] && eligible[h];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q     <= '0;
+      clock_q    <= '0;
+      first_q    <= '0;
+      load_ok_q  <= '0;
+      granted_q  <= '0;
+      eligible_q <= '0;
+    end else begin
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if ((turn_over && (turn == TURN_W'(h))) || !head_member[h]) begin
+          wait_q[h]  <= '0;
+          clock_q[h] <= '0;
+        end else begin
+          if (step) begin
+            wait_q[h] <= wait_q[h] + 1'b1;
+          end
+          clock_q[h] <= clock_q[h] + 1'b1;
+        end
+
+        first_q[h]   <= turn_over && (start_head == TURN_W'(h));
+        load_ok_q[h] <= load_ok[h];
+        if (turn_over && (start_head == TURN_W'(h))) begin
+          granted_q[h]  <= 1'b0;
+          eligible_q[h] <= 1'b1;
+        end else begin
+          granted_q[h]  <= granted_q[h] || (grant && (turn == TURN_W'(h)));
+          eligible_q[h] <= eligible_q[h] && eligible[h];
+        end
+      end
+    end
+  end
+
+  // Cycles left in the running turn, counted and in wall-clock time, and the same for the turns
+  // of the heads between it and each head
+  logic [COUNT_W-1:0]                remaining;
+  logic [COUNT_W-1:0]                remaining_clock;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0] pending;
+  logic [NUM_HEADS-1:0][COUNT_W-1:0] pending_clock;
+  logic [NUM_HEADS-1:0][TURN_W:0]    distance;
+
+  always_comb begin
+    if (!u_dwrr.turn_enable || u_dwrr.skip_q || (u_dwrr.timer_q <= 1)) begin
+      remaining = COUNT_W'(1);
+    end else begin
+      remaining = COUNT_W'(u_dwrr.timer_q);
+    end
+    if (!u_dwrr.turn_enable || u_dwrr.skip_q || u_dwrr.worked_q) begin
+      remaining_clock = remaining;
+    end else begin
+      remaining_clock = remaining + COUNT_W'(READY_GAP) - gap_q;
+    end
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      if (32'(h) >= 32'(turn)) begin
+        distance[h] = (TURN_W + 1)'(h) - (TURN_W + 1)'(turn);
+      end else begin
+        distance[h] = (TURN_W + 1)'(h + NUM_HEADS) - (TURN_W + 1)'(turn);
+      end
+    end
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      pending[h]       = '0;
+      pending_clock[h] = '0;
+      for (int g = 0; g < NUM_HEADS; g++) begin
+        if ((distance[g] != '0) && (distance[g] < distance[h])) begin
+          pending[h]       = pending[h] + quantum_eff[g];
+          pending_clock[h] = pending_clock[h] + quantum_eff[g] + COUNT_W'(READY_GAP);
+        end
+      end
+    end
+  end
+
+  // Charge of a dispatch: its estimate, and at least the two cycles of a dispatch
+  logic                     charged_q;
+  logic signed [ROOM_W-1:0] charged_budget_q;
+  logic        [COST_W-1:0] turn_cost;
+
+  assign turn_cost = job_cost[turn];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charged_q        <= 1'b0;
+      charged_budget_q <= '0;
+    end else begin
+      charged_q <= grant;
+      if (turn_cost < COST_W'(2)) begin
+        charged_budget_q <= u_dwrr.budget_q - ROOM_W'(2);
+      end else begin
+        charged_budget_q <= u_dwrr.budget_q - ROOM_W'(turn_cost);
+      end
+    end
+  end
+
+  a_charge: assert property (@(posedge clk)
+    !started_q || !rst_n || !charged_q || (u_dwrr.budget_q == charged_budget_q));
+  a_charge_inside: assert property (@(posedge clk)
+    !started_q || !rst_n || !grant || !turn_over);
+  a_budget_below: assert property (@(posedge clk)
+    !started_q || !rst_n || (u_dwrr.budget_q <= u_dwrr.timer_q));
+
+  // Invariants that make the bounds inductive
+  a_turn_range: assert property (@(posedge clk)
+    !started_q || !rst_n || (32'(turn) < NUM_HEADS));
+  a_gap_limit: assert property (@(posedge clk)
+    !started_q || !rst_n || (gap_q <= COUNT_W'(READY_GAP)));
+  a_timer_quantum: assert property (@(posedge clk)
+    !started_q || !rst_n || (u_dwrr.timer_q <= $signed({1'b0, quantum_eff[turn]})));
+  a_skip_idle: assert property (@(posedge clk)
+    !started_q || !rst_n || !u_dwrr.skip_q || ((u_dwrr.timer_q == 0) && (u_dwrr.budget_q == 0)));
+  a_budget_timer: assert property (@(posedge clk)
+    !started_q || !rst_n || u_dwrr.g_timed.dispatched_q || (u_dwrr.budget_q == u_dwrr.timer_q));
+  a_output_inside: assert property (@(posedge clk)
+    !started_q || !rst_n || !grant_valid_q || u_dwrr.g_timed.dispatched_q);
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_invariant
+    a_quantum_limit: assert property (@(posedge clk)
+      !started_q || !rst_n || ((u_dwrr.quantum_s3[h] <= DEFICIT_W'(QUANTUM_LIMIT))
+                               && (quantum_max_q[h] <= DEFICIT_W'(QUANTUM_LIMIT))));
+    a_wait_pending: assert property (@(posedge clk)
+      !started_q || !rst_n || !waiting[h]
+      || ((WIDE_W'(wait_q[h]) + WIDE_W'(remaining) + WIDE_W'(pending[h]))
+          <= WIDE_W'(wait_bound[h])));
+    a_clock_pending: assert property (@(posedge clk)
+      !started_q || !rst_n || !waiting[h]
+      || ((WIDE_W'(clock_q[h]) + WIDE_W'(remaining_clock) + WIDE_W'(pending_clock[h]))
+          <= WIDE_W'(clock_bound[h])));
+    a_own_first: assert property (@(posedge clk)
+      !started_q || !rst_n || !first_q[h] || (turn == TURN_W'(h)));
+    a_own_fresh: assert property (@(posedge clk)
+      !started_q || !rst_n || !first_q[h] || (!granted_q[h] && !u_dwrr.worked_q));
+    a_own_granted: assert property (@(posedge clk)
+      !started_q || !rst_n || (turn != TURN_W'(h)) || (granted_q[h] == u_dwrr.g_timed.dispatched_q));
+    a_own_uncounted: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h] || !u_dwrr.worked_q);
+    a_own_skip: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h] || !u_dwrr.skip_q);
+    a_own_timer: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h] || (u_dwrr.timer_q >= 2));
+    a_own_wait: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h]
+      || ((WIDE_W'(wait_q[h]) <= WIDE_W'(wait_bound[h]))
+          && (WIDE_W'(clock_q[h]) <= (WIDE_W'(clock_bound[h]) + WIDE_W'(gap_q)))));
+  end
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_bound
+    // Progress: a member's next turn starts within the other heads' quanta in counted cycles,
+    // and within one more wait for the engine per other head in wall-clock cycles
+    a_wait_bound: assert property (@(posedge clk)
+      !started_q || !rst_n || !waiting[h]
+      || ((WIDE_W'(wait_q[h]) + WIDE_W'(step)) <= WIDE_W'(wait_bound[h])));
+    a_wait_clock: assert property (@(posedge clk)
+      !started_q || !rst_n || !waiting[h]
+      || ((WIDE_W'(clock_q[h]) + WIDE_W'(1)) <= WIDE_W'(clock_bound[h])));
+
+    // Progress: a member in RUN with a job ready, in a turn loaded with two cycles or more,
+    // dispatches in the turn's first counted cycle, one counted cycle and one more wait for the
+    // engine after the bounds above
+    a_first_dispatch: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h] || !first_count || grant);
+    a_dispatch_bound: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h]
+      || ((WIDE_W'(wait_q[h]) + WIDE_W'(step)) <= (WIDE_W'(wait_bound[h]) + WIDE_W'(1))));
+    a_dispatch_clock: assert property (@(posedge clk)
+      !started_q || !rst_n || !pending_turn[h]
+      || ((WIDE_W'(clock_q[h]) + WIDE_W'(1))
+          <= (WIDE_W'(clock_bound[h]) + WIDE_W'(READY_GAP) + WIDE_W'(1))));
+  end
+
+  // Show that every bound is met exactly once every quantum is loaded
+  logic quanta_loaded;
+
+  always_comb begin
+    quanta_loaded = 1'b1;
+    for (int h = 0; h < NUM_HEADS; h++) begin
+      quanta_loaded = quanta_loaded && (quantum_max_q[h] >= DEFICIT_W'(BASE));
+    end
+  end
+
+  for (genvar h = 0; h < NUM_HEADS; h++) begin : g_cover
+    c_wait_bound: cover property (@(posedge clk)
+      started_q && rst_n && quanta_loaded && waiting[h] && turn_over
+      && (start_head == TURN_W'(h))
+      && ((WIDE_W'(wait_q[h]) + WIDE_W'(step)) == WIDE_W'(wait_bound[h])));
+    c_wait_clock: cover property (@(posedge clk)
+      started_q && rst_n && quanta_loaded && waiting[h] && turn_over
+      && (start_head == TURN_W'(h))
+      && ((WIDE_W'(clock_q[h]) + WIDE_W'(1)) == WIDE_W'(clock_bound[h])));
+    c_dispatch_clock: cover property (@(posedge clk)
+      started_q && rst_n && quanta_loaded && grant && (turn == TURN_W'(h))
+      && ((WIDE_W'(clock_q[h]) + WIDE_W'(1))
+          == (WIDE_W'(clock_bound[h]) + WIDE_W'(READY_GAP) + WIDE_W'(1))));
+  end
+
+  logic unused_ok;
+  assign unused_ok = ^{debt_out, decide_grant, decide_head, grant_head_q, grant_cost_q};
+
+endmodule

@@ -1,0 +1,36 @@
+# Place and route of one unit of the reduced build on ASAP7
+
+UNIT     ?= sfr_sched
+REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/sfr_top.f))
+export SDC_FILE        = $(REPO_DIR)/syn/constraints.sdc
+
+# Parameters of the unit in the reduced build
+FFT_SIZE_UNITS := sfr_ctrl sfr_ingest sfr_cube_writer sfr_range
+PNR_PARAMS     ?= NUM_HEADS 2 $(if $(filter $(UNIT),$(FFT_SIZE_UNITS)),RANGE_FFT_SIZE 256)
+export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 0
+export ADDER_MAP_FILE     :=
+
+# RAM arrays over 4,096 bits become 1R1W register file macros
+export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/ram_macros.tcl
+export ADDITIONAL_LEFS        = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS        = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION  = 50
+export PLACE_DENSITY     = 0.60
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export HOLD_SLACK_MARGIN = 20

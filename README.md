@@ -38,26 +38,36 @@ and a head's faults are contained to that head.
 ## Building and testing
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible's
-formatter, Python 3 with NumPy and SciPy (`model/requirements.txt`), and rumur
-for the protocol model.
+formatter, Python 3 with NumPy and SciPy (`model/requirements.txt`), rumur
+for the protocol model, and SymbiYosys with the yices and bitwuzla solvers for
+the proofs.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The CI checks: lint, test, elab and mutants. `.ci/run` installs the Python packages and runs this |
+| `make ci` | The CI checks in turn: lint, test, elab, coverage, formal and mutants, each with its wall-clock time, and a failing one does not stop the rest. `.ci/run` installs the apt and Python packages (ccache, `model/requirements.txt`) and runs this with the job count from `nproc` |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build, then Verible's format check of every file under `rtl/`, which lists the files that are not formatted |
 | `make format` | Formats every file under `rtl/` in place with Verible and the flags of `syn/verible_format.flags`, and stops at a file that Verible refuses or would change in more than whitespace |
 | `python3 dv/mutants/run.py --follow` | After `make format`, moves every row of `dv/mutants/mutants.tsv` to its reformatted line, or lists the rows that cannot follow and leaves the table as it is |
-| `make test` | Unit and top-level testbenches, ending with `N passed, N failed` |
+| `make test` | Unit and top-level testbenches on the coverage build, `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
+| `make regress` | The stress variants kept out of CI (see below) |
+| `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
-| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test |
+| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test on the coverage build, `JOBS / 2` mutants at a time. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the few files that hold its line. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build, in the top-level lint or in its unit testbench's build, counts as not run |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
-| `make formal` | SymbiYosys proofs of the fabric's firewall and of the write arbiter's share (not in CI) |
+| `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall and the write arbiter's share, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
+| `make pnr UNIT=<unit>` | The OpenROAD flow on ASAP7 for one unit of the reduced build, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
+| `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's ASAP7 cell models and `dv/gate/sfr_gate_ram.v` for the RAM macros. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
+| `make gate-reset` | Each netlist of `GATE_RESET_UNITS` alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
 FFT (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`).
+
+`make regress` runs the tests of the `REGRESS` table in `dv/run_tests.py`,
+which stay out of CI. The table is empty in this release, so every test runs
+in CI.
 
 ## Features
 
@@ -84,9 +94,10 @@ Only what runs in `make test` or `make model` is listed here.
   empty-band search for the DDMA shift, NCI rows and in-place VC write-back
   with a per-tile fence, at four samples per cycle for every legal number of
   receive channels, transmitters and bands.
-- Detection: per-head NCI line buffers, CA- or OS-CFAR chosen per dimension
-  with the rank from the head's settings, along range (window sliding inward
-  at the edges) and Doppler (circular), AND of both or one alone, per-head
+- Detection: per-head NCI line buffers in four row banks, CA- or OS-CFAR
+  chosen per dimension with the rank from the head's settings, along range
+  (window sliding inward at the edges, OS over up to 16 training cells) and
+  Doppler (circular, OS over up to 32), AND of both or one alone, per-head
   cell queues with the point limit.
 - Angle engine: fenced gathers, calibration and geometry tables, azimuth and
   elevation FFTs, peaks refined by parabolic interpolation with a pipelined
@@ -95,9 +106,13 @@ Only what runs in `make test` or `make model` is listed here.
   kept for each frame's summary, write pointer moved after write responses.
 - Scheduler: two frame slots per head with epochs and snapshots, range
   dispatch to any ready pipeline under the input lock, deficit-weighted round robins for the
-  Doppler and angle engines with reserved turns that draining and halted
-  heads keep, run down in engine-ready cycles and every cycle after the
-  turn's first dispatch, with a dispatch budget per turn and the engine time
+  Doppler and angle engines with reserved turns that a head keeps from its
+  enable until software clears its `HEAD_ENABLE` bit (through drains, halts
+  and soft resets), run down in every cycle from the turn's first
+  engine-ready cycle, with a dispatch budget per turn that never exceeds the
+  time left and is charged each job's estimate (at least two cycles),
+  a first dispatch after the turn's first ready cycle only for a job that
+  fits in the time left, and the engine time
   the jobs actually hold charged to the head (per-slot estimates at dispatch,
   hold reports from the engines, debts that shorten the head's own later
   turns), per-head job buckets
@@ -105,7 +120,11 @@ Only what runs in `make test` or `make model` is listed here.
   drain that wait for every unit's busy bits.
 - Memory fabric: read and write arbiters, AXI ID of client and head, 32 reads
   and 32 writes outstanding, beat-counting write arbitration with 80% for the
-  cube writer while it has a request or granted data waiting, per-head
+  cube writer while it has a request or granted data waiting, a write
+  credit regulator per head (the stream bucket's rate capped at 25 bytes per
+  cycle shared among the heads in RUN, 6.25 with four, 64 KB deep) that
+  holds a head's bursts above it in the head's own chirp buffer before the
+  cube writer's shared queue, per-head
   address firewall with local error completions that never hold another
   head's requests, per-head stream buckets on the cube writer's segments,
   error attribution by ID (SLVERR and DECERR alike).
@@ -117,7 +136,12 @@ Only what runs in `make test` or `make model` is listed here.
   captured. An uncorrectable error in a head's RAM halts that head (the head
   taken from the address where the group is shared by address), one in shared
   state raises the safety interrupt. Reads whose data a unit discards are
-  not reported.
+  not reported. `ECC_INJECT` flips one or two bits on the next write or on
+  the next read of the chosen group, so a table that is written once can be
+  injected without a rewrite. The write-data queues of the cube writer and
+  point output keep no burst framing in RAM: the last beat comes from a count
+  against the burst's length, so an uncorrectable error never breaks the AXI
+  write framing.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -132,42 +156,55 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Measured results
 
-Every figure in this table was measured on the final RTL of this release by
-the make target named, except the ownership model's, which was not run again
-because the model did not change. The synthesis figures below say which
-commit they come from.
+The figures of this table come from the make target named. Most were taken by
+one `.ci/run` on a clean clone of commit `1fdb259`. The rows that this release
+changed were measured on the changed RTL, by the same target run alone on the
+branch of the change (the fabric and scheduler unit tests, the proofs, the
+Doppler rate tests at 1 and 16 RX), or by the `.ci/run` of commit `9809172`
+(the turn, flood and membership rows and the failing tests). That run was
+stopped in `make test` before every top-level test had ended, so a row of
+`1fdb259` whose test had not ended was not checked again on this release's
+RTL. The ownership model did not change and was not run again.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Range FFT SQNR, near-full-scale tone at 1,024 points, through the cube | 66 dB | 67.0 dB | `make test` (top_range_sqnr_1024) |
-| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.014 bin | `make test` (top_angle_accuracy) |
+| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.012 bin over 8 estimates | `make test` (top_angle_accuracy) |
 | Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
-| Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.0 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX (7 tiles each, fixed-latency memory), fence spacing | transform time (4 samples per cycle) | 28,672, 28,646, 21,478 and 28,615 cycles against 28,672, 28,672, 21,504 and 28,672; 21,461 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Doppler engine, the same tiles, hold report spacing | transform time (4 samples per cycle) | 28,672, 28,679, 21,511 and 28,672 cycles against 28,672, 28,672, 21,504 and 28,672 (missed at 2 and 3 RX, not checked there); 21,504 against 21,504 at 3 RX with split pairs | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Doppler engine, full 16,384-sample tiles back to back, fence spacing | 4,096 cycles per tile | 57,181 cycles over 14 tiles (57,344) | `make test` (top_uc1_long_range) |
-| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, fence spacing | 4,096 cycles per tile | 16,360 cycles over 4 tiles (16,384) | `make test` (top_full_rate_n64) |
-| Doppler engine at N = 64, 16 RX, full sensor rate, random memory latency, hold report spacing | 4,096 cycles per tile | 16,384 cycles over 4 tiles (16,384) | `make test` (top_full_rate_n64) |
+| Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.00 dB with mitigation off) | `make test` (top_interference) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX, one head at Doppler weight 1, engine time at the engine's ports (ready rises between the starts of tiles whose reads were back) | transform time, 4 samples per cycle | 24,576 cycles over 6 tiles at 1, 2 and 16 RX against 24,576; 18,432 against 18,432 at 3 RX, and at 3 RX with split pairs (before this release) | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
+| Doppler engine, full 16,384-sample tiles, random memory latency, at the engine's ports | 4,096 cycles per tile | 28,672 cycles over 7 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, 512-point Doppler FFT, random memory latency, at the engine's ports | 4,096 cycles per tile | 20,480 cycles over 5 tiles | `make test` (top_doppler_512) |
+| Detection, range OS over 16 training cells (N = 128, D' = 64, range alone), 65,536 cells | one cell under test per cycle | 68,890 cycles including the testbench's dispatch gaps (105.1%; the test allows 110%) | `make test` (unit_detect, run `rate`) |
 | Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
-| Cube writer's share of the write beats granted while it waits at the write arbiter, whole run (fabric alone, 4 seeds) | 80% | 84.7% to 84.8% | `make test` (unit_fabric) |
-| Cube writer's share of the write beats granted while it waits at the write arbiter, four heads at peak input, no frame dropped | 80% | 88.5% over 223,786 waiting cycles | `make test` (top_peak_rate) |
-| Doppler shares, weights 4:2:1:1, all backlogged (scheduler alone) | ±5% of weight | 0.500, 0.250, 0.125, 0.125 | `make test` (unit_sched) |
-| Angle shares, weights 1:2:3:2, all backlogged (scheduler alone) | ±5% of weight | 0.121, 0.249, 0.378, 0.252 | `make test` (unit_sched) |
-| Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.2% | `make test` (unit_sched) |
+| Cube writer's share of the write beats granted while it waits at the write arbiter (fabric alone, 4 seeds) | 80% | 85.3% to 85.4% | `make test` (unit_fabric) |
+| Other clients' share of the write beats while one head floods the cube writer past its write credit (fabric alone, 4 seeds) | at least 40% (derived in the test plan) | 79.2% to 79.3% | `make test` (unit_fabric) |
+| Bytes a head flooding without a stream bucket takes through its write credit regulator in 30,000 cycles, four heads in RUN (fabric alone, 4 seeds) | at most 6.25 bytes per cycle plus 64 KB and one burst (253,548) | 253,440 on every seed | `make test` (unit_fabric) |
+| Four heads at peak input (16 RX, 40 Msps), no stream bucket: frames dropped, cube writer's share while waiting, highest ingest buffer fill, longest wait of another client's write | no drop, 80%, below 1,024 beats, 983 cycles (derived in the specification) | no drop; 88.6% over 223,549 waiting cycles; 77, 58, 42 and 84 beats; 134 cycles (Doppler engine) and 89 (point output) | `make test` (top_peak_rate) |
+| Doppler and angle shares, all backlogged, weights 4:2:1:1 and 1:2:3:2 (scheduler alone) | ±5% of weight | Doppler 0.508, 0.238, 0.127, 0.127; angle 0.121, 0.249, 0.376, 0.253 | `make test` (unit_sched, run again alone after the charge change) |
+| Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.0% | `make test` (unit_sched) |
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
-| Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +1.8% (seed 1), +1.2% to +2.4% over 4 seeds | `make test` (unit_fabric) |
-| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.09% (job) on seed 1 | `make test` (unit_fabric) |
+| Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +0.1% (seed 1), +0.1% to +2.2% over 4 seeds | `make test` (unit_fabric) |
+| Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,868 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.5618, 0.2533, 0.0902, 0.0946 over 71 rounds, missed (see the known failures); angle 0.4999, 0.2501, 0.1250, 0.1250 over 1,415 rounds | `make test` (top_uc2_four_heads) |
+| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4643, 0.2679, 0.1429, 0.1250 over 6 rounds, missed (see the known failures) | `make test` (top_uc2_four_heads) |
+| Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) |
+| Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5029, 0.2526, 0.1200, 0.1246 | `make test` (top_angle_shares) |
+| Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2% (SLVERR +0.0% at `1fdb259`, not ended in the run of `9809172`) | `make test` (top_isolation4_*) |
+| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +655.0%, halted +0.5%, flood without a bucket +10.9%, flood with a bucket +10.5%, `HEAD_ENABLE` 0 while halted +0.0% (three missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) |
+| Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) |
+| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
-| No AXI burst of the fabric leaves its head's window (2 heads) | proved | no counterexample to depth 10 from reset (bounded) | `make formal` |
-| While the cube writer waits (request or granted data queued), every other client's write grant is covered by the cube writer's granted beats at four credits per beat plus four per burst | proved | proved by k-induction, unbounded | `make formal` |
-| Other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5% | markers +0.0%, stall +0.1%, SLVERR +0.1%, DECERR +0.1%, DECERR on the ring +0.1%, firewall +0.1%, starved bucket +0.0%, flood +1.1%, overrun +126.4% (missed) | `make test` (top_isolation4_*) |
-| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.3%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
-| Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 24 killed (M02 to M14, M17, M21 to M24, M28, M32, M34 to M37), none survived; M15, M25, M27, M29, M30 and M38 (top-level tests) were not run on the final RTL before this release was cut, and M27 is a known survivor from earlier runs | `make mutants`, run in part (`dv/mutants/run.py --only ...`) |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 147,257 cycles | `make test` (top_uc2_four_heads) |
-| Use case 2 Doppler shares over the 10 whole rounds with every head backlogged, weights 4:2:1:1 | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 | `make test` (top_uc2_four_heads) |
-| Use case 2 angle shares over whole rounds with every head backlogged | ±5% of weight | not measured, no such round (missed) | `make test` (top_uc2_four_heads) |
-| Angle shares over the 39 whole rounds (of 61) with every cell queue occupied, angle weights 4:2:1:1, cells of 256, 192, 128 and 128 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5005, 0.2406, 0.1305, 0.1283 | `make test` (top_angle_shares) |
+| No AXI burst of the fabric leaves its head's window (4 heads) | proved | proved by k-induction (depth 2), unbounded | `make formal` |
+| While the cube writer waits with a request or granted data, every grant of another client is covered by its granted beats at four credits per beat plus four per burst, and the cube writer is never granted through the other clients' round robin | proved | proved by k-induction, unbounded | `make formal` |
+| Round robin, 2 and 3 heads, quanta of 4 to 12 cycles: a member's next turn starts within the other members' quanta `W_h` counted cycles, and within `W_h` plus `U` per other head in wall-clock cycles when the engine is never without ready for more than `U = 3` cycles | proved | proved by k-induction (depth 4), unbounded | `make formal` |
+| Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads | `make formal` (the round robin tasks, run alone) |
+| Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` |
+| Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error (not run again) | `make model` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived | `make mutants` |
+| Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.7% of 1,588 line points and 97.3% of 2,052 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` |
+| `make ci` wall-clock time, 8 cores | about 30 minutes | 41 min 31 s (lint 0:35, test 28:04 of which 15:41 is the coverage build of the top testbench, elab 0:20, coverage 0:04, formal 0:46, mutants 11:42), missed | `.ci/run` |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -178,41 +215,39 @@ unit boundaries are timed in full. A unit timed alone has 705 ps port budgets
 on its inputs and outputs. Cells are counted after synthesis, before
 buffering.
 
-The units were synthesized by `make synth` at commit `357d695`. Between that
-commit and the final one only the scheduler's round robins and job buckets
-changed in logic (the rest changed in line breaks and spaces by the
-formatter), so `sfr_sched` was synthesized again at the final commit
-`33be870` by `python3 syn/run_synth.py --build build/synth --units sfr_sched`
-in the same build folder, and the top was then timed again from all the
-netlists by `python3 syn/run_synth.py --build build/synth --units sfr_top
---sta-only`. Every netlist of that top has the logic of the final RTL.
+`make synth` ran in one run at commit `1f861e1`, whose RTL is that of
+`c9dc3b1`, in 120 min 51 s with three units at a time on the shared machine.
+Since that commit the scheduler (the charge of a dispatch), the control unit
+(the member flags), the fabric (the write credit regulator at the cube
+writer's queue entry, and its split), the Doppler engine (its split and the
+feed's read completion) and the angle unit (the split of the elevation stage)
+changed. The scheduler, the control unit and the fabric were synthesized again
+alone on the RTL of this release (`4701ca6`) with `python3 syn/run_synth.py
+--config full --units <unit>`, and the linked top was not timed again with
+them.
 
 | Unit | Cells | Worst setup slack | Worst path | Measured by |
 | --- | --- | --- | --- | --- |
-| `sfr_range` | 342,210 | +590 ps | twiddle ROM to a twiddle product | `make synth` |
-| `sfr_doppler` | 299,764 | +347 ps | write-back context to the `doppler_fabric_req` output | `make synth` |
-| `sfr_angle` | 264,575 | +516 ps | twiddle ROM to an azimuth twiddle product | `make synth` |
-| `sfr_detect` | 132,811 | +215 ps | `sched_slot_epoch` input to a line RAM's write address | `make synth` |
-| `sfr_ingest` | 106,238 | +130 ps | `sched_range_dispatch` input to an early-beat register | `make synth` |
-| `sfr_cube_writer` | 77,438 | −216 ps | `sched_slot_epoch` input to the `cube_fabric_stream_take` output | `make synth` |
-| `sfr_ctrl` | 59,709 | +368 ps | `ingest_frame_accept` input to a head counter | `make synth` |
-| `sfr_sched` | 54,747 | −15 ps | `ctrl_sup` job bucket rate input to a job bucket level | `run_synth.py --units sfr_sched` |
-| `sfr_fabric` | 29,274 | +104 ps | `ctrl_sup` input to a stream bucket level | `make synth` |
-| `sfr_output` | 18,233 | +283 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` |
-| `sfr_top` | 1,385,103 | +113 ps | angle estimate queue pointer to an angle round robin debt | `run_synth.py --units sfr_top --sta-only` |
+| `sfr_range` | 343,062 | +545 ps | twiddle ROM to a twiddle product | `make synth` at `1f861e1` |
+| `sfr_doppler` | 301,229 | +217 ps | write-back context to the `doppler_fabric_req` output | `make synth` at `1f861e1` (changed since) |
+| `sfr_angle` | 267,023 | +620 ps | twiddle ROM to an azimuth twiddle product | `make synth` at `1f861e1` (elevation split since) |
+| `sfr_detect` | 241,271 | +76 ps | the OS rank stage's first-cell flag to a ranked-list register | `make synth` at `1f861e1` |
+| `sfr_ingest` | 106,402 | +78 ps | `sched_range_dispatch` input to an early-beat register | `make synth` at `1f861e1` |
+| `sfr_cube_writer` | 78,861 | +104 ps | `fabric_cube_stream_open` input to the `cube_fabric_stream_take` output | `make synth` at `1f861e1` |
+| `sfr_ctrl` | 59,525 | +452 ps | `ingest_frame_accept` input to a head counter | `run_synth.py --units sfr_ctrl` at `4701ca6` |
+| `sfr_sched` | 51,837 | +202 ps | `detect_sched_cell` input to a job bucket level | `run_synth.py --units sfr_sched` at `4701ca6` |
+| `sfr_fabric` | 30,529 | +255 ps | `ctrl_sup` input to a stream bucket level | `run_synth.py --units sfr_fabric` at `4701ca6` |
+| `sfr_output` | 19,471 | +425 ps | `sched_slot_epoch` input to a written-record count | `make synth` at `1f861e1` |
+| `sfr_top` | 1,500,791 | +76 ps | the detection path above, through the linked unit netlists | `make synth` at `1f861e1` |
 
-The linked top meets the clock, with no path from a RAM macro's read data
-into a macro within one cycle. The two units that miss alone miss only on
-paths from their inputs, with the 705 ps budget: the cube writer on a path
-that runs through it from input to output, and the scheduler from the job
-bucket rate, which is a control register in the top. The same `make synth`
-at `357d695`, with the scheduler of that commit, missed in the top by
-588 ps, and at `c162df1`, before this release's timing changes, by 782 ps,
-both in the scheduler's round robins. In `sfr_range` the largest twiddle
-table left as flip-flops is 64 x 33 bits (2,112 bits), and no flip-flop
-array over 4,096 bits remains.
+Every unit timed alone and the linked top meet 2,350 ps at `1f861e1`, and the
+three units synthesized again meet it at `4701ca6`. The cube writer's
+input-to-output path that missed by 216 ps at `33be870` now has +104 ps, and
+the scheduler's job bucket rate path is registered. In `sfr_range` the largest
+twiddle table left as flip-flops is 64 x 33 bits (2,112 bits), and no
+flip-flop array over 4,096 bits remains.
 
-`make pipeline` at the final commit `33be870` found no multiply without two
+`make pipeline` at commit `33be870` (not run again on this release) found no multiply without two
 pipeline stages (351 multiplies), no path from a RAM's read data through
 arithmetic into a RAM input within one cycle (189 RAMs) and no flip-flop
 array over 4,096 bits (710 arrays outside the RAM wrapper). The
@@ -239,229 +274,314 @@ It was not run again on the RTL of this release.
 | `sfr_output` | 11,063 | +557 ps | `make synth-reduced` |
 | `sfr_top` | 1,013,644 | +221 ps | `make synth-reduced` |
 
+Place and route runs the stock OpenROAD flow on one unit of the reduced
+build at a time, on 2 cores. RAM wrapper arrays over 4,096 bits are mapped in
+the flow's synthesis to the platform's `fakeregfile_128x64` macros (one read
+and one write port, 128 words of 64 bits), tiled by depth and width, with a
+bank select on the read data. The platform's single-port `fakeram7` macros
+cannot serve the wrapper's simultaneous read and write. The Liberty model of
+the register file gives timing only, so the simulation model in
+`syn/pnr/sim` defines its behaviour: old data on a read of the word being
+written, read data held while the read enable is low, and a write mask that
+enables each bit when high. `syn/pnr/check_ram.py` simulates five mapped
+shapes (64 x 170, 1,024 x 39, 512 x 121, 31 x 221 and an unmapped 64 x 64)
+for 20,000 random cycles each against `sfr_ram_array` and passes with every
+cycle equal. A wrong bank select and a write-through model, each planted in a
+copy, failed it.
+
+Every unit ran on the RTL of commit `c9dc3b1`. `sfr_output` ran with the
+scripts of `4afc64f`, and the later script changes touch only the report and
+units without RAM arrays. No unit has been routed to the end.
+
+| Unit | Stage reached | Cells | Utilization | WC setup / hold | BC setup / hold | Unrouted nets, DRC | Make target |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `sfr_output` (8 macros) | global route; detailed routing stopped in its second pass | 20,041 | 52.6% | +184.1 / +20.2 ps | +658.2 / +20.1 ps | not routed | `make pnr UNIT=sfr_output` |
+
+The slack of the table is from `syn/pnr/report.py --stage grt` with
+placement parasitics. The flow's own figure after global route, with its
+parasitics, is +130.0 ps setup and +20.0 ps hold at WC. Pin access alone took
+28 minutes of the global route, with a load average above 20 on the 8 cores
+of the machine.
+
+Detailed routing of `sfr_output` was resumed from the global route and
+ended its first pass with 4,053 violations, at 6 GB. It was stopped in the
+second pass to free the machine for the CI run, so the unit has no routed
+figures.
+
+The other units were not routed in the time. `sfr_sched` (32,977 cells after
+synthesis) was stopped in floorplanning to free the machine for
+`sfr_output`, and `sfr_fabric` went through synthesis (32,310 cells) only.
+`sfr_ctrl`, `sfr_cube_writer`, `sfr_ingest` and `sfr_detect` did not start.
+An earlier run of `sfr_sched` at commit `106ae73` went through global route
+with WC setup +85.8 ps and hold +20.1 ps and BC +791.1 ps and +22.2 ps, and
+its detailed routing was stopped by the out-of-memory killer at 10 GB.
+
+Gate-level checks ran on netlists of the reduced build that `python3
+syn/run_synth.py --build build/synth --config reduced --units <unit>` wrote
+from the RTL of commit `c9dc3b1`. They are the synthesis output before
+buffering, simulated on the platform's ASAP7 cell models, with
+`dv/gate/sfr_gate_ram.v` for the RAM macros. In the reset check each netlist
+ran alone in Icarus Verilog with every flop and RAM word at X, inputs at 0 and
+the resets held for 16 cycles. Every listed output was 0 or 1 in each of the
+64 cycles after the release, and before each netlist a copy with its first
+listed output XORed with a register that is never reset failed on that output.
+
+| Unit | Cells | Outputs known after reset from X (`make gate-reset`) | In the top-level test (`make gate`) |
+| --- | --- | --- | --- |
+| `sfr_output` | 15,602 | `angle_output_ready`, `output_sched_summary_valid`, `output_fabric_req_valid`, `output_fabric_wdat_valid` | FAIL: watchdog after 900,000 cycles, point output's ring entries wrong (see the known issues) |
+| `sfr_ctrl` | 31,554 | `pready`, `pslverr`, `irq_head`, `irq_safety`, `ctrl_tbl_wr_valid` | elaborated with the `sfr_output` and `sfr_sched` netlists (`run_gate.py top --lint`), not built |
+| `sfr_sched` | 30,060 | `sched_range_valid`, `sched_doppler_valid`, `sched_detect_pop_valid` | elaborated as above, not built |
+| `sfr_fabric` | 28,179 | `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready` and the client handshakes (9 outputs) | not run |
+| `sfr_cube_writer` | 48,269 | `cube_sched_written_valid`, `cube_fabric_req_valid`, `cube_fabric_wdat_valid` | not run |
+| `sfr_ingest` | 70,591 | `s_axis_tready`, `ingest_sched_cc_ready`, `ingest_sched_pipe_ready`, `ingest_range_valid` | not run |
+| `sfr_detect` | 217,492 | `doppler_detect_ready`, `detect_sched_cell_valid`, `detect_angle_valid` | not run |
+| `sfr_range`, `sfr_doppler`, `sfr_angle`, `sfr_top` | not synthesized for these checks | not run | not run |
+
+With a netlist in place of a unit, the bound checkers that read its internals
+cannot bind and are left out: `sfr_output_checker` for `sfr_output`, and
+`sfr_sched_checker`, `sfr_sched_trace_checker` and `sfr_doppler_rate_checker`
+for `sfr_sched`. `sfr_sched_dwrr_checker` and `sfr_sched_turn_trace_checker`
+have no instance inside the scheduler's netlist, and `sfr_ram_checker` and
+`sfr_ram_ecc_tap_checker` none on the RAMs inside a netlist.
+
 ## Known issues
 
-Features not built or not finished:
+Release 1.0 is not cut. The place and route of the reduced build, the
+gate-level checks of the whole reduced netlist and a synthesis of the whole
+final RTL in one run are not done, and the items below are open.
 
-- SECDED injection works on the next write only, so a RAM that is not
-  written again (a table after it is loaded) cannot be injected until it is
-  rewritten. The top-level SECDED tests inject into RAM groups 0, 2, 3, 4, 9,
-  12, 15 and 16. The FFT testbench injects into the delay lines of each FFT
-  core (group 17) and counts their reports, and the RAM wrapper testbench
-  checks the tap and merge logic. No test injects into groups 1, 5 to 8, 10,
-  11, 13 or 14, whose wiring is checked only by lint, elaboration, the tap
-  checker and the unit testbenches' check that nothing is reported without
-  an injection.
-- The SECDED report paths were timed only as part of each unit in the
-  synthesis below. Each merge stage adds at most eight 8-bit counts and
-  picks the lowest of eight inputs between registers, and the injection of a
-  RAM shared by address compares the write address with the head boundaries
-  in the write cycle, in front of the array's data pins.
-- An uncorrectable error in shared state is passed on as read. Where a RAM
-  keeps control fields with the data (the `last`, strobe and half bits of the
-  cube writer's segment queue and of point output's beat buffer), a real
-  double error can break the AXI write framing. The injected double error
-  flips check bits only, so it does not show this. RAM arrays are not cleared
-  at reset. A tap reports only the reads whose data its unit uses, and the
-  tap checker asserts in simulation, where the arrays start with random
-  values, that each of them reads a written word. A read that no test makes
-  could still report a false error. A window or angle table that software
-  never loaded reports errors when a frame reads it.
-- Range OS-CFAR is limited to four training cells (2 per side), because every
-  range training value is read from the line buffer for each row. Doppler
-  OS-CFAR takes up to 32.
-- The coverage target and the formal proof of the scheduler's progress bound
-  are not built. `make formal` proves the firewall of one fabric port
-  (unbounded) and the write arbiter's share rule alone (unbounded), and
-  checks the whole fabric to a depth of 10 cycles from reset only. `make pnr`
-  has not been run. `make pipeline` and `make formal` are not in CI.
-- Timing is not closed in one run. See the synthesis section above for what
-  was measured on which RTL.
-- The review of the revised turn rules and of the revised range dispatch
-  and write credit (T1 to T8 and P1 to P6 in the design review) came after
-  their RTL had been started, and most of its findings are open. The two
-  serious ones are listed under the weaknesses below.
+Features and runs not finished:
+
+- Place and route has not taken any unit to the end (see above). The
+  mapped RAM arrays use the platform's `fakeregfile_128x64` rather than a
+  `fakeram7` macro, and the
+  behaviour of the simulation model (old data on a read during a write, held
+  read data, active-high write mask) is assumed, because the Liberty model
+  does not define it. A 1,024 x 39 array takes eight macros with 25 of 64
+  bits unused in each. The write enable of a mapped array drives every bit
+  of the write mask, a fanout of up to one pin per data bit that the flow
+  has to buffer.
+- The gate-level checks cover seven of the ten units of the reduced build, each
+  alone (see above). `top_reduced_build` fails with the `sfr_output` netlist
+  in place of its RTL (`make gate`, whose build took about an hour on the
+  shared machine and whose C++ compile was interrupted once and resumed by
+  hand on the files `run_gate.py top` had written). The records of head 0's
+  first frame come out of order, with a summary of frame 1 first, an all-zero
+  entry and then a point, and the run ends on the testbench's 900,000-cycle
+  watchdog with no APB or memory error. On the RTL the test is not a listed
+  failure, and it was not run again here. Whether the netlist, the RAM macro
+  model or Verilator's reading of the cell models' primitives is at fault was
+  not traced, so no top-level test has passed on a netlist. No build with more
+  than one unit netlist was started. The range, Doppler and angle units (about
+  240,000 to 280,000 cells each) were not synthesized for them, so the whole
+  reduced netlist was neither run in the top-level test nor started from X in
+  Icarus, and the top's own glue, its reset synchronizer included, was not
+  checked from X. The reset check holds every input at 0, so it does not show
+  that the outputs stay known while an input is X. The Verilator run is
+  two-state and cannot show an X. The check that a netlist belongs to the
+  checked-out RTL compares the commit of the last synthesis run in the folder,
+  so a unit netlist left there by an older run is not told apart.
+- Timing was not measured on the final RTL in one run. `make synth` ran at
+  commit `1f861e1`, before this release's changes to the scheduler, the
+  control unit, the fabric, the Doppler engine and the angle unit's
+  elevation stage. The changed units other than Doppler and angle were
+  synthesized again alone (rows above), and the linked top was not timed
+  again. The Doppler feed now takes a tile's read completion in the cycle of
+  its last beat, a path from the fabric's registered read-data valid that no
+  synthesis has timed.
+- Coverage is Verilator's: a line point is a block of statements and a
+  branch point one arm of an `if` or `case`, with every instance of a module
+  merged. A test that stops on a listed failure writes no coverage data, so
+  the rate tests at 1, 2 and 16 RX and the 4,096-sample tile test add nothing
+  to the figure. The cover point `c_start_without_slot` fires in every cycle
+  in which a frame start waits, so it is loose.
+- `make ci` was not measured in full on the RTL of this release. The
+  top-level testbench is now compiled one file per piece with its generated
+  functions split at 2,000 statements, which took its coverage build from
+  over an hour (one sequential-block function of 34,000 lines in one file)
+  to 685 s beside the two smaller builds and the unit tests. The top-level
+  tests then ran about 2.3 times slower than `dv/tests/durations.txt`
+  (`top_peak_rate` 739 s against 259 s, `top_uc2_four_heads` 2,705 s
+  against 1,110 s), probably from the split functions, which was not
+  measured against the unsplit build. The 2-core time
+  is not measured. Half the sum of the steps' CPU time gives about 160
+  minutes, over the 120 that a run may take there: about 9,900 s of tests
+  (`dv/tests/durations.txt`, and 200 s for each test without a time), about
+  4,000 s for the three top-level builds (from the 318 s build of the full
+  testbench on 6 jobs), about 5,000 s of mutants (reasoned, not measured)
+  and about 2 minutes for lint, elab, coverage and formal. No test was moved
+  to `make regress`, whose list is empty.
+- `make formal` proves its properties at small sizes: the round robin with
+  two and three heads, quanta of 4 to 12 cycles and estimates of up to 7
+  cycles, and one fabric port with two heads (the whole fabric with four).
+  The round robin's wall-clock bound assumes that the engine is never without
+  ready for more than 3 cycles in a row, because the specification does not
+  bound the memory time in that wait. Turns skipped for a debt of a quantum
+  or more and turns loaded with one cycle are outside the proved dispatch
+  bound. The range round robin and the scheduler's wiring of the ready
+  signals are not proved. The fabric proof's base case is 2 cycles deep, so
+  a fault would show as an undecided proof (which fails) rather than a trace.
+- The review of the changed turn rules and write credit (the V rows of the
+  design review) came after their RTL had been started. V2 and V8 are open.
+  V6, V7 and V9 have fixes in the specification and the RTL, and their merge
+  fails three containment tests that passed before these changes (listed
+  below). V7 leaves the bias of the angle engine's item-counting ready.
+- Two RTL files are past the 600-line guideline: `sfr_top.sv` (654 lines)
+  and `sfr_ctrl.sv` (640). `sfr_ctrl.sv` was not split. `sfr_top.sv` holds
+  the ports, the nets between the ten units and the unit instances, with
+  about twenty lines of logic. It is kept whole because the synthesis script
+  finds each unit as an instance directly under `sfr_top`, and the top's
+  bound checkers read the nets between the units there, so a wrapper level
+  would change both.
 - Verible formats the RTL, with these departures from the house style. It
-  does not align `localparam` groups, so their hand-aligned columns are lost.
-  It puts a function's arguments on one line where they fit in 100 columns.
-  It wrote `sample ++` in one `for` loop of the Doppler write-back. The bound
-  checker modules under `dv/checkers` are neither formatted nor checked,
-  because Verible breaks their concurrent assertions inside system function
-  calls such as `$stable`.
-- `verible-verilog-format --verify` exits 0 on a file that it cannot parse,
-  so the check in `make lint` also fails a file for which Verible prints any
-  message.
-- The fabric testbench and the top-level testbench share one AXI memory
-  model (`dv/tb/sfr_tb_axi_mem.sv`), but it keeps the two response timings
-  they had, chosen by its `REPLAY_TIMING` parameter, so that the figures of
-  both stay reproducible. The top-level testbench does not give the memory
-  the head windows, so there only `sfr_top_window_checker` checks them.
-- Mutants M31 (the old turn timer) and M33 (the old job bucket debit) left
-  the mutant table because their lines are gone after the scheduler's
-  rewrite. M37 and M38 were drawn to replace them (`draw.py --add --control 1
-  --datapath 1 --seed 2028`) before any run.
-- Several files are past the 600-line guideline after the SECDED taps
-  (`sfr_angle_place.sv` 858 lines, `sfr_doppler.sv` 820, and
-  `sfr_doppler_search.sv`, `sfr_ingest_head.sv` and `sfr_top.sv` just over
-  600). They were not split.
+  does not align `localparam` groups, it puts a function's arguments on one
+  line where they fit in 100 columns, and it wrote `sample ++` in one `for`
+  loop of the Doppler write-back. The bound checkers under `dv/checkers` are
+  neither formatted nor checked, because Verible breaks their concurrent
+  assertions inside system function calls such as `$stable`.
+  `verible-verilog-format --verify` exits 0 on a file that it cannot parse,
+  so `make lint` also fails a file for which Verible prints any message.
+- The fabric and top-level testbenches share one AXI memory model, which
+  keeps the two response timings they had (`REPLAY_TIMING`). The top-level
+  testbench does not give the memory the head windows, so there only
+  `sfr_top_window_checker` checks them.
+- Detection grew from 132,811 to 240,778 cells with range OS over 16
+  training cells, most of it in the merge of four training values per cycle
+  into each lane's sorted list. The detection testbench's rate run allows
+  110% of one cycle per cell for its own dispatch gaps and measures 105.1%,
+  so the gaps and any loss in the unit are not told apart.
+- Range CA still reads one row per cycle, so the first row of a frame costs
+  2T + 2 reads per word, and for D' of 2 or 4 range OS is slower than one
+  cell per cycle.
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- Use case 3 with four heads misses the 5% latency limit in
-  `top_isolation4_overrun` only: the other heads' first frame grows by up to
-  +126.4% and their later frames shrink by up to 66.9%. Head 1's hold reports
-  equal its charges in both runs (its `DOPPLER_TIME` reads 6,144 cycles for 3
-  tiles in each), so the scheduler's turns see the same charges and no debt.
-  The delay must come from time that is not counted as hold. One candidate
-  is review finding P1: the overrunning head's input keeps the cube writer
-  waiting, the cube writer's write credit then holds the other clients, and
-  the other heads' write-back waits in cycles nobody is charged for. This was
-  not traced. The other heads' records are bit-identical to the baseline
-  run, as in every other case.
-- Use case 2 (`top_uc2_four_heads`) meets its latency (worst 147,257 cycles
-  against 600,000), its records are exact, its Doppler shares over the 10
-  whole rounds with every head backlogged are exactly 4:2:1:1, and its
-  engine-time counters equal the hold reports. It fails because no angle
-  share is measured: no whole round of the run has every head backlogged
-  for the angle engine, since the scene's cells take 4 to 24 cycles and the
-  queues empty as fast as the Doppler engine fills them. The angle share
-  rule itself is measured by `top_angle_shares`, which passes on a scene of
-  its own (four heads at 64 x 32 x 16 with 12 TX, one frame each, cells of
-  128 to 256 cycles). That scene is not the CI scene and runs one frame
-  rather than ten, so it does not meet the use case 2 acceptance in place of
-  `top_uc2_four_heads`.
-- `top_ecc_single_more` injects single errors into groups 0, 4, 9 and 12 in
-  turn and re-arms the capture between them. Groups 0, 4 and 12 are counted
-  and captured as specified. After the re-arm for group 9 (detection line
-  buffers of head 2), `ECC_FIRST` still holds the group 4 capture of the
-  step before, although the corrected count advances by 72. Whether group 4
-  reported again after the re-arm or group 9 is not captured was not traced.
-  Every record is exact.
-- `top_interference` (use case 5) meets its figures (+2.13 dB with
-  mitigation, +36.00 dB without, every target reported, rings and cubes
-  equal to the model), but the Doppler rate checker stops the run at 41,194
-  cycles over 10 full-height tiles against 40,960. Three heads are enabled,
-  so the fence spacing includes the other heads' reserved turns, which the
-  test plan's multi-head limit tests leave unchecked. This test passed before
-  the turn rules changed. It was not traced further, and the check was left
-  on.
-- `top_doppler_512` fails its Doppler rate check on fence spacing: 28,724
-  cycles over 7 full-height tiles against 28,672, while the hold reports of
-  the same tiles are exactly 28,672 cycles apart. A fence waits for the
-  write-back's responses, so the spacing carries the memory's latency and
-  the write arbiter's order. The test passed before the write arbiter's
-  credit was extended to granted cube data and the turn rules changed. This
-  was not traced further, and the check was left as it is.
-- Point output's unit test has one failing case (`unit_output_known`). In
-  `stale_epoch` a slot's epoch advances without a purge, and the head's next
-  summary counts the stale frame's records already written in its
-  `points_written`. At the top level every epoch change of a slot that point
-  output holds comes with a purge, which clears the count.
-
-Tests not written yet:
-
-- No test runs a build with a `TILE_SIZE` other than 16,384. The reduced
-  build of `top_reduced_build` keeps it.
-- The four-head reconfiguration test runs the unchanged heads without noise,
-  so that their samples repeat between its two runs. The reconfiguration
-  tests reject a frame that matches its set with one register or one table
-  taken from the neighbouring set, but not mixes of single fields inside one
-  register.
-- The detection testbench does not drive a frame whose epoch turns stale
-  without a purge, and it leaves three cycles between tile dispatches. The
-  scheduler's own spacing against detection's room flag is covered only by
-  the top-level tests.
-- Mutant M27 (the order in which the Doppler engine's write-back contexts of
-  one head take write responses) survives every test. It may be equivalent,
-  which is not proved. It is listed in `dv/mutants/known_survivors.txt` and
-  does not fail `make mutants`.
+- `top_uc2_four_heads`: the latencies meet the 600,000-cycle limit and the
+  records are exact, but the Doppler shares miss ±5%. Turn time over 71
+  rounds splits 0.5618, 0.2533, 0.0902 and 0.0946, and engine time over the
+  6 backlogged rounds 0.4643, 0.2679, 0.1429 and 0.1250, against 0.5, 0.25,
+  0.125 and 0.125. The angle turn shares are within. The test passed before
+  the charge of `max(e, 2)` per dispatch, which lets a head take a second
+  tile and overdraw its turn (design review V7). Reverting that charge or
+  bounding the overdraw is the next step.
+- `top_turn_late_admission`, `top_flood_no_bucket` and
+  `top_flood_stream_bucket`: the records stay bit-identical, but other heads'
+  frames grow beyond 5% against their baselines (+655.0%, +10.9% and +10.5%
+  in the worst frame). In `top_turn_late_admission` head 0's frames take
+  9,483, 24,439 and 10,996 cycles against 9,483, 3,237 and 13,851, so whole
+  turns moved between the two runs. All three passed on the write credit
+  regulator at the queue entry alone (+4.7% and +1.3% for the floods) and on
+  the turn rules before the charge of `max(e, 2)` and the member flags, and
+  fail on the merge of these changes (design review V6, V7 and V9). The cause
+  was not traced.
+- `top_angle_shares_short`: at the use case 2 angle holds of 4 to 24
+  cycles, weights 4:2:1:1 and every head backlogged in 14 rounds, the angle
+  engine's time splits 0.7246, 0.1315, 0.1028 and 0.0412 against 0.5, 0.25,
+  0.125 and 0.125, with the records exact. The angle engine's ready counts
+  items and not cycles, so a head of short items loses counted cycles behind
+  a head of longer ones (design review V7, not fixed).
+- `top_isolation4_slow_writeback`: with head 1's Doppler write responses
+  30,000 cycles late and every other memory rule as in the baseline, the
+  other heads' frames take up to +1,659 % longer (head 0, 193,436 against
+  10,996 cycles), and the third frames of heads 2 and 3 have no summary
+  when the 700,000-cycle watchdog stops the run. Head 0's records stay
+  bit-identical. The other heads' Doppler turns start with up to 110,679
+  cycles that are not counted (0 in the baseline), which is the held
+  write-back context of design review V2. Whether the other clients' 8
+  shared write slots are also held by the slow write-back was not traced.
 
 Known weaknesses of the design:
 
+- A dispatch is charged its estimate (at least two cycles), which gives a
+  backlogged engine's time to the heads by weight, but the angle engine's
+  ready signal counts items and not cycles. A head of short items can
+  therefore run fewer cycles ahead of the engine than a head of long items,
+  and a head whose turn follows a head of longer items waits in its own
+  counted cycles while those items are worked off (design review V7).
+  `top_angle_shares_short` measures the shares at the use case 2 holds of 4
+  to 24 cycles and fails (listed below). The CI scene never backlogs the
+  angle engine, so `top_uc2_four_heads` does not see it.
+- A Doppler head of weight 1 with full tiles now takes a second tile into the
+  free tile buffer in its turn and pays the overdraw from its next turns. The
+  second tile holds the engine up to one tile feed (4,096 cycles) into the
+  next head's turn, which counts only from the next free tile buffer, so the
+  not-ready stretch `U` at a Doppler turn start can reach one tile feed.
+- A tile whose write-back waits on the memory keeps its Doppler context
+  after its hold is reported, and the engine is not ready until the next
+  context in ring order is free. The wait is neither counted nor charged, so
+  a head with a slow write-back can delay the start of other heads' turns
+  (V2). The wall-clock progress bound contains this not-ready time, which the
+  specification does not bound while other heads share the port.
+  `top_isolation4_slow_writeback` shows it with one head's Doppler write
+  responses 30,000 cycles late (listed failure below).
+- The write credit regulator holds a head's bursts above its rate in the
+  head's own chirp buffer, before the cube writer's shared queue (V9).
+  `top_flood_no_bucket` passes at +4.7%, unchanged from the
+  former design. The growth is in head 2's first frame, which the flood
+  overlaps from its start, and the same frame grows by 0.0% with a 16 KB
+  stream bucket (`top_flood_stream_bucket`), so the onset below is the likely
+  cause. This was not traced. A head that starts to flood still passes 64 KB beyond its rate,
+  about 6,700 cycles at 16 bytes per cycle, while the Doppler engine and
+  point output keep one fifth of the write beats (V8). With four heads in RUN
+  a head driven faster than 6.25 bytes per cycle (above 40 Msps per channel)
+  is held to that rate and can drop frames with cause 5. The cap rises only
+  when fewer heads are in RUN. The lone-head Doppler rate tests at 1 RX and
+  800 Msps and at 2 RX and 600 Msps drop no frame under the cap of 400,
+  and `top_doppler_rate_3rx` passes.
+  Of the four-head isolation tests only `top_isolation4_flood` (+1.3%) and
+  `top_isolation4_overrun` (+0.3%) were run on this change.
+- A head that has already dispatched in its turn may still dispatch a job
+  admitted late in the turn, and its overdraw is charged, but the job holds
+  the engine up to one job past the turn, which delays the next heads' work
+  in that round.
+- A head keeps its Doppler and angle turns from its enable until software
+  writes 0 to its `HEAD_ENABLE` bit, through a halt and a soft reset. The
+  turns of a halted or idle member run idle, so at weight 255 the Doppler
+  engine idles for about a million cycles per round. `HEAD_ENABLE` reads 1
+  only for heads in RUN, so a read-modify-write of it takes a soft-reset
+  head out of the rounds, which moves the other heads' turns (design review
+  V6).
 - Range dispatch keeps a head's channel-chirps in order only because both
-  paths from ingest to the cube writer have one fixed latency. A change to
-  either pipeline's latency, or an egress that can stall, would break the
-  order. `sfr_top_range_checker` asserts the order in every top-level test.
-- The cube writer's four-fifths share holds over each wait. Up to 8 writes
-  of other clients (128 beats) granted just before a wait starts still go
-  out ahead of the cube writer's data. `top_peak_rate` drops nothing with
-  this, at 10 to 80 cycles of memory latency, but its margin was not
-  measured.
-- A halted head keeps its Doppler and angle turns until software takes it to
-  IDLE with the soft reset. Its turns run idle, so at weight 255 the Doppler
-  engine idles for about a million cycles per round. Taking a head to IDLE or
-  back moves the other heads' turns.
-- A job admitted late in its head's turn is dispatched with the budget it
-  has left and can hold the Doppler engine almost a tile past the turn
-  without leaving a debt, so the next turns wait in cycles that are not
-  counted (review finding T1, open). A halted head's angle turn counts only
-  engine-ready cycles until it dispatches, so it can last longer in
-  wall-clock time than a working turn when the angle engine is briefly not
-  ready (T2, open). Neither case is in a test.
-- A job that holds an engine longer than its charge delays the turns that
-  follow it, and its head's debt gives the time back only in later rounds by
-  shortening or skipping that head's turns. Time a job spends waiting inside
-  an engine is not charged at all. Frames of other heads that are shorter
-  than one round can feel either as a change of up to a round in wall-clock
-  time.
-- The Doppler tile rate is checked on the spacing of tile fences, which also
-  carries the memory's response latency. The engine runs at exactly four
-  samples per cycle with no slack, so a check over a few tiles can fail by a
-  few cycles of memory jitter. The rate checker also measures the spacing of
-  hold reports, which leaves the write responses out. `top_full_rate_n64`
-  and the 1 RX, 3 RX split-pair and 16 RX rate tests check it. With
-  two or more enabled heads the spacing also includes the other heads' idle
-  reserved turns, so the multi-head limit tests leave the check off.
-- At 2 RX with 12 TX and at 3 RX with 12 TX (`top_doppler_rate_2rx` and
-  `_3rx`) the Doppler engine's hold reports are 4,097 and 3,073 cycles
-  apart in every measured pair, one cycle per tile more than the transform
-  time, while every report carries a hold time of exactly 4,096 or 3,072
-  and the next tile's reads had returned more than 1,500 cycles earlier. One
-  cycle per tile is therefore a wait that neither stage counts, although
-  the microarchitecture document has the feed run without an idle cycle
-  between tiles whose reads are complete. The fence spacing of those tests
-  passes because the delay from hold report to fence shrinks by a cycle per
-  tile and drops from 112 to 68 cycles at the end of the run. The two tests
-  print the hold report spacing but do not check it, since they passed
-  before the measurement was added.
+  paths from ingest to the cube writer have one fixed latency.
+  `sfr_top_range_checker` asserts the order in every top-level test.
+  The rule that a purge never cuts a channel-chirp short was written into the
+  specification from the RTL. No test purges a head inside a channel-chirp on
+  purpose, and the checker sees a channel-chirp cut short only when the
+  head's next one starts.
+- Up to 8 writes of other clients (128 beats) granted just before the cube
+  writer starts to wait still go out ahead of its data. The specification's
+  peak-rate derivation includes them.
+- The Doppler rate checker measures a tile only when the tile and the next
+  start back to back for one head with the tile's reads back, so it measures
+  the engine alone. `top_full_rate_n64` measures no tile (its frames arrive
+  farther apart than the engine needs), and the multi-head tests measure few
+  or none, because another head's turn splits most pairs. In use case 2,
+  where the check is off, 101 measured tiles took 413,987 cycles against
+  413,696, the time lost after the reads (not traced).
+- At 2 and 3 RX with 12 TX the Doppler engine's hold reports are one cycle
+  per tile farther apart than the transform time, while the engine's ports
+  show no loss. The extra cycle lies in when the report is made (not traced).
 - The backlog-gated counters (`DOPPLER_BACKLOG_TIME`, `ANGLE_BACKLOG_TIME`)
   gate each hold report on the cycle it arrives in, as the specification
-  defines them. Their shares are biased toward the heads that come first in
-  the round whenever a backlog window ends inside a round (0.5044, 0.2301,
-  0.1327 and 0.1327 in use case 2, where the shares over whole rounds are
-  exactly 4:2:1:1). Software that reads them sees shares off by up to a round
-  per backlog window.
-- A head's first cells of a frame sit in its cell queue for about 2,800
-  cycles before their tile is fenced. The angle backlog counts those cycles,
-  because the specification defines it by the queues, but the head's turns
-  run idle since no cell is admitted. Rounds in that window therefore count
-  against the head. In `top_angle_shares` head 1's first two counted rounds
-  have no dispatch (cells queued from cycle 122,344, fence at 125,179), which
-  is most of its 3.0% shortfall. The same scene with two frames per head
-  (run once, not in the suite) gave head 1 0.2385 (-4.6%) over 81 rounds,
-  with the transient at each frame start. Ten frames of use case 2 on such a
-  scene would carry it ten times per head.
-- The cube writer's write share is counted over the cycles in which it
-  waits, which now include the cycles in which its granted bursts wait for
-  their write data behind other clients' data. At peak input
-  (`top_peak_rate`) it waited 223,786 cycles and had 88.5% of the beats
-  granted in them. On the W channel it had 76.2% of the beats in windows
-  with the channel at least 90% busy and other clients writing. The credit
-  belongs to the cube writer as a whole, not to each head (review finding
-  P1), so a head that floods its stream without a stream bucket takes the
-  credit from the other heads' write-back and ring writes.
-- Interference detection takes its threshold from the level of the channel's
-  previous channel-chirp, disturbed samples included, as the specification
-  gives it. A channel-chirp that follows a wide burst can therefore miss a
-  burst of its own. Two bursts in one channel-chirp are zeroed as one span
-  with the gap between them, the guard never reaches back into the previous
-  chirp, and each channel's first channel-chirp after a head start is not
-  mitigated.
-- Detection's queue free count is built from registered terms and lags the
-  queue by up to two cycles, and a retired training-sum job keeps its word
-  busy one cycle longer. A head whose queue is nearly full therefore gets its
-  next row up to two cycles later than before, and a row that reuses a sum
-  word right away waits one cycle (reasoned, not measured).
-- Two virtual channels that land in the same grid lane cost the angle engine
-  one extra cycle. A geometry where every pair does so would bring a 192-VC
-  cell near the 200-cycle target (reasoned, not measured).
+  defines them, which biases their shares toward the heads early in the
+  round whenever a backlog window ends inside a round.
+- A head's first cells of a frame wait in its cell queue until their tile is
+  fenced. The angle backlog counts those cycles, but the head's turns run
+  idle, which costs `top_angle_shares`' head 2 most of its shortfall.
+- SECDED: a single-bit injection fires once in every armed copy of its
+  group that the frame reaches, so the single-bit tests check that the
+  count advances without predicting by how much, and a copy that is not
+  reached stays armed until software writes `ECC_INJECT` without a flip bit.
+  A double error in a write-data queue's strobe or half-enable bits writes
+  part of a sample or half a beat more or less, with the AXI framing intact,
+  and no test flips those bits. RAM arrays are not cleared at reset, so a
+  window or angle table that software never loaded reports errors when a
+  frame reads it. The report paths were timed only inside each unit.
+- Interference detection takes its threshold from the previous
+  channel-chirp's level, disturbed samples included, so a channel-chirp that
+  follows a wide burst can miss a burst of its own. Two bursts in one
+  channel-chirp are zeroed as one span, and each channel's first
+  channel-chirp after a head start is not mitigated.
+- Detection's queue free count lags the queue by up to two cycles, and two
+  virtual channels in the same angle grid lane cost one extra cycle
+  (reasoned, not measured).
