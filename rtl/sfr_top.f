@@ -91,4 +91,5 @@ rtl/fabric/sfr_fabric_wr_arb.sv
 rtl/fabric/sfr_fabric_wdata.sv
 rtl/fabric/sfr_fabric_resp.sv
 rtl/fabric/sfr_fabric.sv
+rtl/sfr_top_glue.sv
 rtl/sfr_top.sv

@@ -212,20 +212,28 @@ module sfr_top
   sfr_ecc_evt_t [ECC_PORTS-1:0]                  ram_ctrl_ecc;
   sfr_ecc_ctl_t                                  ctrl_ram_ecc;
 
-  // Core reset release
-  sfr_reset_sync u_core_reset_sync (
-    .clk       (clk),
-    .rst_n_in  (rst_n),
-    .rst_n_out (core_rst_n)
+  sfr_top_glue #(
+    .NUM_HEADS(NUM_HEADS)
+  ) u_glue (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .core_rst_n               (core_rst_n),
+    .ingest_ctrl_evt          (ingest_ctrl_evt),
+    .detect_ctrl_evt          (detect_ctrl_evt),
+    .output_ctrl_evt          (output_ctrl_evt),
+    .fabric_ctrl_evt          (fabric_ctrl_evt),
+    .sched_ctrl_evt           (sched_ctrl_evt),
+    .unit_ctrl_evt            (unit_ctrl_evt),
+    .cube_fabric_req_write    (client_fabric_req_write[CLIENT_CUBE]),
+    .output_fabric_req_write  (client_fabric_req_write[CLIENT_OUTPUT]),
+    .angle_fabric_req_write   (client_fabric_req_write[CLIENT_ANGLE]),
+    .angle_fabric_wdat_valid  (client_fabric_wdat_valid[CLIENT_ANGLE]),
+    .angle_fabric_wdat        (client_fabric_wdat[CLIENT_ANGLE]),
+    .fabric_cube_rdat_valid   (fabric_client_rdat_valid[CLIENT_CUBE]),
+    .fabric_output_rdat_valid (fabric_client_rdat_valid[CLIENT_OUTPUT]),
+    .fabric_angle_bresp_valid (fabric_client_bresp_valid[CLIENT_ANGLE]),
+    .angle_fabric_wdat_ready  (client_fabric_wdat_ready[CLIENT_ANGLE])
   );
-
-  // Merge per-head event pulses
-  always_comb begin
-    for (int h = 0; h < NUM_HEADS; h++) begin
-      unit_ctrl_evt[h] = ingest_ctrl_evt[h] | detect_ctrl_evt[h] | output_ctrl_evt[h]
-                       | fabric_ctrl_evt[h] | sched_ctrl_evt[h];
-    end
-  end
 
   sfr_ctrl #(
     .NUM_HEADS        (NUM_HEADS),
@@ -443,8 +451,6 @@ module sfr_top
     .cube_ctrl_ecc            (ram_ctrl_ecc[ECC_RAM_CUBE_QUEUE:ECC_RAM_CUBE_CHIRP])
   );
 
-  assign client_fabric_req_write[CLIENT_CUBE] = 1'b1;
-
   sfr_doppler #(
     .NUM_HEADS        (NUM_HEADS),
     .DOPPLER_FFT_SIZE (DOPPLER_FFT_SIZE),
@@ -549,10 +555,6 @@ module sfr_top
     .angle_ctrl_fft_ecc           (ram_ctrl_ecc[ECC_PORT_ANGLE_FFT])
   );
 
-  assign client_fabric_req_write[CLIENT_ANGLE]  = 1'b0;
-  assign client_fabric_wdat_valid[CLIENT_ANGLE] = 1'b0;
-  assign client_fabric_wdat[CLIENT_ANGLE]       = '0;
-
   sfr_output #(
     .NUM_HEADS(NUM_HEADS)
   ) u_output (
@@ -586,8 +588,6 @@ module sfr_top
     .ctrl_output_ecc            (ctrl_ram_ecc),
     .output_ctrl_ecc            (ram_ctrl_ecc[ECC_RAM_OUTPUT_BEAT:ECC_RAM_OUTPUT_STAGE])
   );
-
-  assign client_fabric_req_write[CLIENT_OUTPUT] = 1'b1;
 
   sfr_fabric #(
     .NUM_HEADS(NUM_HEADS)
@@ -645,10 +645,5 @@ module sfr_top
     .m_axi_rvalid              (m_axi_rvalid),
     .m_axi_rready              (m_axi_rready)
   );
-
-  // Handshake bits of client directions that do not exist
-  logic unused_ok;
-  assign unused_ok = ^{fabric_client_rdat_valid[CLIENT_CUBE], fabric_client_rdat_valid[CLIENT_OUTPUT],
-                       fabric_client_bresp_valid[CLIENT_ANGLE], client_fabric_wdat_ready[CLIENT_ANGLE]};
 
 endmodule
