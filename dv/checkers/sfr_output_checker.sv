@@ -25,6 +25,9 @@ module sfr_output_checker
   input logic                                          pack_stage_consume,
   input logic [((NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1)-1:0] pack_stage_head,
   input logic                                          pack_wdata_write,
+  input logic [1:0]                                    pack_wdata_half,
+  input logic                                          pack_wdata_last,
+  input logic [3:0]                                    wdata_write_beat,
   input logic                                          wdata_pack_room,
   input logic [NUM_HEADS-1:0]                          cpl_fifo_valid,
   input logic [NUM_HEADS-1:0]                          cpl_marker,
@@ -49,6 +52,11 @@ module sfr_output_checker
   a_req_page: assert property (output_fabric_req_valid
                                |-> (output_fabric_req.addr[4:0] == '0)
                                    && ((32'(output_fabric_req.addr[11:5]) + 32'(output_fabric_req.len)) <= 127));
+
+  // Only a burst's first beat has an empty lower half and only its last an empty
+  // upper half, because the beat buffer keeps just those two enables per burst
+  a_half_low:  assert property (pack_wdata_write && (wdata_write_beat != '0) |-> pack_wdata_half[0]);
+  a_half_high: assert property (pack_wdata_write && !pack_wdata_last |-> pack_wdata_half[1]);
 
   // Staging and reservations never exceed the staging depth
   for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
@@ -95,6 +103,9 @@ bind sfr_output sfr_output_checker #(
   .pack_stage_consume         (pack_stage_consume),
   .pack_stage_head            (pack_stage_head),
   .pack_wdata_write           (pack_wdata_write),
+  .pack_wdata_half            (pack_wdata_half),
+  .pack_wdata_last            (pack_wdata_last),
+  .wdata_write_beat           (u_wdata.write_beat_q),
   .wdata_pack_room            (wdata_pack_room),
   .cpl_fifo_valid             (u_cpl.fifo_valid),
   .cpl_marker                 (u_cpl.marker_q),

@@ -28,12 +28,16 @@ module sfr_output_wdata
   localparam int HALF_BYTES = AXI_STRB_W / 2;
   localparam int BURST_DEPTH = 16;
 
-  // The RAM holds data and halves only, the burst framing comes from counters
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [1:0]            half;
-  } stored_t;
+  // The RAM holds data only. Inside a burst every beat is full but the first
+  // one's lower half and the last one's upper half, so those two enables travel
+  // with the burst length in flip-flops and a double error cannot change a strobe.
+  typedef logic [AXI_DATA_W-1:0] stored_t;
 
+  typedef struct packed {
+    logic       first_low;
+    logic       last_high;
+    logic [3:0] len;
+  } burst_t;
 
   logic [BUF_PTR_W-1:0]  wr_ptr_q;
   logic [BUF_PTR_W-1:0]  rd_ptr_q;
@@ -55,15 +59,17 @@ module sfr_output_wdata
   logic                             burst_valid;
   logic                             burst_room;
   logic                             burst_push;
-  logic [3:0]                       burst_len;
+  burst_t                           burst_in;
+  burst_t                           burst_out;
+  logic                             first_low_q;
   logic [3:0]                       write_beat_q;
   logic [3:0]                       beat_q;
   logic                             beat_last;
   logic                             beat_pop;
+  logic [1:0]                       beat_half;
   logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
 
-  assign ram_wr_data.data = pack_wdata_data;
-  assign ram_wr_data.half = pack_wdata_half;
+  assign ram_wr_data = pack_wdata_data;
 
   // Read ahead while the prefetch queue has space for everything in flight
   assign prefetch_pending = 3'(prefetch_count) + 3'(inflight_q[0]) + 3'(inflight_q[1]);
@@ -151,13 +157,22 @@ module sfr_output_wdata
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_beat_q <= '0;
+      first_low_q  <= 1'b0;
     end else if (pack_wdata_write) begin
       write_beat_q <= pack_wdata_last ? '0 : write_beat_q + 1'b1;
+      if (write_beat_q == '0) begin
+        first_low_q <= pack_wdata_half[0];
+      end
     end
   end
 
+  // Take the first beat's lower half from the beat itself when the burst has one beat
+  assign burst_in.first_low = (write_beat_q == '0) ? pack_wdata_half[0] : first_low_q;
+  assign burst_in.last_high = pack_wdata_half[1];
+  assign burst_in.len       = write_beat_q;
+
   sfr_fifo #(
-    .T     (logic [3:0]),
+    .T     (burst_t),
     .DEPTH (BURST_DEPTH)
   ) u_burst (
     .clk       (clk),
@@ -165,15 +180,15 @@ module sfr_output_wdata
     .flush     (1'b0),
     .in_valid  (burst_push),
     .in_ready  (burst_room),
-    .in_data   (write_beat_q),
+    .in_data   (burst_in),
     .out_valid (burst_valid),
     .out_ready (beat_pop && beat_last),
-    .out_data  (burst_len),
+    .out_data  (burst_out),
     .count     (burst_count)
   );
 
   assign beat_pop  = prefetch_valid && burst_valid && output_fabric_wdat_ready;
-  assign beat_last = (beat_q == burst_len);
+  assign beat_last = (beat_q == burst_out.len);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,8 +199,11 @@ module sfr_output_wdata
   end
 
   assign output_fabric_wdat_valid = prefetch_valid && burst_valid;
-  assign output_fabric_wdat.data  = prefetch_out.data;
-  assign output_fabric_wdat.strb  = {{HALF_BYTES{prefetch_out.half[1]}}, {HALF_BYTES{prefetch_out.half[0]}}};
+  assign output_fabric_wdat.data  = prefetch_out;
+  assign beat_half[0] = (beat_q != '0) || burst_out.first_low;
+  assign beat_half[1] = !beat_last || burst_out.last_high;
+
+  assign output_fabric_wdat.strb  = {{HALF_BYTES{beat_half[1]}}, {HALF_BYTES{beat_half[0]}}};
   assign output_fabric_wdat.last  = beat_last;
 
   logic unused_ok;
