@@ -672,7 +672,11 @@ a double error in the queue can never cut or stretch a burst. A request is
 offered only while this FIFO has room. Point output's beat buffer does the
 same with a 16-entry FIFO of burst lengths, which it counts as the packer
 writes the beats. There a beat leaves only once its burst's length is in the
-FIFO, because a fabric may take write data before the request.
+FIFO, because a fabric may take write data before the request. The beat
+buffer holds data alone. The FIFO entry also keeps the first beat's lower
+half enable and the last beat's upper half enable, and every other half of
+the burst is enabled, which the point output checker asserts on the
+packer's writes.
 
 .. list-table:: RAM bits of the full build
    :header-rows: 1

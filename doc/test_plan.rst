@@ -1779,5 +1779,8 @@ whole reduced netlist, the top's own netlist linked with all ten units.
 Not covered yet
 ---------------
 
-A frame that turns stale without a purge is not driven in the detection
-testbench yet. It is listed in the README's known issues.
+No test flips the strobe bits of the cube writer's segment queue. The
+detection testbench dispatches tiles of different heads back to back, and
+tiles of one head at least three cycles apart, because the head's room flag
+shows a dispatch two cycles late. Both are listed in the README's known
+issues.

@@ -282,21 +282,25 @@ inverts two data bits instead, as a real double error would, and the data
 are returned with both bits inverted. They are the two highest data bits of
 the word's first code word. A word of up to 64 bits is one code word, and a
 wider one is split evenly into code words of at most 64 bits, lowest bits
-first (bits 57 and 56 of the segment queue's 288-bit word, bits 51 and 50 of
-the beat buffer's 258-bit word, whose bits 1:0 are the half enables).
+first (bits 57 and 56 of the segment queue's 288-bit word, bits 63 and 62 of
+the beat buffer's 256-bit word).
 
 Write bursts under an uncorrectable error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cube writer's segment queue and point output's beat buffer hold the
-data and strobes (or half enables) of write beats, and never the last-beat
-flag. The last beat of each burst is found by counting beats against the
-burst's length, which is kept in flip-flops. An uncorrectable error in
-either queue therefore never cuts or stretches a burst, and the AXI write
-framing is kept. The beat itself is written as read, like every other word
-of shared state. A double error in its data bits writes wrong data, and one
-in its strobe or half-enable bits writes part of a sample or a half beat
-more or less than intended.
+The cube writer's segment queue holds the data and strobes of write beats,
+and point output's beat buffer holds the data alone. Neither holds the
+last-beat flag. The last beat of each burst is found by counting beats
+against the burst's length, which is kept in flip-flops. An uncorrectable
+error in either queue therefore never cuts or stretches a burst, and the AXI
+write framing is kept. The beat itself is written as read, like every other
+word of shared state, so a double error in its data bits writes wrong data.
+
+Point output's strobes come from flip-flops too. Every beat of a ring burst
+is full except that the first beat's lower record may be empty and the last
+beat's upper record may be empty, and these two enables are kept per burst
+beside the length. A double error in the segment queue's strobe bits still
+writes part of a sample more or less than intended.
 
 Head page
 ~~~~~~~~~

@@ -141,7 +141,8 @@ Only what runs in `make test` or `make model` is listed here.
   injected without a rewrite. The write-data queues of the cube writer and
   point output keep no burst framing in RAM: the last beat comes from a count
   against the burst's length, so an uncorrectable error never breaks the AXI
-  write framing.
+  write framing. Point output's strobes come from two enables kept per burst
+  in flip-flops.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -572,9 +573,9 @@ Known weaknesses of the design:
   group that the frame reaches, so the single-bit tests check that the
   count advances without predicting by how much, and a copy that is not
   reached stays armed until software writes `ECC_INJECT` without a flip bit.
-  A double error in a write-data queue's strobe or half-enable bits writes
-  part of a sample or half a beat more or less, with the AXI framing intact,
-  and no test flips those bits. RAM arrays are not cleared at reset, so a
+  A double error in the strobe bits of the cube writer's segment queue
+  writes part of a sample more or less, with the AXI framing intact, and no
+  test flips those bits. Point output keeps its strobes out of RAM. RAM arrays are not cleared at reset, so a
   window or angle table that software never loaded reports errors when a
   frame reads it. The report paths were timed only inside each unit.
 - Interference detection takes its threshold from the previous
@@ -585,3 +586,7 @@ Known weaknesses of the design:
 - Detection's queue free count lags the queue by up to two cycles, and two
   virtual channels in the same angle grid lane cost one extra cycle
   (reasoned, not measured).
+- The detection testbench dispatches tiles of one head at least three cycles
+  apart, because its room flag shows a dispatch two cycles late, so tiles of
+  one head back to back in consecutive cycles are not driven there. Tiles of
+  different heads are.
