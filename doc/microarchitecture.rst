@@ -54,6 +54,11 @@ Units
        local error completions, stream buckets, write credit regulators,
        outstanding counts per slot, error attribution
 
+The top's own logic sits in ``sfr_top_glue`` beside the units: the core reset
+synchronizer, the OR of the units' per-head event pulses into control, and
+the fixed request directions of the memory clients. It is flattened into the
+top in synthesis, so every unit stays an instance directly under ``sfr_top``.
+
 Internal interface rules
 ------------------------
 

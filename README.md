@@ -427,13 +427,14 @@ Features and runs not finished:
   V6, V7 and V9 have fixes in the specification and the RTL, and their merge
   fails three containment tests that passed before these changes (listed
   below). V7 leaves the bias of the angle engine's item-counting ready.
-- Two RTL files are past the 600-line guideline: `sfr_top.sv` (654 lines)
+- Two RTL files are past the 600-line guideline: `sfr_top.sv` (649 lines)
   and `sfr_ctrl.sv` (640). `sfr_ctrl.sv` was not split. `sfr_top.sv` holds
-  the ports, the nets between the ten units and the unit instances, with
-  about twenty lines of logic. It is kept whole because the synthesis script
-  finds each unit as an instance directly under `sfr_top`, and the top's
-  bound checkers read the nets between the units there, so a wrapper level
-  would change both.
+  only the ports, the nets between the ten units and the unit instances, and
+  its logic (reset release, event merge, client tie-offs) is in
+  `sfr_top_glue.sv`. The instances stay in one file because the synthesis
+  script finds each unit as an instance directly under `sfr_top`, and the
+  top's bound checkers read the nets between the units there, so a wrapper
+  level would change both.
 - Verible formats the RTL, with these departures from the house style. It
   does not align `localparam` groups, it puts a function's arguments on one
   line where they fit in 100 columns, and it wrote `sample ++` in one `for`
