@@ -1396,10 +1396,19 @@ turn trace of both runs.
      - Every Doppler dispatch of every head, in both runs, finds budget and
        at least two cycles left in its turn, and a turn's first dispatch after
        its first counted cycle has ``e + 2 <= T`` in its decision cycle, so no
-       late admission holds the engine past its turn uncharged and no other
-       head's turn starts late because of it. The longest stretch that is not
-       counted at the start of each head's Doppler turns is printed. Head 1's
-       records exact in both runs
+       late admission holds the engine past its turn uncharged. Every turn of
+       every head in both runs, not skipped or cut, lasts exactly its timer
+       load in counted cycles in a row from its first ready cycle. No Doppler
+       turn of heads 0, 2 and 3 in the faulted run starts with a stretch that
+       is not counted 1,000 cycles or more longer than the longest of the
+       baseline, the margin by which ``top_isolation4_slow_writeback`` shows a
+       held turn start. The longest such stretch of each head is printed for
+       both runs. The faulted run must reach a late admission: head 1's job
+       bucket, replayed from its Doppler and angle dispatches with each angle
+       item charged nothing and the largest cell cost, covers a second tile
+       after the first counted cycle of one of head 1's turns in which it has
+       not yet dispatched, and each such admission is printed with the cycles
+       left in the turn. Head 1's records exact in both runs
      - Late admission
    * - ``top_turn_halted``
      - Head 1 halts on a firewall violation (its ring past its window) while
@@ -1408,10 +1417,11 @@ turn trace of both runs.
        cells up to the end of its turns. The baseline runs head 1's frames
      - Every turn of every head in both runs, not skipped or cut, lasts
        exactly its timer load in counted cycles, all of them in a row from
-       its first ready cycle. Head 1's halted angle turns are no longer than
-       their not-ready start plus their load, as a working turn that
-       dispatches at once, and their lengths are printed against head 1's
-       working turns of the baseline. Head-fatal as in the use case 3 tests
+       its first ready cycle. Every angle turn of head 1 after its last
+       dispatch in the faulted run is no longer than its not-ready start plus
+       its load, as a working turn that dispatches at once, and their lengths
+       are printed against head 1's working turns of the baseline. Head-fatal
+       as in the use case 3 tests
      - A halted head's angle turn
    * - ``top_turn_idle``
      - Head 1 at weight 4, so its turns fill 40 % of each round, is soft-reset

@@ -137,23 +137,27 @@ def turn_lengths(traces, engine, head, dispatched):
 
 def compare_halted(base, fault, base_traces, fault_traces, head):
     """A halted head's angle turns against the same head's working turns of the baseline. Both
-    are printed, and every halted turn must be no longer than its not-ready start plus its load,
-    which a working turn that dispatches in its first counted cycle also takes."""
+    are printed, and every turn after the head's last dispatch must be no longer than its
+    not-ready start plus its load, which a working turn that dispatches in its first counted
+    cycle also takes."""
     errors = 0
     working = turn_lengths(base_traces, "angle", head, True)
     turns, _ = fault_traces["angle"]
+
+    # take every turn after the head's last dispatch, not a sample of them
+    halted_at = max((t.end for t in turns if t.head == head and t.first_grant >= 0), default=0)
     halted = [t for t in turns if t.head == head and t.member and not t.skipped and t.load > 0
-              and t.first_grant < 0]
-    late = halted[len(halted) // 2:]
-    if not working or not late:
-        base.log(f"  head {head}: {len(working)} working and {len(late)} halted angle turns, "
+              and t.first_grant < 0 and t.start > halted_at]
+    if not working or not halted:
+        base.log(f"  head {head}: {len(working)} working and {len(halted)} halted angle turns, "
                  f"too few to compare")
         return 1
-    longest = max(t.cycles for t in late)
+    longest = max(t.cycles for t in halted)
     base.log(f"  head {head} angle turns: working {min(working)} to {max(working)} cycles "
-             f"(mean {sum(working) / len(working):.0f}), halted {min(t.cycles for t in late)} "
-             f"to {longest} cycles (mean {sum(t.cycles for t in late) / len(late):.0f})")
-    for t in late:
+             f"(mean {sum(working) / len(working):.0f}), {len(halted)} halted from cycle "
+             f"{halted_at} on, {min(t.cycles for t in halted)} to {longest} cycles (mean "
+             f"{sum(t.cycles for t in halted) / len(halted):.0f})")
+    for t in halted:
         limit = (t.first_ready - t.start if t.first_ready >= 0 else t.cycles) + t.load
         if t.cycles > limit:
             errors += 1
@@ -161,7 +165,7 @@ def compare_halted(base, fault, base_traces, fault_traces, head):
                 base.log(f"    halted turn at {t.start}..{t.end}: {t.cycles} cycles, not ready "
                          f"for {t.first_ready - t.start}, load {t.load}, so {t.cycles - limit} "
                          f"more cycles than a working turn")
-    base.log(f"  head {head}: {errors} of {len(late)} halted angle turns longer than a working "
+    base.log(f"  head {head}: {errors} of {len(halted)} halted angle turns longer than a working "
              f"turn would be")
     return errors
 
@@ -228,6 +232,100 @@ def check_held(base, fault, base_traces, fault_traces, heads):
     return 0
 
 
+def check_on_time(base, fault, base_traces, fault_traces, heads):
+    """No Doppler turn of another head may start with a not-counted stretch that is HELD_MARGIN
+    cycles or more longer than the longest of the baseline, because that is a turn start held
+    by a job of the faulted head. A tile that a late admission leaves in the engine past its
+    turn holds the next free buffer for up to a whole feed of 4,096 cycles."""
+    before = longest_uncounted(base_traces, heads)
+    after = longest_uncounted(fault_traces, heads)
+    if before is None or after is None:
+        base.log("  turn starts: no member turn of the other heads in a trace")
+        return 1
+    turns, _ = fault_traces["doppler"]
+    late = [t for t in turns if t.head in heads and t.member and not t.skipped
+            and t.first_ready >= 0 and t.first_ready - t.start >= before + HELD_MARGIN]
+    base.log(f"  turn starts: other heads' Doppler turns start with up to {after} cycles not "
+             f"counted, against {before} in the baseline, {len(late)} of them {HELD_MARGIN} or "
+             f"more cycles longer")
+    for turn in late[:6]:
+        base.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: first ready at "
+                 f"{turn.first_ready}, {turn.first_ready - turn.start} cycles not counted")
+    return len(late)
+
+
+def job_bucket_levels(bucket, depth, charges, last):
+    """Job bucket level in sixteenths of a byte in every cycle up to last, from the debits of
+    its head's dispatches (interface specification, Job bucket). The level starts full."""
+    rate = bucket & 0xFFFF
+    cap = 16 * depth
+    debit = [0] * (last + 2)
+    for cycle, cost in charges:
+        if cycle <= last:
+            debit[cycle] += 16 * cost
+    levels = [0] * (last + 1)
+    level = cap
+    for cycle in range(last + 1):
+        levels[cycle] = level
+        level = min(cap, level + rate - debit[cycle])
+    return levels
+
+
+def check_late_reached(case, label, traces, head):
+    """The case must reach its condition: the job bucket covers a head's second tile of a frame
+    after the first counted cycle of one of the head's turns, in which it has not dispatched.
+    The bucket is replayed from the head's dispatches of both engines, once with every angle
+    item charged nothing and once with the largest cell cost, and both replays must place the
+    cover in the same turn. A tile has the line buffer room and its slot state from its frame's
+    first tile on, which this assumes."""
+    hs = next(h for h in case.heads if h.head == head)
+    cfg = hs.cfg
+    buckets = hs.spec.get("buckets", {})
+    bucket, depth = buckets.get("job_bucket", 0), buckets.get("job_depth", 0)
+    if not bucket >> 31 & 1:
+        case.log(f"  {label}: head {head}'s job bucket is not enabled, so no admission is late")
+        return 1
+    turns, grants = traces["doppler"]
+    _, angle_grants = traces["angle"]
+    tiles = cfg.n // cfg.tile_rows
+    tile_cost = 32 * (cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 8
+                      + -(-cfg.tile_rows * cfg.dprime * cfg.num_tx * cfg.num_rx // 8))
+    cell_cost = 32 * -(-(4 * cfg.num_tx * cfg.num_rx + 28) // 32) + 16
+    own = [g[1] for g in grants if g[0] == head]
+    items = [g[1] for g in angle_grants if g[0] == head]
+    last = max(t.end for t in turns)
+    replays = [job_bucket_levels(bucket, depth, [(c, tile_cost) for c in own]
+                                 + [(c, cost) for c in items], last) for cost in (0, cell_cost)]
+    estimate = doppler_estimate(cfg)
+    late = 0
+    for n in range(1, len(own)):
+        if n % tiles == 0:
+            continue
+        covers = []
+        for levels in replays:
+            covers.append(next((c for c in range(own[n - 1] + 1, own[n] + 1)
+                                if levels[c] >= 16 * tile_cost), None))
+        if None in covers:
+            case.log(f"  {label}: head {head}'s tile dispatched at {own[n]} before its bucket "
+                     f"covers it in the replay")
+            return 1
+        turn = turn_of(turns, head, covers[0])
+        if turn is None or turn is not turn_of(turns, head, covers[1]) \
+                or not turn.member or turn.first_ready < 0:
+            continue
+        if turn.first_ready + 2 < covers[0] and covers[1] < turn.end - 2 \
+                and (turn.first_grant < 0 or turn.first_grant > covers[1]):
+            late += 1
+            left = turn.end - covers[1] + 1
+            fits = "fits" if estimate + 2 <= left else "does not fit"
+            case.log(f"  {label}: head {head}'s bucket covers a tile at cycle {covers[0]} to "
+                     f"{covers[1]}, {covers[0] - turn.first_ready} cycles into its turn "
+                     f"{turn.start}..{turn.end}, with {left} cycles left, so e + 2 = "
+                     f"{estimate + 2} {fits}")
+    case.log(f"  {label}: {late} late admissions of head {head}")
+    return 0 if late else 1
+
+
 def run_turn_checks(base, fault):
     """The turn checks that a case names, on its baseline and faulted runs."""
     checks = base.spec.get("turn_checks", [])
@@ -251,6 +349,10 @@ def run_turn_checks(base, fault):
             errors += check_counted(case, f"{run} run", traces[run], in_a_row=False)
     if "held" in checks:
         errors += check_held(base, fault, traces["baseline"], traces["fault"], others)
+    if "late_reached" in checks:
+        errors += check_late_reached(fault, "fault run", traces["fault"], faulty)
+    if "on_time" in checks:
+        errors += check_on_time(base, fault, traces["baseline"], traces["fault"], others)
     if "halted" in checks:
         errors += compare_halted(base, fault, traces["baseline"], traces["fault"], faulty)
     if "member" in checks:
