@@ -1170,9 +1170,10 @@ the regulator. Every isolation phase starts with full regulators.
 
 The scheduler reserves every head's turns and lends no idle time, so a head's
 share of an engine is first the turn time it holds. A head's turn time is
-counted as the specification defines the turn's counted cycles: a cycle of
-the head's turn counts when the engine's ready is high, and every later cycle
-of the turn counts once the head has dispatched in it. A round starts when
+counted as the specification defines the turn's counted cycles: every cycle
+of the head's turn counts from the first one in which the engine's ready is
+high. A ready change takes effect in the cycle that the trace gives it,
+before a turn change of the same cycle. A round starts when
 the turn moves to the lowest head. The turn share is measured over the whole
 rounds from the engine's first dispatch to its last hold report, and the
 measurement fails when there is no whole round or less turn time than one

@@ -416,43 +416,44 @@ def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_
 
 def turn_shares(case, label, engine, turns, ready, dispatches, last):
     """Counted cycles of each head's turns over the whole rounds from the engine's first dispatch
-    to its last hold report. A cycle of a turn is counted when the engine is ready, and every
-    later cycle once the head has dispatched in the turn (interface specification, Turns). The
-    round visits the heads in order, so a turn of the lowest member starts a round."""
+    to its last hold report. A turn's cycles are counted from its first cycle with the engine
+    ready to its end (interface specification, Turns). The round visits the heads in order, so
+    a turn of the lowest member starts a round."""
     if not turns or not dispatches:
         case.log(f"  {label}: no turn or no dispatch in the trace")
         return 1, {}
     first = dispatches[0][0]
     lowest = min(hs.head for hs in case.heads)
-    events = [(c, 0, h) for c, h in turns] + [(c, 1, v) for c, v in ready]
-    events += [(d[0], 2, d[1]) for d in dispatches]
+    # a ready change is taken before a turn change of the same cycle, which sees the new value
+    events = [(c, 1, h) for c, h in turns] + [(c, 0, v) for c, v in ready]
     events.sort()
     counted = {hs.head: 0 for hs in case.heads}
     in_round = dict(counted)
     rounds = 0
-    turn, engine_ready, worked, since = None, 0, False, 0
+    turn, engine_ready, started, since = None, 0, False, 0
     for cycle, kind, value in events + [(last, 3, 0)]:
         if cycle > last:
             cycle, kind = last, 3
+
         # count the cycles since the last event into the running turn
-        if turn in in_round and (engine_ready or worked):
+        if turn in in_round and started:
             in_round[turn] += cycle - since
         since = cycle
         if kind == 3:
             break
-        if kind == 0:
+        if kind == 1:
             if value == lowest and value != turn and cycle >= first:
-                # a round ends: keep it only when it started after the first dispatch
+                # keep a round only when it started after the first dispatch
                 if rounds:
                     for h in counted:
                         counted[h] += in_round[h]
                 rounds += 1
                 in_round = {h: 0 for h in counted}
-            turn, worked = value, False
-        elif kind == 1:
+            turn = value
+            started = bool(engine_ready)
+        else:
             engine_ready = value
-        elif value == turn:
-            worked = True
+            started = started or bool(engine_ready)
     whole = rounds - 1
     case.log(f"  {label}: {whole} whole rounds from cycle {first} to {last}, counted turn cycles "
              f"{', '.join(f'head {h} {v}' for h, v in counted.items())}")
