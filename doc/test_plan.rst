@@ -1375,9 +1375,9 @@ Turn rules and the write credit
 The tests below run the four-head scene of the use case 3 tests twice, as
 those do, and check the turn rules of "Shares" and the write arbitration of
 "Arbitration" in the interface specification. Each requires the other three
-heads' ring entries to be bit-identical to the baseline and their latency per
-frame to grow by at most 5 %, and the turn tests add the checks below on the
-turn trace of both runs.
+heads' ring entries to be bit-identical to the baseline and, except
+``top_turn_disable_idle``, their latency per frame to grow by at most 5 %, and
+the turn tests add the checks below on the turn trace of both runs.
 
 .. list-table::
    :header-rows: 1
@@ -1441,6 +1441,19 @@ turn trace of both runs.
        of head 1 that starts after the write is a member turn in both rounds,
        none passed. Head-fatal as in the use case 3 tests in both runs
      - ``HEAD_ENABLE`` written 0 while HALTED
+   * - ``top_turn_disable_idle``
+     - Head 1 at weight 4 runs one frame and is soft-reset into IDLE in both
+       runs. In the faulted run software then writes ``HEAD_ENABLE`` with head
+       1's bit at 0 in cycle 200,000, inside one of head 1's Doppler turns
+     - A turn of head 1 that runs when the write takes effect is cut, no
+       member turn of head 1 runs past the write, and every later turn of head
+       1 in both rounds is passed in one cycle. At least one turn must be cut.
+       Every other turn lasts exactly its timer load in counted cycles in a row
+       from its first ready cycle. Head 1 ends IDLE. The other heads' records
+       are bit-identical to the baseline. Their latency is printed and not
+       compared, because a head that leaves the round moves the other heads'
+       turns by the turn rules
+     - A turn cut when its head leaves the round
    * - ``top_flood_no_bucket``
      - Head 1 streams one beat per cycle back to back with its stream bucket
        disabled, as ``top_isolation4_flood``, with the memory ready in 50 % of

@@ -135,7 +135,8 @@ def test_list(build):
                         ("ecc_double_shared_more", 900), ("ecc_double_framing", 600)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("turn_late_admission", 900), ("turn_halted", 900), ("turn_idle", 900),
-                        ("turn_disable_halted", 900), ("flood_no_bucket", 900),
+                        ("turn_disable_halted", 900), ("turn_disable_idle", 900),
+                        ("flood_no_bucket", 900),
                         ("flood_stream_bucket", 900), ("reconfig_fields", 1200)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("deadline", 600), ("config_refused", 600),

@@ -762,6 +762,8 @@ def flow_isolation4(case):
             t.add(f"apb_probe disable_written {t.sup('HEAD_ENABLE'):x}")
     elif fault == "soft_reset_idle":
         soft_resets(case, s, t, faulty, faulted)
+    elif fault == "disable_idle":
+        disable_idle(case, t, faulty, faulted)
     elif not faulted:
         # baseline: the same head runs its normal frames
         t.add(f"print head {faulty.head} running its normal frames")
@@ -796,7 +798,7 @@ def flow_isolation4(case):
 
     s.add(*[f"stream_wait {hs.head}" for hs in good])
     s.add(*[f"ring_wait {hs.head}" for hs in good])
-    if fault in ("markers", "stall", "soft_reset_idle"):
+    if fault in ("markers", "stall", "soft_reset_idle", "disable_idle"):
         pass
     elif fault == "halted_disable":
         t.add(f"stream_wait {faulty.head}")
@@ -850,6 +852,40 @@ def soft_resets(case, s, t, faulty, faulted):
         t.write("STATUS", STATUS_DRAIN_DONE)
         t.add(f"stream_wait {h}", "wait 500")
         t.add(f"cube_forget {faulty.cube_base[0]:x} {faulty.cube_base[1] + faulty.cube_span:x}")
+    case.unchecked_heads = {h}
+
+
+def disable_idle(case, t, faulty, faulted):
+    """The faulted head runs one frame and is soft-reset into IDLE, where it stays a member. At
+    the case's cycle the faulted run writes 0 to its HEAD_ENABLE bit, which takes it out of both
+    rounds and cuts a turn of it that is running. The baseline makes the same APB reads and
+    leaves the bit alone."""
+    h = faulty.head
+    t.add(f"print head {h} running one frame")
+    t.ring(f"ring_h{h}_all.txt", 1)
+    t.stream("f", 1, faulty.cfg)
+    t.add(f"stream_wait {h}", f"ring_wait {h}")
+    case.plan.append(Batch(h, "f", 1, faulty.cfg, f"ring_h{h}_all.txt", 0))
+
+    # soft reset into IDLE
+    t.add(f"print soft reset of head {h} into IDLE")
+    t.write("CONTROL", 1)
+    t.poll_head_state(HEAD_IDLE, 200000)
+    t.expect("STATUS", STATUS_DRAIN_DONE, STATUS_DRAIN_DONE | STATUS_FATAL)
+    t.write("STATUS", STATUS_DRAIN_DONE)
+
+    # clear the enable bit at a cycle inside one of the head's turns
+    cycle = case.spec["disable_cycle"]
+    t.add(f"wait_until {cycle}", f"apb_probe before_disable {t.sup('HEAD_ENABLE'):x}")
+    if faulted:
+        mask = sum(1 << hs.head for hs in case.heads) & ~(1 << h)
+        t.add(f"print writing HEAD_ENABLE {mask:#x} while head {h} is IDLE")
+        t.enable(mask)
+    t.add(f"apb_probe disable_written {t.sup('HEAD_ENABLE'):x}")
+
+    # wait a whole Doppler round of every head, so that both rounds come back to the head
+    round_cycles = sum(weight_of(hs, "doppler") * DOPPLER_BASE for hs in case.heads)
+    t.add(f"wait {round_cycles}")
     case.unchecked_heads = {h}
 
 
@@ -939,7 +975,7 @@ def faulty_reported(case, s, t, faulty, fault, frames):
     elif fault in ("overrun", "late_admission", "slow_writeback"):
         t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DROPPED)
-    elif fault == "soft_reset_idle":
+    elif fault in ("soft_reset_idle", "disable_idle"):
         t.expect_sup("HEAD_STATE", HEAD_IDLE << (2 * h), 3 << (2 * h))
         t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
     else:
@@ -1009,14 +1045,21 @@ def compare_with_baseline(base, fault):
     if lat_base is None or lat_fault is None:
         return errors + 1
     worst = -100.0
+    # a head that leaves the round moves the other heads' turns by the turn rules, so a case
+    # that names that change prints their latency without comparing it
+    compared = not base.spec.get("round_changes")
     for hs in good:
         h = hs.head
         growth = [100.0 * (f - b) / b for b, f in zip(lat_base[h], lat_fault[h])]
         worst = max(worst, max(growth))
         base.log(f"  head {h} latency per frame, baseline {lat_base[h]}, faulted run "
                  f"{lat_fault[h]} cycles, growth {', '.join(f'{g:+.1f} %' for g in growth)}")
-        if max(growth) > GROWTH_LIMIT:
+        if compared and max(growth) > GROWTH_LIMIT:
             errors += 1
+    if not compared:
+        base.log(f"  worst latency growth of the other heads: {worst:+.1f} %, not compared, "
+                 f"because head {faulty_head} leaves the round")
+        return errors + run_turn_checks(base, fault)
     base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
              f"(limit +{GROWTH_LIMIT:.0f} %)")
     return errors + run_turn_checks(base, fault)

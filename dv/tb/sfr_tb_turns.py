@@ -326,6 +326,41 @@ def check_late_reached(case, label, traces, head):
     return 0 if late else 1
 
 
+def check_left(case, traces, head):
+    """A write of 0 to the enable bit of a member in IDLE takes it out of both rounds: a turn of
+    it that runs when the write takes effect is cut in that cycle, and every later turn of it is
+    passed in one cycle. The write must land in at least one such turn, or the case did not cut
+    one."""
+    before = probe_cycle(case, "before_disable")
+    written = probe_cycle(case, "disable_written")
+    if before is None or written is None:
+        case.log("  no probe of HEAD_ENABLE before and after the write")
+        return 1
+    errors = 0
+    cuts = 0
+    for engine in ENGINES:
+        turns = [t for t in traces[engine][0] if t.head == head]
+        around = [t for t in turns if t.start <= written and t.end >= before]
+        later = [t for t in turns if t.start > written]
+        cut = [t for t in around if t.cut]
+        overran = [t for t in around if t.member and t.end > written]
+        kept = [t for t in later if t.member or t.end > t.start]
+        cuts += len(cut)
+        case.log(f"  {engine}: head {head}'s HEAD_ENABLE write between cycles {before} and "
+                 f"{written}, {len(cut)} turns cut, {len(overran)} member turns running past it, "
+                 f"{len(later)} later turns of which {len(kept)} not passed in one cycle")
+        for turn in cut + overran + kept[:4]:
+            case.log(f"    head {head} turn at {turn.start}..{turn.end}: load {turn.load}, "
+                     f"counted {turn.counted}, {'member' if turn.member else 'not a member'}")
+        if not later:
+            errors += 1
+        errors += len(overran) + len(kept)
+    if cuts == 0:
+        case.log(f"  the write landed in no turn of head {head}, so no cut was seen")
+        errors += 1
+    return errors
+
+
 def run_turn_checks(base, fault):
     """The turn checks that a case names, on its baseline and faulted runs."""
     checks = base.spec.get("turn_checks", [])
@@ -357,6 +392,8 @@ def run_turn_checks(base, fault):
         errors += compare_halted(base, fault, traces["baseline"], traces["fault"], faulty)
     if "member" in checks:
         errors += check_member(fault, traces["fault"], faulty)
+    if "left" in checks:
+        errors += check_left(fault, traces["fault"], faulty)
     if "kept" in checks:
         errors += check_kept(fault, "fault run", traces["fault"], faulty)
     return errors
