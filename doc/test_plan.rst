@@ -1170,9 +1170,10 @@ the regulator. Every isolation phase starts with full regulators.
 
 The scheduler reserves every head's turns and lends no idle time, so a head's
 share of an engine is first the turn time it holds. A head's turn time is
-counted as the specification defines the turn's counted cycles: a cycle of
-the head's turn counts when the engine's ready is high, and every later cycle
-of the turn counts once the head has dispatched in it. A round starts when
+counted as the specification defines the turn's counted cycles: every cycle
+of the head's turn counts from the first one in which the engine's ready is
+high. A ready change takes effect in the cycle that the trace gives it,
+before a turn change of the same cycle. A round starts when
 the turn moves to the lowest head. The turn share is measured over the whole
 rounds from the engine's first dispatch to its last hold report, and the
 measurement fails when there is no whole round or less turn time than one
@@ -1374,9 +1375,9 @@ Turn rules and the write credit
 The tests below run the four-head scene of the use case 3 tests twice, as
 those do, and check the turn rules of "Shares" and the write arbitration of
 "Arbitration" in the interface specification. Each requires the other three
-heads' ring entries to be bit-identical to the baseline and their latency per
-frame to grow by at most 5 %, and the turn tests add the checks below on the
-turn trace of both runs.
+heads' ring entries to be bit-identical to the baseline and, except
+``top_turn_disable_idle``, their latency per frame to grow by at most 5 %, and
+the turn tests add the checks below on the turn trace of both runs.
 
 .. list-table::
    :header-rows: 1
@@ -1396,10 +1397,19 @@ turn trace of both runs.
      - Every Doppler dispatch of every head, in both runs, finds budget and
        at least two cycles left in its turn, and a turn's first dispatch after
        its first counted cycle has ``e + 2 <= T`` in its decision cycle, so no
-       late admission holds the engine past its turn uncharged and no other
-       head's turn starts late because of it. The longest stretch that is not
-       counted at the start of each head's Doppler turns is printed. Head 1's
-       records exact in both runs
+       late admission holds the engine past its turn uncharged. Every turn of
+       every head in both runs, not skipped or cut, lasts exactly its timer
+       load in counted cycles in a row from its first ready cycle. No Doppler
+       turn of heads 0, 2 and 3 in the faulted run starts with a stretch that
+       is not counted 1,000 cycles or more longer than the longest of the
+       baseline, the margin by which ``top_isolation4_slow_writeback`` shows a
+       held turn start. The longest such stretch of each head is printed for
+       both runs. The faulted run must reach a late admission: head 1's job
+       bucket, replayed from its Doppler and angle dispatches with each angle
+       item charged nothing and the largest cell cost, covers a second tile
+       after the first counted cycle of one of head 1's turns in which it has
+       not yet dispatched, and each such admission is printed with the cycles
+       left in the turn. Head 1's records exact in both runs
      - Late admission
    * - ``top_turn_halted``
      - Head 1 halts on a firewall violation (its ring past its window) while
@@ -1408,10 +1418,11 @@ turn trace of both runs.
        cells up to the end of its turns. The baseline runs head 1's frames
      - Every turn of every head in both runs, not skipped or cut, lasts
        exactly its timer load in counted cycles, all of them in a row from
-       its first ready cycle. Head 1's halted angle turns are no longer than
-       their not-ready start plus their load, as a working turn that
-       dispatches at once, and their lengths are printed against head 1's
-       working turns of the baseline. Head-fatal as in the use case 3 tests
+       its first ready cycle. Every angle turn of head 1 after its last
+       dispatch in the faulted run is no longer than its not-ready start plus
+       its load, as a working turn that dispatches at once, and their lengths
+       are printed against head 1's working turns of the baseline. Head-fatal
+       as in the use case 3 tests
      - A halted head's angle turn
    * - ``top_turn_idle``
      - Head 1 at weight 4, so its turns fill 40 % of each round, is soft-reset
@@ -1430,6 +1441,19 @@ turn trace of both runs.
        of head 1 that starts after the write is a member turn in both rounds,
        none passed. Head-fatal as in the use case 3 tests in both runs
      - ``HEAD_ENABLE`` written 0 while HALTED
+   * - ``top_turn_disable_idle``
+     - Head 1 at weight 4 runs one frame and is soft-reset into IDLE in both
+       runs. In the faulted run software then writes ``HEAD_ENABLE`` with head
+       1's bit at 0 in cycle 200,000, inside one of head 1's Doppler turns
+     - A turn of head 1 that runs when the write takes effect is cut, no
+       member turn of head 1 runs past the write, and every later turn of head
+       1 in both rounds is passed in one cycle. At least one turn must be cut.
+       Every other turn lasts exactly its timer load in counted cycles in a row
+       from its first ready cycle. Head 1 ends IDLE. The other heads' records
+       are bit-identical to the baseline. Their latency is printed and not
+       compared, because a head that leaves the round moves the other heads'
+       turns by the turn rules
+     - A turn cut when its head leaves the round
    * - ``top_flood_no_bucket``
      - Head 1 streams one beat per cycle back to back with its stream bucket
        disabled, as ``top_isolation4_flood``, with the memory ready in 50 % of
