@@ -1722,9 +1722,9 @@ therefore arrive at control in the same cycle, in every group. No report
 path starts at a RAM macro's read data, because the wrapper's flags and the
 tap's address pipeline are registers. The report paths have not been timed.
 
-Control registers the ports of ``sfr_top`` and merges them again in two
-stages, so an uncorrectable read reaches the error domain 6 cycles after the
-wrapper's flag. The merged event sets the status bits, adds the counts to
+The SECDED status block of control (``sfr_ctrl_ecc``) registers the ports
+of ``sfr_top`` and merges them again in two stages, so an uncorrectable read
+reaches the error domain 6 cycles after the wrapper's flag. The merged event sets the status bits, adds the counts to
 the saturating ``ECC_COUNT`` fields, fills ``ECC_FIRST`` when the capture is
 armed, sends each bit of ``fatal_head`` into that head's error domain as a
 fatal event and ``fatal_shared`` to ``SAFETY_STATUS`` bit 12.

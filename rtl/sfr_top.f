@@ -9,6 +9,7 @@ rtl/common/sfr_fifo.sv
 rtl/ctrl/sfr_apb_bridge.sv
 rtl/ctrl/sfr_ctrl_check.sv
 rtl/ctrl/sfr_ctrl_head.sv
+rtl/ctrl/sfr_ctrl_ecc.sv
 rtl/ctrl/sfr_ctrl.sv
 rtl/sched/sfr_sched_dwrr.sv
 rtl/sched/sfr_sched_bucket.sv

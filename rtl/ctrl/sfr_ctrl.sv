@@ -75,12 +75,7 @@ module sfr_ctrl
   localparam int SAFETY_ECC_UNC = 12;
   localparam int SAFETY_ECC_COR = 13;
 
-  localparam int ECC_ST_CORRECTED = 0;
-  localparam int ECC_ST_HEAD = 1;
-  localparam int ECC_ST_SHARED = 2;
-  localparam int ECC_ST_CAPTURED = 3;
   localparam int ECC_COUNT_W = 16;
-  localparam int ECC_SUM_W = ECC_COPY_W;
   localparam int SPAN_W = AXI_ADDR_W + 1;
 
   // Bridge
@@ -110,25 +105,22 @@ module sfr_ctrl
   logic                                  irq_safety_q;
 
   // SECDED status
-  sfr_ecc_evt_t [ECC_PORTS-1:0]          ecc_in_q;
-  logic [3:0]                            ecc_status_q;
-  logic [3:0]                            ecc_set;
-  logic [31:0]                           ecc_first_q;
-  logic [31:0]                           ecc_first_next;
-  logic [ECC_COUNT_W-1:0]                ecc_corrected_q;
-  logic [ECC_COUNT_W-1:0]                ecc_uncorrected_q;
-  logic [ECC_SUM_W-1:0]                  ecc_corrected_sum;
-  logic [ECC_SUM_W-1:0]                  ecc_uncorrected_sum;
-  logic                                  ecc_any;
-  logic                                  ecc_rearm;
+  logic                                  ecc_status_wr;
+  logic                                  ecc_inject_wr;
+  logic [3:0]                            ecc_status;
+  logic [31:0]                           ecc_first;
+  logic [ECC_COUNT_W-1:0]                ecc_corrected;
+  logic [ECC_COUNT_W-1:0]                ecc_uncorrected;
+  logic                                  ecc_corrected_set;
   logic [NUM_HEADS-1:0]                  ecc_head_fatal;
   logic                                  ecc_shared_fatal;
-  sfr_ecc_ctl_t                          ecc_control_q;
 
   // Head pages
   logic [NUM_HEADS-1:0]                  head_req;
   logic [NUM_HEADS-1:0][APB_DATA_W-1:0]  head_rdata;
   logic [NUM_HEADS-1:0]                  head_err;
+  logic [NUM_HEADS-1:0]                  enable_set;
+  logic [NUM_HEADS-1:0]                  enable_clear;
   logic [NUM_HEADS-1:0]                  head_start;
   logic [NUM_HEADS-1:0]                  head_stop;
   logic [NUM_HEADS-1:0]                  head_disable;
@@ -231,15 +223,15 @@ module sfr_ctrl
       end
       OFS_ECC_STATUS: begin
         sup_known = 1'b1;
-        sup_rdata = 32'(ecc_status_q);
+        sup_rdata = 32'(ecc_status);
       end
       OFS_ECC_FIRST: begin
         sup_known = 1'b1;
-        sup_rdata = ecc_first_q;
+        sup_rdata = ecc_first;
       end
       OFS_ECC_COUNT: begin
         sup_known = 1'b1;
-        sup_rdata = {ecc_uncorrected_q, ecc_corrected_q};
+        sup_rdata = {ecc_uncorrected, ecc_corrected};
       end
       OFS_ECC_INJECT: begin
         sup_known = 1'b1;
@@ -272,15 +264,14 @@ module sfr_ctrl
     endcase
   end
 
-  // Start and stop requests from HEAD_ENABLE
+  // Start, stop and disable requests from HEAD_ENABLE
   always_comb begin
     for (int h = 0; h < NUM_HEADS; h++) begin
-      head_start[h] = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0] && regs_wdata[h]
-                   && (head_state[h] == HEAD_IDLE);
-      head_stop[h]  = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0] && !regs_wdata[h]
-                   && (head_state[h] == HEAD_RUN);
-      head_disable[h] = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0]
-                     && !regs_wdata[h] && (head_state[h] != HEAD_HALTED);
+      enable_set[h]   = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0] && regs_wdata[h];
+      enable_clear[h] = sup_wr && (sup_offset == OFS_HEAD_ENABLE) && regs_strb[0] && !regs_wdata[h];
+      head_start[h]   = enable_set[h] && (head_state[h] == HEAD_IDLE);
+      head_stop[h]    = enable_clear[h] && (head_state[h] == HEAD_RUN);
+      head_disable[h] = enable_clear[h] && (head_state[h] != HEAD_HALTED);
     end
   end
 
@@ -368,7 +359,7 @@ module sfr_ctrl
       safety_set[8 + h] = head_enable_refused[h];
     end
     safety_set[SAFETY_ECC_UNC] = ecc_shared_fatal;
-    safety_set[SAFETY_ECC_COR] = ecc_set[ECC_ST_CORRECTED];
+    safety_set[SAFETY_ECC_COR] = ecc_corrected_set;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -401,95 +392,31 @@ module sfr_ctrl
     end
   end
 
-  // Register the RAM reports
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_in_q <= '0;
-    end else begin
-      ecc_in_q <= ram_ctrl_ecc;
-    end
-  end
+  // SECDED status and injection
+  assign ecc_status_wr = sup_wr && (sup_offset == OFS_ECC_STATUS);
+  assign ecc_inject_wr = sup_wr && (sup_offset == OFS_ECC_INJECT);
 
-  // Merge the ports, keeping the lowest reporting port
-  localparam int ECC_CTRL_STAGES = (ECC_PORTS > ECC_MERGE_FAN_IN) ? 2 : 1;
-
-  sfr_ecc_evt_t ecc_merged;
-
-  sfr_ram_ecc_merge #(
-    .NUM_INPUTS (ECC_PORTS),
-    .STAGES     (ECC_CTRL_STAGES)
-  ) u_ecc_merge (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .tap_merge_event  (ecc_in_q),
-    .merge_ctrl_event (ecc_merged)
+  sfr_ctrl_ecc #(
+    .NUM_HEADS   (NUM_HEADS),
+    .ECC_PORTS   (ECC_PORTS),
+    .ECC_COUNT_W (ECC_COUNT_W)
+  ) u_ecc (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ram_ctrl_ecc          (ram_ctrl_ecc),
+    .sup_ecc_status_wr     (ecc_status_wr),
+    .sup_ecc_inject_wr     (ecc_inject_wr),
+    .sup_ecc_wdata         (regs_wdata),
+    .sup_ecc_strb          (regs_strb),
+    .ecc_sup_status        (ecc_status),
+    .ecc_sup_first         (ecc_first),
+    .ecc_sup_corrected     (ecc_corrected),
+    .ecc_sup_uncorrected   (ecc_uncorrected),
+    .ecc_sup_corrected_set (ecc_corrected_set),
+    .ecc_head_fatal        (ecc_head_fatal),
+    .ecc_shared_fatal      (ecc_shared_fatal),
+    .ctrl_ram_ecc          (ctrl_ram_ecc)
   );
-
-  // Classify the merged report
-  always_comb begin
-    ecc_corrected_sum   = ecc_merged.corrected;
-    ecc_uncorrected_sum = ecc_merged.uncorrected;
-    ecc_any             = (ecc_merged.corrected != '0) || (ecc_merged.uncorrected != '0);
-    ecc_first_next      = {3'd0, ecc_merged.shared, 1'b0, ecc_merged.head, ecc_merged.first_uncorrected,
-                           2'd0, ecc_merged.ram, ecc_merged.addr};
-    ecc_head_fatal      = ecc_merged.fatal_head[NUM_HEADS-1:0];
-    ecc_shared_fatal    = ecc_merged.fatal_shared;
-    ecc_set                   = '0;
-    ecc_set[ECC_ST_CORRECTED] = (ecc_corrected_sum != '0);
-    ecc_set[ECC_ST_HEAD]      = |ecc_head_fatal;
-    ecc_set[ECC_ST_SHARED]    = ecc_shared_fatal;
-    ecc_set[ECC_ST_CAPTURED]  = ecc_any;
-  end
-
-  // Status, first failure and saturating counts
-  assign ecc_rearm = sup_wr && (sup_offset == OFS_ECC_STATUS) && regs_strb[0]
-                  && regs_wdata[ECC_ST_CAPTURED];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_status_q      <= '0;
-      ecc_first_q       <= '0;
-      ecc_corrected_q   <= '0;
-      ecc_uncorrected_q <= '0;
-    end else begin
-      ecc_status_q <= (ecc_status_q
-                       & ~((sup_wr && sup_offset == OFS_ECC_STATUS) ? 4'(regs_wdata & wmask) : '0))
-                    | ecc_set;
-      if ((!ecc_status_q[ECC_ST_CAPTURED] || ecc_rearm) && ecc_any) begin
-        ecc_first_q <= ecc_first_next;
-      end else if (ecc_rearm) begin
-        ecc_first_q <= '0;
-      end
-      if (ecc_corrected_sum != '0) begin
-        ecc_corrected_q <= (32'(ecc_corrected_q) + 32'(ecc_corrected_sum) > 32'({ECC_COUNT_W{1'b1}}))
-                         ? '1 : ecc_corrected_q + ECC_COUNT_W'(ecc_corrected_sum);
-      end
-      if (ecc_uncorrected_sum != '0) begin
-        ecc_uncorrected_q <= (32'(ecc_uncorrected_q) + 32'(ecc_uncorrected_sum) > 32'({ECC_COUNT_W{1'b1}}))
-                           ? '1 : ecc_uncorrected_q + ECC_COUNT_W'(ecc_uncorrected_sum);
-      end
-    end
-  end
-
-  // Injection request, one cycle per write of ECC_INJECT
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_control_q <= '0;
-    end else begin
-      ecc_control_q <= '0;
-      if (sup_wr && sup_offset == OFS_ECC_INJECT) begin
-        ecc_control_q.request   <= 1'b1;
-        ecc_control_q.ram       <= regs_strb[0] ? regs_wdata[ECC_RAM_W-1:0] : '0;
-        ecc_control_q.head      <= regs_strb[1] ? regs_wdata[8 +: HEAD_W] : '0;
-        ecc_control_q.flip_one  <= regs_strb[1] && regs_wdata[12];
-        ecc_control_q.flip_two  <= regs_strb[1] && regs_wdata[13];
-        ecc_control_q.read_side <= regs_strb[1] && regs_wdata[14];
-        ecc_control_q.data_pair <= regs_strb[1] && regs_wdata[15];
-      end
-    end
-  end
-
-  assign ctrl_ram_ecc = ecc_control_q;
 
   // Head pages
   for (genvar h = 0; h < NUM_HEADS; h++) begin : g_head

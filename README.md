@@ -426,8 +426,8 @@ Features and runs not finished:
   V6, V7 and V9 have fixes in the specification and the RTL, and their merge
   fails three containment tests that passed before these changes (listed
   below). V7 leaves the bias of the angle engine's item-counting ready.
-- Two RTL files are past the 600-line guideline: `sfr_top.sv` (654 lines)
-  and `sfr_ctrl.sv` (640). `sfr_ctrl.sv` was not split. `sfr_top.sv` holds
+- One RTL file is past the 600-line guideline: `sfr_top.sv` (654 lines).
+  `sfr_top.sv` holds
   the ports, the nets between the ten units and the unit instances, with
   about twenty lines of logic. It is kept whole because the synthesis script
   finds each unit as an instance directly under `sfr_top`, and the top's
