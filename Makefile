@@ -132,6 +132,8 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	$(call formal_run,formal/sched/sched.sby,heads3,round robin progress bound with three heads)
 	$(call formal_run,formal/sched/sched.sby,heads2,round robin progress bound with two heads)
+	$(call formal_run,formal/sched/sched.sby,heads3_shared,round robin progress bound with three heads and the dispatch cycles charged)
+	$(call formal_run,formal/sched/sched.sby,heads2_shared,round robin progress bound with two heads and the dispatch cycles charged)
 	$(call formal_run,formal/sched/sched.sby,cover,round robin bounds reached exactly)
 	$(call formal_run,formal/fabric/fabric.sby,port,firewall of one request port)
 	$(call formal_run,formal/fabric/fabric.sby,fabric,firewall of the whole fabric on the AXI port)

@@ -12,7 +12,8 @@ four-head isolation tests showed S14 and S15. The revised turn rules and the rev
 range dispatch and write credit were reviewed the same way, from the
 specification alone, which added T1 to T8 and P1 to P6. The changed turn
 rules and the write credit revised after them were reviewed again, which
-added the V rows below. Most of those are
+added the V rows below up to V9, and the turn tests of the merged design
+showed V10. Most of those are
 open, because the review came after the RTL had been started. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
@@ -519,7 +520,10 @@ run that covers it, or says that none exists yet.
        holds the engine up to one tile feed into the next turn, which starts
        counting only at the next free buffer, and the angle engine's ready
        counts items and not cycles, so a head of short items that follows a
-       head of long items loses counted cycles to the earlier items
+       head of long items loses counted cycles to the earlier items. The
+       Doppler engine has since gone back to ``e + 2`` while another head is
+       a member (V10), so this charge holds for the angle engine and for a
+       lone Doppler member
      - ``make formal`` and ``sfr_sched_dwrr_checker`` (the charge and a budget
        never above the timer, proved for estimates of 0 to 7 cycles).
        ``unit_sched`` (shares within 5 %, turn cases, a head's work left
@@ -657,3 +661,29 @@ run that covers it, or says that none exists yet.
        ``unit_fabric`` (bytes through the regulator within rate and
        depth, other clients 79.2% to 79.3% of the write beats). ``make
        formal`` (the cube writer never takes the other clients' turn)
+   * - V10
+     - With every dispatch charged ``max(e, 2)`` (V7), a full Doppler tile
+       leaves ``B = 2`` in a weight-1 turn, so the turn takes a second tile
+       whenever one is admitted before the turn ends, overdraws by 4,094 and
+       loads the head's next turn with 4 cycles instead of 4,098. Whether the
+       second tile comes in time depends on the head's own load, so the other
+       heads' turns move by a whole turn. In ``top_turn_late_admission`` the
+       baseline's head 1 dispatched at cycles 58,797 (``B = 4,098``) and
+       58,799 (``B = 2``) and its next turn lasted 4 cycles, while with its
+       bucket refilling slowly it took one tile per 4,098-cycle turn. Head 0's
+       second frame took 24,439 cycles against 3,237 in the baseline
+       (+655.0%), and the use case 2 Doppler turn shares were 0.5618, 0.2533,
+       0.0902 and 0.0946.
+     - serious
+     - The Doppler round robin charges ``e + 2`` while its round has another
+       member, so a full tile spends a whole weight-1 quantum and a turn of
+       weight ``w`` takes exactly ``w`` full tiles. A lone member is still
+       charged ``max(e, 2)`` and keeps both tile buffers fed, because its
+       overdraw moves no other head. The angle engine keeps ``max(e, 2)``.
+       The two cycles are at most 0.4% of the smallest Doppler tile.
+     - ``top_turn_late_admission`` (worst growth +0.0%, 18 Doppler
+       dispatches in each run, none against the turn rules). ``make formal``
+       (tasks ``heads3_shared`` and ``heads2_shared``: the charge of either
+       variant and a budget never above the timer, k-induction depth 4) and
+       ``sfr_sched_dwrr_checker``. ``unit_sched`` (the turn cases keep the
+       angle charge on both engines)

@@ -1402,8 +1402,13 @@ cost unless ``dispatched_q`` is set or ``worked_q`` is clear (the turn's first
 counted cycle). The job cost arrives late through the turn head's select, so
 it passes one comparator before the grant, and the budget takes the
 registered budget less the cost or less two, selected by a compare of the
-cost against two that runs beside the subtractor. Every operand other than
-the cost is formed from registers. In a counted cycle
+cost against two that runs beside the subtractor. The Doppler instance sets
+``SHARED_CHARGE_DISPATCH``, which selects the registered budget less two less
+the cost instead while the round has another member. That select is decoded
+from ``head_member`` and ``turn_q`` alone, and its subtractor takes the cost
+after one subtraction of two from the registered budget, so the cost still
+passes one subtractor before the budget. Every operand other than the cost
+is formed from registers. In a counted cycle
 without a grant, a budget equal to the timer is decremented with it. A grant
 leaves at least two cycles in the turn, so no grant falls in a turn's last
 cycle. The overdraw at a turn end is therefore the registered budget, and
@@ -1437,7 +1442,8 @@ passed in one cycle, that every cycle is counted after the turn's first
 grant, that a grant needs a positive budget, a ready engine, a running member
 and an admitted job, and that a member's next turn starts within the sum of
 the other heads' largest quanta in counted cycles. It asserts that a grant
-takes ``max(e, 2)`` from the budget and that the budget never exceeds the
+takes its charge from the budget (``e + 2`` for the Doppler engine in a
+shared round, ``max(e, 2)`` otherwise) and that the budget never exceeds the
 timer. It also asserts that a
 member in RUN with a job ready dispatches in the first counted cycle of a
 turn loaded with two cycles or more, and the wall-clock forms of both bounds

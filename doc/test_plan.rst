@@ -1682,8 +1682,10 @@ it is unbounded or the depth it reached.
      - Design and size
      - Properties
      - Result
-   * - ``heads3``, ``heads2``
-     - ``sfr_sched_dwrr`` with three and with two heads, base 4, weights 0 to
+   * - ``heads3``, ``heads2``, ``heads3_shared``, ``heads2_shared``
+     - ``sfr_sched_dwrr`` with three and with two heads, in the angle variant
+       and, in the ``_shared`` tasks, the Doppler variant that charges
+       ``e + 2`` in a shared round, base 4, weights 0 to
        3 (quanta of 4 to 12 cycles), job estimates of 0 to 7 cycles. Debts,
        timers and budgets keep their full width. Hold reports of any value
        and head, any membership, job readiness and weight changes. A head is
@@ -1698,7 +1700,9 @@ it is unbounded or the depth it reached.
        every cycle of the turn dispatches in the turn's first counted cycle.
        ``a_dispatch_bound`` and ``a_dispatch_clock``: that dispatch comes
        within ``W_h + 1`` counted and ``W_h + (number of heads) x U + 1``
-       wall-clock cycles of the head's previous turn end
+       wall-clock cycles of the head's previous turn end. ``a_charge``: a
+       dispatch takes its variant's charge from the budget.
+       ``a_budget_below``: the budget never exceeds the timer
      - Unbounded, by k-induction of depth 4 with helper invariants on the
        turn's timer, budget and output register
    * - ``cover``

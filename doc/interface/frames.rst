@@ -219,18 +219,46 @@ these hold:
   head has already dispatched in this turn or the cycle is the turn's first
   counted cycle.
 
-The budget then decreases by the job's charge ``max(e, 2)``. Otherwise nothing
-is dispatched. Time left in a turn is never lent to another head, because
+The budget then decreases by the job's charge. Otherwise nothing is
+dispatched. Time left in a turn is never lent to another head, because
 lending it would let one head's load change another head's latency.
 
-The charge is the estimate alone because a backlogged engine works a job for
-``e`` cycles, and the decision and output cycles of its dispatch overlap the
-work on the jobs ahead of it. Charging the two cycles as well would give a
-head of short jobs less engine time than its weight (an angle head of 4-cycle
-items would be charged 6 cycles for every 4 it holds). The charge is never
-less than two cycles, because a head dispatches at most once in two cycles.
-The fit test above keeps the two cycles, so a job admitted late in a turn
-still ends inside the turn when the engine is idle.
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - Charge of a dispatch
+   * - Angle engine
+     - ``max(e, 2)``
+   * - Doppler engine, two members or more
+     - ``e + 2``
+   * - Doppler engine, the head is the only member
+     - ``max(e, 2)``
+
+The angle charge is the estimate alone because a backlogged engine works a
+job for ``e`` cycles, and the decision and output cycles of its dispatch
+overlap the work on the jobs ahead of it. Charging the two cycles as well
+would give a head of short jobs less engine time than its weight (an angle
+head of 4-cycle items would be charged 6 cycles for every 4 it holds). The
+charge is never less than two cycles, because a head dispatches at most once
+in two cycles.
+
+A Doppler tile in a shared round is charged the two cycles as well, because
+the Doppler base is the largest tile's estimate plus two. A full tile then
+spends a whole weight-1 quantum, and a turn of weight ``w`` with full tiles
+takes exactly ``w`` of them and ends with ``B = 0``. Charged ``e`` alone, a
+full tile would leave ``B = 2 w`` and the turn would take one more tile that
+overdraws by nearly a whole quantum. Whether that tile is admitted before the
+turn ends depends on the head's own load (its job bucket, its line buffer
+room), so the head's next turn would last a few cycles or a whole quantum
+depending on that load, and every other head's turns would move by up to a
+whole turn. The two cycles are at most 0.4% of the smallest Doppler tile
+(512 cycles), so they change the Doppler shares by less than that. A head
+that is the only member moves no other head's turns, so its tiles are
+charged ``e`` and it keeps both tile buffers fed.
+
+The fit test above keeps the two cycles for every engine, so a job admitted
+late in a turn still ends inside the turn when the engine is idle.
 
 A job that is admitted only after the turn's first counted cycle, in a turn in
 which its head has not dispatched, is therefore dispatched only if it fits,
@@ -289,13 +317,12 @@ turn would take one tile in 4,098 counted cycles, and the engine would lose
 two cycles per tile.
 
 Two members of Doppler weights 2 and 1 (quanta 8,196 and 4,098), both with
-tiles always admitted, are charged 4,096 per tile against quanta that exceed
-two tiles and one tile by 4 and 2 cycles. Each turn dispatches while its
-budget is positive and a tile buffer is free, and the overdraw of its last
-tile is paid by the head's next turn, so over rounds the heads take their
-tiles in the ratio 2 to 1. A turn that has taken its last tile into the
-second buffer leaves the engine busy for up to one tile into the next turn,
-which counts from the next free buffer on.
+tiles always admitted, are charged 4,098 per tile. Their turns take exactly
+two tiles and one tile and end with ``B = 0``, so neither overdraws, every
+round gives the heads their tiles in the ratio 2 to 1, and the length of a
+head's turns does not depend on when its tiles are admitted. A turn whose
+last tile went into the second buffer leaves the engine busy for up to one
+tile into the next turn, which counts from the next free buffer on.
 
 The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
 cell at weights 4, 2, 1 and 1. Charged ``e + 2``, they would be charged 26,
@@ -309,9 +336,10 @@ charge does not remove this difference.
 
 A job admitted late in a turn (the example above) meets the fit test, which
 still counts the two cycles of a dispatch, so the charge does not change when
-it is dispatched. A head that has dispatched in its first counted cycle may
-still take a second tile while its budget is positive, and the overdraw is
-paid from its next turn.
+it is dispatched. In a shared round a weight-1 Doppler head with full tiles
+takes one tile per turn whether its second tile is admitted early or late in
+the turn, so a late admission changes only when that tile is dispatched,
+never the length of the head's turns.
 
 The turns of a halted head, a draining head and an idle member dispatch
 nothing, so the charge does not apply to them. Each lasts its cycles that are
@@ -371,8 +399,8 @@ settings and work.
 
 For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
 ``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and at most ``X = 4096``
-extraction steps, so it is charged 4,098 at dispatch and its report changes
-the debt by at most one. A tile whose reads are held back by the memory
+extraction steps, so in a shared round it is charged 4,098 at dispatch and
+its report changes the debt by at most one. A tile whose reads are held back by the memory
 holds the engine no longer in this count, because waits are not counted. A
 cell with 8 occupied rows at ``N_az = 64``, 192
 channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's

@@ -6,6 +6,7 @@ module sfr_sched_dwrr_checker
   parameter int  NUM_HEADS = NUM_HEADS_MAX,
   parameter int  DEFICIT_W = 24,
   parameter bit  RESERVED  = 1'b1,
+  parameter bit  SHARED_CHARGE_DISPATCH = 1'b0,
   localparam int TURN_W    = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
   localparam int ROOM_W    = DEFICIT_W + 1,
   localparam int COUNT_W   = 32
@@ -176,10 +177,22 @@ module sfr_sched_dwrr_checker
     a_budget_falls: assert property (@(posedge clk) disable iff (!rst_n)
       !turn_over |=> (budget_q <= $past(budget_q)));
 
-    // A dispatch is charged its estimate, and at least the two cycles of a dispatch
+    // A dispatch is charged its estimate, and at least the two cycles of a dispatch, or both in a
+    // shared round where the round robin charges the dispatch cycles
     logic signed [ROOM_W-1:0] charge;
+    logic                     shared;
 
-    assign charge = (turn_cost < DEFICIT_W'(2)) ? ROOM_W'(2) : ROOM_W'(turn_cost);
+    assign shared = head_member != (NUM_HEADS'(1) << turn_q);
+
+    always_comb begin
+      if (SHARED_CHARGE_DISPATCH && shared) begin
+        charge = ROOM_W'(turn_cost) + ROOM_W'(2);
+      end else if (turn_cost < DEFICIT_W'(2)) begin
+        charge = ROOM_W'(2);
+      end else begin
+        charge = ROOM_W'(turn_cost);
+      end
+    end
 
     a_charge: assert property (@(posedge clk) disable iff (!rst_n)
       grant |=> (budget_q == $past(budget_q - charge)));
@@ -214,5 +227,6 @@ endmodule
 bind sfr_sched_dwrr sfr_sched_dwrr_checker #(
   .NUM_HEADS (NUM_HEADS),
   .DEFICIT_W (DEFICIT_W),
-  .RESERVED  (RESERVED)
+  .RESERVED  (RESERVED),
+  .SHARED_CHARGE_DISPATCH (SHARED_CHARGE_DISPATCH)
 ) u_sfr_sched_dwrr_checker (.*);

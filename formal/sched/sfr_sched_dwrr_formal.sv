@@ -9,6 +9,7 @@ module sfr_sched_dwrr_formal
   parameter int  BASE          = 4,
   parameter int  WEIGHT_W      = 2,
   parameter int  READY_GAP     = 3,
+  parameter bit  SHARED_CHARGE = 1'b0,
   localparam int TURN_W        = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
   localparam int DEBT_W        = 24,
   localparam int ROOM_W        = DEFICIT_W + 1,
@@ -51,7 +52,8 @@ module sfr_sched_dwrr_formal
     .COST_W    (COST_W),
     .DEFICIT_W (DEFICIT_W),
     .BASE      (BASE),
-    .RESERVED  (1'b1)
+    .RESERVED  (1'b1),
+    .SHARED_CHARGE_DISPATCH (SHARED_CHARGE)
   ) u_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -247,12 +249,15 @@ module sfr_sched_dwrr_formal
     end
   end
 
-  // Charge of a dispatch: its estimate, and at least the two cycles of a dispatch
+  // Charge of a dispatch: its estimate, and at least the two cycles of a dispatch, or both in a
+  // shared round with SHARED_CHARGE
   logic                     charged_q;
   logic signed [ROOM_W-1:0] charged_budget_q;
   logic        [COST_W-1:0] turn_cost;
+  logic                     shared;
 
   assign turn_cost = job_cost[turn];
+  assign shared    = head_member != (NUM_HEADS'(1) << turn);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,7 +265,9 @@ module sfr_sched_dwrr_formal
       charged_budget_q <= '0;
     end else begin
       charged_q <= grant;
-      if (turn_cost < COST_W'(2)) begin
+      if (SHARED_CHARGE && shared) begin
+        charged_budget_q <= u_dwrr.budget_q - ROOM_W'(turn_cost) - ROOM_W'(2);
+      end else if (turn_cost < COST_W'(2)) begin
         charged_budget_q <= u_dwrr.budget_q - ROOM_W'(2);
       end else begin
         charged_budget_q <= u_dwrr.budget_q - ROOM_W'(turn_cost);

@@ -287,8 +287,9 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE      (TILE_SIZE / 4 + 2),
-    .RESERVED  (1'b1)
+    .BASE                   (TILE_SIZE / 4 + 2),
+    .RESERVED               (1'b1),
+    .SHARED_CHARGE_DISPATCH (1'b1)
   ) u_doppler_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),

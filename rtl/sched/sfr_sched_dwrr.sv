@@ -8,6 +8,7 @@ module sfr_sched_dwrr
   parameter int DEFICIT_W = 24,
   parameter int BASE      = 4096,
   parameter bit RESERVED  = 1'b1,
+  parameter bit SHARED_CHARGE_DISPATCH = 1'b0,
   localparam int TURN_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
   localparam int DEBT_W   = 24
 ) (
@@ -33,7 +34,9 @@ module sfr_sched_dwrr
   // A dispatch takes two cycles of the turn, the decision and the valid, so a turn fits a job
   // only with two cycles left beyond its cost. The budget is charged the cost alone, because a
   // backlogged engine overlaps both cycles with earlier work, and at least the two cycles, because
-  // no head dispatches faster.
+  // no head dispatches faster. With SHARED_CHARGE_DISPATCH a round of two members or more charges
+  // the cost and the two cycles, so a full-size job spends a whole base quantum and the turn
+  // never overdraws by a second one.
   localparam int DISPATCH_CYCLES = 2;
   localparam int DEBT_MAX = (1 << (DEBT_W - 1)) - 1;
   localparam int ROOM_W = DEFICIT_W + 1;
@@ -147,6 +150,8 @@ module sfr_sched_dwrr
     logic signed [ROOM_W-1:0]   budget_room;
     logic signed [ROOM_W-1:0]   budget_cost;
     logic                       cost_short;
+    logic signed [ROOM_W-1:0]   budget_full;
+    logic                       charge_full;
     logic signed [ROOM_W-1:0]   dispatch_budget;
 
     // Start values of the next turn
@@ -188,11 +193,14 @@ module sfr_sched_dwrr
     assign timer_room  = SUM_W'(timer_q) - SUM_W'(DISPATCH_CYCLES);
     assign cost_fits   = (cost_sum <= timer_room) || dispatched_q || !worked_q;
 
-    // Charge the budget max(cost, 2), with both differences formed beside the compare
+    // Charge the budget max(cost, 2), or cost + 2 in a shared round, with every difference
+    // formed beside the compare
     assign cost_short      = (turn_cost < DEFICIT_W'(DISPATCH_CYCLES));
     assign budget_room     = budget_q - ROOM_W'(DISPATCH_CYCLES);
     assign budget_cost     = budget_q - ROOM_W'(turn_cost);
-    assign dispatch_budget = cost_short ? budget_room : budget_cost;
+    assign budget_full     = budget_room - ROOM_W'(turn_cost);
+    assign charge_full     = SHARED_CHARGE_DISPATCH && !turn_solo;
+    assign dispatch_budget = charge_full ? budget_full : (cost_short ? budget_room : budget_cost);
 
     // Dispatch while budget and two cycles are left and the job fits, run the timer down in
     // counted cycles

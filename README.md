@@ -110,7 +110,8 @@ Only what runs in `make test` or `make model` is listed here.
   enable until software clears its `HEAD_ENABLE` bit (through drains, halts
   and soft resets), run down in every cycle from the turn's first
   engine-ready cycle, with a dispatch budget per turn that never exceeds the
-  time left and is charged each job's estimate (at least two cycles),
+  time left and is charged each job's estimate (at least two cycles, and
+  two more for a Doppler tile while another head is a member),
   a first dispatch after the turn's first ready cycle only for a job that
   fits in the time left, and the engine time
   the jobs actually hold charged to the head (per-slot estimates at dispatch,
@@ -199,7 +200,7 @@ RTL. The ownership model did not change and was not run again.
 | No AXI burst of the fabric leaves its head's window (4 heads) | proved | proved by k-induction (depth 2), unbounded | `make formal` |
 | While the cube writer waits with a request or granted data, every grant of another client is covered by its granted beats at four credits per beat plus four per burst, and the cube writer is never granted through the other clients' round robin | proved | proved by k-induction, unbounded | `make formal` |
 | Round robin, 2 and 3 heads, quanta of 4 to 12 cycles: a member's next turn starts within the other members' quanta `W_h` counted cycles, and within `W_h` plus `U` per other head in wall-clock cycles when the engine is never without ready for more than `U = 3` cycles | proved | proved by k-induction (depth 4), unbounded | `make formal` |
-| Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads | `make formal` (the round robin tasks, run alone) |
+| Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error (not run again) | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived | `make mutants` |
@@ -501,11 +502,15 @@ Known weaknesses of the design:
   `top_angle_shares_short` measures the shares at the use case 2 holds of 4
   to 24 cycles and fails (listed below). The CI scene never backlogs the
   angle engine, so `top_uc2_four_heads` does not see it.
-- A Doppler head of weight 1 with full tiles now takes a second tile into the
-  free tile buffer in its turn and pays the overdraw from its next turns. The
-  second tile holds the engine up to one tile feed (4,096 cycles) into the
-  next head's turn, which counts only from the next free tile buffer, so the
-  not-ready stretch `U` at a Doppler turn start can reach one tile feed.
+- A Doppler tile is charged two cycles more than its estimate while another
+  head is a member, so a turn of weight `w` with full tiles takes exactly `w`
+  tiles, and the two cycles per tile are reserved for the head but not
+  worked (at most 0.4% of a tile). A lone member is charged the estimate,
+  takes a second tile into the free tile buffer and pays the overdraw from
+  its next turns. A turn whose last tile goes into the second tile buffer
+  holds the engine up to one tile feed (4,096 cycles) into the next head's
+  turn, which counts only from the next free tile buffer, so the not-ready
+  stretch `U` at a Doppler turn start can reach one tile feed.
 - A tile whose write-back waits on the memory keeps its Doppler context
   after its hold is reported, and the engine is not ready until the next
   context in ring order is free. The wait is neither counted nor charged, so
