@@ -530,9 +530,11 @@ run that covers it, or says that none exists yet.
        after its turn within the overdraw and the work held at its first
        counted cycle). ``top_doppler_rate_1rx`` and ``_16rx`` for the lone
        head (24,576 cycles for 6 tiles against 24,576, records exact).
-       ``top_doppler_rate_2rx`` and ``top_angle_shares_short`` for the use
-       case 2 holds, not run on the change yet. No test runs two Doppler heads of
-       weights 2 and 1 alone
+       ``top_angle_shares_short`` for the use case 2 holds, a listed failure
+       (angle engine time 0.7219, 0.1332, 0.1038 and 0.0411 over 15
+       backlogged rounds against 0.5, 0.25, 0.125 and 0.125).
+       ``top_doppler_rate_2rx`` was not run on the change. No test runs two
+       Doppler heads of weights 2 and 1 alone
    * - P1
      - The 80% write credit belongs to the cube writer as a whole. A flooding
        head without a stream bucket can take it, so the other heads'
@@ -682,7 +684,14 @@ run that covers it, or says that none exists yet.
        overdraw moves no other head. The angle engine keeps ``max(e, 2)``.
        The two cycles are at most 0.4% of the smallest Doppler tile.
      - ``top_turn_late_admission`` (worst growth +0.0%, 18 Doppler
-       dispatches in each run, none against the turn rules). ``make formal``
+       dispatches in each run, none against the turn rules).
+       ``top_uc2_four_heads`` (Doppler turn shares 0.4954, 0.2495, 0.1275
+       and 0.1275 over 71 rounds, engine time 0.4884, 0.2558, 0.1279 and
+       0.1279 over 11 backlogged rounds). ``top_doppler_rate_1rx`` and
+       ``_16rx`` for the lone member (24,576 cycles for 6 tiles against
+       24,576). ``top_reconfig_heads`` passes again. ``top_flood_no_bucket``
+       and ``top_flood_stream_bucket`` are unchanged by this fix (+10.9% and
+       +10.5%, listed failures with their traced cause). ``make formal``
        (tasks ``heads3_shared`` and ``heads2_shared``: the charge of either
        variant and a budget never above the timer, k-induction depth 4) and
        ``sfr_sched_dwrr_checker``. ``unit_sched`` (the turn cases keep the

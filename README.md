@@ -187,13 +187,13 @@ RTL. The ownership model did not change and was not run again.
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
 | Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +0.1% (seed 1), +0.1% to +2.2% over 4 seeds | `make test` (unit_fabric) |
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,868 cycles | `make test` (top_uc2_four_heads) |
-| Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.5618, 0.2533, 0.0902, 0.0946 over 71 rounds, missed (see the known failures); angle 0.4999, 0.2501, 0.1250, 0.1250 over 1,415 rounds | `make test` (top_uc2_four_heads) |
-| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4643, 0.2679, 0.1429, 0.1250 over 6 rounds, missed (see the known failures) | `make test` (top_uc2_four_heads) |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,494 cycles | `make test` (top_uc2_four_heads) |
+| Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.4954, 0.2495, 0.1275, 0.1275 over 71 rounds; angle 0.4999, 0.2500, 0.1250, 0.1250 over 1,442 rounds | `make test` (top_uc2_four_heads) |
+| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4884, 0.2558, 0.1279, 0.1279 over 11 rounds | `make test` (top_uc2_four_heads) |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) |
-| Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5029, 0.2526, 0.1200, 0.1246 | `make test` (top_angle_shares) |
+| Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5018, 0.2497, 0.1243, 0.1243 | `make test` (top_angle_shares) |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2% (SLVERR +0.0% at `1fdb259`, not ended in the run of `9809172`) | `make test` (top_isolation4_*) |
-| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +655.0%, halted +0.5%, flood without a bucket +10.9%, flood with a bucket +10.5%, `HEAD_ENABLE` 0 while halted +0.0% (three missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) |
+| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.5%, flood without a bucket +10.9%, flood with a bucket +10.5%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
@@ -424,8 +424,8 @@ Features and runs not finished:
   a fault would show as an undecided proof (which fails) rather than a trace.
 - The review of the changed turn rules and write credit (the V rows of the
   design review) came after their RTL had been started. V2 and V8 are open.
-  V6, V7 and V9 have fixes in the specification and the RTL, and their merge
-  fails three containment tests that passed before these changes (listed
+  V6, V7, V9 and V10 have fixes in the specification and the RTL. Their
+  merge still fails the two flood tests, which passed before it (listed
   below). V7 leaves the bias of the angle engine's item-counting ready.
 - One RTL file is past the 600-line guideline: `sfr_top.sv` (654 lines).
   `sfr_top.sv` holds
@@ -457,27 +457,22 @@ Features and runs not finished:
 
 Failing tests, listed in `dv/tests/known_failures.txt`:
 
-- `top_uc2_four_heads`: the latencies meet the 600,000-cycle limit and the
-  records are exact, but the Doppler shares miss ±5%. Turn time over 71
-  rounds splits 0.5618, 0.2533, 0.0902 and 0.0946, and engine time over the
-  6 backlogged rounds 0.4643, 0.2679, 0.1429 and 0.1250, against 0.5, 0.25,
-  0.125 and 0.125. The angle turn shares are within. The test passed before
-  the charge of `max(e, 2)` per dispatch, which lets a head take a second
-  tile and overdraw its turn (design review V7). Reverting that charge or
-  bounding the overdraw is the next step.
-- `top_turn_late_admission`, `top_flood_no_bucket` and
-  `top_flood_stream_bucket`: the records stay bit-identical, but other heads'
-  frames grow beyond 5% against their baselines (+655.0%, +10.9% and +10.5%
-  in the worst frame). In `top_turn_late_admission` head 0's frames take
-  9,483, 24,439 and 10,996 cycles against 9,483, 3,237 and 13,851, so whole
-  turns moved between the two runs. All three passed on the write credit
-  regulator at the queue entry alone (+4.7% and +1.3% for the floods) and on
-  the turn rules before the charge of `max(e, 2)` and the member flags, and
-  fail on the merge of these changes (design review V6, V7 and V9). The cause
-  was not traced.
+- `top_flood_no_bucket` and `top_flood_stream_bucket`: the records stay
+  bit-identical, but head 0's third frame grows by +10.9% and +10.5%
+  against the baseline (12,425 and 12,386 cycles against 11,207). Both
+  passed on the write credit regulator at the queue entry alone, and the
+  Doppler charge of design review V10 does not change them. In the flood run
+  without a bucket the Doppler turns around that frame are those of the
+  baseline, and the growth is one angle round of 1,414 cycles. The
+  baseline dispatches the frame's cells in head 0's angle turn with 28 cycles
+  left, while in the flood run they are not dispatched in that turn and wait
+  for the next one. The flood run's angle round runs 37 cycles behind the
+  baseline's, which starts with a 4-cycle difference in one of head 3's
+  angle turn loads. When the cells became ready in the flood run, and the
+  run with a stream bucket, were not traced.
 - `top_angle_shares_short`: at the use case 2 angle holds of 4 to 24
-  cycles, weights 4:2:1:1 and every head backlogged in 14 rounds, the angle
-  engine's time splits 0.7246, 0.1315, 0.1028 and 0.0412 against 0.5, 0.25,
+  cycles, weights 4:2:1:1 and every head backlogged in 15 rounds, the angle
+  engine's time splits 0.7219, 0.1332, 0.1038 and 0.0411 against 0.5, 0.25,
   0.125 and 0.125, with the records exact. The angle engine's ready counts
   items and not cycles, so a head of short items loses counted cycles behind
   a head of longer ones (design review V7, not fixed).
@@ -502,6 +497,12 @@ Known weaknesses of the design:
   `top_angle_shares_short` measures the shares at the use case 2 holds of 4
   to 24 cycles and fails (listed below). The CI scene never backlogs the
   angle engine, so `top_uc2_four_heads` does not see it.
+- A frame's latency is quantized by its head's reserved turns. Work that
+  becomes ready just after the head's turn has ended waits a whole round,
+  which on the angle engine of the four-head isolation scene is 1,414
+  cycles, about 12% of an 11,000-cycle frame. A delay of a few tens of cycles
+  from another head's memory traffic can therefore move a frame by a whole
+  round, which `top_flood_no_bucket` shows (listed below).
 - A Doppler tile is charged two cycles more than its estimate while another
   head is a member, so a turn of weight `w` with full tiles takes exactly `w`
   tiles, and the two cycles per tile are reserved for the head but not
@@ -521,11 +522,8 @@ Known weaknesses of the design:
   responses 30,000 cycles late (listed failure below).
 - The write credit regulator holds a head's bursts above its rate in the
   head's own chirp buffer, before the cube writer's shared queue (V9).
-  `top_flood_no_bucket` passes at +4.7%, unchanged from the
-  former design. The growth is in head 2's first frame, which the flood
-  overlaps from its start, and the same frame grows by 0.0% with a 16 KB
-  stream bucket (`top_flood_stream_bucket`), so the onset below is the likely
-  cause. This was not traced. A head that starts to flood still passes 64 KB beyond its rate,
+  `top_flood_no_bucket` and `top_flood_stream_bucket` fail (listed below).
+  A head that starts to flood still passes 64 KB beyond its rate,
   about 6,700 cycles at 16 bytes per cycle, while the Doppler engine and
   point output keep one fifth of the write beats (V8). With four heads in RUN
   a head driven faster than 6.25 bytes per cycle (above 40 Msps per channel)
@@ -533,8 +531,10 @@ Known weaknesses of the design:
   when fewer heads are in RUN. The lone-head Doppler rate tests at 1 RX and
   800 Msps and at 2 RX and 600 Msps drop no frame under the cap of 400,
   and `top_doppler_rate_3rx` passes.
-  Of the four-head isolation tests only `top_isolation4_flood` (+1.3%) and
-  `top_isolation4_overrun` (+0.3%) were run on this change.
+  On the RTL with the Doppler charge of design review V10 every four-head
+  isolation test but `top_isolation4_slow_writeback` was run and passes
+  (`top_isolation4_flood` +1.5%, `top_isolation4_overrun` +0.2%, the others
+  +0.0%).
 - A head that has already dispatched in its turn may still dispatch a job
   admitted late in the turn, and its overdraw is charged, but the job holds
   the engine up to one job past the turn, which delays the next heads' work
