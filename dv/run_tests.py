@@ -29,6 +29,18 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Stress variants that run in make regress and not in CI, each with the reason it moved
 REGRESS = {
+    "top_isolation_markers": "two-head form of top_isolation4_markers",
+    "top_isolation_stall": "two-head form of top_isolation4_stall",
+    "top_isolation_slverr": "two-head form of top_isolation4_slverr",
+    "top_isolation_decerr": "two-head form of top_isolation4_decerr",
+    "top_isolation_flood": "two-head form of top_isolation4_flood",
+    "top_doppler_rate_1rx": "rate check at 1 RX, beside 3 RX in pairs and 16 RX in CI",
+    "top_doppler_rate_2rx": "rate check at 2 RX, beside 3 RX in pairs and 16 RX in CI",
+    "top_doppler_rate_3rx": "rate check at 3 RX, beside 3 RX in pairs and 16 RX in CI",
+    "top_ecc_double_chirp": "head RAM class, beside top_ecc_double_ingest in CI",
+    "top_ecc_double_stage": "head RAM class, beside top_ecc_double_ingest in CI",
+    "top_ecc_double_shared_more": "shared state class, beside top_ecc_double_shared in CI",
+    "top_range_1024": "largest range frame, beside top_range_sqnr_1024 in CI",
 }
 
 
