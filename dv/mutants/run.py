@@ -5,11 +5,13 @@ import argparse
 import os
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -232,6 +234,18 @@ def unit_build_failed(log_path):
         r"^make(\[\d+\])?: \*\*\* \[[^\]]*/(obj|obj_\w+|sim)/\w+\] Error", text, re.M) is not None
 
 
+def timed_run(command, cwd, env=None):
+    """Run a command to its end. Returns its exit code, its output and the CPU seconds of it and
+    every process below it."""
+    with tempfile.TemporaryFile() as out:
+        proc = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env)
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        text = out.read().decode(errors="replace")
+    return proc.returncode, text, usage.ru_utime + usage.ru_stime
+
+
 def run_one(row, build, env, equivalent=()):
     row, outcome, detail = run_test(row, build, env)
     if row["id"] in equivalent and outcome in ("survived", "not run"):
@@ -244,6 +258,7 @@ def run_one(row, build, env, equivalent=()):
 
 
 def run_test(row, build, env):
+    """Apply a row to its own copy and run its test. Returns the row, the outcome and its detail."""
     if row["test"].startswith("waived"):
         return row, "waived", row["test"][len("waived: "):]
     start = time.time()
@@ -253,29 +268,33 @@ def run_test(row, build, env):
     problem = apply(copy, row)
     if problem:
         return row, "not run", problem
-    # A mutant that does not compile is not a kill
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/sfr_top.f", "--top-module", "sfr_top"],
-                          cwd=copy, capture_output=True, text=True)
-    if lint.returncode != 0:
+
+    # Refuse a mutant that does not compile, which is no kill
+    status, _, lint_cpu = timed_run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                     "-Wno-style", "-f", "rtl/sfr_top.f", "--top-module", "sfr_top"],
+                                    copy)
+    if status != 0:
         return row, "not run", "does not build"
-    # the coverage build is the one make test compiled, so ccache holds every unchanged object
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1",
-                             "--coverage-build", "--only", row["test"]],
-                            cwd=copy, capture_output=True, text=True, env=env)
-    (copy / "mutant.log").write_text(result.stdout + result.stderr)
-    seconds = f"{time.time() - start:.0f} s"
-    if result.returncode == 0:
-        return row, "survived", seconds
-    if "FAIL tb_build" in result.stdout or "did not build" in result.stdout:
+
+    # Run on the coverage build, whose unchanged objects make test left in ccache
+    status, output, test_cpu = timed_run(
+        [sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1", "--coverage-build",
+         "--only", row["test"]], copy, env)
+    (copy / "mutant.log").write_text(output)
+    cost = f"{time.time() - start:.0f} s, CPU {lint_cpu + test_cpu:.0f} s"
+    row = dict(row, cost=cost)
+    if status == 0:
+        return row, "survived", cost
+    if "FAIL tb_build" in output or "did not build" in output:
         return row, "not run", "testbench does not build"
-    # a unit testbench builds inside its test, some with every warning fatal
+
+    # A unit testbench builds inside its test, some with every warning fatal
     test_log = copy / "build" / "coverage" / "tb" / "logs" / f"{row['test']}.log"
     if unit_build_failed(test_log):
         return row, "not run", f"the testbench of {row['test']} does not build"
-    if "stopped as hung" in result.stdout:
+    if "stopped as hung" in output:
         return row, "not run", "wall-clock time-out"
-    return row, "killed", seconds
+    return row, "killed", cost
 
 
 def main():
@@ -314,14 +333,21 @@ def main():
     env = mutant_env(args.build, jobs)
     print(f"mutants: {jobs} at a time, {env['SFR_BUILD_JOBS']} build jobs each"
           f"{', ccache in ' + env['CCACHE_DIR'] if 'CCACHE_DIR' in env else ', no ccache'}", flush=True)
+    start = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         equivalent = load_equivalent(args.table)
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.build, env, equivalent),
-                                             rows):
+        futures = [pool.submit(run_one, r, args.build, env, equivalent) for r in rows]
+        for future in as_completed(futures):
+            row, outcome, detail = future.result()
             if outcome == "survived" and row["id"] in known:
                 outcome, detail = "known survivor", known[row["id"]]
             counts[outcome] += 1
+            if row.get("cost") and row["cost"] not in detail:
+                detail = f"{detail}; {row['cost']}" if detail else row["cost"]
             print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {time.time() - start:.0f} s wall-clock, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s CPU", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['known survivor']} known survivors, {counts['not run']} not run, "
           f"{counts['waived']} waived, {counts['equivalent']} proved equivalent")
