@@ -169,6 +169,8 @@ def mutant_env(build, jobs):
     folder of make test, whose compiled objects the copies reuse."""
     env = dict(os.environ)
     env.setdefault("SFR_BUILD_JOBS", str(max(1, cores() // jobs)))
+    # a top-level test ends its simulation at the first error that it counts
+    env["SFR_STOP_AT_FIRST_ERROR"] = "1"
     if shutil.which("ccache"):
         env.setdefault("CCACHE_DIR", str(pathlib.Path(build).parent / "ccache"))
     return env
@@ -257,6 +259,13 @@ def run_one(row, build, env, equivalent=()):
     return row, outcome, detail
 
 
+def lint_top(path):
+    """Top module for the lint of a mutated file: its own module, or the whole design for a
+    package."""
+    match = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.M)
+    return match.group(1) if match else "sfr_top"
+
+
 def run_test(row, build, env):
     """Apply a row to its own copy and run its test. Returns the row, the outcome and its detail."""
     if row["test"].startswith("waived"):
@@ -269,12 +278,21 @@ def run_test(row, build, env):
     if problem:
         return row, "not run", problem
 
-    # Refuse a mutant that does not compile, which is no kill
-    status, _, lint_cpu = timed_run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
-                                     "-Wno-style", "-f", "rtl/sfr_top.f", "--top-module", "sfr_top"],
-                                    copy)
-    if status != 0:
-        return row, "not run", "does not build"
+    # Refuse a mutant that does not compile, which is no kill. A top-level test builds the whole
+    # design itself and reports a failed build, so only a unit test's mutant is linted here, as
+    # its own module when the file holds one.
+    lint_cpu = 0.0
+    if not row["test"].startswith("top_"):
+        for top in dict.fromkeys([lint_top(copy / row["file"]), "sfr_top"]):
+            # a module that needs its parent's parameters is linted in the whole design instead
+            status, _, cpu = timed_run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                        "-Wno-style", "-f", "rtl/sfr_top.f", "--top-module", top],
+                                       copy)
+            lint_cpu += cpu
+            if status == 0:
+                break
+        if status != 0:
+            return row, "not run", "does not build"
 
     # Run on the coverage build, whose unchanged objects make test left in ccache
     status, output, test_cpu = timed_run(

@@ -80,6 +80,15 @@ def run_one(sim, build, name, test, seed, cycles):
     return ok, output
 
 
+def stop_at_first_error(passed, failed):
+    """Whether to end the test at its first failing run, as make mutants asks."""
+    if not os.environ.get("SFR_STOP_AT_FIRST_ERROR"):
+        return False
+    print("sched: stopped at the first failing run, SFR_STOP_AT_FIRST_ERROR is set")
+    print(f"{passed} passed, {failed} failed")
+    return True
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
@@ -97,6 +106,8 @@ def main():
             passed += 1
         else:
             failed += 1
+            if stop_at_first_error(passed, failed):
+                return 1
         match = re.search(r"^QUIET_LATENCY (\d+) (\d+) (\d+)$", output, re.M)
         if match:
             latency[test] = int(match.group(1))
@@ -110,6 +121,8 @@ def main():
             passed += 1
         else:
             failed += 1
+            if stop_at_first_error(passed, failed):
+                return 1
 
     # Quiet head latency with another head flooding against the idle run
     if "quiet_idle" in latency and "quiet_flood" in latency and latency["quiet_idle"] > 0:

@@ -7,6 +7,7 @@ import math
 import os
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -35,6 +36,42 @@ CORE_MHZ = 425.0
 HANG_LIMIT_S = 3600
 FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS, **CORNER_FLOWS,
          **FOUR_FLOWS, **ECC_FLOWS, **REFUSED_FLOWS}
+
+
+# Messages of the testbench that each count one error, so that the run can only end in a FAIL
+COUNTED_ERRORS = ("APB ERROR:", "MEM ERROR:", "TB ERROR:", "AXI ERROR:", "RING ERROR:")
+
+
+def run_to_first_error(args, limit):
+    """Run the simulator and stop it at its first counted error, which already decides a FAIL.
+    make mutants asks for this to save the rest of a failing run."""
+    proc = subprocess.Popen(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        proc.kill()
+
+    timer = threading.Timer(limit, expire)
+    timer.start()
+    output = []
+    stopped = False
+    try:
+        for line in proc.stdout:
+            output.append(line)
+            if any(message in line for message in COUNTED_ERRORS):
+                proc.kill()
+                stopped = True
+                break
+        proc.wait()
+    finally:
+        timer.cancel()
+    if expired.is_set():
+        raise subprocess.TimeoutExpired(args, limit)
+    if stopped:
+        output.append("TB: stopped at the first error, SFR_STOP_AT_FIRST_ERROR is set\n")
+        output.append("TB RESULT: FAIL\n")
+    return subprocess.CompletedProcess(args, 1 if stopped else proc.returncode, "".join(output))
 
 
 def log(message):
@@ -580,9 +617,13 @@ class Case:
         label = self.name if self.run is None else f"{self.name} ({self.run})"
         log(f"{label}: simulating ({' '.join(args[1:])})")
         start = time.time()
+        limit = max(self.spec.get("timeout_s", 0), HANG_LIMIT_S)
         with open(self.out / "sim.log", "w") as sim_log:
-            proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                                  timeout=max(self.spec.get("timeout_s", 0), HANG_LIMIT_S))
+            if os.environ.get("SFR_STOP_AT_FIRST_ERROR"):
+                proc = run_to_first_error(args, limit)
+            else:
+                proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                      text=True, timeout=limit)
             sim_log.write(proc.stdout)
         lines = proc.stdout.splitlines()
         for line in lines:
@@ -845,6 +886,9 @@ def main():
         log(f"{case.name}: FAIL, testbench binary {binary} missing")
         return 1
     sim_ok = case.simulate(binary)
+    if not sim_ok and os.environ.get("SFR_STOP_AT_FIRST_ERROR"):
+        log(f"{case.name}: FAIL")
+        return 1
     log(f"{case.name}: comparing with the reference model")
     try:
         errors = case.check()
