@@ -5,6 +5,7 @@ import argparse
 import json
 import math
 import os
+import shutil
 import subprocess
 import sys
 import threading
@@ -45,7 +46,10 @@ COUNTED_ERRORS = ("APB ERROR:", "MEM ERROR:", "TB ERROR:", "AXI ERROR:", "RING E
 def run_to_first_error(args, limit):
     """Run the simulator and stop it at its first counted error, which already decides a FAIL.
     make mutants asks for this to save the rest of a failing run."""
-    proc = subprocess.Popen(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    # Line-buffer the simulator's output, which a pipe otherwise holds until the run ends
+    prefix = ["stdbuf", "-oL"] if shutil.which("stdbuf") else []
+    proc = subprocess.Popen(prefix + args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True)
     expired = threading.Event()
 
     def expire():
