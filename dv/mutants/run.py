@@ -200,19 +200,19 @@ equiv_status -assert
 
 def prove_equivalent(copy, row):
     """Prove the mutated module equal to the original with Yosys's equivalence passes. Returns
-    None when proved, or the reason it is not."""
+    None when proved, or the reason it is not, and the CPU seconds of the proof."""
     files = [x for x in (ROOT / "rtl" / "sfr_top.f").read_text().split() if x.endswith(".sv")]
     script = copy / "equivalence.ys"
     script.write_text(EQUIVALENCE_SCRIPT.format(
         gold=" ".join(str(ROOT / f) for f in files), gate=" ".join(str(copy / f) for f in files),
         top=pathlib.Path(row["file"]).stem))
-    result = subprocess.run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
-                            cwd=copy, capture_output=True, text=True)
+    status, _, cpu = timed_run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
+                               copy)
     log_text = (copy / "equivalence.log").read_text(errors="replace") \
         if (copy / "equivalence.log").exists() else ""
-    if result.returncode == 0 and "Equivalence successfully proven!" in log_text:
-        return None
-    return f"not proved equivalent, see {copy / 'equivalence.log'}"
+    if status == 0 and "Equivalence successfully proven!" in log_text:
+        return None, cpu
+    return f"not proved equivalent, see {copy / 'equivalence.log'}", cpu
 
 
 def load_equivalent(table):
@@ -249,9 +249,12 @@ def timed_run(command, cwd, env=None):
 
 
 def run_one(row, build, env, equivalent=()):
+    start = time.time()
     row, outcome, detail = run_test(row, build, env)
     if row["id"] in equivalent and outcome in ("survived", "not run"):
-        problem = prove_equivalent(pathlib.Path(build) / row["id"], row)
+        test_cpu = float(re.search(r"CPU (\d+) s", row.get("cost", "CPU 0 s")).group(1))
+        problem, proof_cpu = prove_equivalent(pathlib.Path(build) / row["id"], row)
+        row = dict(row, cost=f"{time.time() - start:.0f} s, CPU {test_cpu + proof_cpu:.0f} s")
         if problem is None:
             how = "its test did not run" if outcome == "not run" else "it survived its test"
             return row, "equivalent", f"{how}, proved equivalent by Yosys equiv"
