@@ -53,7 +53,7 @@ the proofs.
 | `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
-| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test on the coverage build, `JOBS / 2` mutants at a time. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the few files that hold its line. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build, in the top-level lint or in its unit testbench's build, counts as not run |
+| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test on the coverage build, `JOBS / 2` mutants at a time, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
 | `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall and the write arbiter's share, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
@@ -202,7 +202,8 @@ RTL. The ownership model did not change and was not run again.
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads | `make formal` (the round robin tasks, run alone) |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error (not run again) | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived | `make mutants` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` |
+| `make mutants` CPU time after a warm `make test` | about 40 minutes, so that `make ci` fits in 120 minutes on 2 cores | about 3,360 s (56 minutes), 2,835 s for the 15 top-level rows and 527 s for the 15 unit rows, missed (see the known issues) | `make mutants` |
 | Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.7% of 1,588 line points and 97.3% of 2,052 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` |
 | `make ci` wall-clock time, 8 cores | about 30 minutes | 41 min 31 s (lint 0:35, test 28:04 of which 15:41 is the coverage build of the top testbench, elab 0:20, coverage 0:04, formal 0:46, mutants 11:42), missed | `.ci/run` |
 
@@ -404,13 +405,32 @@ Features and runs not finished:
   (`top_peak_rate` 739 s against 259 s, `top_uc2_four_heads` 2,705 s
   against 1,110 s), probably from the split functions, which was not
   measured against the unsplit build. The 2-core time
-  is not measured. Half the sum of the steps' CPU time gives about 160
+  is not measured. Half the sum of the steps' CPU time gives about 145
   minutes, over the 120 that a run may take there: about 9,900 s of tests
   (`dv/tests/durations.txt`, and 200 s for each test without a time), about
   4,000 s for the three top-level builds (from the 318 s build of the full
-  testbench on 6 jobs), about 5,000 s of mutants (reasoned, not measured)
+  testbench on 6 jobs), about 3,400 s of mutants (measured row by row, see below)
   and about 2 minutes for lint, elab, coverage and formal. No test was moved
   to `make regress`, whose list is empty.
+- `make mutants` costs about 56 CPU minutes, over the 40 that a 2-core CI
+  run leaves for it. The figure is the sum of each row's own CPU time, run
+  through `dv/mutants/run.py` in batches of one or two mutants at a time on
+  the shared 8-core machine after coverage builds of the top and unit
+  testbenches, not in one `make mutants` run. The unit rows ran together, 2
+  at a time, in 350 s of wall-clock time. The top-level rows ran in two
+  batches side by side under heavy load from other builds, in about 43
+  minutes. Seven top-level mutants hang the design and end only on their
+  test's cycle watchdog (400,000 cycles, 1,000,000 for
+  `top_writeback_order`), at 200 to 420 s of CPU time each. M07 also
+  changes the generated class header, which every generated file includes,
+  so its build recompiles the whole testbench (725 s of CPU time in all).
+  Its generated code numbers the inlined function temporaries differently
+  and keeps a different set of locals as class members. No build flag was
+  tried to keep the header stable. Every other top-level mutant recompiles
+  one or two of the 181 generated files, and Verilator's own run (about
+  55 s) is most of its cost. No faster test that kills the hanging rows was
+  tried, and M03's figure was measured with its two compiled files already
+  in ccache from an earlier run of the same mutant.
 - `make formal` proves its properties at small sizes: the round robin with
   two and three heads, quanta of 4 to 12 cycles and estimates of up to 7
   cycles, and one fabric port with two heads (the whole fabric with four).
