@@ -5,11 +5,13 @@ import argparse
 import os
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 
@@ -167,6 +169,8 @@ def mutant_env(build, jobs):
     folder of make test, whose compiled objects the copies reuse."""
     env = dict(os.environ)
     env.setdefault("SFR_BUILD_JOBS", str(max(1, cores() // jobs)))
+    # a top-level test ends its simulation at the first error that it counts
+    env["SFR_STOP_AT_FIRST_ERROR"] = "1"
     if shutil.which("ccache"):
         env.setdefault("CCACHE_DIR", str(pathlib.Path(build).parent / "ccache"))
     return env
@@ -196,19 +200,19 @@ equiv_status -assert
 
 def prove_equivalent(copy, row):
     """Prove the mutated module equal to the original with Yosys's equivalence passes. Returns
-    None when proved, or the reason it is not."""
+    None when proved, or the reason it is not, and the CPU seconds of the proof."""
     files = [x for x in (ROOT / "rtl" / "sfr_top.f").read_text().split() if x.endswith(".sv")]
     script = copy / "equivalence.ys"
     script.write_text(EQUIVALENCE_SCRIPT.format(
         gold=" ".join(str(ROOT / f) for f in files), gate=" ".join(str(copy / f) for f in files),
         top=pathlib.Path(row["file"]).stem))
-    result = subprocess.run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
-                            cwd=copy, capture_output=True, text=True)
+    status, _, cpu = timed_run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
+                               copy)
     log_text = (copy / "equivalence.log").read_text(errors="replace") \
         if (copy / "equivalence.log").exists() else ""
-    if result.returncode == 0 and "Equivalence successfully proven!" in log_text:
-        return None
-    return f"not proved equivalent, see {copy / 'equivalence.log'}"
+    if status == 0 and "Equivalence successfully proven!" in log_text:
+        return None, cpu
+    return f"not proved equivalent, see {copy / 'equivalence.log'}", cpu
 
 
 def load_equivalent(table):
@@ -232,10 +236,25 @@ def unit_build_failed(log_path):
         r"^make(\[\d+\])?: \*\*\* \[[^\]]*/(obj|obj_\w+|sim)/\w+\] Error", text, re.M) is not None
 
 
+def timed_run(command, cwd, env=None):
+    """Run a command to its end. Returns its exit code, its output and the CPU seconds of it and
+    every process below it."""
+    with tempfile.TemporaryFile() as out:
+        proc = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, env=env)
+        _, status, usage = os.wait4(proc.pid, 0)
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        out.seek(0)
+        text = out.read().decode(errors="replace")
+    return proc.returncode, text, usage.ru_utime + usage.ru_stime
+
+
 def run_one(row, build, env, equivalent=()):
+    start = time.time()
     row, outcome, detail = run_test(row, build, env)
     if row["id"] in equivalent and outcome in ("survived", "not run"):
-        problem = prove_equivalent(pathlib.Path(build) / row["id"], row)
+        test_cpu = float(re.search(r"CPU (\d+) s", row.get("cost", "CPU 0 s")).group(1))
+        problem, proof_cpu = prove_equivalent(pathlib.Path(build) / row["id"], row)
+        row = dict(row, cost=f"{time.time() - start:.0f} s, CPU {test_cpu + proof_cpu:.0f} s")
         if problem is None:
             how = "its test did not run" if outcome == "not run" else "it survived its test"
             return row, "equivalent", f"{how}, proved equivalent by Yosys equiv"
@@ -243,7 +262,15 @@ def run_one(row, build, env, equivalent=()):
     return row, outcome, detail
 
 
+def lint_top(path):
+    """Top module for the lint of a mutated file: its own module, or the whole design for a
+    package."""
+    match = re.search(r"^\s*module\s+(\w+)", path.read_text(), re.M)
+    return match.group(1) if match else "sfr_top"
+
+
 def run_test(row, build, env):
+    """Apply a row to its own copy and run its test. Returns the row, the outcome and its detail."""
     if row["test"].startswith("waived"):
         return row, "waived", row["test"][len("waived: "):]
     start = time.time()
@@ -253,29 +280,42 @@ def run_test(row, build, env):
     problem = apply(copy, row)
     if problem:
         return row, "not run", problem
-    # A mutant that does not compile is not a kill
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                           "-f", "rtl/sfr_top.f", "--top-module", "sfr_top"],
-                          cwd=copy, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "not run", "does not build"
-    # the coverage build is the one make test compiled, so ccache holds every unchanged object
-    result = subprocess.run([sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1",
-                             "--coverage-build", "--only", row["test"]],
-                            cwd=copy, capture_output=True, text=True, env=env)
-    (copy / "mutant.log").write_text(result.stdout + result.stderr)
-    seconds = f"{time.time() - start:.0f} s"
-    if result.returncode == 0:
-        return row, "survived", seconds
-    if "FAIL tb_build" in result.stdout or "did not build" in result.stdout:
+
+    # Refuse a mutant that does not compile, which is no kill. A top-level test builds the whole
+    # design itself and reports a failed build, so only a unit test's mutant is linted here, as
+    # its own module when the file holds one.
+    lint_cpu = 0.0
+    if not row["test"].startswith("top_"):
+        for top in dict.fromkeys([lint_top(copy / row["file"]), "sfr_top"]):
+            # a module that needs its parent's parameters is linted in the whole design instead
+            status, _, cpu = timed_run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint",
+                                        "-Wno-style", "-f", "rtl/sfr_top.f", "--top-module", top],
+                                       copy)
+            lint_cpu += cpu
+            if status == 0:
+                break
+        if status != 0:
+            return row, "not run", "does not build"
+
+    # Run on the coverage build, whose unchanged objects make test left in ccache
+    status, output, test_cpu = timed_run(
+        [sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1", "--coverage-build",
+         "--only", row["test"]], copy, env)
+    (copy / "mutant.log").write_text(output)
+    cost = f"{time.time() - start:.0f} s, CPU {lint_cpu + test_cpu:.0f} s"
+    row = dict(row, cost=cost)
+    if status == 0:
+        return row, "survived", cost
+    if "FAIL tb_build" in output or "did not build" in output:
         return row, "not run", "testbench does not build"
-    # a unit testbench builds inside its test, some with every warning fatal
+
+    # A unit testbench builds inside its test, some with every warning fatal
     test_log = copy / "build" / "coverage" / "tb" / "logs" / f"{row['test']}.log"
     if unit_build_failed(test_log):
         return row, "not run", f"the testbench of {row['test']} does not build"
-    if "stopped as hung" in result.stdout:
+    if "stopped as hung" in output:
         return row, "not run", "wall-clock time-out"
-    return row, "killed", seconds
+    return row, "killed", cost
 
 
 def main():
@@ -314,14 +354,21 @@ def main():
     env = mutant_env(args.build, jobs)
     print(f"mutants: {jobs} at a time, {env['SFR_BUILD_JOBS']} build jobs each"
           f"{', ccache in ' + env['CCACHE_DIR'] if 'CCACHE_DIR' in env else ', no ccache'}", flush=True)
+    start = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         equivalent = load_equivalent(args.table)
-        for row, outcome, detail in pool.map(lambda r: run_one(r, args.build, env, equivalent),
-                                             rows):
+        futures = [pool.submit(run_one, r, args.build, env, equivalent) for r in rows]
+        for future in as_completed(futures):
+            row, outcome, detail = future.result()
             if outcome == "survived" and row["id"] in known:
                 outcome, detail = "known survivor", known[row["id"]]
             counts[outcome] += 1
+            if row.get("cost") and row["cost"] not in detail:
+                detail = f"{detail}; {row['cost']}" if detail else row["cost"]
             print(f"mutant {row['id']}: {outcome}{' (' + detail + ')' if detail else ''}", flush=True)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {time.time() - start:.0f} s wall-clock, "
+          f"{usage.ru_utime + usage.ru_stime:.0f} s CPU", flush=True)
     print(f"mutants: {counts['killed']} killed, {counts['survived']} survived, "
           f"{counts['known survivor']} known survivors, {counts['not run']} not run, "
           f"{counts['waived']} waived, {counts['equivalent']} proved equivalent")
