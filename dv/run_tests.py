@@ -64,7 +64,8 @@ def tb_build_jobs(name="tb"):
 def tb_build_command(build, name="tb", coverage=False):
     # one C++ file per piece of Verilator's output rather than one per job, so that the work
     # spreads over every job and ccache keeps the pieces that a mutant leaves alone; functions are
-    # split too, because one sequential block function of 34,000 lines took GCC most of an hour
+    # split too, because one sequential block function of 34,000 lines took GCC most of an hour.
+    # The model code keeps Verilator's -Os, which simulated faster than -O2 and built as fast.
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
             "--timescale", "1ps/1ps", "-O2", "-j", tb_build_jobs(name), "--output-groups", "0",
             "--output-split-cfuncs", "2000",
