@@ -41,6 +41,7 @@ REGRESS = {
     "top_ecc_double_stage": "head RAM class, beside top_ecc_double_ingest in CI",
     "top_ecc_double_shared_more": "shared state class, beside top_ecc_double_shared in CI",
     "top_range_1024": "largest range frame, beside top_range_sqnr_1024 in CI",
+    "top_tile_size_4k": "the 4,096-sample tile build, a testbench build of its own for one test",
 }
 
 
