@@ -2,6 +2,7 @@
 """Run one top-level test case: write its stimulus, simulate, compare with the model."""
 
 import argparse
+import hashlib
 import json
 import math
 import os
@@ -432,6 +433,7 @@ class Case:
         self.build = Path(build)
         self.out = self.build / self.name if run is None else self.build / self.name / run
         self.out.mkdir(parents=True, exist_ok=True)
+        self.created = time.time()
         self.seed = seed_override if seed_override is not None else self.spec.get("seed", 1)
         self.regs = RegisterMap(ROOT / "sw" / "sfr_regs.h")
         build = self.spec.get("build", {})
@@ -619,16 +621,36 @@ class Case:
             run_name = self.name if self.run is None else f"{self.name}_{self.run}"
             args.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/top_{run_name}.dat")
         label = self.name if self.run is None else f"{self.name} ({self.run})"
-        log(f"{label}: simulating ({' '.join(args[1:])})")
         start = time.time()
         limit = max(self.spec.get("timeout_s", 0), HANG_LIMIT_S)
-        with open(self.out / "sim.log", "w") as sim_log:
+        # Baselines of several cases are often the same run, so one is simulated once per build
+        # and its outputs are copied. The coverage file name is left out of the key because it
+        # only names where the data goes.
+        reuse = self.run == "baseline" and not os.environ.get("SFR_STOP_AT_FIRST_ERROR")
+        key_args = [a for a in args if not a.startswith("+verilator+coverage+file+")]
+        stored = self.baseline_store(binary, key_args) if reuse else None
+        if stored is not None and (stored / "result.json").exists():
+            log(f"{label}: taking the outputs of an identical baseline run from {stored}")
+            result = json.loads((stored / "result.json").read_text())
+            for path in stored.rglob("*"):
+                if path.is_file() and path != stored / "result.json":
+                    target = self.out / path.relative_to(stored)
+                    target.parent.mkdir(parents=True, exist_ok=True)
+                    shutil.copyfile(path, target)
+            stdout = result["stdout"].replace(result["out"], str(self.out))
+            returncode = result["returncode"]
+        else:
+            log(f"{label}: simulating ({' '.join(args[1:])})")
             if os.environ.get("SFR_STOP_AT_FIRST_ERROR"):
                 proc = run_to_first_error(args, limit)
             else:
                 proc = subprocess.run(args, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                       text=True, timeout=limit)
-            sim_log.write(proc.stdout)
+            stdout, returncode = proc.stdout, proc.returncode
+            if stored is not None:
+                self.keep_baseline(stored, start, stdout, returncode)
+        (self.out / "sim.log").write_text(stdout)
+        proc = subprocess.CompletedProcess(args, returncode, stdout)
         lines = proc.stdout.splitlines()
         for line in lines:
             if " TB" in line or "ERROR" in line or "Assertion" in line or "SENSOR" in line \
@@ -639,6 +661,35 @@ class Case:
         log(f"{label}: simulation {'passed its own checks' if passed else 'FAILED'} "
             f"in {time.time() - start:.0f} s (exit {proc.returncode})")
         return passed
+
+    def baseline_store(self, binary, args):
+        """Folder of the baseline run with these arguments, inputs and testbench binary."""
+        digest = hashlib.sha256(Path(binary).read_bytes())
+        out = str(self.out)
+        digest.update("\0".join(a.replace(out, "@") for a in args[1:]).encode())
+        # every input that this case wrote before the run, stale outputs of older runs left out
+        for path in sorted(self.out.rglob("*")):
+            if path.is_file() and path.stat().st_mtime >= self.created:
+                digest.update(str(path.relative_to(self.out)).encode() + b"\0")
+                digest.update(path.read_bytes().replace(out.encode(), b"@") + b"\0")
+        return Path(binary).parent.parent / "baselines" / digest.hexdigest()[:32]
+
+    def keep_baseline(self, stored, start, stdout, returncode):
+        """Copy the outputs of a baseline run, written since start, for later identical runs."""
+        temporary = stored.with_name(f"{stored.name}.{os.getpid()}")
+        for path in self.out.rglob("*"):
+            if path.is_file() and path.stat().st_mtime >= start:
+                target = temporary / path.relative_to(self.out)
+                target.parent.mkdir(parents=True, exist_ok=True)
+                shutil.copyfile(path, target)
+        temporary.mkdir(parents=True, exist_ok=True)
+        (temporary / "result.json").write_text(json.dumps(
+            {"stdout": stdout, "returncode": returncode, "out": str(self.out)}))
+        try:
+            temporary.rename(stored)
+        except OSError:
+            # another case stored the same run first
+            shutil.rmtree(temporary, ignore_errors=True)
 
     def check(self):
         if self.plan is not None:
