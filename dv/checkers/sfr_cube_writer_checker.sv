@@ -2,6 +2,7 @@
 
 module sfr_cube_writer_checker
   import sfr_pkg::*;
+  import sfr_cube_pkg::*;
 #(
   parameter int NUM_HEADS = NUM_HEADS_MAX
 ) (
@@ -26,8 +27,87 @@ module sfr_cube_writer_checker
   input logic                  head_offered,
   input logic                  retire,
   input logic                  discard_busy,
-  input logic                  written_valid
+  input logic                  written_valid,
+  input logic                  reader_accept,
+  input sfr_cube_burst_t       reader_burst
 );
+
+  localparam int WINDOW_DEPTH = 64;
+  localparam int WINDOW_PTR_W = $clog2(WINDOW_DEPTH);
+  localparam int LANE_BYTES = AXI_STRB_W / CUBE_BANKS;
+
+  typedef struct packed {
+    logic signed [CUBE_OFFSET_W-1:0] first_sample;
+    logic [CUBE_OFFSET_W-1:0]        seg_lo;
+    logic [CUBE_OFFSET_W-1:0]        seg_hi;
+  } window_t;
+
+  // Record each burst's sample window as the reader takes it, and move it to the
+  // issued list when the fabric accepts the request. A retired request drops it.
+  window_t                   taken_q  [WINDOW_DEPTH];
+  window_t                   issued_q [WINDOW_DEPTH];
+  logic [WINDOW_PTR_W-1:0]   taken_wr_q;
+  logic [WINDOW_PTR_W-1:0]   taken_rd_q;
+  logic [WINDOW_PTR_W-1:0]   issued_wr_q;
+  logic [WINDOW_PTR_W-1:0]   issued_rd_q;
+  logic [3:0]                beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_wr_q  <= '0;
+      taken_rd_q  <= '0;
+      issued_wr_q <= '0;
+      issued_rd_q <= '0;
+      beat_q      <= '0;
+    end else begin
+      if (reader_accept) begin
+        taken_q[taken_wr_q].first_sample <= reader_burst.first_sample;
+        taken_q[taken_wr_q].seg_lo       <= reader_burst.seg_lo;
+        taken_q[taken_wr_q].seg_hi       <= reader_burst.seg_hi;
+        taken_wr_q                       <= taken_wr_q + 1'b1;
+      end
+      if (req_accept) begin
+        issued_q[issued_wr_q] <= taken_q[taken_rd_q];
+        issued_wr_q           <= issued_wr_q + 1'b1;
+      end
+      if (req_accept || retire) begin
+        taken_rd_q <= taken_rd_q + 1'b1;
+      end
+      if (wdat_valid && wdat_ready) begin
+        beat_q <= wdat.last ? '0 : beat_q + 1'b1;
+        if (wdat.last) begin
+          issued_rd_q <= issued_rd_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Expect strobes on exactly the beat's samples that lie inside the segment
+  logic [AXI_STRB_W-1:0] expected_strb;
+
+  always_comb begin
+    window_t window;
+    window = issued_q[issued_rd_q];
+    for (int lane = 0; lane < CUBE_BANKS; lane++) begin
+      logic signed [CUBE_OFFSET_W+1:0] sample;
+      logic                            covered;
+      sample = (CUBE_OFFSET_W+2)'(window.first_sample) + (CUBE_OFFSET_W+2)'(8 * int'(beat_q) + lane);
+      covered = (sample >= $signed({2'b00, window.seg_lo})) && (sample < $signed({2'b00, window.seg_hi}));
+      expected_strb[LANE_BYTES*lane +: LANE_BYTES] = {LANE_BYTES{covered}};
+    end
+  end
+
+  a_wdat_issued : assert property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid |-> (issued_rd_q != issued_wr_q));
+
+  a_req_taken : assert property (@(posedge clk) disable iff (!rst_n)
+    (req_accept || retire) |-> (taken_rd_q != taken_wr_q));
+
+  a_wdat_strobes : assert property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid |-> (wdat.strb == expected_strb));
+
+  c_partial_strobes : cover property (@(posedge clk) disable iff (!rst_n)
+    wdat_valid && wdat_ready && (wdat.strb != '1));
 
   // Requests and write data hold while they wait
   a_req_hold : assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,5 +180,7 @@ bind sfr_cube_writer sfr_cube_writer_checker #(
   .head_offered   (u_wqueue.offered_q),
   .retire         (req_retire),
   .discard_busy   (discard_busy),
-  .written_valid  (cube_sched_written_valid)
+  .written_valid  (cube_sched_written_valid),
+  .reader_accept  (u_reader.accept),
+  .reader_burst   (burst[u_reader.grant])
 );

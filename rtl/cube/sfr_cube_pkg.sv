@@ -38,10 +38,13 @@ package sfr_cube_pkg;
     logic [CUBE_QUARTER_W-1:0]   quarter;
   } sfr_cube_burst_t;
 
-  // Write request waiting for the fabric
+  // Write request waiting for the fabric, with the sample lanes written in its
+  // first and last beats. Every other beat of a segment's burst is full.
   typedef struct packed {
     sfr_mem_req_t                req;
     logic                        chirp_last;
+    logic [CUBE_BANKS-1:0]       first_lanes;
+    logic [CUBE_BANKS-1:0]       last_lanes;
   } sfr_cube_req_t;
 
 endpackage

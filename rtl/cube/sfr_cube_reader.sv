@@ -30,7 +30,7 @@ module sfr_cube_reader
   input  logic            [$clog2(QUEUE_DEPTH+1)-1:0]           queue_space,
   input  logic            [$clog2(REQ_DEPTH+1)-1:0]             req_space,
   output logic                                                  wdat_push,
-  output sfr_mem_wdat_t                                         wdat,
+  output logic            [AXI_DATA_W-1:0]                      wdat,
   output logic                                                  req_push,
   output sfr_cube_req_t                                         req
 );
@@ -43,11 +43,13 @@ module sfr_cube_reader
     logic [HEAD_W-1:0]                head;
     logic [CUBE_SLOT_W-1:0]           buffer;
     logic                             emit;
+    logic                             first;
     logic                             last;
     logic [2:0]                       rotate;
     logic [1:0]                       quarter;
     logic [CUBE_BANKS-1:0]            lanes;
-    sfr_cube_req_t                    req;
+    sfr_mem_req_t                     req;
+    logic                             chirp_last;
   } sfr_read_ctl_t;
 
   // Current burst
@@ -195,14 +197,15 @@ module sfr_cube_reader
       ctl_q[1].head               <= cur_head_q;
       ctl_q[1].buffer             <= cur_q.buffer;
       ctl_q[1].emit               <= emit;
+      ctl_q[1].first              <= emit && (emit_index_q == '0);
       ctl_q[1].last               <= emit && (emit_index_q == cur_q.len);
       ctl_q[1].rotate             <= rotate_q;
       ctl_q[1].quarter            <= block_quarter;
       ctl_q[1].lanes              <= lanes;
-      ctl_q[1].req.req.addr       <= {cur_q.beat_addr, 5'b00000};
-      ctl_q[1].req.req.len        <= cur_q.len;
-      ctl_q[1].req.req.tag        <= cur_q.tag;
-      ctl_q[1].req.chirp_last     <= cur_q.chirp_last;
+      ctl_q[1].req.addr           <= {cur_q.beat_addr, 5'b00000};
+      ctl_q[1].req.len            <= cur_q.len;
+      ctl_q[1].req.tag            <= cur_q.tag;
+      ctl_q[1].chirp_last         <= cur_q.chirp_last;
     end
     for (int stage = 2; stage <= 3; stage++) begin
       if (valid_q[stage-1]) begin
@@ -224,8 +227,10 @@ module sfr_cube_reader
     end
   end
 
-  // Form the beat from this block and the one before it
-  sfr_mem_wdat_t beat_s4;
+  // Form the beat from this block and the one before it. Strobes leave with the
+  // request, as the lanes of the burst's first and last beats, and never pass
+  // through the write data RAM.
+  logic [AXI_DATA_W-1:0] beat_s4;
   logic          push_s4;
   sfr_cube_req_t req_s4;
   logic          end_s4;
@@ -248,14 +253,17 @@ module sfr_cube_reader
       pair = {block_s3, prev_s3};
       for (int lane = 0; lane < CUBE_BANKS; lane++) begin
         if (ctl_q[3].rotate == '0) begin
-          beat_s4.data[CUBE_SAMPLE_W*lane +: CUBE_SAMPLE_W] <= block_s3[lane];
+          beat_s4[CUBE_SAMPLE_W*lane +: CUBE_SAMPLE_W] <= block_s3[lane];
         end else begin
-          beat_s4.data[CUBE_SAMPLE_W*lane +: CUBE_SAMPLE_W] <= pair[4'(ctl_q[3].rotate) + 4'(lane)];
+          beat_s4[CUBE_SAMPLE_W*lane +: CUBE_SAMPLE_W] <= pair[4'(ctl_q[3].rotate) + 4'(lane)];
         end
-        beat_s4.strb[4*lane +: 4] <= {4{ctl_q[3].lanes[lane]}};
       end
-      beat_s4.last  <= ctl_q[3].last;
-      req_s4        <= ctl_q[3].req;
+      req_s4.req        <= ctl_q[3].req;
+      req_s4.chirp_last <= ctl_q[3].chirp_last;
+      req_s4.last_lanes <= ctl_q[3].lanes;
+      if (ctl_q[3].first) begin
+        req_s4.first_lanes <= ctl_q[3].lanes;
+      end
       end_head_s4   <= ctl_q[3].head;
       end_buffer_s4 <= ctl_q[3].buffer;
     end

@@ -15,7 +15,7 @@ module sfr_cube_wqueue
 
   // From the reader
   input  logic                    wdat_push,
-  input  sfr_mem_wdat_t           wdat,
+  input  logic [AXI_DATA_W-1:0]   wdat,
   input  logic                    req_push,
   input  sfr_cube_req_t           req,
   output logic [QUEUE_CNT_W-1:0]  queue_space,
@@ -46,12 +46,15 @@ module sfr_cube_wqueue
   localparam int PREFETCH_DEPTH = 4;
   localparam int BURST_DEPTH = 16;
 
-  // The RAM holds data and strobes only, the burst framing comes from counters
-  typedef struct packed {
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } stored_t;
+  // The RAM holds data only. The last flag and the strobes come from the burst's
+  // length and lane masks in flip-flops, so a double error never changes them.
+  typedef logic [AXI_DATA_W-1:0] stored_t;
 
+  typedef struct packed {
+    logic [CUBE_BANKS-1:0] first_lanes;
+    logic [CUBE_BANKS-1:0] last_lanes;
+    logic [3:0]            len;
+  } burst_t;
 
   // Requests wait here until the fabric takes them
   logic                    offered_q;
@@ -110,7 +113,6 @@ module sfr_cube_wqueue
   logic [QUEUE_CNT_W-1:0]  stored_q;
   logic [1:0]              read_pipe_q;
   logic                    read_issue;
-  stored_t                 write_word;
   stored_t                 read_data;
   logic                    prefetch_in_ready;
   logic                    prefetch_valid;
@@ -153,9 +155,6 @@ module sfr_cube_wqueue
     end
   end
 
-  assign write_word.data = wdat.data;
-  assign write_word.strb = wdat.strb;
-
   sfr_ram_1r1w #(
     .WIDTH        ($bits(stored_t)),
     .DEPTH        (QUEUE_DEPTH),
@@ -165,7 +164,7 @@ module sfr_cube_wqueue
     .rst_n           (rst_n),
     .wr_en           (wdat_push),
     .wr_addr         (wr_ptr_q),
-    .wr_data         (write_word),
+    .wr_data         (wdat),
     .rd_en           (read_issue),
     .rd_addr         (rd_ptr_q),
     .rd_data         (read_data),
@@ -218,15 +217,21 @@ module sfr_cube_wqueue
     end
   end
 
-  // Lengths of the accepted bursts in data order
+  // Lengths and lane masks of the accepted bursts in data order
   logic                          burst_valid;
-  logic [3:0]                    burst_len;
+  burst_t                        burst_in;
+  burst_t                        burst_out;
   logic [3:0]                    beat_q;
   logic                          beat_last;
+  logic [CUBE_BANKS-1:0]         beat_lanes;
   logic [$clog2(BURST_DEPTH+1)-1:0] burst_count;
 
+  assign burst_in.first_lanes = req_head.first_lanes;
+  assign burst_in.last_lanes  = req_head.last_lanes;
+  assign burst_in.len         = req_head.req.len;
+
   sfr_fifo #(
-    .T     (logic [3:0]),
+    .T     (burst_t),
     .DEPTH (BURST_DEPTH)
   ) u_burst (
     .clk       (clk),
@@ -234,14 +239,14 @@ module sfr_cube_wqueue
     .flush     (1'b0),
     .in_valid  (req_accept),
     .in_ready  (burst_room),
-    .in_data   (req_head.req.len),
+    .in_data   (burst_in),
     .out_valid (burst_valid),
     .out_ready (wdat_pop && beat_last),
-    .out_data  (burst_len),
+    .out_data  (burst_out),
     .count     (burst_count)
   );
 
-  assign beat_last = (beat_q == burst_len);
+  assign beat_last = (beat_q == burst_out.len);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,10 +256,25 @@ module sfr_cube_wqueue
     end
   end
 
+  // Mask the first and last beats, a beat of one burst takes both
+  always_comb begin
+    beat_lanes = '1;
+    if (beat_q == '0) begin
+      beat_lanes = beat_lanes & burst_out.first_lanes;
+    end
+    if (beat_last) begin
+      beat_lanes = beat_lanes & burst_out.last_lanes;
+    end
+  end
+
   assign cube_fabric_wdat_valid = prefetch_valid && (granted_q != '0);
-  assign cube_fabric_wdat.data  = prefetch_head.data;
-  assign cube_fabric_wdat.strb  = prefetch_head.strb;
+  assign cube_fabric_wdat.data  = prefetch_head;
   assign cube_fabric_wdat.last  = beat_last;
+
+  for (genvar lane = 0; lane < CUBE_BANKS; lane++) begin : g_strb
+    assign cube_fabric_wdat.strb[AXI_STRB_W/CUBE_BANKS*lane +: AXI_STRB_W/CUBE_BANKS] =
+      {(AXI_STRB_W / CUBE_BANKS){beat_lanes[lane]}};
+  end
   assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
 
   // Discard the beats of a retired request
@@ -276,6 +296,6 @@ module sfr_cube_wqueue
   assign discard_tag  = discard_tag_q;
 
   logic unused_ok;
-  assign unused_ok = ^{prefetch_in_ready, req_in_ready, burst_valid, burst_count, wdat.last};
+  assign unused_ok = ^{prefetch_in_ready, req_in_ready, burst_valid, burst_count};
 
 endmodule

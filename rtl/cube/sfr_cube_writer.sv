@@ -182,7 +182,7 @@ module sfr_cube_writer
 
   // Reader and write queue
   logic                            wdat_push;
-  sfr_mem_wdat_t                   wdat;
+  logic [AXI_DATA_W-1:0]           wdat;
   logic                            req_push;
   sfr_cube_req_t                   req;
   logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_space;
@@ -412,6 +412,7 @@ module sfr_cube_writer
 
   logic unused_ok;
   assign unused_ok = ^{order_in_ready, order_count, head_conflict, fabric_cube_bresp.err,
-                       sched_range_dispatch.pipe, discard_tag.epoch};
+                       sched_range_dispatch.pipe, discard_tag.epoch, req_accepted.first_lanes,
+                       req_accepted.last_lanes};
 
 endmodule
