@@ -622,8 +622,8 @@ specification describes.
    * - ``sfr_cube_segment``
      - Segment and burst generation of one head, oldest complete chirp first
    * - ``sfr_cube_reader``
-     - Reads each burst's samples out of the chirp buffer and forms beats
-       with strobes
+     - Reads each burst's samples out of the chirp buffer, forms beats and
+       records the lanes of each burst's first and last beats
    * - ``sfr_cube_wqueue``
      - Write data queue (RAM), request queue, retirement of stale requests
 
@@ -665,11 +665,20 @@ queue, up to 16 cycles in which the writer offers no request and no data. A
 request that was already offered when the epoch changed is held until it is
 accepted, as the fabric requires, and is counted as issued.
 
-The data queue stores each beat's data and strobes but not its last flag.
-Every accepted request pushes its length into a 16-entry flop FIFO, and the
-beat counter marks the last beat of the burst at the front of that FIFO, so
-a double error in the queue can never cut or stretch a burst. A request is
-offered only while this FIFO has room. Point output's beat buffer does the
+The data queue stores each beat's data alone. Every accepted request pushes
+its length into a 16-entry flop FIFO, and the beat counter marks the last
+beat of the burst at the front of that FIFO, so a double error in the queue
+can never cut or stretch a burst. A request is offered only while this FIFO
+has room.
+
+Strobes are kept out of the data queue in the same way. A segment is
+contiguous in the cube, so inside a burst only the first and the last beat
+can be partial, and every strobe is set or clear for a whole sample. The
+reader records the sample lanes of a burst's first and last beats in the
+request, and the request carries them through the request queue into the
+length FIFO. At the front of that FIFO a beat's strobes are all set, masked
+by the first lanes on beat 0 and by the last lanes on the last beat (both on
+a burst of one beat). Point output's beat buffer does the
 same with a 16-entry FIFO of burst lengths, which it counts as the packer
 writes the beats. There a beat leaves only once its burst's length is in the
 FIFO, because a fabric may take write data before the request.
@@ -681,11 +690,12 @@ FIFO, because a fabric may take write data before the request.
      - Bits
    * - Chirp buffers, 4 heads x 8 RAMs of 4,096 x 32
      - 4,194,304
-   * - Write data queue, 64 x 288
-     - 18,432
+   * - Write data queue, 64 x 256
+     - 16,384
 
-The request queue (16 entries) and the response-order queues (32 entries of
-one bit per head) are flip-flops.
+The request queue (16 entries), the length and lane FIFO (16 entries of 20
+bits) and the response-order queues (32 entries of one bit per head) are
+flip-flops.
 
 Doppler engine
 --------------

@@ -282,20 +282,25 @@ inverts two data bits instead, as a real double error would, and the data
 are returned with both bits inverted. They are the two highest data bits of
 the word's first code word. A word of up to 64 bits is one code word, and a
 wider one is split evenly into code words of at most 64 bits, lowest bits
-first (bits 57 and 56 of the segment queue's 288-bit word, bits 51 and 50 of
+first (bits 63 and 62 of the segment queue's 256-bit word, bits 51 and 50 of
 the beat buffer's 258-bit word, whose bits 1:0 are the half enables).
 
 Write bursts under an uncorrectable error
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The cube writer's segment queue and point output's beat buffer hold the
-data and strobes (or half enables) of write beats, and never the last-beat
-flag. The last beat of each burst is found by counting beats against the
-burst's length, which is kept in flip-flops. An uncorrectable error in
-either queue therefore never cuts or stretches a burst, and the AXI write
-framing is kept. The beat itself is written as read, like every other word
-of shared state. A double error in its data bits writes wrong data, and one
-in its strobe or half-enable bits writes part of a sample or a half beat
+The cube writer's segment queue holds the data of write beats alone, and
+point output's beat buffer holds their data and half enables. Neither holds
+the last-beat flag. The last beat of each burst is found by counting beats
+against the burst's length, which is kept in flip-flops. An uncorrectable
+error in either queue therefore never cuts or stretches a burst, and the AXI
+write framing is kept. The beat itself is written as read, like every other
+word of shared state, so a double error in its data bits writes wrong data.
+
+The cube writer's strobes come from flip-flops too. Every beat of a segment's
+burst is full except its first and last beats, whose strobes cover only the
+segment's samples. The sample lanes of those two beats are kept per burst
+beside the length, so a double error in the segment queue never changes a
+strobe. A double error in point output's half-enable bits writes a half beat
 more or less than intended.
 
 Head page

@@ -141,7 +141,8 @@ Only what runs in `make test` or `make model` is listed here.
   injected without a rewrite. The write-data queues of the cube writer and
   point output keep no burst framing in RAM: the last beat comes from a count
   against the burst's length, so an uncorrectable error never breaks the AXI
-  write framing.
+  write framing. The cube writer's strobes come from the lanes of each
+  burst's first and last beats, kept with the length in flip-flops.
 - Control: APB4 bridge across clock domains with a toggle handshake that
   survives a reset of either domain alone, supervisor and head register pages,
   pending sets committed at frame start with per-table bank swaps and a
@@ -572,9 +573,9 @@ Known weaknesses of the design:
   group that the frame reaches, so the single-bit tests check that the
   count advances without predicting by how much, and a copy that is not
   reached stays armed until software writes `ECC_INJECT` without a flip bit.
-  A double error in a write-data queue's strobe or half-enable bits writes
-  part of a sample or half a beat more or less, with the AXI framing intact,
-  and no test flips those bits. RAM arrays are not cleared at reset, so a
+  A double error in point output's half-enable bits writes half a beat more
+  or less, with the AXI framing intact, and no test flips those bits. The
+  cube writer keeps no strobes in RAM. RAM arrays are not cleared at reset, so a
   window or angle table that software never loaded reports errors when a
   frame reads it. The report paths were timed only inside each unit.
 - Interference detection takes its threshold from the previous
