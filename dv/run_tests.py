@@ -114,7 +114,8 @@ def test_list(build):
                  "slow_memory", "interference", "interference_boundary", "doppler_rate_1rx",
                  "doppler_rate_2rx", "doppler_rate_3rx", "doppler_rate_3rx_pairs", "doppler_rate_16rx",
                  "fast_chirps", "marker_fence", "second_frame", "both_slots", "max_channels",
-                 "doppler_512", "range_1024", "points_limit"):
+                 "doppler_512", "range_1024", "points_limit",
+                 "cube_partial_strobes"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     for name, tb in CASE_BUILDS.items():
         tests.append((f"top_{name}", case_command(build, name, tb), 900))
