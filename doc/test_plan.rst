@@ -470,6 +470,14 @@ reduced build that place and route uses (``NUM_HEADS = 2``, ``RANGE_FFT_SIZE =
      - The model detects more than 4,096 cells (checked), exactly 4,096
        records and the summary's dropped count exact
      - Point limit
+   * - ``top_cube_partial_strobes``
+     - N = 64, N_c = 256 and 9 RX, so ``R_t = 4`` and every segment is 144
+       bytes. Odd chirps start their segments and even chirps end them in
+       mid-beat, 1 frame
+     - Records exact. The cube writer's checker requires every W beat's
+       strobes to cover exactly the beat's samples that lie inside its
+       segment, and the memory model that every cube address is written once
+     - Segments that share a beat, strobes kept out of RAM
    * - ``top_reduced_build``
      - Reduced build: head 0 at N = 256, 64 chirps, 4 RX; head 1 at N = 128,
        32 chirps, 8 RX, 2 frames each

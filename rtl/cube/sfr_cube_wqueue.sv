@@ -45,6 +45,7 @@ module sfr_cube_wqueue
 
   localparam int PREFETCH_DEPTH = 4;
   localparam int BURST_DEPTH = 16;
+  localparam int LANE_BYTES = AXI_STRB_W / CUBE_BANKS;
 
   // The RAM holds data only. The last flag and the strobes come from the burst's
   // length and lane masks in flip-flops, so a double error never changes them.
@@ -270,12 +271,11 @@ module sfr_cube_wqueue
   assign cube_fabric_wdat_valid = prefetch_valid && (granted_q != '0);
   assign cube_fabric_wdat.data  = prefetch_head;
   assign cube_fabric_wdat.last  = beat_last;
+  assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
 
   for (genvar lane = 0; lane < CUBE_BANKS; lane++) begin : g_strb
-    assign cube_fabric_wdat.strb[AXI_STRB_W/CUBE_BANKS*lane +: AXI_STRB_W/CUBE_BANKS] =
-      {(AXI_STRB_W / CUBE_BANKS){beat_lanes[lane]}};
+    assign cube_fabric_wdat.strb[LANE_BYTES*lane+:LANE_BYTES] = {LANE_BYTES{beat_lanes[lane]}};
   end
-  assign wdat_pop               = cube_fabric_wdat_valid && cube_fabric_wdat_ready;
 
   // Discard the beats of a retired request
   assign discard_pop = prefetch_valid && (discard_q != '0);
