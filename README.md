@@ -575,8 +575,8 @@ Known weaknesses of the design:
   reached stays armed until software writes `ECC_INJECT` without a flip bit.
   A double error in point output's half-enable bits writes half a beat more
   or less, with the AXI framing intact, and no test flips those bits. The
-  cube writer keeps no strobes in RAM. RAM arrays are not cleared at reset, so a
-  window or angle table that software never loaded reports errors when a
+  cube writer keeps no strobes in RAM. RAM arrays are not cleared at reset,
+  so a window or angle table that software never loaded reports errors when a
   frame reads it. The report paths were timed only inside each unit.
 - Interference detection takes its threshold from the previous
   channel-chirp's level, disturbed samples included, so a channel-chirp that
