@@ -144,6 +144,7 @@ module sfr_cube_reader
   logic signed [BLOCK_W-1:0]  block;
   logic signed [CUBE_OFFSET_W-1:0] block_sample;
   logic [1:0]                 block_quarter;
+  logic                       block_used;
   logic                       emit;
   logic [CUBE_BANKS-1:0]      lanes;
 
@@ -164,6 +165,14 @@ module sfr_cube_reader
       block_quarter = '0;
     end
 
+    // Skip the read of a block that holds none of the segment's samples. At a
+    // segment that starts or ends in mid-beat such a block lies outside the
+    // chirp, and its words may never have been written, so a read would report
+    // a false ECC error. Its lanes are left out of the strobes anyway.
+    block_used = ((CUBE_OFFSET_W+1)'(block_sample) + (CUBE_OFFSET_W+1)'(8)
+                  > $signed({1'b0, cur_q.seg_lo}))
+              && ((CUBE_OFFSET_W+1)'(block_sample) < $signed({1'b0, cur_q.seg_hi}));
+
     emit = (rotate_q == '0) || (read_index_q != '0);
     for (int lane = 0; lane < CUBE_BANKS; lane++) begin
       logic signed [CUBE_OFFSET_W:0] sample;
@@ -175,7 +184,7 @@ module sfr_cube_reader
 
   always_comb begin
     rd_en = '0;
-    if (issue) begin
+    if (issue && block_used) begin
       rd_en[cur_head_q] = 1'b1;
     end
   end
