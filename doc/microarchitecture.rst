@@ -669,7 +669,10 @@ The data queue stores each beat's data alone. Every accepted request pushes
 its length into a 16-entry flop FIFO, and the beat counter marks the last
 beat of the burst at the front of that FIFO, so a double error in the queue
 can never cut or stretch a burst. A request is offered only while this FIFO
-has room.
+has room. Point output's beat buffer does the same with a 16-entry FIFO of
+burst lengths, which it counts as the packer writes the beats. There a beat
+leaves only once its burst's length is in the FIFO, because a fabric may take
+write data before the request.
 
 Strobes are kept out of the data queue in the same way. A segment is
 contiguous in the cube, so inside a burst only the first and the last beat
@@ -678,10 +681,15 @@ reader records the sample lanes of a burst's first and last beats in the
 request, and the request carries them through the request queue into the
 length FIFO. At the front of that FIFO a beat's strobes are all set, masked
 by the first lanes on beat 0 and by the last lanes on the last beat (both on
-a burst of one beat). Point output's beat buffer does the
-same with a 16-entry FIFO of burst lengths, which it counts as the packer
-writes the beats. There a beat leaves only once its burst's length is in the
-FIFO, because a fabric may take write data before the request.
+a burst of one beat).
+
+The reader forms each beat from two neighbouring rows of eight samples when
+the segment does not start on a row boundary. At a segment that starts or
+ends in mid-beat, the first or last row it would read can lie outside the
+chirp, in words that may never have been written. The reader skips the
+chirp buffer read of any row that holds none of the segment's samples, so
+such a word never raises a false ECC report. The lanes taken from a skipped
+row are outside the strobes.
 
 .. list-table:: RAM bits of the full build
    :header-rows: 1
