@@ -476,7 +476,11 @@ reduced build that place and route uses (``NUM_HEADS = 2``, ``RANGE_FFT_SIZE =
        mid-beat, 1 frame
      - Records exact. The cube writer's checker requires every W beat's
        strobes to cover exactly the beat's samples that lie inside its
-       segment, and the memory model that every cube address is written once
+       segment, and the memory model that every cube address is written once.
+       A planted fault that drops the last beat's lane mask, applied to a
+       copy of the design, failed this case on that strobe check, and
+       ``top_smallest_sizes`` passed with it, because its segments fill
+       whole beats
      - Segments that share a beat, strobes kept out of RAM
    * - ``top_reduced_build``
      - Reduced build: head 0 at N = 256, 64 chirps, 4 RX; head 1 at N = 128,
