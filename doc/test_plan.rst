@@ -1216,7 +1216,11 @@ a faulted head's settings can take longer to program. The test then
 requires the other three heads' ring entries to be bit-identical between the
 two runs (and equal to the model's in both) and the latency of each of their
 frames to grow by at most 5 % against the same frame of the baseline. Every
-frame's growth is printed. The four heads are
+frame's growth is printed. Several cases share the same baseline run, so
+the case runner simulates a baseline once per testbench build and copies its
+outputs for every later case whose script, stimulus files, plusargs and
+testbench binary are byte-identical (the coverage file name aside). The
+four heads are
 
 .. list-table::
    :header-rows: 1
