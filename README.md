@@ -219,30 +219,28 @@ unit boundaries are timed in full. A unit timed alone has 705 ps port budgets
 on its inputs and outputs. Cells are counted after synthesis, before
 buffering.
 
-`make synth` ran in one run at commit `1f861e1`, whose RTL is that of
-`c9dc3b1`, in 120 min 51 s with three units at a time on the shared machine.
-Since that commit the scheduler (the charge of a dispatch), the control unit
-(the member flags), the fabric (the write credit regulator at the cube
-writer's queue entry, and its split), the Doppler engine (its split and the
-feed's read completion) and the angle unit (the split of the elevation stage)
-changed. The scheduler, the control unit and the fabric were synthesized again
-alone on the RTL of this release (`4701ca6`) with `python3 syn/run_synth.py
---config full --units <unit>`, and the linked top was not timed again with
-them.
+`make synth` ran in one run at commit `d0d8565` in 92 min 18 s, with three
+units at a time on the shared machine, and every unit and the linked top met
+2,350 ps. Since that commit the scheduler (the Doppler charge of a shared
+round), the control unit (its SECDED status moved into `sfr_ctrl_ecc`), the
+cube writer (strobes kept out of RAM), point output (half enables kept out of
+RAM) and the top (its glue moved into `sfr_top_glue`) changed. Those rows are
+marked, and the figures of the changed units are given below the table where
+they were synthesized again.
 
 | Unit | Cells | Worst setup slack | Worst path | Measured by |
 | --- | --- | --- | --- | --- |
-| `sfr_range` | 343,062 | +545 ps | twiddle ROM to a twiddle product | `make synth` at `1f861e1` |
-| `sfr_doppler` | 301,229 | +217 ps | write-back context to the `doppler_fabric_req` output | `make synth` at `1f861e1` (changed since) |
-| `sfr_angle` | 267,023 | +620 ps | twiddle ROM to an azimuth twiddle product | `make synth` at `1f861e1` (elevation split since) |
-| `sfr_detect` | 241,271 | +76 ps | the OS rank stage's first-cell flag to a ranked-list register | `make synth` at `1f861e1` |
-| `sfr_ingest` | 106,402 | +78 ps | `sched_range_dispatch` input to an early-beat register | `make synth` at `1f861e1` |
-| `sfr_cube_writer` | 78,861 | +104 ps | `fabric_cube_stream_open` input to the `cube_fabric_stream_take` output | `make synth` at `1f861e1` |
-| `sfr_ctrl` | 59,525 | +452 ps | `ingest_frame_accept` input to a head counter | `run_synth.py --units sfr_ctrl` at `4701ca6` |
-| `sfr_sched` | 51,837 | +202 ps | `detect_sched_cell` input to a job bucket level | `run_synth.py --units sfr_sched` at `4701ca6` |
-| `sfr_fabric` | 30,529 | +255 ps | `ctrl_sup` input to a stream bucket level | `run_synth.py --units sfr_fabric` at `4701ca6` |
-| `sfr_output` | 19,471 | +425 ps | `sched_slot_epoch` input to a written-record count | `make synth` at `1f861e1` |
-| `sfr_top` | 1,500,791 | +76 ps | the detection path above, through the linked unit netlists | `make synth` at `1f861e1` |
+| `sfr_range` | 343,434 | +574 ps | twiddle ROM to a twiddle product | `make synth` at `d0d8565` |
+| `sfr_doppler` | 301,178 | +287 ps | write-back context to the `doppler_fabric_req` output | `make synth` at `d0d8565` |
+| `sfr_angle` | 264,982 | +631 ps | twiddle ROM to an azimuth twiddle product | `make synth` at `d0d8565` |
+| `sfr_detect` | 242,105 | +111 ps | the OS rank stage's first-cell flag to a ranked-list register | `make synth` at `d0d8565` |
+| `sfr_ingest` | 106,752 | +159 ps | `sched_range_dispatch` input to an early-beat register | `make synth` at `d0d8565` |
+| `sfr_cube_writer` | 79,072 | +163 ps | `fabric_cube_stream_open` input to the `cube_fabric_stream_take` output | `make synth` at `d0d8565` (changed since) |
+| `sfr_ctrl` | 59,525 | +452 ps | `ingest_frame_accept` input to a head counter | `make synth` at `d0d8565` (changed since) |
+| `sfr_sched` | 51,837 | +202 ps | `detect_sched_cell` input to a job bucket level | `make synth` at `d0d8565` (changed since) |
+| `sfr_fabric` | 30,529 | +255 ps | `ctrl_sup` input to a stream bucket level | `make synth` at `d0d8565` |
+| `sfr_output` | 19,504 | +312 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` at `d0d8565` (changed since) |
+| `sfr_top` | 1,499,022 | +111 ps | the detection path above, through the linked unit netlists | `make synth` at `d0d8565` (changed since) |
 
 Every unit timed alone and the linked top meet 2,350 ps at `1f861e1`, and the
 three units synthesized again meet it at `4701ca6`. The cube writer's
