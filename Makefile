@@ -17,7 +17,7 @@ FORMAT       := verible-verilog-format --flagfile=syn/verible_format.flags
 FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
 
 .PHONY: all ci lint format test regress coverage elab pipeline mutants model formal synth \
-        synth-reduced pnr gate gate-reset clean
+        synth-reduced pnr gate gate-unit gate-reset clean
 
 all: ci
 
@@ -152,6 +152,9 @@ GATE_JOBS        ?= 2
 
 gate:
 	@$(PYTHON) dv/gate/run_gate.py top --build $(BUILD) --units $(GATE_UNITS) --jobs $(GATE_JOBS)
+
+gate-unit:
+	@$(PYTHON) dv/gate/run_gate.py unit --build $(BUILD) --units sfr_output --jobs $(GATE_JOBS)
 
 gate-reset:
 	@$(PYTHON) dv/gate/run_gate.py reset --build $(BUILD) --units $(GATE_RESET_UNITS) \

@@ -3,7 +3,7 @@
 module sfr_output_tb;
   import sfr_pkg::*;
 
-  localparam int NH          = NUM_HEADS_MAX;
+  parameter int  NH          = NUM_HEADS_MAX;
   localparam int NS          = NUM_SLOTS;
   localparam int WATCHDOG    = 400000;
 
@@ -1158,8 +1158,10 @@ module sfr_output_tb;
 
   // Core reset in mid-traffic: every queued message, burst and response is lost with it
   task automatic apply_reset();
-    $display("output tb: cycle %0d core reset with %0d messages taken", cycle,
-             taken[0].size() + taken[1].size() + taken[2].size() + taken[3].size());
+    int messages;
+    messages = 0;
+    for (int h = 0; h < NH; h++) messages += taken[h].size();
+    $display("output tb: cycle %0d core reset with %0d messages taken", cycle, messages);
     rst_n                     = 1'b0;
     reset_done                = 1'b1;
     reset_left                = 4;
