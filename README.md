@@ -59,7 +59,8 @@ the proofs.
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 | `make pnr UNIT=<unit>` | The OpenROAD flow on ASAP7 for one unit of the reduced build, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
-| `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's ASAP7 cell models and `dv/gate/sfr_gate_ram.v` for the RAM macros. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
+| `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's combinational ASAP7 cell models, `dv/gate/sfr_gate_flops.v` for its flip-flops and `dv/gate/sfr_gate_ram.v` for the RAM macros. The flip-flop models are first simulated against the platform's own in Icarus Verilog. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
+| `make gate-unit` | The point output testbench (`dv/output`) with the `sfr_output` netlist of the reduced build in place of its RTL, at two heads, every test of its list on the same models as `make gate` (not in CI) |
 | `make gate-reset` | Each netlist of `GATE_RESET_UNITS` alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
@@ -317,18 +318,54 @@ with WC setup +85.8 ps and hold +20.1 ps and BC +791.1 ps and +22.2 ps, and
 its detailed routing was stopped by the out-of-memory killer at 10 GB.
 
 Gate-level checks ran on netlists of the reduced build that `python3
-syn/run_synth.py --build build/synth --config reduced --units <unit>` wrote
-from the RTL of commit `c9dc3b1`. They are the synthesis output before
-buffering, simulated on the platform's ASAP7 cell models, with
-`dv/gate/sfr_gate_ram.v` for the RAM macros. In the reset check each netlist
+syn/run_synth.py --build build/synth --config reduced --units <unit>` wrote,
+for `sfr_output` from the RTL of commit `d0d8565` and for the other units from
+that of commit `c9dc3b1`. They are the synthesis output before buffering,
+with `dv/gate/sfr_gate_ram.v` for the RAM macros. Icarus Verilog simulates
+them on the platform's ASAP7 cell models. Verilator uses the platform's
+combinational cell models and `dv/gate/sfr_gate_flops.v` for the flip-flops
+(see below). In the reset check each netlist
 ran alone in Icarus Verilog with every flop and RAM word at X, inputs at 0 and
 the resets held for 16 cycles. Every listed output was 0 or 1 in each of the
 64 cycles after the release, and before each netlist a copy with its first
 listed output XORed with a register that is never reset failed on that output.
 
+Verilator does not order the platform's flip-flop primitives after the
+nonblocking assignments of the same clock edge. A netlist flop's new value is
+already visible to an `always` block that samples it on that edge, so the RAM
+macro model took the next cycle's address, data and enables, and an RTL unit
+next to a netlist saw the netlist's outputs one cycle early. In a small
+Verilator run a platform flop that feeds a behavioural register on the same
+clock shows it, because the register took the flop's new value in each of 997
+cycles. On the platform's
+models the point output testbench with the `sfr_output` netlist failed each
+of the four tests that finished (`basic`, `backpressure`, `ring_full` and
+`abort`) within 46 cycles, with a ring entry written in place of the first
+record or a partial burst. The models in `sfr_gate_flops.v` keep the
+platform's cell names and pins and use nonblocking assignments. Before each
+Verilator build `run_gate.py` simulates each of the nine models against the
+platform's cell in Icarus for 4,000 random cycles, with the asynchronous set
+and reset moving between clock edges, and all 143,992 compared samples are
+equal. A copy with a negative-edge flop on the rising edge and a copy with
+the reset value inverted each failed the comparison. The set-reset model
+does not cover both asynchronous inputs low at once, so a netlist whose
+set-reset flops have neither input tied high is refused.
+
+With these models `make gate-unit` passes all 12 tests of the point output
+testbench on the `sfr_output` netlist of commit `d0d8565`, at two heads. The
+unit's bound checker `sfr_output_checker` reads internal signals and is left
+out of that build.
+
+`make gate` then passes `top_reduced_build` with the `sfr_output` netlist of
+commit `d0d8565` in place of its RTL. The run took 390,062 cycles with no APB,
+memory or testbench error, and each head's ring held 6 entries (4 records and
+2 summaries) equal to the model's. The testbench build took 34 minutes with
+2 compile jobs on the shared machine. The failing run on the platform's
+flip-flop models was not repeated at the top level.
+
 | Unit | Cells | Outputs known after reset from X (`make gate-reset`) | In the top-level test (`make gate`) |
 | --- | --- | --- | --- |
-| `sfr_output` | 15,602 | `angle_output_ready`, `output_sched_summary_valid`, `output_fabric_req_valid`, `output_fabric_wdat_valid` | FAIL: watchdog after 900,000 cycles, point output's ring entries wrong (see the known issues) |
+| `sfr_output` | 15,713 | `angle_output_ready`, `output_sched_summary_valid`, `output_fabric_req_valid`, `output_fabric_wdat_valid` | PASS: 390,062 cycles, both heads' rings match the model exactly |
 | `sfr_ctrl` | 31,554 | `pready`, `pslverr`, `irq_head`, `irq_safety`, `ctrl_tbl_wr_valid` | elaborated with the `sfr_output` and `sfr_sched` netlists (`run_gate.py top --lint`), not built |
 | `sfr_sched` | 30,060 | `sched_range_valid`, `sched_doppler_valid`, `sched_detect_pop_valid` | elaborated as above, not built |
 | `sfr_fabric` | 28,179 | `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready` and the client handshakes (9 outputs) | not run |
@@ -362,17 +399,14 @@ Features and runs not finished:
   of the write mask, a fanout of up to one pin per data bit that the flow
   has to buffer.
 - The gate-level checks cover seven of the ten units of the reduced build, each
-  alone (see above). `top_reduced_build` fails with the `sfr_output` netlist
-  in place of its RTL (`make gate`, whose build took about an hour on the
-  shared machine and whose C++ compile was interrupted once and resumed by
-  hand on the files `run_gate.py top` had written). The records of head 0's
-  first frame come out of order, with a summary of frame 1 first, an all-zero
-  entry and then a point, and the run ends on the testbench's 900,000-cycle
-  watchdog with no APB or memory error. On the RTL the test is not a listed
-  failure, and it was not run again here. Whether the netlist, the RAM macro
-  model or Verilator's reading of the cell models' primitives is at fault was
-  not traced, so no top-level test has passed on a netlist. No build with more
-  than one unit netlist was started. The range, Doppler and angle units (about
+  alone (see above). Only `top_reduced_build` has run on a netlist, with
+  `sfr_output` in place of its RTL, and it passed once the flip-flops were
+  simulated on `dv/gate/sfr_gate_flops.v`. Under Verilator the platform's
+  flip-flop models make a netlist's outputs visible one edge early to the RAM
+  macro model and to the RTL around it. The earlier top-level failure was not
+  run again on those models, so that this was its cause rests on the unit
+  testbench, which failed on them and passes on the new ones. The range,
+  Doppler and angle units (about
   240,000 to 280,000 cells each) were not synthesized for them, so the whole
   reduced netlist was neither run in the top-level test nor started from X in
   Icarus, and the top's own glue, its reset synchronizer included, was not
