@@ -290,24 +290,36 @@ for 20,000 random cycles each against `sfr_ram_array` and passes with every
 cycle equal. A wrong bank select and a write-through model, each planted in a
 copy, failed it.
 
-Every unit ran on the RTL of commit `c9dc3b1`. `sfr_output` ran with the
-scripts of `4afc64f`, and the later script changes touch only the report and
-units without RAM arrays. No unit has been routed to the end.
+`sfr_output` ran from the start on the RTL and scripts of commit `d0d8565`
+(`make pnr UNIT=sfr_output JOBS=3`, 106 minutes on the shared machine). It is
+routed to the end with no unrouted net and no router DRC violation, and it
+meets setup at both corners and hold at WC, but it fails hold at BC by
+34.5 ps, so no unit passes `make pnr` yet. The other units ran on the RTL of
+commit `c9dc3b1` and were not routed to the end.
 
 | Unit | Stage reached | Cells | Utilization | WC setup / hold | BC setup / hold | Unrouted nets, DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `sfr_output` (8 macros) | global route; detailed routing stopped in its second pass | 20,041 | 52.6% | +184.1 / +20.2 ps | +658.2 / +20.1 ps | not routed | `make pnr UNIT=sfr_output` |
+| `sfr_output` (8 macros) | finish | 20,041 | 52.6% | +108.0 / +59.4 ps | +665.0 / -34.5 ps | 0, 0 | `make pnr UNIT=sfr_output` |
 
-The slack of the table is from `syn/pnr/report.py --stage grt` with
-placement parasitics. The flow's own figure after global route, with its
-parasitics, is +130.0 ps setup and +20.0 ps hold at WC. Pin access alone took
-28 minutes of the global route, with a load average above 20 on the 8 cores
-of the machine.
+The slack of the table is from `syn/pnr/report.py` with the parasitics
+extracted after the final stage. After global route the same script, with
+placement parasitics, gave +184.1 / +20.2 ps at WC and +658.2 / +20.1 ps at
+BC, and the flow's own figure was +130.0 ps setup and +20.0 ps hold at WC.
+Synthesis to the end of global route took 42 minutes, of which pin access
+took 19. Detailed routing took 63 minutes at a peak of 6.9 GB with 3
+threads. Its passes left 4,053, 377, 185 and 8 violations, and the last ones
+were cleared in the passes that followed.
 
-Detailed routing of `sfr_output` was resumed from the global route and
-ended its first pass with 4,053 violations, at 6 GB. It was stopped in the
-second pass to free the machine for the CI run, so the unit has no routed
-figures.
+The BC hold failures are all on output ports, which are timed against the
+virtual clock `clk_port`. Its 250 ps source latency stands for the clock tree
+on the other side of the port and is the same at both corners, while the
+tree of the unit itself has a latency of about 137 ps at BC. The worst path
+runs from the flop of `output_sched_summary[2]` through a hold buffer to the
+port, and arrives at 215.5 ps against the required 250 ps. After global
+route the BC hold slack was +20.1 ps with placement parasitics, so the
+failure appeared only with the parasitics extracted after detailed routing.
+A second run was not started, because one run takes about 106 minutes. The
+constraints were left as they are.
 
 The other units were not routed in the time. `sfr_sched` (32,977 cells after
 synthesis) was stopped in floorplanning to free the machine for
@@ -389,8 +401,10 @@ final RTL in one run are not done, and the items below are open.
 
 Features and runs not finished:
 
-- Place and route has not taken any unit to the end (see above). The
-  mapped RAM arrays use the platform's `fakeregfile_128x64` rather than a
+- No unit passes `make pnr` (see above). `sfr_output` is routed with no
+  DRC violation and meets setup, but fails hold at BC by 34.5 ps on its
+  output ports against the virtual port clock, and no other unit was routed
+  to the end. The mapped RAM arrays use the platform's `fakeregfile_128x64` rather than a
   `fakeram7` macro, and the
   behaviour of the simulation model (old data on a read during a write, held
   read data, active-high write mask) is assumed, because the Liberty model
