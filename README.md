@@ -321,9 +321,11 @@ failure appeared only with the parasitics extracted after detailed routing.
 A second run was not started, because one run takes about 106 minutes. The
 constraints were left as they are.
 
-The other units were not routed in the time. `sfr_sched` (32,977 cells after
-synthesis) was stopped in floorplanning to free the machine for
-`sfr_output`, and `sfr_fabric` went through synthesis (32,310 cells) only.
+The other units were not routed in the time. `sfr_sched` was started again
+on the RTL of commit `d0d8565` after `sfr_output` had finished, with 35,565
+cells and 51.8% utilization after floorplanning, and was stopped in global placement
+at the end of the time. On the RTL of `c9dc3b1` `sfr_fabric` went through
+synthesis (32,310 cells) only.
 `sfr_ctrl`, `sfr_cube_writer`, `sfr_ingest` and `sfr_detect` did not start.
 An earlier run of `sfr_sched` at commit `106ae73` went through global route
 with WC setup +85.8 ps and hold +20.1 ps and BC +791.1 ps and +22.2 ps, and
@@ -374,6 +376,12 @@ memory or testbench error, and each head's ring held 6 entries (4 records and
 2 summaries) equal to the model's. The testbench build took 34 minutes with
 2 compile jobs on the shared machine. The failing run on the platform's
 flip-flop models was not repeated at the top level.
+
+A build of the top-level testbench with the `sfr_output`, `sfr_sched` and
+`sfr_fabric` netlists of commit `d0d8565` (`make gate GATE_UNITS="sfr_output
+sfr_sched sfr_fabric"`) was still compiling after 70 minutes and was stopped
+at the end of the time, so the scheduler and fabric netlists have not run in
+the top-level test.
 
 | Unit | Cells | Outputs known after reset from X (`make gate-reset`) | In the top-level test (`make gate`) |
 | --- | --- | --- | --- |
