@@ -59,7 +59,8 @@ the proofs.
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 | `make pnr UNIT=<unit>` | The OpenROAD flow on ASAP7 for one unit of the reduced build, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
-| `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's ASAP7 cell models and `dv/gate/sfr_gate_ram.v` for the RAM macros. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
+| `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's combinational ASAP7 cell models, `dv/gate/sfr_gate_flops.v` for its flip-flops and `dv/gate/sfr_gate_ram.v` for the RAM macros. The flip-flop models are first simulated against the platform's own in Icarus Verilog. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
+| `make gate-unit` | The point output testbench (`dv/output`) with the `sfr_output` netlist of the reduced build in place of its RTL, at two heads, every test of its list on the same models as `make gate` (not in CI) |
 | `make gate-reset` | Each netlist of `GATE_RESET_UNITS` alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
 
 The reduced build for place and route has two heads and a 256-point range
@@ -291,46 +292,102 @@ for 20,000 random cycles each against `sfr_ram_array` and passes with every
 cycle equal. A wrong bank select and a write-through model, each planted in a
 copy, failed it.
 
-Every unit ran on the RTL of commit `c9dc3b1`. `sfr_output` ran with the
-scripts of `4afc64f`, and the later script changes touch only the report and
-units without RAM arrays. No unit has been routed to the end.
+`sfr_output` ran from the start on the RTL and scripts of commit `d0d8565`
+(`make pnr UNIT=sfr_output JOBS=3`, 106 minutes on the shared machine). It is
+routed to the end with no unrouted net and no router DRC violation, and it
+meets setup at both corners and hold at WC, but it fails hold at BC by
+34.5 ps, so no unit passes `make pnr` yet. The other units ran on the RTL of
+commit `c9dc3b1` and were not routed to the end.
 
 | Unit | Stage reached | Cells | Utilization | WC setup / hold | BC setup / hold | Unrouted nets, DRC | Make target |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `sfr_output` (8 macros) | global route; detailed routing stopped in its second pass | 20,041 | 52.6% | +184.1 / +20.2 ps | +658.2 / +20.1 ps | not routed | `make pnr UNIT=sfr_output` |
+| `sfr_output` (8 macros) | finish | 20,041 | 52.6% | +108.0 / +59.4 ps | +665.0 / -34.5 ps | 0, 0 | `make pnr UNIT=sfr_output` |
 
-The slack of the table is from `syn/pnr/report.py --stage grt` with
-placement parasitics. The flow's own figure after global route, with its
-parasitics, is +130.0 ps setup and +20.0 ps hold at WC. Pin access alone took
-28 minutes of the global route, with a load average above 20 on the 8 cores
-of the machine.
+The slack of the table is from `syn/pnr/report.py` with the parasitics
+extracted after the final stage. After global route the same script, with
+placement parasitics, gave +184.1 / +20.2 ps at WC and +658.2 / +20.1 ps at
+BC, and the flow's own figure was +130.0 ps setup and +20.0 ps hold at WC.
+Synthesis to the end of global route took 42 minutes, of which pin access
+took 19. Detailed routing took 63 minutes at a peak of 6.9 GB with 3
+threads. Its passes left 4,053, 377, 185 and 8 violations, and the last ones
+were cleared in the passes that followed.
 
-Detailed routing of `sfr_output` was resumed from the global route and
-ended its first pass with 4,053 violations, at 6 GB. It was stopped in the
-second pass to free the machine for the CI run, so the unit has no routed
-figures.
+The BC hold failures are all on output ports, which are timed against the
+virtual clock `clk_port`. Its 250 ps source latency stands for the clock tree
+on the other side of the port and is the same at both corners, while the
+tree of the unit itself has a latency of about 137 ps at BC. The worst path
+runs from the flop of `output_sched_summary[2]` through a hold buffer to the
+port, and arrives at 215.5 ps against the required 250 ps. After global
+route the BC hold slack was +20.1 ps with placement parasitics, so the
+failure appeared only with the parasitics extracted after detailed routing.
+A second run was not started, because one run takes about 106 minutes. The
+constraints were left as they are.
 
-The other units were not routed in the time. `sfr_sched` (32,977 cells after
-synthesis) was stopped in floorplanning to free the machine for
-`sfr_output`, and `sfr_fabric` went through synthesis (32,310 cells) only.
+The other units were not routed in the time. `sfr_sched` was started again
+on the RTL of commit `d0d8565` after `sfr_output` had finished, with 35,565
+cells and 51.8% utilization after floorplanning, and was stopped in global placement
+at the end of the time. On the RTL of `c9dc3b1` `sfr_fabric` went through
+synthesis (32,310 cells) only.
 `sfr_ctrl`, `sfr_cube_writer`, `sfr_ingest` and `sfr_detect` did not start.
 An earlier run of `sfr_sched` at commit `106ae73` went through global route
 with WC setup +85.8 ps and hold +20.1 ps and BC +791.1 ps and +22.2 ps, and
 its detailed routing was stopped by the out-of-memory killer at 10 GB.
 
 Gate-level checks ran on netlists of the reduced build that `python3
-syn/run_synth.py --build build/synth --config reduced --units <unit>` wrote
-from the RTL of commit `c9dc3b1`. They are the synthesis output before
-buffering, simulated on the platform's ASAP7 cell models, with
-`dv/gate/sfr_gate_ram.v` for the RAM macros. In the reset check each netlist
+syn/run_synth.py --build build/synth --config reduced --units <unit>` wrote,
+for `sfr_output` from the RTL of commit `d0d8565` and for the other units from
+that of commit `c9dc3b1`. They are the synthesis output before buffering,
+with `dv/gate/sfr_gate_ram.v` for the RAM macros. Icarus Verilog simulates
+them on the platform's ASAP7 cell models. Verilator uses the platform's
+combinational cell models and `dv/gate/sfr_gate_flops.v` for the flip-flops
+(see below). In the reset check each netlist
 ran alone in Icarus Verilog with every flop and RAM word at X, inputs at 0 and
 the resets held for 16 cycles. Every listed output was 0 or 1 in each of the
 64 cycles after the release, and before each netlist a copy with its first
 listed output XORed with a register that is never reset failed on that output.
 
+Verilator does not order the platform's flip-flop primitives after the
+nonblocking assignments of the same clock edge. A netlist flop's new value is
+already visible to an `always` block that samples it on that edge, so the RAM
+macro model took the next cycle's address, data and enables, and an RTL unit
+next to a netlist saw the netlist's outputs one cycle early. In a small
+Verilator run a platform flop that feeds a behavioural register on the same
+clock shows it, because the register took the flop's new value in each of 997
+cycles. On the platform's
+models the point output testbench with the `sfr_output` netlist failed each
+of the four tests that finished (`basic`, `backpressure`, `ring_full` and
+`abort`) within 46 cycles, with a ring entry written in place of the first
+record or a partial burst. The models in `sfr_gate_flops.v` keep the
+platform's cell names and pins and use nonblocking assignments. Before each
+Verilator build `run_gate.py` simulates each of the nine models against the
+platform's cell in Icarus for 4,000 random cycles, with the asynchronous set
+and reset moving between clock edges, and all 143,992 compared samples are
+equal. A copy with a negative-edge flop on the rising edge and a copy with
+the reset value inverted each failed the comparison. The set-reset model
+does not cover both asynchronous inputs low at once, so a netlist whose
+set-reset flops have neither input tied high is refused.
+
+With these models `make gate-unit` passes all 12 tests of the point output
+testbench on the `sfr_output` netlist of commit `d0d8565`, at two heads. The
+unit's bound checker `sfr_output_checker` reads internal signals and is left
+out of that build.
+
+`make gate` then passes `top_reduced_build` with the `sfr_output` netlist of
+commit `d0d8565` in place of its RTL. The run took 390,062 cycles with no APB,
+memory or testbench error, and each head's ring held 6 entries (4 records and
+2 summaries) equal to the model's. The testbench build took 34 minutes with
+2 compile jobs on the shared machine. The failing run on the platform's
+flip-flop models was not repeated at the top level.
+
+A build of the top-level testbench with the `sfr_output`, `sfr_sched` and
+`sfr_fabric` netlists of commit `d0d8565` (`make gate GATE_UNITS="sfr_output
+sfr_sched sfr_fabric"`) was still compiling after 70 minutes and was stopped
+at the end of the time, so the scheduler and fabric netlists have not run in
+the top-level test.
+
 | Unit | Cells | Outputs known after reset from X (`make gate-reset`) | In the top-level test (`make gate`) |
 | --- | --- | --- | --- |
-| `sfr_output` | 15,602 | `angle_output_ready`, `output_sched_summary_valid`, `output_fabric_req_valid`, `output_fabric_wdat_valid` | FAIL: watchdog after 900,000 cycles, point output's ring entries wrong (see the known issues) |
+| `sfr_output` | 15,713 | `angle_output_ready`, `output_sched_summary_valid`, `output_fabric_req_valid`, `output_fabric_wdat_valid` | PASS: 390,062 cycles, both heads' rings match the model exactly |
 | `sfr_ctrl` | 31,554 | `pready`, `pslverr`, `irq_head`, `irq_safety`, `ctrl_tbl_wr_valid` | elaborated with the `sfr_output` and `sfr_sched` netlists (`run_gate.py top --lint`), not built |
 | `sfr_sched` | 30,060 | `sched_range_valid`, `sched_doppler_valid`, `sched_detect_pop_valid` | elaborated as above, not built |
 | `sfr_fabric` | 28,179 | `m_axi_awvalid`, `m_axi_wvalid`, `m_axi_bready`, `m_axi_arvalid`, `m_axi_rready` and the client handshakes (9 outputs) | not run |
@@ -354,8 +411,10 @@ final RTL in one run are not done, and the items below are open.
 
 Features and runs not finished:
 
-- Place and route has not taken any unit to the end (see above). The
-  mapped RAM arrays use the platform's `fakeregfile_128x64` rather than a
+- No unit passes `make pnr` (see above). `sfr_output` is routed with no
+  DRC violation and meets setup, but fails hold at BC by 34.5 ps on its
+  output ports against the virtual port clock, and no other unit was routed
+  to the end. The mapped RAM arrays use the platform's `fakeregfile_128x64` rather than a
   `fakeram7` macro, and the
   behaviour of the simulation model (old data on a read during a write, held
   read data, active-high write mask) is assumed, because the Liberty model
@@ -364,17 +423,14 @@ Features and runs not finished:
   of the write mask, a fanout of up to one pin per data bit that the flow
   has to buffer.
 - The gate-level checks cover seven of the ten units of the reduced build, each
-  alone (see above). `top_reduced_build` fails with the `sfr_output` netlist
-  in place of its RTL (`make gate`, whose build took about an hour on the
-  shared machine and whose C++ compile was interrupted once and resumed by
-  hand on the files `run_gate.py top` had written). The records of head 0's
-  first frame come out of order, with a summary of frame 1 first, an all-zero
-  entry and then a point, and the run ends on the testbench's 900,000-cycle
-  watchdog with no APB or memory error. On the RTL the test is not a listed
-  failure, and it was not run again here. Whether the netlist, the RAM macro
-  model or Verilator's reading of the cell models' primitives is at fault was
-  not traced, so no top-level test has passed on a netlist. No build with more
-  than one unit netlist was started. The range, Doppler and angle units (about
+  alone (see above). Only `top_reduced_build` has run on a netlist, with
+  `sfr_output` in place of its RTL, and it passed once the flip-flops were
+  simulated on `dv/gate/sfr_gate_flops.v`. Under Verilator the platform's
+  flip-flop models make a netlist's outputs visible one edge early to the RAM
+  macro model and to the RTL around it. The earlier top-level failure was not
+  run again on those models, so that this was its cause rests on the unit
+  testbench, which failed on them and passes on the new ones. The range,
+  Doppler and angle units (about
   240,000 to 280,000 cells each) were not synthesized for them, so the whole
   reduced netlist was neither run in the top-level test nor started from X in
   Icarus, and the top's own glue, its reset synchronizer included, was not
