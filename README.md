@@ -67,8 +67,18 @@ The reduced build for place and route has two heads and a 256-point range
 FFT (`NUM_HEADS=2`, `RANGE_FFT_SIZE=256`).
 
 `make regress` runs the tests of the `REGRESS` table in `dv/run_tests.py`,
-which stay out of CI. The table is empty in this release, so every test runs
-in CI.
+which stay out of CI to keep its time down. Each is another form of a test
+that CI runs. Their last results, from `make regress` on commit `e91eb79`
+(the RTL of this release), are:
+
+| Test | Form of | Last result |
+| --- | --- | --- |
+| `top_isolation_markers`, `_stall`, `_slverr`, `_decerr`, `_flood` | `top_isolation4_*` with two heads | REGRESS_ISOLATION |
+| `top_doppler_rate_1rx`, `_2rx`, `_3rx` | `top_doppler_rate_3rx_pairs` and `_16rx` | REGRESS_RATE |
+| `top_ecc_double_chirp`, `_stage` | `top_ecc_double_ingest` (head RAM) | REGRESS_ECC_HEAD |
+| `top_ecc_double_shared_more` | `top_ecc_double_shared` (shared state) | REGRESS_ECC_SHARED |
+| `top_range_1024` | `top_range_sqnr_1024` | REGRESS_RANGE |
+| `top_tile_size_4k` | the full build's tests, on its own 4,096-sample tile build | REGRESS_TILE |
 
 ## Features
 
@@ -206,10 +216,10 @@ RTL. The ownership model did not change and was not run again.
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error (not run again) | `make model` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` |
-| `make mutants` CPU time after a warm `make test` | about 40 minutes, so that `make ci` fits in 120 minutes on 2 cores | about 3,360 s (56 minutes), 2,835 s for the 15 top-level rows and 527 s for the 15 unit rows, missed (see the known issues) | `make mutants` |
-| Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.7% of 1,588 line points and 97.3% of 2,052 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` |
-| `make ci` wall-clock time, 8 cores | about 30 minutes | 41 min 31 s (lint 0:35, test 28:04 of which 15:41 is the coverage build of the top testbench, elab 0:20, coverage 0:04, formal 0:46, mutants 11:42), missed | `.ci/run` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run` at `74a4a82`) |
+| `make mutants` after `make test`, 8 cores | | 11 min 50 s, 3,128 s of CPU time (M07 694 s, M27 489 s) | `make mutants` (in `.ci/run` at `74a4a82`) |
+| Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.8% of 1,601 line points and 97.4% of 2,072 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` (in `.ci/run` at `74a4a82`) |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s (lint 0:49, test 25:29, elab 0:49, coverage 0:10, formal 2:48, mutants 11:50), 13,666 s of CPU time | `.ci/run` at `74a4a82` |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -449,45 +459,28 @@ Features and runs not finished:
   synthesis has timed.
 - Coverage is Verilator's: a line point is a block of statements and a
   branch point one arm of an `if` or `case`, with every instance of a module
-  merged. A test that stops on a listed failure writes no coverage data, so
-  the rate tests at 1, 2 and 16 RX and the 4,096-sample tile test add nothing
-  to the figure. The cover point `c_start_without_slot` fires in every cycle
+  merged. A test that stops on a listed failure writes no coverage data, and
+  the tests of `make regress` add nothing to the figure. The cover point `c_start_without_slot` fires in every cycle
   in which a frame start waits, so it is loose.
-- `make ci` was not measured in full on the RTL of this release. The
-  top-level testbench is now compiled one file per piece with its generated
-  functions split at 2,000 statements, which took its coverage build from
-  over an hour (one sequential-block function of 34,000 lines in one file)
-  to 685 s beside the two smaller builds and the unit tests. The top-level
-  tests then ran about 2.3 times slower than `dv/tests/durations.txt`
-  (`top_peak_rate` 739 s against 259 s, `top_uc2_four_heads` 2,705 s
-  against 1,110 s), probably from the split functions, which was not
-  measured against the unsplit build. The 2-core time
-  is not measured. Half the sum of the steps' CPU time gives about 145
-  minutes, over the 120 that a run may take there: about 9,900 s of tests
-  (`dv/tests/durations.txt`, and 200 s for each test without a time), about
-  4,000 s for the three top-level builds (from the 318 s build of the full
-  testbench on 6 jobs), about 3,400 s of mutants (measured row by row, see below)
-  and about 2 minutes for lint, elab, coverage and formal. No test was moved
-  to `make regress`, whose list is empty.
-- `make mutants` costs about 56 CPU minutes, over the 40 that a 2-core CI
-  run leaves for it. The figure is the sum of each row's own CPU time, run
-  through `dv/mutants/run.py` in batches of one or two mutants at a time on
-  the shared 8-core machine after coverage builds of the top and unit
-  testbenches, not in one `make mutants` run. The unit rows ran together, 2
-  at a time, in 350 s of wall-clock time. The top-level rows ran in two
-  batches side by side under heavy load from other builds, in about 43
-  minutes. Seven top-level mutants hang the design and end only on their
-  test's cycle watchdog (400,000 cycles, 1,000,000 for
-  `top_writeback_order`), at 200 to 420 s of CPU time each. M07 also
-  changes the generated class header, which every generated file includes,
-  so its build recompiles the whole testbench (725 s of CPU time in all).
-  Its generated code numbers the inlined function temporaries differently
-  and keeps a different set of locals as class members. No build flag was
-  tried to keep the header stable. Every other top-level mutant recompiles
-  one or two of the 181 generated files, and Verilator's own run (about
-  55 s) is most of its cost. No faster test that kills the hanging rows was
-  tried, and M03's figure was measured with its two compiled files already
-  in ccache from an earlier run of the same mutant.
+- `.ci/run` took 42 minutes on 8 cores (see the results), but it used
+  13,666 s of CPU time, so on a 2-core machine it would take at least 114
+  minutes, close to the 120 that a run may take there. The test step is
+  about 10,000 s of that, `make mutants` 3,128 s. The 2-core time was not
+  measured. To keep the time down, 13 tests that are other forms of CI tests
+  run in `make regress` only (listed above), a baseline run that several
+  cases share is simulated once per testbench build, and a mutant's test
+  stops at its first counted error. On 8 cores the test step ends with
+  `top_uc2_four_heads` (1,223 s after the 306 s testbench build).
+- `make mutants` still spends most of its time on two rows. M07 changes
+  Verilator's generated class header, which every generated file includes,
+  so its build recompiles the whole testbench (694 s of CPU time); no build
+  flag was tried to keep the header stable. Seven top-level mutants hang the
+  design and end only on their test's cycle watchdog (150,000 cycles for
+  `top_smallest_sizes`, 500,000 for `top_writeback_order`, each about 2.5
+  times a passing run). Every other top-level mutant recompiles one or two
+  of the 181 generated files, and Verilator's own run (about 55 s) is most
+  of its cost. No faster test that kills the hanging rows was found
+  (`unit_detect` did not finish M06 in 190 s).
 - `make formal` proves its properties at small sizes: the round robin with
   two and three heads, quanta of 4 to 12 cycles and estimates of up to 7
   cycles, and one fabric port with two heads (the whole fabric with four).
