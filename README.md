@@ -235,9 +235,13 @@ units at a time on the shared machine, and every unit and the linked top met
 2,350 ps. Since that commit the scheduler (the Doppler charge of a shared
 round), the control unit (its SECDED status moved into `sfr_ctrl_ecc`), the
 cube writer (strobes kept out of RAM), point output (half enables kept out of
-RAM) and the top (its glue moved into `sfr_top_glue`) changed. Those rows are
-marked, and the figures of the changed units are given below the table where
-they were synthesized again.
+RAM) and the top (its glue moved into `sfr_top_glue`) changed. These five
+were synthesized again on the RTL of this release (commit `e91eb79`) with
+`python3 syn/run_synth.py --config full --units sfr_sched sfr_ctrl
+sfr_cube_writer sfr_output sfr_top`, in the folder of that run, and the top
+was timed again linked with them and with the netlists of the other units,
+whose sources are unchanged since `d0d8565`. Every figure below is therefore
+of the RTL of this release, though not from one run.
 
 | Unit | Cells | Worst setup slack | Worst path | Measured by |
 | --- | --- | --- | --- | --- |
@@ -246,12 +250,12 @@ they were synthesized again.
 | `sfr_angle` | 264,982 | +631 ps | twiddle ROM to an azimuth twiddle product | `make synth` at `d0d8565` |
 | `sfr_detect` | 242,105 | +111 ps | the OS rank stage's first-cell flag to a ranked-list register | `make synth` at `d0d8565` |
 | `sfr_ingest` | 106,752 | +159 ps | `sched_range_dispatch` input to an early-beat register | `make synth` at `d0d8565` |
-| `sfr_cube_writer` | 79,072 | +163 ps | `fabric_cube_stream_open` input to the `cube_fabric_stream_take` output | `make synth` at `d0d8565` (changed since) |
-| `sfr_ctrl` | 59,525 | +452 ps | `ingest_frame_accept` input to a head counter | `make synth` at `d0d8565` (changed since) |
-| `sfr_sched` | 51,837 | +202 ps | `detect_sched_cell` input to a job bucket level | `make synth` at `d0d8565` (changed since) |
+| `sfr_cube_writer` | 80,230 | +94 ps | `fabric_cube_stream_open` input to the `cube_fabric_stream_take` output | `run_synth.py --units` at `e91eb79` |
+| `sfr_ctrl` | 59,990 | +453 ps | `unit_ctrl_evt` input to a drop counter | `run_synth.py --units` at `e91eb79` |
+| `sfr_sched` | 52,157 | +226 ps | `detect_sched_cell` input to a job bucket level | `run_synth.py --units` at `e91eb79` |
 | `sfr_fabric` | 30,529 | +255 ps | `ctrl_sup` input to a stream bucket level | `make synth` at `d0d8565` |
-| `sfr_output` | 19,504 | +312 ps | `fabric_output_bresp_valid` input to a ring write pointer | `make synth` at `d0d8565` (changed since) |
-| `sfr_top` | 1,499,022 | +111 ps | the detection path above, through the linked unit netlists | `make synth` at `d0d8565` (changed since) |
+| `sfr_output` | 19,634 | +199 ps | `fabric_output_bresp_valid` input to a ring write pointer | `run_synth.py --units` at `e91eb79` |
+| `sfr_top` | 1,501,095 | +111 ps | the detection path above, through the linked unit netlists | `run_synth.py --units` at `e91eb79` |
 
 Every unit timed alone and the linked top meet 2,350 ps at `1f861e1`, and the
 three units synthesized again meet it at `4701ca6`. The cube writer's
@@ -415,9 +419,9 @@ have no instance inside the scheduler's netlist, and `sfr_ram_checker` and
 
 ## Known issues
 
-Release 1.0 is not cut. The place and route of the reduced build, the
-gate-level checks of the whole reduced netlist and a synthesis of the whole
-final RTL in one run are not done, and the items below are open.
+Release 1.0 is not cut. The place and route of the reduced build and the
+gate-level checks of the whole reduced netlist are not done, and the items
+below are open.
 
 Features and runs not finished:
 
@@ -449,14 +453,10 @@ Features and runs not finished:
   two-state and cannot show an X. The check that a netlist belongs to the
   checked-out RTL compares the commit of the last synthesis run in the folder,
   so a unit netlist left there by an older run is not told apart.
-- Timing was not measured on the final RTL in one run. `make synth` ran at
-  commit `1f861e1`, before this release's changes to the scheduler, the
-  control unit, the fabric, the Doppler engine and the angle unit's
-  elevation stage. The changed units other than Doppler and angle were
-  synthesized again alone (rows above), and the linked top was not timed
-  again. The Doppler feed now takes a tile's read completion in the cycle of
-  its last beat, a path from the fabric's registered read-data valid that no
-  synthesis has timed.
+- Timing of this release's RTL comes from two runs: `make synth` at
+  `d0d8565` for the six units unchanged since, and the five changed units
+  and the linked top synthesized again at `e91eb79` (see above). Every unit
+  meets 2,350 ps alone with its port budgets, and the linked top meets it.
 - Coverage is Verilator's: a line point is a block of statements and a
   branch point one arm of an `if` or `case`, with every instance of a module
   merged. A test that stops on a listed failure writes no coverage data, and
