@@ -170,31 +170,26 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Measured results
 
-The figures of this table come from the make target named. Most were taken by
-one `.ci/run` on a clean clone of commit `1fdb259`. The rows that this release
-changed were measured on the changed RTL, by the same target run alone on the
-branch of the change (the fabric and scheduler unit tests, the proofs, the
-Doppler rate tests at 1 and 16 RX), or by the `.ci/run` of commit `9809172`
-(the turn, flood and membership rows and the failing tests). That run was
-stopped in `make test` before every top-level test had ended, so a row of
-`1fdb259` whose test had not ended was not checked again on this release's
-RTL. The ownership model did not change and was not run again.
+The figures of this table come from the make target named, in the `.ci/run`
+of commit `74a4a82` (the RTL of this release) on a clean clone, unless the
+row names another run. The ownership model did not change and was not run
+again.
 
 | Quantity | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Range FFT SQNR, near-full-scale tone at 1,024 points, through the cube | 66 dB | 67.0 dB | `make test` (top_range_sqnr_1024) |
-| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.012 bin over 8 estimates | `make test` (top_angle_accuracy) |
+| Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.015 bin over 8 estimates | `make test` (top_angle_accuracy) |
 | Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
 | Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.00 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX, one head at Doppler weight 1, engine time at the engine's ports (ready rises between the starts of tiles whose reads were back) | transform time, 4 samples per cycle | 24,576 cycles over 6 tiles at 1, 2 and 16 RX against 24,576; 18,432 against 18,432 at 3 RX, and at 3 RX with split pairs (before this release) | `make test` (top_doppler_rate_1rx, _2rx, _3rx, _16rx, _3rx_pairs) |
-| Doppler engine, full 16,384-sample tiles, random memory latency, at the engine's ports | 4,096 cycles per tile | 28,672 cycles over 7 tiles | `make test` (top_uc1_long_range) |
-| Doppler engine, 512-point Doppler FFT, random memory latency, at the engine's ports | 4,096 cycles per tile | 20,480 cycles over 5 tiles | `make test` (top_doppler_512) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX, one head at Doppler weight 1, engine time at the engine's ports (ready rises between the starts of tiles whose reads were back) | transform time, 4 samples per cycle | 24,576 cycles over 6 tiles at 16 RX against 24,576, and 18,432 against 18,432 at 3 RX with split pairs; at 1, 2 and 3 RX in `make regress` | `make test` (top_doppler_rate_16rx, _3rx_pairs), `make regress` (_1rx, _2rx, _3rx) |
+| Doppler engine, full 16,384-sample tiles, random memory latency, at the engine's ports | 4,096 cycles per tile | 49,152 cycles over 12 tiles | `make test` (top_uc1_long_range) |
+| Doppler engine, 512-point Doppler FFT, random memory latency, at the engine's ports | 4,096 cycles per tile | 24,576 cycles over 6 tiles | `make test` (top_doppler_512) |
 | Detection, range OS over 16 training cells (N = 128, D' = 64, range alone), 65,536 cells | one cell under test per cycle | 68,890 cycles including the testbench's dispatch gaps (105.1%; the test allows 110%) | `make test` (unit_detect, run `rate`) |
 | Cube writer's share of write beats while backlogged (fabric alone) | 80% | 81.6% | `make test` (unit_fabric) |
 | Cube writer's share of the write beats granted while it waits at the write arbiter (fabric alone, 4 seeds) | 80% | 85.3% to 85.4% | `make test` (unit_fabric) |
 | Other clients' share of the write beats while one head floods the cube writer past its write credit (fabric alone, 4 seeds) | at least 40% (derived in the test plan) | 79.2% to 79.3% | `make test` (unit_fabric) |
 | Bytes a head flooding without a stream bucket takes through its write credit regulator in 30,000 cycles, four heads in RUN (fabric alone, 4 seeds) | at most 6.25 bytes per cycle plus 64 KB and one burst (253,548) | 253,440 on every seed | `make test` (unit_fabric) |
-| Four heads at peak input (16 RX, 40 Msps), no stream bucket: frames dropped, cube writer's share while waiting, highest ingest buffer fill, longest wait of another client's write | no drop, 80%, below 1,024 beats, 983 cycles (derived in the specification) | no drop; 88.6% over 223,549 waiting cycles; 77, 58, 42 and 84 beats; 134 cycles (Doppler engine) and 89 (point output) | `make test` (top_peak_rate) |
+| Four heads at peak input (16 RX, 40 Msps), no stream bucket: frames dropped, cube writer's share while waiting, highest ingest buffer fill, longest wait of another client's write | no drop, 80%, below 1,024 beats, 983 cycles (derived in the specification) | no drop; 88.6% over 223,586 waiting cycles; 77, 58, 42 and 84 beats; 117 cycles (Doppler engine) and 90 (point output) | `make test` (top_peak_rate) |
 | Doppler and angle shares, all backlogged, weights 4:2:1:1 and 1:2:3:2 (scheduler alone) | ±5% of weight | Doppler 0.508, 0.238, 0.127, 0.127; angle 0.121, 0.249, 0.376, 0.253 | `make test` (unit_sched, run again alone after the charge change) |
 | Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.0% | `make test` (unit_sched) |
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) |
@@ -205,7 +200,7 @@ RTL. The ownership model did not change and was not run again.
 | Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4884, 0.2558, 0.1279, 0.1279 over 11 rounds | `make test` (top_uc2_four_heads) |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) |
 | Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5018, 0.2497, 0.1243, 0.1243 | `make test` (top_angle_shares) |
-| Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2% (SLVERR +0.0% at `1fdb259`, not ended in the run of `9809172`) | `make test` (top_isolation4_*) |
+| Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.5%, flood without a bucket +10.9%, flood with a bucket +10.5%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
@@ -257,9 +252,8 @@ of the RTL of this release, though not from one run.
 | `sfr_output` | 19,634 | +199 ps | `fabric_output_bresp_valid` input to a ring write pointer | `run_synth.py --units` at `e91eb79` |
 | `sfr_top` | 1,501,095 | +111 ps | the detection path above, through the linked unit netlists | `run_synth.py --units` at `e91eb79` |
 
-Every unit timed alone and the linked top meet 2,350 ps at `1f861e1`, and the
-three units synthesized again meet it at `4701ca6`. The cube writer's
-input-to-output path that missed by 216 ps at `33be870` now has +104 ps, and
+Every unit timed alone and the linked top meet 2,350 ps. The cube writer's
+input-to-output path that missed by 216 ps at `33be870` now has +94 ps, and
 the scheduler's job bucket rate path is registered. In `sfr_range` the largest
 twiddle table left as flip-flops is 64 x 33 bits (2,112 bits), and no
 flip-flop array over 4,096 bits remains.
