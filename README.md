@@ -73,12 +73,12 @@ that CI runs. Their last results, from `make regress` on commit `e91eb79`
 
 | Test | Form of | Last result |
 | --- | --- | --- |
-| `top_isolation_markers`, `_stall`, `_slverr`, `_decerr`, `_flood` | `top_isolation4_*` with two heads | REGRESS_ISOLATION |
-| `top_doppler_rate_1rx`, `_2rx`, `_3rx` | `top_doppler_rate_3rx_pairs` and `_16rx` | REGRESS_RATE |
-| `top_ecc_double_chirp`, `_stage` | `top_ecc_double_ingest` (head RAM) | REGRESS_ECC_HEAD |
-| `top_ecc_double_shared_more` | `top_ecc_double_shared` (shared state) | REGRESS_ECC_SHARED |
-| `top_range_1024` | `top_range_sqnr_1024` | REGRESS_RANGE |
-| `top_tile_size_4k` | the full build's tests, on its own 4,096-sample tile build | REGRESS_TILE |
+| `top_isolation_markers`, `_stall`, `_slverr`, `_decerr`, `_flood` | `top_isolation4_*` with two heads | pass (five) |
+| `top_doppler_rate_1rx`, `_2rx`, `_3rx` | `top_doppler_rate_3rx_pairs` and `_16rx` | pass (three) |
+| `top_ecc_double_chirp`, `_stage` | `top_ecc_double_ingest` (head RAM) | pass (two) |
+| `top_ecc_double_shared_more` | `top_ecc_double_shared` (shared state) | pass |
+| `top_range_1024` | `top_range_sqnr_1024` | pass |
+| `top_tile_size_4k` | the full build's tests, on its own 4,096-sample tile build | pass |
 
 ## Features
 
@@ -181,7 +181,7 @@ again.
 | Angle error against the floating-point model at 20 dB SNR | 0.1 bin | 0.015 bin over 8 estimates | `make test` (top_angle_accuracy) |
 | Angle engine, sustained, N_az = 64, 8 rows, 192 VCs | 200 cycles per cell | 128 cycles per cell | `make test` (unit_angle) |
 | Noise floor with a foreign chirp in every chirp and mitigation on, against the clean scene (median range-spectrum power over target-free bins) | within 3 dB | +2.13 dB (+36.00 dB with mitigation off) | `make test` (top_interference) |
-| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX, one head at Doppler weight 1, engine time at the engine's ports (ready rises between the starts of tiles whose reads were back) | transform time, 4 samples per cycle | 24,576 cycles over 6 tiles at 16 RX against 24,576, and 18,432 against 18,432 at 3 RX with split pairs; at 1, 2 and 3 RX in `make regress` | `make test` (top_doppler_rate_16rx, _3rx_pairs), `make regress` (_1rx, _2rx, _3rx) |
+| Doppler engine, full-height tiles back to back at 1, 2, 3 and 16 RX, one head at Doppler weight 1, engine time at the engine's ports (ready rises between the starts of tiles whose reads were back) | transform time, 4 samples per cycle | 24,576 cycles over 6 tiles at 1, 2 and 16 RX against 24,576, and 18,432 against 18,432 at 3 RX, alone and with split pairs | `make test` (top_doppler_rate_16rx, _3rx_pairs), `make regress` at `e91eb79` (_1rx, _2rx, _3rx) |
 | Doppler engine, full 16,384-sample tiles, random memory latency, at the engine's ports | 4,096 cycles per tile | 49,152 cycles over 12 tiles | `make test` (top_uc1_long_range) |
 | Doppler engine, 512-point Doppler FFT, random memory latency, at the engine's ports | 4,096 cycles per tile | 24,576 cycles over 6 tiles | `make test` (top_doppler_512) |
 | Detection, range OS over 16 training cells (N = 128, D' = 64, range alone), 65,536 cells | one cell under test per cycle | 68,890 cycles including the testbench's dispatch gaps (105.1%; the test allows 110%) | `make test` (unit_detect, run `rate`) |
@@ -203,7 +203,7 @@ again.
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.5%, flood without a bucket +10.9%, flood with a bucket +10.5%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) |
-| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest, top_ecc_double_chirp, top_ecc_double_stage) |
+| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0%, chirp buffers +0.0%, record staging +0.0% | `make test` (top_ecc_double_ingest), `make regress` at `e91eb79` (top_ecc_double_chirp, top_ecc_double_stage) |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` |
 | No AXI burst of the fabric leaves its head's window (4 heads) | proved | proved by k-induction (depth 2), unbounded | `make formal` |
 | While the cube writer waits with a request or granted data, every grant of another client is covered by its granted beats at four credits per beat plus four per burst, and the cube writer is never granted through the other clients' round robin | proved | proved by k-induction, unbounded | `make formal` |
