@@ -13,7 +13,8 @@ range dispatch and write credit were reviewed the same way, from the
 specification alone, which added T1 to T8 and P1 to P6. The changed turn
 rules and the write credit revised after them were reviewed again, which
 added the V rows below up to V9, and the turn tests of the merged design
-showed V10. Most of those are
+showed V10. The specification of the V10 charge was reviewed the same way
+after its RTL, which added V11 to V17. Most of those are
 open, because the review came after the RTL had been started. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
@@ -696,3 +697,89 @@ run that covers it, or says that none exists yet.
        variant and a budget never above the timer, k-induction depth 4) and
        ``sfr_sched_dwrr_checker``. ``unit_sched`` (the turn cases keep the
        angle charge on both engines)
+   * - V11
+     - The charge of V10 keeps a weight-2 turn exact only when its first tile
+       is admitted in the turn's first counted cycle. Admitted 100 cycles
+       in, the first full tile fits (4,098 of 8,096 left), the second needs
+       no fit test and leaves a debt of 100, and every later turn of the
+       frame is loaded with 8,096, takes two tiles and overdraws 100 again.
+       At an admission 4,097 cycles in, the head's turns last 4,099 cycles
+       instead of 8,196, so the other heads' turns move by up to 32,776
+       counted cycles over a 16-tile frame, set by when this head's frame was
+       written.
+     - serious
+     - Open. Proposed: in a shared Doppler round, load the timer with the
+       quantum whatever the debt and load only the budget with the quantum
+       less the debt, keeping the skip for a debt of a quantum or more, so
+       that a debt limits a head's dispatches and never the length of its
+       turns.
+     - None yet.
+   * - V12
+     - Tiles that do not fill ``TILE_SIZE`` overdraw under the V10 charge.
+       At 12 RX and 64 chirps (3,072-cycle tiles, charge 3,074) a weight-1
+       turn leaves 1,024 after its first tile, takes a second when one is
+       admitted in time, and its next turns are loaded 2,048, 3,072, 4,096,
+       2,046 and so on, or 4,098 each when no second tile comes. The other
+       heads' turns move by 2,050 to 3,586 counted cycles with this head's
+       load.
+     - serious
+     - Open. The fix of V11 also covers it. Without that fix the
+       specification must state the load-dependent overdraw of a turn's last
+       tile.
+     - None yet.
+   * - V13
+     - A debt in a shared Doppler round is repaid only when the head has no
+       tile at its turn's first counted cycle, because that dispatch
+       overdraws it again. A lone weight-1 head with a debt of 4,094 that is
+       joined by a second head keeps turns of 4 cycles that each take a full
+       tile, so the joining head's turns start up to about 4,090 uncounted
+       cycles late, until one of the lone head's tiles comes a cycle late and
+       its next turn jumps to 4,098. Correcting the debt by the hold less the
+       estimate, rather than the charge, also lets a tile held one cycle long
+       ramp a weight-1 turn down from 4,098 to 1 over 4,098 rounds.
+     - serious
+     - Open. Proposed: the timer rule of V11, the debt corrected by the hold
+       less the charge in a shared round, and a lone member's debt cleared
+       when a second head joins.
+     - None yet.
+   * - V14
+     - The specification does not say which cycle's membership selects the
+       charge. A lone head's first tile dispatched in the cycle in which a
+       second head's member flag sets is charged 4,096 or 4,098, which
+       decides whether a second tile follows in that turn.
+     - minor
+     - Open. Proposed: take the membership from the turn's start, as the
+       weight is taken.
+     - None yet.
+   * - V15
+     - With one member, the text says its next turn follows at once, and
+       also that the round passes each non-member in one cycle, so the next
+       turn starts 1 or 4 cycles after the last ends. The bound ``W_h``
+       does not say whether non-members count.
+     - minor
+     - Open. One rule is to be stated, for example one cycle per non-member
+       in ``W_h``.
+     - None yet.
+   * - V16
+     - A job admitted with exactly its charge left in the turn still ends
+       after the turn when the engine is idle, because the tile's feed starts
+       only after its column reads, about 2,000 cycles for a full tile read
+       in address order, and that time is not charged.
+     - minor
+     - Open. Proposed: the specification states that the work left after a
+       turn is the overdraw plus the last tile's read time, which is memory
+       time counted in ``U``.
+     - None yet.
+   * - V17
+     - The use case 2 weights 4:2:1:1 give a weight ratio of 8, while the
+       latency section assumes a ratio of at most 5. Its own formula gives
+       938,240 cycles against the 600,000-cycle target. A tighter count
+       (16 reserved rounds of 32,784 cycles for a weight-1 head, one tile
+       feed, 16 angle rounds and the marker) gives about 556,000 cycles,
+       leaving about 44,000 for memory time, range latency and uncounted
+       cycles, which are not bounded. ``top_uc2_four_heads`` measures a
+       worst of 149,494 cycles on its scene.
+     - minor
+     - Open. Proposed: derive the bound for 4:2:1:1 with its conditions.
+     - ``top_uc2_four_heads`` measures the latency of one scene, not the
+       bound.

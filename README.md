@@ -489,7 +489,13 @@ Features and runs not finished:
   design review) came after their RTL had been started. V2 and V8 are open.
   V6, V7, V9 and V10 have fixes in the specification and the RTL. Their
   merge still fails the two flood tests, which passed before it (listed
-  below). V7 leaves the bias of the angle engine's item-counting ready.
+  below). V7 leaves the bias of the angle engine's item-counting ready. A
+  review of the V10 charge from the specification alone, after its RTL,
+  found V11 to V17, which are open: in a shared Doppler round a head whose
+  first tile is admitted after its turn's first counted cycle (V11), or
+  whose tiles do not fill `TILE_SIZE` (V12), or that carries a debt into a
+  shared round (V13), still makes its own turns shorter by its own load,
+  which moves the other heads' turns. No test places those cases.
 - One RTL file is past the 600-line guideline: `sfr_top.sv` (649 lines).
   It holds only the ports, the nets between the ten units and the unit
   instances, and its logic (reset release, event merge, client tie-offs) is
