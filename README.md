@@ -212,9 +212,9 @@ again.
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error (not run again) | `make model` |
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run` at `74a4a82`) |
-| `make mutants` after `make test`, 8 cores | | 11 min 50 s, 3,128 s of CPU time (M07 694 s, M27 489 s) | `make mutants` (in `.ci/run` at `74a4a82`) |
+| `make mutants` after `make test`, 8 cores | | 9 min 43 s, 2,804 s of CPU time (M07 703 s, M27 265 s) | `make mutants` (in `.ci/run` at `cb6cefc`) |
 | Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.8% of 1,601 line points and 97.4% of 2,072 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` (in `.ci/run` at `74a4a82`) |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s (lint 0:49, test 25:29, elab 0:49, coverage 0:10, formal 2:48, mutants 11:50), 13,666 s of CPU time | `.ci/run` at `74a4a82` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 34 min 47 s (lint 0:50, test 21:13, elab 0:40, coverage 0:09, formal 2:11, mutants 9:43), 12,942 s of CPU time; 42 min 3 s and 13,666 s at `74a4a82` | `.ci/run` at `cb6cefc` |
 
 Synthesis and timing (Yosys with `read_slang`, OpenROAD's pre-placement
 buffering and OpenSTA, ASAP7 RVT slow corner, 2,350 ps, no wires, RAMs as
@@ -456,15 +456,15 @@ Features and runs not finished:
   merged. A test that stops on a listed failure writes no coverage data, and
   the tests of `make regress` add nothing to the figure. The cover point `c_start_without_slot` fires in every cycle
   in which a frame start waits, so it is loose.
-- `.ci/run` took 42 minutes on 8 cores (see the results), but it used
-  13,666 s of CPU time, so on a 2-core machine it would take at least 114
+- `.ci/run` took 35 minutes on 8 cores (see the results), but it used
+  12,942 s of CPU time, so on a 2-core machine it would take at least 108
   minutes, close to the 120 that a run may take there. The test step is
-  about 10,000 s of that, `make mutants` 3,128 s. The 2-core time was not
+  about 9,500 s of that, `make mutants` 2,804 s. The 2-core time was not
   measured. To keep the time down, 13 tests that are other forms of CI tests
   run in `make regress` only (listed above), a baseline run that several
   cases share is simulated once per testbench build, and a mutant's test
   stops at its first counted error. On 8 cores the test step ends with
-  `top_uc2_four_heads` (1,223 s after the 306 s testbench build).
+  `top_uc2_four_heads` (1,032 s after the 233 s testbench build).
 - `make mutants` still spends most of its time on two rows. M07 changes
   Verilator's generated class header, which every generated file includes,
   so its build recompiles the whole testbench (694 s of CPU time); no build
