@@ -650,16 +650,15 @@ class Case:
             if stored is not None:
                 self.keep_baseline(stored, start, stdout, returncode)
         (self.out / "sim.log").write_text(stdout)
-        proc = subprocess.CompletedProcess(args, returncode, stdout)
-        lines = proc.stdout.splitlines()
+        lines = stdout.splitlines()
         for line in lines:
             if " TB" in line or "ERROR" in line or "Assertion" in line or "SENSOR" in line \
                     or line.startswith("TB") or "%Error" in line \
                     or line.startswith(("Write arbiter", "Doppler engine")):
                 log("  sim: " + line.strip())
-        passed = proc.returncode == 0 and "TB RESULT: PASS" in lines
+        passed = returncode == 0 and "TB RESULT: PASS" in lines
         log(f"{label}: simulation {'passed its own checks' if passed else 'FAILED'} "
-            f"in {time.time() - start:.0f} s (exit {proc.returncode})")
+            f"in {time.time() - start:.0f} s (exit {returncode})")
         return passed
 
     def baseline_store(self, binary, args):
