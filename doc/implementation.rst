@@ -1,0 +1,512 @@
+Silverfish-RSP implementation guide
+===================================
+
+Silverfish-RSP is implemented on the ASAP7 PDK of the OpenROAD flow with one
+core clock of 2,350 ps (about 425 MHz). You synthesize and time the full
+build with ``make synth``. Place and route and the gate-level checks use the
+reduced build, which has two heads and a 256-point range FFT
+(``NUM_HEADS=2``, ``RANGE_FFT_SIZE=256``). The design is far past 40,000
+cells in either build, so ``make pnr`` takes the reduced build one unit at a
+time, every unit from the same config (``syn/pnr/config.mk``) and SDC
+(``syn/constraints.sdc``). None of these targets runs in CI.
+
+The synthesis method, its settings, the port delays and the timing of the RAM
+macros are given in the microarchitecture document, section Synthesis. What
+the gate-level targets check is given in the test plan, section Gate-level
+checks. This guide gives the runs made so far and their results. Every
+figure names the make target that measured it and the commit of the RTL it
+ran on.
+
+Running the targets
+-------------------
+
+The longest of these targets take over 90 minutes. On a shared machine, start
+them in the background with a small job count, and keep other builds small
+while a layout runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Build
+     - Last run
+   * - ``make synth``
+     - Full
+     - 92 min 18 s at ``d0d8565``, three units at a time
+   * - ``python3 syn/run_synth.py --config full --units <units>``
+     - Full
+     - ``e91eb79``, five units and the top, timed linked with the netlists
+       of ``d0d8565``
+   * - ``make synth-reduced``
+     - Reduced
+     - ``8233eff``
+   * - ``make pipeline``
+     - Full, default parameters
+     - ``33be870``, about ten minutes
+   * - ``make pnr UNIT=<unit> JOBS=3``
+     - Reduced, one unit
+     - 106 min for ``sfr_output`` at ``d0d8565``
+   * - ``make gate``, ``make gate-unit``, ``make gate-reset``
+     - Reduced, unit netlists
+     - ``d0d8565`` for ``sfr_output``, ``c9dc3b1`` for the other units
+
+Synthesis and timing
+--------------------
+
+The full build is synthesized with Yosys and ``read_slang``, buffered by
+OpenROAD's pre-placement repair and timed with OpenSTA at the ASAP7 RVT slow
+corner and 2,350 ps. No wires are modelled, and the RAMs are macros with the
+fakeram7 timing of the platform. Each unit is synthesized at the parameters
+that the top passes it. The top is timed by linking its own netlist with all
+ten buffered unit netlists, so paths across unit boundaries are timed in
+full. A unit timed alone has 705 ps port budgets on its inputs and outputs.
+Cells are counted after synthesis, before buffering.
+
+The last ``make synth`` ran at commit ``d0d8565``, and every unit and the
+linked top met 2,350 ps. Five units changed after that commit: the
+scheduler (the Doppler charge of a shared round), the control unit (its
+SECDED status moved into ``sfr_ctrl_ecc``), the cube writer (strobes kept out
+of RAM), point output (half enables kept out of RAM) and the top (its glue
+moved into ``sfr_top_glue``). These five were synthesized again on the RTL of commit
+``e91eb79`` with this command, in the folder of the ``d0d8565`` run::
+
+   python3 syn/run_synth.py --config full --units sfr_sched sfr_ctrl sfr_cube_writer sfr_output sfr_top
+
+The top was then timed again, linked with these five and with the netlists of
+the other units, whose sources are unchanged since ``d0d8565``. Every figure
+below is therefore of the RTL of ``e91eb79``, though not from one run.
+
+.. list-table:: Full build at 2,350 ps
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+     - Worst path
+     - Measured by
+   * - ``sfr_range``
+     - 343,434
+     - +574 ps
+     - Twiddle ROM to a twiddle product
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_doppler``
+     - 301,178
+     - +287 ps
+     - Write-back context to the ``doppler_fabric_req`` output
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_angle``
+     - 264,982
+     - +631 ps
+     - Twiddle ROM to an azimuth twiddle product
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_detect``
+     - 242,105
+     - +111 ps
+     - The OS rank stage's first-cell flag to a ranked-list register
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_ingest``
+     - 106,752
+     - +159 ps
+     - ``sched_range_dispatch`` input to an early-beat register
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_cube_writer``
+     - 80,230
+     - +94 ps
+     - ``fabric_cube_stream_open`` input to the ``cube_fabric_stream_take``
+       output
+     - ``run_synth.py --units`` at ``e91eb79``
+   * - ``sfr_ctrl``
+     - 59,990
+     - +453 ps
+     - ``unit_ctrl_evt`` input to a drop counter
+     - ``run_synth.py --units`` at ``e91eb79``
+   * - ``sfr_sched``
+     - 52,157
+     - +226 ps
+     - ``detect_sched_cell`` input to a job bucket level
+     - ``run_synth.py --units`` at ``e91eb79``
+   * - ``sfr_fabric``
+     - 30,529
+     - +255 ps
+     - ``ctrl_sup`` input to a stream bucket level
+     - ``make synth`` at ``d0d8565``
+   * - ``sfr_output``
+     - 19,634
+     - +199 ps
+     - ``fabric_output_bresp_valid`` input to a ring write pointer
+     - ``run_synth.py --units`` at ``e91eb79``
+   * - ``sfr_top``
+     - 1,501,095
+     - +111 ps
+     - The detection path above, through the linked unit netlists
+     - ``run_synth.py --units`` at ``e91eb79``
+
+Every unit timed alone and the linked top meet 2,350 ps. The cube writer's
+input-to-output path, which missed by 216 ps at ``33be870``, now has +94 ps,
+and the scheduler's job bucket rate path is registered. The largest twiddle
+table that ``sfr_range`` leaves as flip-flops is 64 x 33 bits (2,112 bits),
+and no flip-flop array over 4,096 bits remains.
+
+Pipeline rules
+--------------
+
+``make pipeline`` checks the whole design for multiplies without two
+pipeline stages, for paths from a RAM's read data through arithmetic into a
+RAM input within one cycle, and for flip-flop arrays over 4,096 bits. The
+rules, and what the check found before the fixes, are in the microarchitecture
+document, section Pipeline rules.
+
+.. list-table:: ``make pipeline`` at ``33be870``
+   :header-rows: 1
+
+   * - Rule
+     - Checked
+     - Violations
+   * - Multiply without two pipeline stages
+     - 351 multiplies
+     - 0
+   * - RAM read data through arithmetic into a RAM input in one cycle
+     - 189 RAMs
+     - 0
+   * - Flip-flop array over 4,096 bits
+     - 710 arrays outside the RAM wrapper
+     - 0
+
+The check was not run again on the RTL of ``e91eb79``.
+
+Reduced build
+-------------
+
+The reduced build was last measured by ``make synth-reduced`` on the RTL of
+commit ``8233eff``. It was synthesized at commit ``c8a3731`` and buffered and
+timed by the scripts of ``564db36``. Its linked top met the clock with
++221 ps, and detection alone missed on its input budget. The reduced build
+was not synthesized again on the RTL of ``e91eb79``.
+
+.. list-table:: Reduced build at 2,350 ps, ``make synth-reduced`` on the RTL of ``8233eff``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst setup slack
+   * - ``sfr_range``
+     - 239,480
+     - +500 ps
+   * - ``sfr_doppler``
+     - 281,944
+     - +259 ps
+   * - ``sfr_angle``
+     - 251,312
+     - +536 ps
+   * - ``sfr_detect``
+     - 76,445
+     - −93 ps
+   * - ``sfr_ingest``
+     - 52,400
+     - +217 ps
+   * - ``sfr_cube_writer``
+     - 40,134
+     - +542 ps
+   * - ``sfr_ctrl``
+     - 26,965
+     - +375 ps
+   * - ``sfr_sched``
+     - 15,402
+     - +395 ps
+   * - ``sfr_fabric``
+     - 18,441
+     - +437 ps
+   * - ``sfr_output``
+     - 11,063
+     - +557 ps
+   * - ``sfr_top``
+     - 1,013,644
+     - +221 ps
+
+Place and route
+---------------
+
+``make pnr UNIT=<unit>`` runs the stock OpenROAD flow on one unit of the
+reduced build. Before the flow it runs ``syn/pnr/check_ram.py`` (see RAM
+macros below), and after it ``syn/pnr/report.py`` prints cells, utilization,
+setup and hold slack at the WC and BC corners, unrouted nets and router DRC
+violations. The report fails on a missing figure, an unparsed line or a
+violation. A unit passes only when every net is routed with no router DRC
+violation and no negative setup or hold slack at either corner.
+
+RAM macros
+~~~~~~~~~~
+
+The flow's synthesis maps every RAM wrapper array over 4,096 bits to the
+platform's ``fakeregfile_128x64`` macros, which have one read and one write
+port of 128 words of 64 bits. An array is tiled by depth and width, with a
+bank select on the read data. The platform's single-port ``fakeram7`` macros
+cannot serve the wrapper's simultaneous read and write. A 1,024 x 39 array
+takes eight macros with 25 of the 64 bits unused in each. The write enable of
+a mapped array drives every bit of the write mask, a fanout of up to one pin
+per data bit that the flow has to buffer.
+
+The Liberty model of the register file gives timing only, so the simulation
+model in ``syn/pnr/sim`` defines its behaviour:
+
+* A read of the word being written returns the old data.
+* The read data holds while the read enable is low.
+* Each bit of the write mask enables its bit when high.
+
+These rules are assumed, not taken from the platform.
+``syn/pnr/check_ram.py`` simulates five mapped shapes (64 x 170, 1,024 x 39,
+512 x 121, 31 x 221 and an unmapped 64 x 64) for 20,000 random cycles each
+against ``sfr_ram_array``, and it passes with every cycle equal. A wrong bank
+select and a write-through model, each planted in a copy, failed it.
+
+Point output run
+~~~~~~~~~~~~~~~~
+
+``sfr_output`` ran from the start on the RTL and scripts of commit
+``d0d8565`` with ``make pnr UNIT=sfr_output JOBS=3``, which took 106 minutes
+on the shared machine. It is routed to the end with no unrouted net and no
+router DRC violation. It meets setup at both corners and hold at WC, but it
+fails hold at BC by 34.5 ps, so no unit passes ``make pnr`` yet.
+
+.. list-table:: ``make pnr UNIT=sfr_output`` at ``d0d8565``, after the final stage
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Stage reached
+     - Finish
+   * - Cells
+     - 20,041, with 8 macros
+   * - Utilization
+     - 52.6%
+   * - WC setup / hold slack
+     - +108.0 / +59.4 ps
+   * - BC setup / hold slack
+     - +665.0 / −34.5 ps
+   * - Unrouted nets
+     - 0
+   * - Router DRC violations
+     - 0
+
+The slack of the table is from ``syn/pnr/report.py`` with the parasitics
+extracted after the final stage. After global route the same script gave
++184.1 / +20.2 ps at WC and +658.2 / +20.1 ps at BC with placement
+parasitics, and the flow's own figure was +130.0 ps setup and +20.0 ps hold
+at WC.
+
+.. list-table:: Run time of ``sfr_output``
+   :header-rows: 1
+
+   * - Step
+     - Time
+     - Note
+   * - Synthesis to the end of global route
+     - 42 min
+     - Pin access took 19 min
+   * - Detailed routing
+     - 63 min
+     - Peak of 6.9 GB with 3 threads. Its passes left 4,053, 377, 185 and 8
+       violations, and the passes that followed cleared the last ones
+
+Hold at the fast corner
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every BC hold failure of ``sfr_output`` is on an output port. Output ports
+are timed against the virtual clock ``clk_port``, whose 250 ps source latency
+stands for the clock tree on the other side of the port and is the same at
+both corners. The unit's own clock tree has a latency of about 137 ps at BC.
+The worst path runs from the flop of ``output_sched_summary[2]`` through a
+hold buffer to the port and arrives at 215.5 ps against the required 250 ps.
+After global route the BC hold slack was +20.1 ps with placement parasitics,
+so the failure appeared only with the parasitics extracted after detailed
+routing. A second run was not started, because one run takes about
+106 minutes, and the constraints were left as they are.
+
+Other units
+~~~~~~~~~~~
+
+No other unit was routed to the end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - RTL
+     - Stage reached
+   * - ``sfr_sched``
+     - ``d0d8565``
+     - 35,565 cells and 51.8% utilization after floorplanning, stopped in
+       global placement
+   * - ``sfr_sched``
+     - ``106ae73``
+     - Through global route with WC setup +85.8 ps and hold +20.1 ps and BC
+       setup +791.1 ps and hold +22.2 ps. Detailed routing was stopped by the
+       out-of-memory killer at 10 GB
+   * - ``sfr_fabric``
+     - ``c9dc3b1``
+     - Synthesis only (32,310 cells)
+   * - ``sfr_ctrl``, ``sfr_cube_writer``, ``sfr_ingest``, ``sfr_detect``
+     - ``c9dc3b1``
+     - Not started
+   * - ``sfr_range``, ``sfr_doppler``, ``sfr_angle``
+     - None
+     - Not started
+
+Gate-level checks
+-----------------
+
+The gate-level checks run on netlists of the reduced build that
+``python3 syn/run_synth.py --build build/synth --config reduced --units
+<unit>`` wrote, for ``sfr_output`` from the RTL of commit ``d0d8565`` and for
+the other units from that of commit ``c9dc3b1``. They are the synthesis
+output before buffering, with ``dv/gate/sfr_gate_ram.v`` for the RAM macros.
+Icarus Verilog simulates them on the platform's ASAP7 cell models. Verilator
+uses the platform's combinational cell models and ``dv/gate/sfr_gate_flops.v``
+for the flip-flops (see Flip-flop models below).
+
+.. list-table:: Gate-level results on the reduced build
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Outputs known after reset from X (``make gate-reset``)
+     - In the top-level test (``make gate``)
+   * - ``sfr_output``
+     - 15,713
+     - ``angle_output_ready``, ``output_sched_summary_valid``,
+       ``output_fabric_req_valid``, ``output_fabric_wdat_valid``
+     - Pass, 390,062 cycles, both heads' rings match the model exactly
+   * - ``sfr_ctrl``
+     - 31,554
+     - ``pready``, ``pslverr``, ``irq_head``, ``irq_safety``,
+       ``ctrl_tbl_wr_valid``
+     - Elaborated with the ``sfr_output`` and ``sfr_sched`` netlists
+       (``run_gate.py top --lint``), not built
+   * - ``sfr_sched``
+     - 30,060
+     - ``sched_range_valid``, ``sched_doppler_valid``,
+       ``sched_detect_pop_valid``
+     - Elaborated as above, not built
+   * - ``sfr_fabric``
+     - 28,179
+     - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
+       ``m_axi_arvalid``, ``m_axi_rready`` and the client handshakes
+       (9 outputs)
+     - Not run
+   * - ``sfr_cube_writer``
+     - 48,269
+     - ``cube_sched_written_valid``, ``cube_fabric_req_valid``,
+       ``cube_fabric_wdat_valid``
+     - Not run
+   * - ``sfr_ingest``
+     - 70,591
+     - ``s_axis_tready``, ``ingest_sched_cc_ready``,
+       ``ingest_sched_pipe_ready``, ``ingest_range_valid``
+     - Not run
+   * - ``sfr_detect``
+     - 217,492
+     - ``doppler_detect_ready``, ``detect_sched_cell_valid``,
+       ``detect_angle_valid``
+     - Not run
+   * - ``sfr_range``, ``sfr_doppler``, ``sfr_angle``, ``sfr_top``
+     - Not synthesized for these checks
+     - Not run
+     - Not run
+
+Reset from X
+~~~~~~~~~~~~
+
+In the reset check each netlist ran alone in Icarus Verilog with every flop
+and RAM word at X, the inputs at 0 and the resets held for 16 cycles. Every
+listed output was 0 or 1 in each of the 64 cycles after the release. Before
+each netlist, a copy with its first listed output XORed with a register that
+is never reset failed on that output.
+
+Flip-flop models
+~~~~~~~~~~~~~~~~
+
+Verilator does not order the platform's flip-flop primitives after the
+nonblocking assignments of the same clock edge. A netlist flop's new value is
+already visible to an ``always`` block that samples it on that edge, so the
+RAM macro model took the next cycle's address, data and enables, and an RTL
+unit next to a netlist saw the netlist's outputs one cycle early. A small
+Verilator run shows it: a platform flop that feeds a behavioural register on
+the same clock passed its new value to the register in each of 997 cycles.
+On the platform's models the point output testbench with the ``sfr_output``
+netlist failed each of the four tests that finished (``basic``,
+``backpressure``, ``ring_full`` and ``abort``) within 46 cycles, with a ring
+entry written in place of the first record or a partial burst.
+
+The models in ``dv/gate/sfr_gate_flops.v`` keep the platform's cell names and
+pins and use nonblocking assignments. Before each Verilator build
+``run_gate.py`` simulates each of the nine models against the platform's cell
+in Icarus Verilog for 4,000 random cycles, with the asynchronous set and
+reset moving between clock edges, and all 143,992 compared samples are
+equal. A copy with a negative-edge flop on the rising edge and a copy with
+the reset value inverted each failed the comparison. The set-reset model
+does not cover both asynchronous inputs low at once, so a netlist whose
+set-reset flops have neither input tied high is refused.
+
+Netlist runs
+~~~~~~~~~~~~
+
+With these models ``make gate-unit`` passes all 12 tests of the point output
+testbench on the ``sfr_output`` netlist of commit ``d0d8565``, at two heads.
+The unit's bound checker ``sfr_output_checker`` reads internal signals and is
+left out of that build.
+
+``make gate`` passes ``top_reduced_build`` with the ``sfr_output`` netlist of
+commit ``d0d8565`` in place of its RTL. The run took 390,062 cycles with no
+APB, memory or testbench error, and each head's ring held 6 entries
+(4 records and 2 summaries) equal to the model's. The testbench build took
+34 minutes with 2 compile jobs on the shared machine. An earlier top-level
+run on the platform's flip-flop models had failed, and it was not repeated.
+
+A build of the top-level testbench with the ``sfr_output``, ``sfr_sched`` and
+``sfr_fabric`` netlists of commit ``d0d8565``
+(``make gate GATE_UNITS="sfr_output sfr_sched sfr_fabric"``) was still
+compiling after 70 minutes and was stopped. The
+scheduler and fabric netlists have therefore not run in the top-level test.
+
+With a netlist in place of a unit, the bound checkers that read its internals
+cannot bind and are left out. These are ``sfr_output_checker`` for
+``sfr_output``, and ``sfr_sched_checker``, ``sfr_sched_trace_checker`` and
+``sfr_doppler_rate_checker`` for ``sfr_sched``. ``sfr_sched_dwrr_checker``
+and ``sfr_sched_turn_trace_checker`` have no instance inside the scheduler's
+netlist, and ``sfr_ram_checker`` and ``sfr_ram_ecc_tap_checker`` have none on
+the RAMs inside a netlist.
+
+Open items
+----------
+
+The README's known issues give these items in short and point here.
+
+* No unit passes ``make pnr``. ``sfr_output`` fails hold at BC by 34.5 ps on
+  its output ports against the virtual port clock, and no other unit was
+  routed to the end. The mapped RAM arrays rest on the assumed behaviour of
+  the register file model (see RAM macros).
+* The gate-level checks cover seven of the ten units of the reduced build,
+  each alone. Only ``top_reduced_build`` has run on a netlist, with
+  ``sfr_output`` in place of its RTL, and it passed once the flip-flops were
+  simulated on ``dv/gate/sfr_gate_flops.v``.
+* The earlier top-level failure was not run again on the platform's flip-flop
+  models. That their ordering under Verilator caused it rests on the unit
+  testbench, which failed on them and passes on the new models.
+* The range, Doppler and angle units (about 240,000 to 280,000 cells each)
+  were not synthesized for the gate-level checks. The whole reduced netlist
+  was therefore neither run in the top-level test nor started from X in
+  Icarus Verilog, and the top's own glue, its reset synchronizer included,
+  was not checked from X.
+* The reset check holds every input at 0, so it does not show that the
+  outputs stay known while an input is X. The Verilator run is two-state and
+  cannot show an X.
+* The check that a netlist belongs to the checked-out RTL compares the commit
+  of the last synthesis run in the folder, so a unit netlist left there by an
+  older run is not told apart.
+* Timing of the RTL of ``e91eb79`` comes from two runs, ``make synth`` at
+  ``d0d8565`` for the six units unchanged since and the five changed units
+  and the linked top synthesized again at ``e91eb79``. Every unit meets
+  2,350 ps alone with its port budgets, and the linked top meets it.
+* The reduced build was last synthesized on the RTL of ``8233eff``, where
+  ``sfr_detect`` timed alone missed by 93 ps on its input budget. It was not
+  synthesized again on the RTL of ``e91eb79``.
