@@ -2076,8 +2076,8 @@ To time the netlists of the last run again without synthesis, run
 Results
 ~~~~~~~
 
-The README lists the figures of every run with the commit that each run
-measured. Cells are those of synthesis, and instances include the buffers.
+The implementation guide lists the figures of every run, in its section
+Synthesis, with the commit that each run measured. Cells are those of synthesis, and instances include the buffers.
 Area excludes the RAM macros and the buffers. The slack of a unit timed alone
 includes the 705 ps port budgets, so a path from an input port to an output
 port has 940 ps for its logic.
