@@ -732,7 +732,7 @@ the blocks below.
    * - ``sfr_doppler``
      - Request port sharing, bin table, merges of the RAM reports
    * - ``sfr_doppler_ctx``
-     - Job acceptance, tile contexts, busy vector, fence
+     - Job acceptance, tile contexts, busy vector
    * - ``sfr_doppler_setup``
      - Tile settings from the slot snapshot
    * - ``sfr_doppler_hold``
@@ -756,7 +756,9 @@ the blocks below.
    * - ``sfr_doppler_vcgen``
      - VC extraction in write-back order and packing into beats
    * - ``sfr_doppler_writer``
-     - Beat queue, write bursts, write responses, fences
+     - Beat queue, write bursts
+   * - ``sfr_doppler_fence``
+     - Write responses per head, fence queues, fences
 
 Tiles and contexts
 ~~~~~~~~~~~~~~~~~~
@@ -771,12 +773,29 @@ never looks at the snapshot again. The tile base address is
 ``cube_base[slot] + tile x R_t x N_c x N_rx x 4`` as in the interface
 specification.
 
-A context retires when its reads have returned, its columns have been fed,
-its last NCI cell has been taken or dropped, its write-back beats have all
-left, every write response has returned, and either its fence has been sent
-or the tile was abandoned. ``doppler_sched_busy[head][slot]`` is set from the
-clock edge that accepts a tile of the slot until the edge after its last
-context of that slot retires.
+A context retires in the cycle in which all of these hold:
+
+* its reads are finished (every beat has returned, or the tile is abandoned
+  and the reader has handed its missing beats to the head's read discard
+  count, see `Reads and tile buffers`_),
+* its columns have been fed or the tile was skipped,
+* its last NCI cell has been taken or dropped,
+* its VC extraction is done,
+* every write burst of the tile has been issued (or the tile is abandoned),
+  and every beat of it has left the beat queue, sent to the fabric or
+  dropped.
+
+A context never waits for a write response or a fence. When the last burst
+of a tile that is not abandoned is issued, the tile's entry enters its head's
+fence queue (see `Write responses and fences`_), which sends the fence later.
+The ring, the tile buffers and the beat queue are therefore free of a tile
+once its data has left, whatever its head's memory does with the responses.
+
+``doppler_sched_busy[head][slot]`` is set from the clock edge that accepts a
+tile of the slot until the edge after the last context of that slot retires
+and the last fence queue entry of that slot leaves. Read beats that the engine
+still discards for a head are not in the vector, because the fabric's own
+``fabric_sched_busy`` covers every outstanding transaction of the slot.
 
 Reads and tile buffers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -785,7 +804,31 @@ One tile is read at a time, as consecutive 16-beat bursts in address order.
 The next tile starts reading when all read data of the previous one has
 returned. A tile buffer is reserved for the whole tile at acceptance, so
 every read has room for its data. Read data is written at the rate it
-arrives, up to one beat per cycle.
+arrives, up to one beat per cycle. The reader keeps at most 16 read bursts
+(256 beats) outstanding, so at least half of the fabric's 32 read slots stay
+available to the angle engine whatever the Doppler reads wait for. 256 beats
+in flight keep the reads of a full tile (2,048 beats) inside its feed time of
+4,096 cycles for a read latency up to 512 cycles.
+
+The reader tells the tiles' read data apart by the head in ``rdat.head``.
+Each head has a read discard count of 9 bits, zero after reset. When the
+tile being read is abandoned, the reader stops issuing (a request already
+offered stays offered until the fabric takes it) and, once no request is
+offered, finishes the tile at once. The beats that the tile's issued bursts
+still owe are added to the head's discard count in that cycle, and the next
+tile starts reading in the cycle after. A beat of head ``h`` that arrives
+while ``h``'s discard count is above zero is dropped and decrements the
+count. Otherwise it belongs to the tile being read, whose head it must match
+(the bound checker asserts this). Beats of one head return in request order,
+so a head's owed beats always arrive ahead of the beats of a later tile of
+that head. A burst counts against the reader's limit of 16 until its last
+beat has arrived, whether the beat is written or discarded, so the discard
+counts of all heads together never exceed 256.
+
+A tile that is not abandoned keeps the reader and its tile buffer until its
+last beat has arrived. The feed takes tiles in ring order and a tile is fed
+only when its reads are complete, so late read data of one head hold the
+feed of every later tile. `Cost of a late head`_ bounds this wait.
 
 Each tile buffer holds 32 RAMs, one per pair of chirp modulo 4 and column
 modulo 8, where the column is ``r x N_rx + rx``. A chirp row is padded to
@@ -963,18 +1006,99 @@ because the configurations whose extraction exactly matches the transform
 waits for a credit, and a queue of two bursts filled while the memory held
 back write data. Reads and writes share the request port. The two take
 turns when both are waiting, and a request that has been offered is held
-until the fabric takes it. Write responses are matched to tiles by head in
-issue order. When every burst of a tile has its response, the engine pulses
-``doppler_sched_fence_valid`` with the tile's tag and index, one cycle after
-the last response.
+until the fabric takes it. The writer works on one tile at a time in ring
+order. It is done with a tile when every burst has been issued, or when the
+tile is abandoned and no request of it is offered, and it moves to the next
+context in the cycle after. Write responses never reach the writer.
+
+Write responses and fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Write responses and fences are tracked per head in ``sfr_doppler_fence``,
+outside the context ring. The AXI ID is the client and the head, so the
+Doppler engine's write responses of one head return in the order the bursts
+of that head were issued, whatever the other heads' responses do. The block
+keeps, for each head ``h``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - After reset
+     - Meaning
+   * - ``issued[h]``
+     - 6 bits, wrapping
+     - 0
+     - Write bursts of ``h`` taken by the fabric
+   * - ``answered[h]``
+     - 6 bits, wrapping
+     - 0
+     - Write responses of ``h`` delivered to the engine, error or not
+   * - Fence queue
+     - 16 entries of slot, epoch, tile index and ``last``
+     - Empty
+     - Tiles of ``h`` whose bursts have all been issued and whose fence has
+       not been sent, in issue order
+   * - ``failed[h]``
+     - 1 bit
+     - 0
+     - A response of ``h`` had ``err`` set
+
+When the fabric takes the last burst of a tile that is not abandoned, the
+tile's entry is pushed onto its head's queue with ``last`` equal to
+``issued[h]`` after that burst. An abandoned tile pushes no entry, and its
+bursts still count in ``issued[h]`` and ``answered[h]``, so the later
+entries stay matched. The front entry of a queue is complete when the
+response that brings ``answered[h]`` to its ``last`` value has been
+delivered, that is when ``last - answered[h]`` (6 bits, as a signed
+number) is zero or negative. A head has at most 32 write bursts
+outstanding, so the difference never wraps.
+
+In every cycle at most one complete front entry leaves its queue, taken
+from the heads in round robin. The entry sends a fence when its epoch equals
+``sched_slot_epoch[head][slot]``, its head is not purged and ``failed[h]`` is
+clear. ``doppler_sched_fence_valid`` then pulses in the next cycle with the
+entry's tag and tile index. An entry that does not send a fence leaves its
+queue the same way. The fence of a tile therefore follows its last response
+by one cycle, or by two when another head's entry leaves first, because at
+most one response reaches the engine per cycle. Fences of one head leave in
+issue order, which is the order in which the scheduler dispatched the
+head's tiles, so each slot's tiles are fenced in order.
+
+An error response sets ``failed[h]``, and the tiles of ``h`` still in the
+contexts are abandoned in the next cycle as if stale. ``failed[h]`` clears in
+a cycle in which ``h``'s queue is empty and ``issued[h]`` equals
+``answered[h]``. The fabric makes the head fatal for the same response, so
+its slots are ABORTING long before the flag clears, and the head starts
+again only after its drain, when the flag is clear.
+
+A queue entry counts in ``doppler_sched_busy`` for its slot until it leaves.
+A head whose responses are late therefore keeps its slots ABORTING after an
+abort until the responses have arrived, and only the head's own entries and
+write slots wait meanwhile. A response that never arrives keeps its entry
+and the head's drain forever. The drain-timeout event reports it, the other
+heads run on, and only a core reset, applied together with the reset of the
+AXI interconnect, clears the queue and the counts.
+
+A queue cannot fill. An entry whose tile is not complete has its last burst
+outstanding, and the Doppler engine and point output together never have more
+than 8 writes outstanding, so a head has at most 8 such entries. Complete
+entries leave at one per cycle while at most one becomes complete per cycle,
+so at most two complete entries are in all the queues together. A head
+therefore holds at most 10 entries. The bound checker asserts that no entry
+is pushed onto a full queue. Were it ever full, the push would be lost, so
+that tile would never be fenced and its slot would stay TRANSFORMING, which
+stalls only the tile's own head.
 
 Stale tiles and errors
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A tile is abandoned when its epoch differs from
 ``sched_slot_epoch[head][slot]``, when ``sched_head_purge[head]`` is high, when
-read data of the tile comes back with ``err`` set, or when one of its write
-responses has ``err`` set. The engine treats all four the same way.
+read data of the tile comes back with ``err`` set, or when ``failed[head]`` of
+the fence block is set by a write response with ``err``. The engine treats
+all four the same way.
 
 .. list-table:: Abandoned tile
    :header-rows: 1
@@ -982,8 +1106,9 @@ responses has ``err`` set. The engine treats all four the same way.
    * - Where the tile is
      - What the engine does
    * - Reading
-     - Issues no further read. Read data already requested is taken and
-       ignored
+     - Issues no further read, finishes the tile once no request is
+       offered, and adds the beats still owed to the head's read discard
+       count. The tile buffer is freed when the feed skips the tile
    * - Waiting for the transform
      - Skips the tile. No column is fed and no cell or VC data is made
    * - In the transform
@@ -993,13 +1118,79 @@ responses has ``err`` set. The engine treats all four the same way.
      - Issues no further write burst, still sends the beats of bursts
        already issued, and drops the beats that were never requested
    * - Any
-     - Waits for every issued transaction, sends no fence and no saturation
-       event, then retires
+     - Sends no saturation event and pushes no fence queue entry, then
+       retires without waiting for any response. Its outstanding
+       responses and read beats are absorbed per head as above, and the
+       fabric's busy bit keeps its slot until they have arrived
+   * - In the fence queue
+     - The entry waits for its responses and leaves without a fence
 
 A cell that is already offered to detection stays offered until it is
 taken, so detection sees at most one cell of a tile after it went stale.
 An abandoned tile costs at most the rest of its transform, about one tile of
 engine time.
+
+An offered request is never withdrawn. An offered request of a purged head
+may find no write slot or read slot of its head free, because the head's
+late transactions hold them. The engine relies on the memory fabric to take
+such a request without waiting for a slot of the head (a request of a purged
+head is completed locally, see the memory fabric's local error completions),
+so that the reader or the writer moves on.
+
+Cost of a late head
+~~~~~~~~~~~~~~~~~~~
+
+The engine is shared, and its reads, feed and write-back each work on the
+tiles in ring order. A tile whose memory traffic waits therefore stops the
+engine for every head until the wait ends, whoever owns the tile. This
+section bounds that wait. ``L`` is the memory fabric's response limit: a
+write response or read beat that has not arrived ``L`` cycles after its
+request was granted makes its head fatal. The head's purge reaches the
+engine within 4 cycles of the fabric's event, as for every fatal error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - The head's memory
+     - What waits
+     - Bound on the wait of the other heads' tiles
+   * - Write responses late beyond ``L``
+     - The writer, at the fabric, for the head's next write slot once the
+       head has its cap of writes outstanding. The beat queue fills, the
+       extraction and then the feed stop
+     - ``L + 4`` cycles after the grant of the oldest late burst, then the
+       tile is abandoned, the writer's offered request is completed locally,
+       its queued beats are dropped at one per cycle (at most 64), and the
+       engine runs on. It happens once, because the head is then halted
+   * - Read data late beyond ``L``
+     - The reader and the tile's buffer until the beats arrive, and the
+       feed of every later tile
+     - ``L + 4`` cycles after the grant of the oldest late read, then the
+       tile is abandoned, finished at once and skipped, and the reads of the
+       next tile start. Once per fault, as above
+   * - Responses late but within ``L``
+     - As in the two rows above, for as long as the responses take
+     - Each write burst of the head waits at most ``L`` for a slot, and each
+       read at most ``L`` for its data. The wait is not charged to the head
+       (waits are never counted in a hold time)
+   * - Responses that never arrive
+     - Nothing shared after the abort. The head's fence queue entries, its
+       read discard count and its write slots wait
+     - As for responses late beyond ``L``. The head stays DRAINING, the
+       drain-timeout event is reported, and only a core reset with the
+       interconnect reset clears it
+
+After the abort no shared resource of the engine waits on the head: its
+contexts retire, its tile buffers are freed, and its responses are counted
+in its own fence queue and discard count. A wait of ``L + 4`` cycles delays
+the other heads' frames by about that much. Their latency stays within 5% of
+a frame of ``T`` cycles only when ``L + 4 <= T / 20``, so the response limit
+must be set close to the memory's worst normal latency for the containment
+of use case 3 to hold. A head whose responses are slow but within ``L``
+slows the engine for every head while its tiles are in it. Its write-back
+keeps the engine's rate of 4 samples per cycle only while its responses
+return within ``32 x c`` cycles, with ``c`` its cap of outstanding writes,
+because a 16-beat burst leaves every 32 cycles.
 
 Saturation
 ~~~~~~~~~~
@@ -1027,7 +1218,8 @@ Timing at the ports
      - About ``LATENCY`` of the core plus 20 cycles after its last column
        has entered the core
    * - Fence
-     - One cycle after the tile's last write response
+     - One cycle after the tile's last write response, or two when another
+       head's fence goes first
    * - Requests
      - Reads are 16 beats. Writes are 1 to 16 beats, all beats queued before
        the request is offered
@@ -1055,8 +1247,9 @@ Storage
    * - Beat queue, 64 x 266
      - 17,024
 
-The NCI queue (32 cells), the beat queue's prefetch (4 beats) and the bin
-table (64 entries of 13 bits) are flip-flops.
+The NCI queue (32 cells), the beat queue's prefetch (4 beats), the bin
+table (64 entries of 13 bits) and the fence queues (4 heads x 16 entries of
+20 bits) are flip-flops.
 
 Detection
 ---------

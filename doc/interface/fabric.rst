@@ -347,8 +347,10 @@ response of one head never changes the responses of another head.
      - Counts the response as returned and issues the slot's remaining queued
        bursts only while the slot's epoch is unchanged
    * - Doppler engine
-     - Abandons the tile (no further reads or write bursts, no fence), waits
-       for its issued transactions and retires it
+     - Abandons the tile (no further reads or write bursts, no fence) and
+       retires it. A write error also abandons the head's other tiles in the
+       engine and suppresses the fences of its tiles still waiting for
+       responses. The head's remaining responses are still taken and counted
    * - Angle engine
      - Uses the data as it is. The head's abort makes the item stale, so its
        message is discarded
@@ -469,6 +471,15 @@ request of head ``h`` and slot ``s`` until the cycle in which the last read
 beat or the write response of that request is presented to the client,
 including local error completions. The scheduler uses it to decide when a
 slot is drained.
+
+The Doppler engine frees a tile's context when its write-back beats have left,
+before their responses return. The tile's fence waits in its head's fence
+queue in the engine until the last response of the tile has returned, and
+that entry keeps ``doppler_sched_busy[h][s]`` set, so a slot is not drained
+while a fence of it is pending. A tile's fence is sent only after every write
+response of the tile, in the order the head's tiles were dispatched, and a
+gather is admitted only from a fenced tile. The responses of one head never
+hold a context, a tile buffer or the fences of another head.
 
 Point ring writes
 ~~~~~~~~~~~~~~~~~
