@@ -804,11 +804,9 @@ One tile is read at a time, as consecutive 16-beat bursts in address order.
 The next tile starts reading when all read data of the previous one has
 returned. A tile buffer is reserved for the whole tile at acceptance, so
 every read has room for its data. Read data is written at the rate it
-arrives, up to one beat per cycle. The reader keeps at most 16 read bursts
-(256 beats) outstanding, so at least half of the fabric's 32 read slots stay
-available to the angle engine whatever the Doppler reads wait for. 256 beats
-in flight keep the reads of a full tile (2,048 beats) inside its feed time of
-4,096 cycles for a read latency up to 512 cycles.
+arrives, up to one beat per cycle. The reader issues a tile's bursts as
+fast as the fabric takes them, and the fabric's per-head cap of 16 reads
+limits how many of them are outstanding.
 
 The reader tells the tiles' read data apart by the head in ``rdat.head``.
 Each head has a read discard count of 9 bits, zero after reset. When the
@@ -821,9 +819,11 @@ while ``h``'s discard count is above zero is dropped and decrements the
 count. Otherwise it belongs to the tile being read, whose head it must match
 (the bound checker asserts this). Beats of one head return in request order,
 so a head's owed beats always arrive ahead of the beats of a later tile of
-that head. A burst counts against the reader's limit of 16 until its last
-beat has arrived, whether the beat is written or discarded, so the discard
-counts of all heads together never exceed 256.
+that head. The bursts that a head owes beats of are outstanding reads of
+that head, and the fabric lets a head hold at most 16 reads, so a discard
+count never exceeds 256. A read request that the fabric refuses after the
+head's response limit has fired is completed locally with ``len + 1`` beats,
+which count as owed beats like those of any other issued burst.
 
 A tile that is not abandoned keeps the reader and its tile buffer until its
 last beat has arrived. The feed takes tiles in ring order and a tile is fed
@@ -1143,10 +1143,12 @@ Cost of a late head
 The engine is shared, and its reads, feed and write-back each work on the
 tiles in ring order. A tile whose memory traffic waits therefore stops the
 engine for every head until the wait ends, whoever owns the tile. This
-section bounds that wait. ``L`` is the memory fabric's response limit: a
-write response or read beat that has not arrived ``L`` cycles after its
-request was granted makes its head fatal. The head's purge reaches the
-engine within 4 cycles of the fabric's event, as for every fatal error.
+section bounds that wait. ``L`` is the memory fabric's response limit
+(``RESP_LIMIT``): when the oldest transaction of an AXI ID has not been
+answered ``L`` cycles after the later of its grant and the completion of the
+transaction before it, the limit fires, the head becomes fatal and the
+fabric refuses its further requests. The head's purge reaches the engine
+within 8 cycles of the limit firing.
 
 .. list-table::
    :header-rows: 1
@@ -1158,21 +1160,24 @@ engine within 4 cycles of the fabric's event, as for every fatal error.
      - The writer, at the fabric, for the head's next write slot once the
        head has its cap of writes outstanding. The beat queue fills, the
        extraction and then the feed stop
-     - ``L + 4`` cycles after the grant of the oldest late burst, then the
+     - ``L + 8`` cycles after the start of the oldest late burst's wait (its
+       grant, or the completion of the head's burst before it), then the
        tile is abandoned, the writer's offered request is completed locally,
        its queued beats are dropped at one per cycle (at most 64), and the
        engine runs on. It happens once, because the head is then halted
    * - Read data late beyond ``L``
      - The reader and the tile's buffer until the beats arrive, and the
        feed of every later tile
-     - ``L + 4`` cycles after the grant of the oldest late read, then the
-       tile is abandoned, finished at once and skipped, and the reads of the
-       next tile start. Once per fault, as above
+     - ``L + 8`` cycles after the start of the oldest late read's wait, then
+       the tile is abandoned, finished at once and skipped, and the reads of
+       the next tile start. Once per fault, as above
    * - Responses late but within ``L``
      - As in the two rows above, for as long as the responses take
-     - Each write burst of the head waits at most ``L`` for a slot, and each
-       read at most ``L`` for its data. The wait is not charged to the head
-       (waits are never counted in a hold time)
+     - While the limit does not fire, each transaction of the head completes
+       within ``L`` cycles of the completion before it, so a write burst
+       that waits at the head's cap waits at most ``L`` cycles, and a tile's
+       reads complete within ``L`` of one another. The wait is not charged
+       to the head (waits are never counted in a hold time)
    * - Responses that never arrive
      - Nothing shared after the abort. The head's fence queue entries, its
        read discard count and its write slots wait
@@ -1182,15 +1187,15 @@ engine within 4 cycles of the fabric's event, as for every fatal error.
 
 After the abort no shared resource of the engine waits on the head: its
 contexts retire, its tile buffers are freed, and its responses are counted
-in its own fence queue and discard count. A wait of ``L + 4`` cycles delays
+in its own fence queue and discard count. A wait of ``L + 8`` cycles delays
 the other heads' frames by about that much. Their latency stays within 5% of
-a frame of ``T`` cycles only when ``L + 4 <= T / 20``, so the response limit
+a frame of ``T`` cycles only when ``L + 8 <= T / 20``, so the response limit
 must be set close to the memory's worst normal latency for the containment
 of use case 3 to hold. A head whose responses are slow but within ``L``
 slows the engine for every head while its tiles are in it. Its write-back
 keeps the engine's rate of 4 samples per cycle only while its responses
-return within ``32 x c`` cycles, with ``c`` its cap of outstanding writes,
-because a 16-beat burst leaves every 32 cycles.
+return within 128 cycles, because a 16-beat burst leaves every 32 cycles and
+the head holds at most 4 writes.
 
 Saturation
 ~~~~~~~~~~

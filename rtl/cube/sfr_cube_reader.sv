@@ -77,12 +77,17 @@ module sfr_cube_reader
   logic          [4:1]              valid_q;
   sfr_read_ctl_t [3:1]              ctl_q;
 
-  // Round-robin pick among the heads
+  // Round-robin pick among the heads, rr_q stays below NUM_HEADS
   always_comb begin
     grant = rr_q;
     for (int offset = NUM_HEADS - 1; offset >= 0; offset--) begin
-      if (burst_valid[HEAD_W'((32'(rr_q) + offset) % NUM_HEADS)]) begin
-        grant = HEAD_W'((32'(rr_q) + offset) % NUM_HEADS);
+      int candidate;
+      candidate = int'(rr_q) + offset;
+      if (candidate >= NUM_HEADS) begin
+        candidate = candidate - NUM_HEADS;
+      end
+      if (burst_valid[HEAD_W'(candidate)]) begin
+        grant = HEAD_W'(candidate);
       end
     end
   end
@@ -112,7 +117,7 @@ module sfr_cube_reader
     end else begin
       if (accept) begin
         cur_valid_q <= 1'b1;
-        rr_q        <= grant + 1'b1;
+        rr_q        <= (int'(grant) == NUM_HEADS - 1) ? '0 : grant + 1'b1;
       end else if (issue_done) begin
         cur_valid_q <= 1'b0;
       end
