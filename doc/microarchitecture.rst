@@ -1130,12 +1130,13 @@ taken, so detection sees at most one cell of a tile after it went stale.
 An abandoned tile costs at most the rest of its transform, about one tile of
 engine time.
 
-An offered request is never withdrawn. An offered request of a purged head
-may find no write slot or read slot of its head free, because the head's
-late transactions hold them. The engine relies on the memory fabric to take
-such a request without waiting for a slot of the head (a request of a purged
-head is completed locally, see the memory fabric's local error completions),
-so that the reader or the writer moves on.
+An offered request is never withdrawn. An offered request of a head whose
+transactions are late can find no slot of the head free, because the late
+transactions hold them. Once the head's response limit has fired, the memory
+fabric refuses every request of the head and completes it locally, so the
+request is taken without waiting for a slot and the reader or the writer
+moves on. The refused request's completion is counted like any other
+response (one write response, or ``len + 1`` read beats).
 
 Cost of a late head
 ~~~~~~~~~~~~~~~~~~~
