@@ -1175,10 +1175,13 @@ within 8 cycles of the limit firing.
    * - Responses late but within ``L``
      - As in the two rows above, for as long as the responses take
      - While the limit does not fire, each transaction of the head completes
-       within ``L`` cycles of the completion before it, so a write burst
-       that waits at the head's cap waits at most ``L`` cycles, and a tile's
-       reads complete within ``L`` of one another. The wait is not charged
-       to the head (waits are never counted in a hold time)
+       within ``L`` cycles of the completion before it. A tile's write-back
+       of ``n`` bursts, 4 outstanding at a time, then holds the engine at
+       most ``ceil(n / 4) x L`` cycles, and its ``m`` read bursts, 16 at a
+       time, at most ``ceil(m / 16) x L`` cycles (for a full CI tile with
+       ``n = 96`` and ``m = 128``, ``24 L`` and ``8 L``). The wait is not
+       charged to the head, because waits are never counted in a hold time.
+       This is not contained (see below)
    * - Responses that never arrive
      - Nothing shared after the abort. The head's fence queue entries, its
        read discard count and its write slots wait
@@ -1188,12 +1191,17 @@ within 8 cycles of the limit firing.
 
 After the abort no shared resource of the engine waits on the head: its
 contexts retire, its tile buffers are freed, and its responses are counted
-in its own fence queue and discard count. A wait of ``L + 8`` cycles delays
-the other heads' frames by about that much. Their latency stays within 5% of
-a frame of ``T`` cycles only when ``L + 8 <= T / 20``, so the response limit
-must be set close to the memory's worst normal latency for the containment
-of use case 3 to hold. A head whose responses are slow but within ``L``
-slows the engine for every head while its tiles are in it. Its write-back
+in its own fence queue and discard count, whether they are the late AXI
+responses themselves or the fabric's local completions. A wait of ``L + 8``
+cycles delays the other heads' work in the engine by that much, and a frame
+by more when a job then misses its turn and waits for the next round (see
+"Bounds" in the interface specification). The other heads' latency can only
+stay within 5% of a frame of ``T`` cycles when ``L + 8 <= T / 20``, so the
+response limit must be set close to the memory's worst normal latency for
+the containment of use case 3 to hold. A head whose responses are slow but
+each within ``L`` slows the engine for every head while its tiles are in it,
+and nothing aborts it. Software must therefore set ``L`` to the response time
+that the memory system guarantees. Its write-back
 keeps the engine's rate of 4 samples per cycle only while its responses
 return within 128 cycles, because a 16-beat burst leaves every 32 cycles and
 the head holds at most 4 writes.
