@@ -53,6 +53,7 @@ rtl/doppler/sfr_doppler_search.sv
 rtl/doppler/sfr_doppler_vcgen.sv
 rtl/doppler/sfr_doppler_beatq.sv
 rtl/doppler/sfr_doppler_writer.sv
+rtl/doppler/sfr_doppler_fence.sv
 rtl/doppler/sfr_doppler_hold.sv
 rtl/doppler/sfr_doppler_ctx.sv
 rtl/doppler/sfr_doppler_setup.sv

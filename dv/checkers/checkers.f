@@ -16,6 +16,8 @@ dv/checkers/sfr_detect_seq_checker.sv
 dv/checkers/sfr_doppler_beatq_checker.sv
 dv/checkers/sfr_doppler_checker.sv
 dv/checkers/sfr_doppler_writer_checker.sv
+dv/checkers/sfr_doppler_fence_checker.sv
+dv/checkers/sfr_doppler_reader_checker.sv
 dv/checkers/sfr_fabric_checker.sv
 dv/checkers/sfr_fabric_wr_arb_checker.sv
 dv/checkers/sfr_fabric_port_checker.sv

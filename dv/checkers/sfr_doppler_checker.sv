@@ -36,7 +36,8 @@ module sfr_doppler_checker
   input logic [13:0]                         sring_used,
   input logic [6:0]                          bins_used,
   input logic                                reader_active,
-  input logic                                bresp_owner,
+  input logic                                reader_discard,
+  input logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] fence_busy,
   input logic                                nci_eval_busy,
   input logic                                nci_vector_load,
   input logic                                nci_push,
@@ -97,10 +98,7 @@ module sfr_doppler_checker
 
   // Memory responses only for transactions in flight
   a_read_data_expected : assert property (@(posedge clk) disable iff (!rst_n)
-    fabric_doppler_rdat_valid |-> reader_active);
-
-  a_bresp_expected : assert property (@(posedge clk) disable iff (!rst_n)
-    fabric_doppler_bresp_valid |-> bresp_owner);
+    fabric_doppler_rdat_valid |-> reader_active || reader_discard);
 
   // Rings and queues never overflow
   a_xring_bound : assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,7 +131,14 @@ module sfr_doppler_checker
     ctx_valid != '0 |-> doppler_sched_busy != '0);
 
   a_idle_not_busy : assert property (@(posedge clk) disable iff (!rst_n)
-    ctx_valid == '0 |-> doppler_sched_busy == '0);
+    ctx_valid == '0 && $past(fence_busy) == '0 |-> doppler_sched_busy == '0);
+
+  // A fence queue entry keeps its slot busy after its context has retired
+  a_busy_when_queued : assert property (@(posedge clk) disable iff (!rst_n)
+    $past(fence_busy) != '0 |-> (doppler_sched_busy & $past(fence_busy)) == $past(fence_busy));
+
+  c_retired_awaiting_fence : cover property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid == '0 && fence_busy != '0);
 
   // The lanes of one extraction step read eight different spectrum ring banks
   logic vc_bank_clash;
@@ -158,11 +163,8 @@ module sfr_doppler_checker
   a_ready_needs_context : assert property (@(posedge clk) disable iff (!rst_n)
     ctx_valid == '1 |-> !doppler_sched_ready);
 
-  a_fence_single : assert property (@(posedge clk) disable iff (!rst_n)
-    doppler_sched_fence_valid |-> ctx_valid != '0);
-
   logic unused_ok;
-  assign unused_ok = sched_doppler_valid;
+  assign unused_ok = ^{sched_doppler_valid, doppler_sched_fence_valid, fabric_doppler_bresp_valid};
 
 endmodule
 
@@ -196,7 +198,8 @@ bind sfr_doppler sfr_doppler_checker #(
   .sring_used                 (u_feed.sring_used_q),
   .bins_used                  (u_feed.bins_used_q),
   .reader_active              (u_reader.active_q),
-  .bresp_owner                (u_writer.bresp_hit),
+  .reader_discard             (u_reader.owed_head),
+  .fence_busy                 (fence_ctx_busy),
   .nci_eval_busy              (u_search.u_eval.vector_valid_q && !u_search.u_eval.eval_last),
   .nci_vector_load            (u_search.read_valid_s2 && u_search.read_meta_s2.group_last),
   .nci_push                   (u_search.push),

@@ -1,4 +1,4 @@
-// Doppler write-back response checker
+// Doppler write-back checker
 
 module sfr_doppler_writer_checker
   import sfr_pkg::*;
@@ -7,37 +7,53 @@ module sfr_doppler_writer_checker
   input logic                                  clk,
   input logic                                  rst_n,
   input logic [CTX_W-1:0]                      ctx_q,
-  input logic [CTX_NUM-1:0][7:0]               outstanding_q,
-  input sfr_dop_tile_t [CTX_NUM-1:0]           ctx_tile,
-  input logic                                  fabric_doppler_bresp_valid
+  input logic                                  req_fire,
+  input logic [BEATS_W-1:0]                    remaining,
+  input logic [4:0]                            burst_beats,
+  input logic                                  abandon,
+  input logic                                  writer_fence_push_valid,
+  input logic                                  write_done_valid,
+  input logic [CTX_NUM-1:0]                    write_idle,
+  input logic [CTX_NUM-1:0]                    ctx_valid,
+  input logic [CTX_NUM-1:0]                    ctx_write_done
 );
 
-  // Find two finished contexts of one head that wait for responses at once
-  logic two_finished_waiting;
+  // Every live tile queues exactly one fence, with its last burst
+  logic queued_q;
 
-  always_comb begin
-    two_finished_waiting = 1'b0;
-    for (int first = 0; first < CTX_NUM; first++) begin
-      for (int second = 0; second < CTX_NUM; second++) begin
-        if (first != second && CTX_W'(first) != ctx_q && CTX_W'(second) != ctx_q
-            && outstanding_q[first] != '0 && outstanding_q[second] != '0
-            && ctx_tile[first].tag.head == ctx_tile[second].tag.head) begin
-          two_finished_waiting = 1'b1;
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= 1'b0;
+    end else if (write_done_valid) begin
+      queued_q <= 1'b0;
+    end else if (writer_fence_push_valid) begin
+      queued_q <= 1'b1;
     end
   end
 
-  c_two_contexts_waiting : cover property (@(posedge clk) disable iff (!rst_n)
-    two_finished_waiting && fabric_doppler_bresp_valid);
+  a_one_push : assert property (@(posedge clk) disable iff (!rst_n)
+    writer_fence_push_valid |-> !queued_q && req_fire && remaining == BEATS_W'(burst_beats));
+
+  a_pushed_before_done : assert property (@(posedge clk) disable iff (!rst_n)
+    write_done_valid && !abandon |-> queued_q);
+
+  // A tile whose bursts are all issued is left behind while its beats drain
+  c_beats_after_done : cover property (@(posedge clk) disable iff (!rst_n)
+    ctx_valid[ctx_q - 1'b1] && ctx_write_done[ctx_q - 1'b1] && !write_idle[ctx_q - 1'b1]);
 
 endmodule
 
 bind sfr_doppler_writer sfr_doppler_writer_checker u_sfr_doppler_writer_checker (
-  .clk                        (clk),
-  .rst_n                      (rst_n),
-  .ctx_q                      (ctx_q),
-  .outstanding_q              (outstanding_q),
-  .ctx_tile                   (ctx_tile),
-  .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid)
+  .clk                     (clk),
+  .rst_n                   (rst_n),
+  .ctx_q                   (ctx_q),
+  .req_fire                (req_fire),
+  .remaining               (remaining),
+  .burst_beats             (burst_beats),
+  .abandon                 (abandon),
+  .writer_fence_push_valid (writer_fence_push_valid),
+  .write_done_valid        (write_done_valid),
+  .write_idle              (write_idle),
+  .ctx_valid               (ctx_valid),
+  .ctx_write_done          (ctx_write_done)
 );

@@ -57,6 +57,7 @@ module sfr_doppler
   // Context table
   logic [CTX_NUM-1:0]           ctx_alloc;
   logic [CTX_NUM-1:0]           ctx_valid;
+  logic [STAGE_NUM-1:0][CTX_NUM-1:0] ctx_done;
   logic [CTX_NUM-1:0]           ctx_setup;
   logic [CTX_NUM-1:0]           ctx_read_done;
   logic [CTX_NUM-1:0]           ctx_feed_done;
@@ -66,6 +67,8 @@ module sfr_doppler
   sfr_tag_t [CTX_NUM-1:0]       ctx_tag;
   sfr_dop_tile_t [CTX_NUM-1:0]  ctx_tile;
   logic [CTX_NUM-1:0]           write_idle;
+  logic [STAGE_NUM-1:0]         stage_done_valid;
+  logic [STAGE_NUM-1:0][CTX_W-1:0] stage_done_ctx;
   logic                         accept;
   logic [CTX_W-1:0]             accept_ctx;
   logic                         accept_buffer;
@@ -87,10 +90,14 @@ module sfr_doppler
   logic [CTX_W-1:0]             vc_done_ctx;
   logic                         write_done_valid;
   logic [CTX_W-1:0]             write_done_ctx;
-  logic                         write_err_valid;
-  logic [CTX_W-1:0]             write_err_ctx;
-  logic                         fence_valid;
-  logic [CTX_W-1:0]             fence_ctx;
+
+  // Fence queues
+  logic                         writer_fence_issue_valid;
+  logic [HEAD_W-1:0]            writer_fence_issue_head;
+  logic                         writer_fence_push_valid;
+  sfr_doppler_job_t             writer_fence_push;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0] fence_ctx_busy;
+  logic [NUM_HEADS-1:0]         fence_ctx_failed;
 
   // Request arbiter
   logic                         reader_req_valid;
@@ -157,54 +164,84 @@ module sfr_doppler
   sfr_dop_beat_t                vcgen_beat;
   logic [WFIFO_COUNT_W-1:0]     wfifo_count;
 
-  // Context table, acceptance and fence
+  // Stage reports of the tiles
+  always_comb begin
+    stage_done_valid              = '0;
+    stage_done_ctx                = '0;
+    stage_done_valid[STAGE_SETUP] = setup_done_valid;
+    stage_done_ctx[STAGE_SETUP]   = setup_done_ctx;
+    stage_done_valid[STAGE_READ]  = reader_done_valid;
+    stage_done_ctx[STAGE_READ]    = reader_done_ctx;
+    stage_done_valid[STAGE_FEED]  = feed_done_valid;
+    stage_done_ctx[STAGE_FEED]    = feed_done_ctx;
+    stage_done_valid[STAGE_NCI]   = nci_done_valid;
+    stage_done_ctx[STAGE_NCI]     = nci_done_ctx;
+    stage_done_valid[STAGE_VC]    = vc_done_valid;
+    stage_done_ctx[STAGE_VC]      = vc_done_ctx;
+    stage_done_valid[STAGE_WRITE] = write_done_valid;
+    stage_done_ctx[STAGE_WRITE]   = write_done_ctx;
+  end
+
+  // Context table and acceptance
   sfr_doppler_ctx #(
     .NUM_HEADS(NUM_HEADS)
   ) u_ctx (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .sched_slot_epoch          (sched_slot_epoch),
-    .sched_head_purge          (sched_head_purge),
-    .sched_doppler_valid       (sched_doppler_valid),
-    .sched_doppler_tag         (sched_doppler_job.tag),
-    .doppler_sched_ready       (doppler_sched_ready),
-    .doppler_sched_fence_valid (doppler_sched_fence_valid),
-    .doppler_sched_fence       (doppler_sched_fence),
-    .doppler_sched_busy        (doppler_sched_busy),
-    .accept                    (accept),
-    .accept_ctx                (accept_ctx),
-    .accept_buffer             (accept_buffer),
-    .setup_done_valid          (setup_done_valid),
-    .setup_done_ctx            (setup_done_ctx),
-    .setup_done_tile           (setup_done_tile),
-    .reader_done_valid         (reader_done_valid),
-    .reader_done_ctx           (reader_done_ctx),
-    .reader_err_valid          (reader_err_valid),
-    .reader_err_ctx            (reader_err_ctx),
-    .feed_done_valid           (feed_done_valid),
-    .feed_done_ctx             (feed_done_ctx),
-    .feed_done_skip            (feed_done_skip),
-    .nci_done_valid            (nci_done_valid),
-    .nci_done_ctx              (nci_done_ctx),
-    .vc_done_valid             (vc_done_valid),
-    .vc_done_ctx               (vc_done_ctx),
-    .write_done_valid          (write_done_valid),
-    .write_done_ctx            (write_done_ctx),
-    .write_err_valid           (write_err_valid),
-    .write_err_ctx             (write_err_ctx),
-    .write_idle                (write_idle),
-    .fence_valid               (fence_valid),
-    .fence_ctx                 (fence_ctx),
-    .ctx_alloc                 (ctx_alloc),
-    .ctx_valid                 (ctx_valid),
-    .ctx_setup                 (ctx_setup),
-    .ctx_read_done             (ctx_read_done),
-    .ctx_feed_done             (ctx_feed_done),
-    .ctx_vc_done               (ctx_vc_done),
-    .ctx_write_done            (ctx_write_done),
-    .ctx_abandon               (ctx_abandon),
-    .ctx_tag                   (ctx_tag),
-    .ctx_tile                  (ctx_tile)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sched_slot_epoch    (sched_slot_epoch),
+    .sched_head_purge    (sched_head_purge),
+    .sched_doppler_valid (sched_doppler_valid),
+    .sched_doppler_tag   (sched_doppler_job.tag),
+    .doppler_sched_ready (doppler_sched_ready),
+    .doppler_sched_busy  (doppler_sched_busy),
+    .accept              (accept),
+    .accept_ctx          (accept_ctx),
+    .accept_buffer       (accept_buffer),
+    .setup_done_tile     (setup_done_tile),
+    .stage_done_valid    (stage_done_valid),
+    .stage_done_ctx      (stage_done_ctx),
+    .feed_done_skip      (feed_done_skip),
+    .reader_err_valid    (reader_err_valid),
+    .reader_err_ctx      (reader_err_ctx),
+    .write_idle          (write_idle),
+    .fence_ctx_busy      (fence_ctx_busy),
+    .fence_ctx_failed    (fence_ctx_failed),
+    .ctx_alloc           (ctx_alloc),
+    .ctx_valid           (ctx_valid),
+    .ctx_done            (ctx_done),
+    .ctx_abandon         (ctx_abandon),
+    .ctx_tag             (ctx_tag),
+    .ctx_tile            (ctx_tile)
+  );
+
+  assign ctx_setup      = ctx_done[STAGE_SETUP];
+  assign ctx_read_done  = ctx_done[STAGE_READ];
+  assign ctx_feed_done  = ctx_done[STAGE_FEED];
+  assign ctx_vc_done    = ctx_done[STAGE_VC];
+  assign ctx_write_done = ctx_done[STAGE_WRITE];
+
+  // Only the context table itself waits for the NCI stage
+  logic unused_ok;
+  assign unused_ok = ^ctx_done[STAGE_NCI];
+
+  // Write responses and fences per head
+  sfr_doppler_fence #(
+    .NUM_HEADS(NUM_HEADS)
+  ) u_fence (
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .sched_slot_epoch           (sched_slot_epoch),
+    .sched_head_purge           (sched_head_purge),
+    .writer_fence_issue_valid   (writer_fence_issue_valid),
+    .writer_fence_issue_head    (writer_fence_issue_head),
+    .writer_fence_push_valid    (writer_fence_push_valid),
+    .writer_fence_push          (writer_fence_push),
+    .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid),
+    .fabric_doppler_bresp       (fabric_doppler_bresp),
+    .doppler_sched_fence_valid  (doppler_sched_fence_valid),
+    .doppler_sched_fence        (doppler_sched_fence),
+    .fence_ctx_busy             (fence_ctx_busy),
+    .fence_ctx_failed           (fence_ctx_failed)
   );
 
   // Tile settings from the slot snapshot
@@ -282,7 +319,9 @@ module sfr_doppler
     end
   end
 
-  sfr_doppler_reader u_reader (
+  sfr_doppler_reader #(
+    .NUM_HEADS(NUM_HEADS)
+  ) u_reader (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .ctx_valid                 (ctx_valid),
@@ -510,8 +549,6 @@ module sfr_doppler
     .ctx_tile                   (ctx_tile),
     .write_done_valid           (write_done_valid),
     .write_done_ctx             (write_done_ctx),
-    .write_err_valid            (write_err_valid),
-    .write_err_ctx              (write_err_ctx),
     .write_idle                 (write_idle),
     .vcgen_beat_valid           (vcgen_beat_valid),
     .vcgen_beat                 (vcgen_beat),
@@ -522,10 +559,10 @@ module sfr_doppler
     .doppler_fabric_wdat_valid  (doppler_fabric_wdat_valid),
     .doppler_fabric_wdat_ready  (doppler_fabric_wdat_ready),
     .doppler_fabric_wdat        (doppler_fabric_wdat),
-    .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid),
-    .fabric_doppler_bresp       (fabric_doppler_bresp),
-    .fence_valid                (fence_valid),
-    .fence_ctx                  (fence_ctx),
+    .writer_fence_issue_valid   (writer_fence_issue_valid),
+    .writer_fence_issue_head    (writer_fence_issue_head),
+    .writer_fence_push_valid    (writer_fence_push_valid),
+    .writer_fence_push          (writer_fence_push),
     .ctrl_writer_ecc            (ctrl_doppler_ecc),
     .writer_ctrl_ecc            (tile_ecc[TILE_COPIES])
   );

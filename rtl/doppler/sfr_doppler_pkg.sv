@@ -7,6 +7,22 @@ package sfr_doppler_pkg;
   localparam int CTX_NUM = 4;
   localparam int CTX_W = 2;
 
+  // Stages that report a tile done, one flag each per context
+  typedef enum logic [2:0] {
+    STAGE_SETUP = 3'd0,
+    STAGE_READ  = 3'd1,
+    STAGE_FEED  = 3'd2,
+    STAGE_NCI   = 3'd3,
+    STAGE_VC    = 3'd4,
+    STAGE_WRITE = 3'd5
+  } sfr_dop_stage_e;
+
+  localparam int STAGE_NUM = 6;
+
+  // Fence queue of each head, sized past its bound of 10 entries
+  localparam int FENCE_DEPTH = 16;
+  localparam int SEQ_W = 6;
+
   // Bin table, one entry per range bin between feed and write-back
   localparam int BIN_SEQ_W = 6;
   localparam int BIN_TABLE_DEPTH = 64;

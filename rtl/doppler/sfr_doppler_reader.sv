@@ -3,7 +3,9 @@
 module sfr_doppler_reader
   import sfr_pkg::*;
   import sfr_doppler_pkg::*;
-(
+#(
+  parameter int NUM_HEADS = NUM_HEADS_MAX
+) (
   input  logic                                clk,
   input  logic                                rst_n,
 
@@ -36,6 +38,7 @@ module sfr_doppler_reader
 );
 
   localparam int BURST_BYTES_LOG2 = $clog2(BURST_BEATS_MAX * BEAT_BYTES);
+  localparam int DISCARD_W = 9;
 
   logic [CTX_W-1:0]       ctx_q;
   logic                   active_q;
@@ -54,18 +57,55 @@ module sfr_doppler_reader
   logic                   finish;
   logic                   abandon;
   logic                   req_fire;
+  logic                   owed_head;
+  logic                   give_up;
+  logic [DISCARD_W-1:0]   owed_beats;
 
-  assign abandon  = ctx_abandon[ctx_q];
-  assign start    = !active_q && ctx_valid[ctx_q] && ctx_setup[ctx_q] && !ctx_read_done[ctx_q];
-  assign req_fire = reader_req_valid && reader_req_ready;
-  assign take     = fabric_doppler_rdat_valid && active_q;
+  // Beats that abandoned tiles still owe, per head
+  logic [NUM_HEADS-1:0][DISCARD_W-1:0] discard_q;
+  logic [NUM_HEADS-1:0]                discard_hit;
+  logic [NUM_HEADS-1:0]                give_up_hit;
+
+  assign abandon   = ctx_abandon[ctx_q];
+  assign start     = !active_q && ctx_valid[ctx_q] && ctx_setup[ctx_q] && !ctx_read_done[ctx_q];
+  assign req_fire  = reader_req_valid && reader_req_ready;
+  assign take      = fabric_doppler_rdat_valid && !owed_head && active_q;
 
   // Finish in the cycle of the last beat. The feed may then chain to this tile
   // in the same cycle, and the buffer write of that beat lands before the feed
-  // reads the last chirp rows.
-  assign finish   = active_q && !reader_req_valid
-                  && ((issued_q == tile_q.read_beats) || abandon)
-                  && ((received_q == issued_q) || (take && (received_q + 1'b1 == issued_q)));
+  // reads the last chirp rows. An abandoned tile finishes as soon as no request
+  // is offered and hands the beats it is still owed to its head's discard count.
+  assign give_up    = active_q && !reader_req_valid && abandon;
+  assign owed_beats = DISCARD_W'(issued_q - received_q - BEATS_W'(take));
+  assign finish     = give_up
+                   || (active_q && !reader_req_valid && (issued_q == tile_q.read_beats)
+                       && ((received_q == issued_q) || (take && (received_q + 1'b1 == issued_q))));
+
+  // Drop a beat that its head still owes to an abandoned tile
+  always_comb begin
+    owed_head = 1'b0;
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      if (int'(fabric_doppler_rdat.head) == head && discard_q[head] != '0) begin
+        owed_head = 1'b1;
+      end
+    end
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      discard_hit[head] = fabric_doppler_rdat_valid && owed_head
+                       && (int'(fabric_doppler_rdat.head) == head);
+      give_up_hit[head] = give_up && (int'(tile_q.tag.head) == head);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_q <= '0;
+    end else begin
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        discard_q[head] <= discard_q[head] - DISCARD_W'(discard_hit[head])
+                         + (give_up_hit[head] ? owed_beats : '0);
+      end
+    end
+  end
 
   // Issue whole bursts, stop at a stale epoch but keep a request already offered
   assign reader_req_valid = active_q && (issued_q != tile_q.read_beats) && (!abandon || hold_q);
@@ -132,6 +172,6 @@ module sfr_doppler_reader
   assign reader_err_ctx    = ctx_q;
 
   logic unused_ok;
-  assign unused_ok = ^{fabric_doppler_rdat.last, fabric_doppler_rdat.head};
+  assign unused_ok = fabric_doppler_rdat.last;
 
 endmodule

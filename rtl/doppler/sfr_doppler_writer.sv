@@ -1,4 +1,4 @@
-// Doppler write-back and fences
+// Doppler write-back
 
 module sfr_doppler_writer
   import sfr_pkg::*;
@@ -19,8 +19,6 @@ module sfr_doppler_writer
   input  sfr_dop_tile_t [CTX_NUM-1:0]         ctx_tile,
   output logic                                write_done_valid,
   output logic [CTX_W-1:0]                    write_done_ctx,
-  output logic                                write_err_valid,
-  output logic [CTX_W-1:0]                    write_err_ctx,
   output logic [CTX_NUM-1:0]                  write_idle,
 
   // Beats from the extraction
@@ -35,18 +33,17 @@ module sfr_doppler_writer
   output logic                                doppler_fabric_wdat_valid,
   input  logic                                doppler_fabric_wdat_ready,
   output sfr_mem_wdat_t                       doppler_fabric_wdat,
-  input  logic                                fabric_doppler_bresp_valid,
-  input  sfr_mem_bresp_t                      fabric_doppler_bresp,
 
-  // Fence
-  output logic                                fence_valid,
-  output logic [CTX_W-1:0]                    fence_ctx,
+  // Bursts and tiles for the fence queues
+  output logic                                writer_fence_issue_valid,
+  output logic [HEAD_W-1:0]                   writer_fence_issue_head,
+  output logic                                writer_fence_push_valid,
+  output sfr_doppler_job_t                    writer_fence_push,
   input  sfr_ecc_ctl_t                        ctrl_writer_ecc,
   output sfr_ecc_evt_t                        writer_ctrl_ecc
 );
 
   localparam int BURSTS_DEPTH = 4;
-  localparam int OUTSTANDING_W = 8;
   localparam int INFIFO_W = WFIFO_COUNT_W;
 
   typedef struct packed {
@@ -60,8 +57,6 @@ module sfr_doppler_writer
   logic                                hold_q;
   logic [CTX_NUM-1:0][BEATS_W-1:0]     pushed_q;
   logic [CTX_NUM-1:0][INFIFO_W-1:0]    infifo_q;
-  logic [CTX_NUM-1:0][OUTSTANDING_W-1:0] outstanding_q;
-  logic [CTX_NUM-1:0]                  fenced_q;
   logic [BEATS_W-1:0]                  remaining;
   logic [BEATS_W-1:0]                  available;
   logic [4:0]                          burst_beats;
@@ -88,12 +83,6 @@ module sfr_doppler_writer
   logic                                drop;
   logic                                pop;
 
-  // Responses
-  logic [CTX_W-1:0]                    bresp_ctx;
-  logic                                bresp_hit;
-  logic [CTX_W-1:0]                    fence_pick;
-  logic                                fence_any;
-
   assign tile        = ctx_tile[ctx_q];
   assign abandon     = ctx_abandon[ctx_q];
   assign current     = ctx_valid[ctx_q] && ctx_setup[ctx_q] && !ctx_write_done[ctx_q];
@@ -111,6 +100,13 @@ module sfr_doppler_writer
 
   assign write_done_valid = current && !writer_req_valid && ((remaining == '0) || abandon);
   assign write_done_ctx   = ctx_q;
+
+  // Count every burst for its head, and queue a live tile's fence with its last burst
+  assign writer_fence_issue_valid = req_fire;
+  assign writer_fence_issue_head  = tile.tag.head;
+  assign writer_fence_push_valid  = req_fire && !abandon && (remaining == BEATS_W'(burst_beats));
+  assign writer_fence_push.tag    = tile.tag;
+  assign writer_fence_push.tile   = tile.tile;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,85 +183,40 @@ module sfr_doppler_writer
     end
   end
 
-  // Responses of one head return in order, so the oldest context of that head owns them
-  always_comb begin
-    bresp_ctx = '0;
-    bresp_hit = 1'b0;
-    for (int age = CTX_NUM; age >= 1; age--) begin
-      logic [CTX_W-1:0] candidate;
-      candidate = ctx_q + CTX_W'(age);
-      if (outstanding_q[candidate] != '0
-          && ctx_tile[candidate].tag.head == fabric_doppler_bresp.head) begin
-        bresp_ctx = candidate;
-        bresp_hit = 1'b1;
-      end
-    end
-  end
-
   // Per-context events
   logic [CTX_NUM-1:0] push_hit;
   logic [CTX_NUM-1:0] pop_hit;
-  logic [CTX_NUM-1:0] issue_hit;
-  logic [CTX_NUM-1:0] resp_hit;
 
   always_comb begin
     for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      push_hit[ctx]  = vcgen_beat_valid && (vcgen_beat.ctx == CTX_W'(ctx));
-      pop_hit[ctx]   = pop && (fifo_out.ctx == CTX_W'(ctx));
-      issue_hit[ctx] = req_fire && (ctx_q == CTX_W'(ctx));
-      resp_hit[ctx]  = fabric_doppler_bresp_valid && bresp_hit && (bresp_ctx == CTX_W'(ctx));
+      push_hit[ctx] = vcgen_beat_valid && (vcgen_beat.ctx == CTX_W'(ctx));
+      pop_hit[ctx]  = pop && (fifo_out.ctx == CTX_W'(ctx));
     end
   end
 
   // Per-context counters
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pushed_q      <= '0;
-      infifo_q      <= '0;
-      outstanding_q <= '0;
-      fenced_q      <= '0;
+      pushed_q <= '0;
+      infifo_q <= '0;
     end else begin
       for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
         if (ctx_alloc[ctx]) begin
           pushed_q[ctx] <= '0;
-          fenced_q[ctx] <= 1'b0;
         end else begin
           pushed_q[ctx] <= pushed_q[ctx] + BEATS_W'(push_hit[ctx]);
-          if (fence_valid && fence_ctx == CTX_W'(ctx)) begin
-            fenced_q[ctx] <= 1'b1;
-          end
         end
-        infifo_q[ctx]      <= infifo_q[ctx] + INFIFO_W'(push_hit[ctx]) - INFIFO_W'(pop_hit[ctx]);
-        outstanding_q[ctx] <= outstanding_q[ctx] + OUTSTANDING_W'(issue_hit[ctx])
-                            - OUTSTANDING_W'(resp_hit[ctx]);
+        infifo_q[ctx] <= infifo_q[ctx] + INFIFO_W'(push_hit[ctx]) - INFIFO_W'(pop_hit[ctx]);
       end
     end
   end
 
-  assign write_err_valid = fabric_doppler_bresp_valid && bresp_hit && fabric_doppler_bresp.err;
-  assign write_err_ctx   = bresp_ctx;
-
+  // Idle once none of the tile's beats is left in the queue
   always_comb begin
     for (int ctx = 0; ctx < CTX_NUM; ctx++) begin
-      write_idle[ctx] = (outstanding_q[ctx] == '0) && (infifo_q[ctx] == '0);
+      write_idle[ctx] = (infifo_q[ctx] == '0);
     end
   end
-
-  // Fence a tile once every burst is answered
-  always_comb begin
-    fence_pick = '0;
-    fence_any  = 1'b0;
-    for (int ctx = CTX_NUM - 1; ctx >= 0; ctx--) begin
-      if (ctx_valid[ctx] && ctx_write_done[ctx] && !ctx_abandon[ctx] && !fenced_q[ctx]
-          && outstanding_q[ctx] == '0 && infifo_q[ctx] == '0) begin
-        fence_pick = CTX_W'(ctx);
-        fence_any  = 1'b1;
-      end
-    end
-  end
-
-  assign fence_valid = fence_any;
-  assign fence_ctx   = fence_pick;
 
   logic unused_ok;
   assign unused_ok = ^{fifo_in_ready, bursts_count};
