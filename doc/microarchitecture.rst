@@ -1036,7 +1036,7 @@ keeps, for each head ``h``:
      - 0
      - Write responses of ``h`` delivered to the engine, error or not
    * - Fence queue
-     - 16 entries of slot, epoch, tile index and ``last``
+     - 16 entries of tag, tile index and ``last`` (22 bits)
      - Empty
      - Tiles of ``h`` whose bursts have all been issued and whose fence has
        not been sent, in issue order
@@ -1183,16 +1183,22 @@ within 8 cycles of the limit firing.
        charged to the head, because waits are never counted in a hold time.
        This is not contained (see below)
    * - Responses that never arrive
-     - Nothing shared after the abort. The head's fence queue entries, its
-       read discard count and its write slots wait
+     - Nothing in the engine after the stop, because the fabric answers the
+       head's outstanding transactions with ``err`` set. Only the head's
+       slots of the fabric and its drain wait
      - As for responses late beyond ``L``. The head stays DRAINING, the
        drain-timeout event is reported, and only a core reset with the
        interconnect reset clears it
 
 After the abort no shared resource of the engine waits on the head: its
 contexts retire, its tile buffers are freed, and its responses are counted
-in its own fence queue and discard count, whether they are the late AXI
-responses themselves or the fabric's local completions. A wait of ``L + 8``
+in its own fence queue and discard count. Once the limit has fired these
+responses are the fabric's answers (read beats and write responses with
+``err`` set, given within a few cycles of the stop), and the late AXI
+responses never reach the engine. A write's answer can arrive before all of
+its beats have left the beat queue. It completes the fence queue entry,
+whose fence is suppressed because the head has failed, and the beats still
+leave in order. A wait of ``L + 8``
 cycles delays the other heads' work in the engine by that much, and a frame
 by more when a job then misses its turn and waits for the next round (see
 "Bounds" in the interface specification). The other heads' latency can only
@@ -1263,7 +1269,7 @@ Storage
 
 The NCI queue (32 cells), the beat queue's prefetch (4 beats), the bin
 table (64 entries of 13 bits) and the fence queues (4 heads x 16 entries of
-20 bits) are flip-flops.
+22 bits) are flip-flops.
 
 Detection
 ---------
