@@ -16,10 +16,12 @@ module sfr_doppler_reader_checker
   input logic                                owed_head,
   input logic                                give_up,
   input logic                                abandon,
-  input logic [NUM_HEADS-1:0][8:0]           discard_q
+  input logic [NUM_HEADS-1:0][9:0]           discard_q,
+  input logic [BEATS_W-1:0]                  issued_q,
+  input logic [BEATS_W-1:0]                  received_q
 );
 
-  localparam int DISCARD_MAX = 256;
+  localparam int DISCARD_MAX = 512;
 
   // Every beat is either owed to an abandoned tile or data of the tile being read
   a_beat_owner : assert property (@(posedge clk) disable iff (!rst_n)
@@ -28,6 +30,10 @@ module sfr_doppler_reader_checker
 
   a_give_up_abandoned : assert property (@(posedge clk) disable iff (!rst_n)
     give_up |-> active_q && abandon);
+
+  // The beats handed to a discard count fit it
+  a_owed_fits : assert property (@(posedge clk) disable iff (!rst_n)
+    give_up |-> 32'(issued_q - received_q) <= DISCARD_MAX);
 
   for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
     a_discard_bound : assert property (@(posedge clk) disable iff (!rst_n)
@@ -58,5 +64,7 @@ bind sfr_doppler_reader sfr_doppler_reader_checker #(
   .owed_head                 (owed_head),
   .give_up                   (give_up),
   .abandon                   (abandon),
-  .discard_q                 (discard_q)
+  .discard_q                 (discard_q),
+  .issued_q                  (issued_q),
+  .received_q                (received_q)
 );
