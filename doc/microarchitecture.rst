@@ -820,10 +820,11 @@ count. Otherwise it belongs to the tile being read, whose head it must match
 (the bound checker asserts this). Beats of one head return in request order,
 so a head's owed beats always arrive ahead of the beats of a later tile of
 that head. The bursts that a head owes beats of are outstanding reads, and
-the port holds at most 32 reads of 16 beats, so a discard count never exceeds
-512 (256 under the fabric's per-head cap of 16 reads). A read request that the fabric refuses after the
-head's response limit has fired is completed locally with ``len + 1`` beats,
-which count as owed beats like those of any other issued burst.
+the port holds at most 32 reads of 16 beats, so a discard count never
+exceeds 512 (256 under the fabric's per-head cap of 16 reads). A read
+request that the fabric refuses after the head's response limit has fired
+is completed locally with ``len + 1`` beats, which count as owed beats like
+those of any other issued burst.
 
 A tile that is not abandoned keeps the reader and its tile buffer until its
 last beat has arrived. The feed takes tiles in ring order and a tile is fed
@@ -1052,8 +1053,9 @@ bursts still count in ``issued[h]`` and ``answered[h]``, so the later
 entries stay matched. The front entry of a queue is complete when the
 response that brings ``answered[h]`` to its ``last`` value has been
 delivered, that is when ``last - answered[h]`` (6 bits, as a signed
-number) is zero or negative. A head has at most 32 write bursts
-outstanding, so the difference never wraps.
+number) is zero or negative. The Doppler engine has at most 8 writes
+outstanding (the fabric's limit for it and point output together), so the
+difference stays between -2 and 8 and never wraps.
 
 In every cycle at most one complete front entry leaves its queue, taken
 from the heads in round robin. The entry sends a fence when its epoch equals
@@ -1067,19 +1069,21 @@ issue order, which is the order in which the scheduler dispatched the
 head's tiles, so each slot's tiles are fenced in order.
 
 An error response sets ``failed[h]``, and the tiles of ``h`` still in the
-contexts are abandoned in the next cycle as if stale. ``failed[h]`` clears in
+contexts are abandoned within two cycles as if stale. ``failed[h]`` clears in
 a cycle in which ``h``'s queue is empty and ``issued[h]`` equals
 ``answered[h]``. The fabric makes the head fatal for the same response, so
 its slots are ABORTING long before the flag clears, and the head starts
 again only after its drain, when the flag is clear.
 
 A queue entry counts in ``doppler_sched_busy`` for its slot until it leaves.
-A head whose responses are late therefore keeps its slots ABORTING after an
-abort until the responses have arrived, and only the head's own entries and
-write slots wait meanwhile. A response that never arrives keeps its entry
-and the head's drain forever. The drain-timeout event reports it, the other
-heads run on, and only a core reset, applied together with the reset of the
-AXI interconnect, clears the queue and the counts.
+An entry leaves when its responses have reached the engine, which for a
+head whose response limit has fired are the fabric's answers, given within a
+few cycles of the stop. The late AXI responses themselves keep only the
+fabric's busy bit of the slot, so the head's slots stay ABORTING until they
+have arrived, and only the head's own write slots wait meanwhile. A response
+that never arrives keeps the head's drain forever. The drain-timeout event
+reports it, the other heads run on, and only a core reset, applied together
+with the reset of the AXI interconnect, clears the head.
 
 A queue cannot fill. An entry whose tile is not complete has its last burst
 outstanding, and the Doppler engine and point output together never have more
