@@ -1511,7 +1511,9 @@ these modules:
      - Contents
    * - ``sfr_fabric``
      - Request ports, read arbiter, AR and AW registers, outstanding counts,
-       outstanding work per slot, error events
+       outstanding work per slot, stopped heads, error events
+   * - ``sfr_fabric_cap``
+     - Outstanding count and cap of one pool per head
    * - ``sfr_fabric_credit``
      - Stream buckets and write credit regulators, the rate cap
    * - ``sfr_fabric_wr_arb``
@@ -1519,8 +1521,13 @@ these modules:
    * - ``sfr_fabric_wdata``
      - Write data order, per-client write queues with drops, W register
    * - ``sfr_fabric_resp``
-     - Per-ID order of outstanding transactions, R and B capture, local
-       completions, response delivery
+     - The two response directions and the bus-error events per head
+   * - ``sfr_fabric_resp_dir``
+     - One direction: R or B capture, per-ID order, response timers and
+       late marks, local completions, delivery to the clients
+   * - ``sfr_fabric_order``
+     - Slot order and count of the outstanding transactions of each ID, and
+       the ID's response timer
 
 Local completions
 ~~~~~~~~~~~~~~~~~
@@ -1536,6 +1543,41 @@ the common write data order. A refused write's beats are therefore taken from
 its client and dropped without holding another client's write data, and its
 response waits until its last beat has been taken. ``fabric_sched_busy`` covers the queued
 entries as outstanding work of their slots.
+
+Per-head caps
+~~~~~~~~~~~~~
+
+``sfr_fabric_cap`` keeps one count per head of the transactions of its pool:
+all passing reads for ``u_rd_cap`` and the passing writes of the Doppler
+engine and point output for ``u_shared_cap``. A grant of the pool adds one to
+its head and a retired AXI transaction of the pool subtracts one, in the same
+edge as the port-wide counts. The module registers one room bit per head,
+``count_next < CAP``, so the arbiters read a flop and no adder lies on the path
+to a grant. The bound checker ``sfr_fabric_checker`` asserts that no count
+exceeds its cap and that the shared pool's counts add up to
+``others_count_q``, and the formal proof of ``formal/fabric`` proves both.
+
+Response timers
+~~~~~~~~~~~~~~~
+
+Each used ID's entry of ``sfr_fabric_order`` holds a down-counter of 20 bits
+beside its count, 8 for reads and 12 for writes. The counter is loaded from
+``ctrl_sup.resp_limit`` on a push while the count is zero and on a pop that
+leaves the count above zero, and it counts down while the count is not zero.
+The fire bit is registered in the cycle in which the counter steps from one to
+zero, so a limit of zero never fires. A counter needs no search: the entry at
+the front of an ID is the only one whose response can come next.
+
+A fire sets the ID's late bit, which is cleared when the ID's count reaches
+zero. The delivery register ORs the late bit of the response's ID into
+``err`` and masks the bus-error event. ``sfr_fabric_resp`` ORs the fire bits
+of each head's IDs in both directions into a registered ``resp_late`` bit,
+which ``sfr_fabric`` registers once more into ``fabric_ctrl_evt[h].resp_late``
+and into the head's stopped bit. The stopped bit is cleared in the cycle after
+every ID of the head has a count of zero. A stopped head's request at a port's
+third stage is treated like a firewall failure without the event
+(``port_issue_s3`` low). Control takes ``resp_late`` as a fatal event beside
+``bus_error`` and ``firewall`` and sets ``STATUS`` bit 15 for it.
 
 Stream buckets
 ~~~~~~~~~~~~~~

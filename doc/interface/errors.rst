@@ -35,13 +35,23 @@ it. The register section gives the counter and interrupt register fields.
        refused request locally without holding other heads' requests
      - Error status, head interrupt, drain-done event. ECC adds ``STATUS``
        bit 14 and the ECC registers
+   * - Response limit: read data or a write response of the head not
+       received within ``RESP_LIMIT`` cycles
+     - Head, fatal
+     - As a bus error. The fabric also refuses the head's further requests
+       and delivers the late responses with ``err`` set when they arrive. The
+       drain ends only when every late response has arrived
+     - Error status, head interrupt, drain-done event. ``STATUS`` bit 15
+       gives the cause
    * - Head soft reset
      - Head
      - As a fatal error, but the head returns to idle with its registers kept
      - Drain-done event
    * - Drain longer than 2^20 cycles
      - Head
-     - The drain continues
+     - The drain continues. A drain that waits for a response that never
+       arrives ends only with a core reset, together with the reset of the
+       AXI interconnect
      - Drain-timeout event, once per drain
    * - Ring full, or more detections than ``point_limit``
      - Record
@@ -83,4 +93,7 @@ epoch and its results are discarded. The drain ends in the first cycle in
 which both slots of the head are FREE, and never before every unit's busy bit
 and the fabric's outstanding bit of both slots have been clear. A drain
 therefore lasts at most one job per engine plus the memory's response time,
-unless a unit holds work without end, which the drain timeout reports.
+unless a unit holds work without end or a response never arrives, which the
+drain timeout reports. The other heads keep running meanwhile, and the
+draining head holds at most its caps of the fabric's slots (see the memory
+traffic section).

@@ -64,6 +64,14 @@ last R beat (reads) or the B response (writes) is received.
      - 32
    * - Writes outstanding of the Doppler engine and point output together
      - 8
+   * - Reads outstanding of one head
+     - 16
+   * - Writes outstanding of the Doppler engine and point output together,
+       of one head
+     - 4
+
+The two per-head caps are described in `Per-head caps`_. The cube writer's
+writes have no per-head cap.
 
 The memory may return R beats of different IDs interleaved and in any order
 across IDs. Responses of one ID must return in request order, as AXI requires.
@@ -220,11 +228,12 @@ Wait of the other clients' writes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A write request of the Doppler engine or point output can be granted in a
-cycle in which it has passed its checks, one of the 8 slots is free, fewer
-than 32 writes are outstanding, and the AW path and the write order have
-room. When the 8 slots are taken it waits for a response, which depends on
-the memory alone. Counted in the cycles in which it can be granted, and with
-a memory that takes a W beat in every cycle, the request is granted within:
+cycle in which it has passed its checks, one of the 8 slots is free, its head
+holds fewer than 4 of them, fewer than 32 writes are outstanding, and the AW
+path and the write order have room. When the 8 slots are taken, or its head
+holds 4, it waits for a response, which depends on the memory alone. Counted
+in the cycles in which it can be granted, and with a memory that takes a W
+beat in every cycle, the request is granted within:
 
 .. list-table::
    :header-rows: 1
@@ -251,6 +260,121 @@ request waits for at most 3 x 83 + 2 x 16 = 281 beats granted after it
 arrives. Since each grant of another client follows at most 83 beats of the
 cube writer, the other clients together keep at least 16 of every 99 beats
 while they have 16-beat writes ready.
+
+Per-head caps
+~~~~~~~~~~~~~
+
+The fabric counts the AXI transactions that each head has outstanding in two
+pools: its reads (Doppler tile reads and angle gathers) and its writes of the
+Doppler engine and point output (the 8 shared write slots). A request that
+passes its checks is granted only while its head holds fewer than the cap of
+its pool, 16 reads or 4 shared writes, in addition to the limits of the whole
+port. A request that waits at its head's cap waits at its client's port, like
+a request that waits for a free slot, and the client's later requests wait
+behind it. Refused requests take no slot and are never held by a cap. The
+counts are those of the outstanding limits above: a transaction is counted
+from its grant until its last R beat or its B response is received.
+
+Each cap is half of its pool, so that one head whose responses are late can
+hold at most half of the pool, and the other heads keep the other half
+whatever that head does. The Doppler engine writes back one tile at a time,
+at most four samples (16 bytes) per cycle,
+one 16-beat burst every 32 cycles. Four slots carry that rate while every
+write's response returns within 128 cycles of its grant, for the head whose
+tile is in write-back as well as for a head that runs alone, so the cap costs
+a healthy head nothing that it would not already lose to the slow head. Point
+output writes at most one burst per 32 records of a head, far below the
+write-back. In the same way the 16 reads left to the other heads carry 256
+beats in flight, a Doppler tile read at one beat per cycle with responses
+within 256 cycles of the grant, or the angle engine's gathers of one cell of
+at most 25 beats.
+
+The caps contain one head with late responses. When two or more heads hold
+their caps at once, the remaining heads can find no slot until one of them
+receives a response.
+
+Response limit
+~~~~~~~~~~~~~~
+
+Every AXI transaction of the fabric must be answered within a programmable
+time. ``RESP_LIMIT`` holds the limit in cycles. It resets to 4,096 cycles
+(9.6 us at 425 MHz), and a value of zero turns the limit off. The limit is
+counted per AXI ID, because the responses of one ID return in request order:
+only the oldest outstanding transaction of an ID can be answered next.
+
+For each ID the fabric keeps one timer. The timer is loaded with
+``RESP_LIMIT`` when a transaction of the ID is granted while the ID has no
+transaction outstanding, and again when a transaction of the ID completes
+(its last R beat or its B response is received) while another transaction of
+the ID is outstanding. While the ID has a transaction outstanding the timer
+counts down by one per cycle, and the limit fires for the ID when it reaches
+zero. The oldest transaction of an ID therefore has ``RESP_LIMIT`` cycles from
+the later of its own grant and the completion of the transaction before it.
+A transaction with ``k`` transactions of its ID ahead of it can wait at most
+``(k + 1) x RESP_LIMIT`` cycles from its grant without firing the limit.
+``fabric_ctrl_evt[h].resp_late`` pulses for the head ``h`` in ID bits 1:0
+between ``RESP_LIMIT`` and ``RESP_LIMIT + 4`` cycles after the grant or
+completion that loaded the timer. A new value of ``RESP_LIMIT`` applies from
+the next load of each timer.
+
+When the limit fires for an ID of head ``h``:
+
+* The head's error domain treats the event as a fatal error with its own
+  cause (see `Errors`_). A head in RUN is aborted, drains and halts, and
+  ``STATUS`` bits 10 and 15, ``SAFETY_STATUS`` bit ``h`` and the interrupts
+  are set where enabled. In any other state the event is only reported.
+* The ID is marked late until it has no transaction outstanding. Every R
+  beat and B response of a late ID is still received (``RREADY`` and
+  ``BREADY`` stay high), counted as a completion, and delivered to its client
+  with ``err`` = 1. It raises no bus-error event, whatever its ``xRESP``.
+* Head ``h`` is marked stopped until none of its IDs has an AXI transaction
+  outstanding. Every request of a stopped head is refused like a firewall
+  violation, without a firewall event, and completed locally (see `Local
+  error completions`_). A request of the head that waits at its cap is
+  therefore taken from its client's port at most four cycles after the
+  limit fires, and its client moves on to its other heads' requests.
+
+The head's late transactions keep their slots and their pools' counts until
+their responses arrive, because an AXI master cannot abandon a transaction.
+``fabric_sched_busy`` stays set for their slots over the same time, so the
+head's drain ends only when every late response has arrived. Its clients'
+work is stale by then (its epoch changed at the abort), so a late response is
+never taken as data of a later frame. No new frame of the head can start
+before the drain has ended.
+
+A response that never arrives keeps the head in DRAINING. The drain timeout
+is reported after 2^20 cycles, the head keeps at most its caps of slots, and
+the other heads run on with the rest. Neither the soft reset nor
+``HEAD_ENABLE`` takes a head out of DRAINING. Only a core reset, together
+with the reset of the AXI interconnect, clears the head and its slots.
+
+A late head costs another head at most the following:
+
+* Slots: up to 16 reads and 4 shared writes, from the late transactions'
+  grants until their responses arrive.
+* Before the limit fires, a request of the late head that waits at its cap
+  holds its client's port, and the client's requests of other heads behind
+  it, until one of the head's transactions completes or the limit fires. That
+  is at most ``RESP_LIMIT + 4`` cycles after the last completion of the
+  head's oldest waiting ID, once per fault, because the head is stopped
+  after the limit fires.
+* After the limit fires, each request of the head that reaches the arbiter
+  is refused and costs as a refused request (see `Local error completions`_).
+  The abort purges the head within eight cycles of the limit firing, and no
+  client offers a request of a purged head after that. A refused request of
+  the head is delivered only after the late responses of its ID, so if the
+  head's refused requests fill a local completion queue, a further refused
+  request waits at its client's port, and the client's requests of other
+  heads wait behind it, until those responses arrive.
+* Work that an engine holds while it waits for the head's late read data is
+  bounded by the engine. The Doppler engine section of the microarchitecture
+  describes what a tile does while it waits.
+
+Choose ``RESP_LIMIT`` above the longest time in which your memory can answer a
+healthy transaction, counted from its grant and including the time that its
+address and write data wait behind other transactions. To keep the wait at a
+cap short, choose it below the length of the shortest Doppler turn of your
+heads.
 
 Firewall
 ~~~~~~~~
@@ -342,7 +466,7 @@ response of one head never changes the responses of another head.
    :header-rows: 1
 
    * - Client
-     - On ``err`` (bus error or local completion)
+     - On ``err`` (bus error, local completion or late response)
    * - Cube writer
      - Counts the response as returned and issues the slot's remaining queued
        bursts only while the slot's epoch is unchanged
@@ -515,6 +639,14 @@ Ordering
    * - A bus error and later requests of the same head
      - Later requests are still issued and complete normally. The head is
        stopped by the error domain, not by the fabric
+   * - A request of a head that holds its cap of a pool
+     - Waits at its client's port until one of the head's transactions of
+       that pool completes or the head is stopped
+   * - A request of a head whose response limit has fired
+     - Refused and completed locally, after the head's earlier transactions
+       of the same ID
+   * - A response of an ID whose response limit has fired
+     - Delivered with ``err`` = 1 and counted, with no bus-error event
    * - A refused request and later requests of other heads in the same
        client
      - The later requests are granted after it, each delayed by at most one

@@ -63,7 +63,7 @@ Supervisor page
      - ``SAFETY_STATUS``
      - W1C
      - [h] fatal error of head ``h`` (bus error, firewall, uncorrectable
-       ECC), [4+h] drain timeout of head ``h``, [8+h] enable of head ``h``
+       ECC, response limit), [4+h] drain timeout of head ``h``, [8+h] enable of head ``h``
        refused, [12] uncorrectable ECC in shared state, [13] corrected ECC
    * - ``0x018``
      - ``SAFETY_IRQ_ENABLE``
@@ -134,6 +134,14 @@ Supervisor page
        bits, [14] flip on the next read instead of the next write, [15]
        flip two data bits instead of two check bits. A write with neither
        bit 12 nor 13 set disarms every copy
+   * - ``0x0CC``
+     - ``RESP_LIMIT``
+     - RW
+     - [19:0] response limit in cycles, 0 turns it off. Reset value
+       ``0x00001000`` (4,096 cycles)
+
+``RESP_LIMIT`` can be written at any time. Each of the fabric's timers takes
+a new value when it is next loaded, as the memory traffic section describes.
 
 The window registers of a head can be written only while the head is IDLE or
 HALTED and the windows are not locked; otherwise the write completes with
@@ -557,7 +565,8 @@ be written at any time.
    * - 9
      - Drain done
    * - 10
-     - Fatal error (bus error, firewall or uncorrectable ECC)
+     - Fatal error (bus error, firewall, uncorrectable ECC or response
+       limit)
    * - 11
      - Drain timeout
    * - 12
@@ -566,6 +575,9 @@ be written at any time.
      - Wide interference span in a channel-chirp
    * - 14
      - Uncorrectable ECC in one of the head's RAMs (fatal cause)
+   * - 15
+     - Read data or a write response of the head not received within
+       ``RESP_LIMIT`` cycles (fatal cause)
 
 Tables
 ~~~~~~
