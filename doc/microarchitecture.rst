@@ -1523,11 +1523,11 @@ these modules:
    * - ``sfr_fabric_resp``
      - The two response directions and the bus-error events per head
    * - ``sfr_fabric_resp_dir``
-     - One direction: R or B capture, per-ID order, response timers and
-       late marks, local completions, delivery to the clients
+     - One direction: R or B capture, per-ID order, answer engine for
+       stopped heads, local completions, delivery to the clients
    * - ``sfr_fabric_order``
-     - Slot order and count of the outstanding transactions of each ID, and
-       the ID's response timer
+     - Slot order, count and answered count of the outstanding transactions
+       of each ID, and the ID's response timer
 
 Local completions
 ~~~~~~~~~~~~~~~~~
@@ -1535,9 +1535,10 @@ Local completions
 Each direction has a 16-entry queue of refused requests (client, head, slot
 and length). Each ID has a count of its entries in the queue. A request whose
 ID count is not zero is refused at the port, so an ID never has an AXI
-transaction behind a local completion. The front entry waits until the ID's
-count of outstanding AXI transactions is zero, and then fills the response
-cycles that carry no AXI response. Each client keeps its granted writes in a
+transaction behind a local completion. The front entry waits until every
+outstanding AXI transaction of its ID has completed or been answered by the
+answer engine, and then fills the response cycles that carry no AXI response
+or answer. Each client keeps its granted writes in a
 queue of its own with a drop bit per write, and only the issued writes enter
 the common write data order. A refused write's beats are therefore taken from
 its client and dropped without holding another client's write data, and its
@@ -1548,38 +1549,71 @@ Per-head caps
 ~~~~~~~~~~~~~
 
 ``sfr_fabric_cap`` keeps one count per head of the transactions of its pool:
-all passing reads for ``u_rd_cap`` and the passing writes of the Doppler
-engine and point output for ``u_shared_cap``. A grant of the pool adds one to
-its head and a retired AXI transaction of the pool subtracts one, in the same
-edge as the port-wide counts. The module registers one room bit per head,
-``count_next < CAP``, so the arbiters read a flop and no adder lies on the path
-to a grant. The bound checker ``sfr_fabric_checker`` asserts that no count
-exceeds its cap and that the shared pool's counts add up to
-``others_count_q``, and the formal proof of ``formal/fabric`` proves both.
+all passing reads for ``u_rd_cap``, the passing writes of the Doppler engine
+and point output for ``u_shared_cap`` and the passing writes of the cube
+writer for ``u_cube_cap``. A grant of the pool adds one to its head and a
+retired AXI transaction of the pool subtracts one, in the same edge as the
+port-wide counts. The module registers one room bit per head,
+``count_next < CAP``, so the arbiters read a flop and no adder lies on the
+path to a grant. A passing request whose head has no room is hidden from its
+arbiter (its valid is masked), and a refused request never is. The bound
+checker ``sfr_fabric_checker`` asserts that no count exceeds its cap, that
+each room bit matches its count and that each count equals the outstanding
+counts of its head's IDs, and the formal proof of ``formal/fabric`` proves
+the same.
 
-Response timers
-~~~~~~~~~~~~~~~
+Because a head holds at most 16 reads and at most 6 writes of one ID, the
+per-ID order queues of ``sfr_fabric_order`` are 16 entries deep for reads
+and 8 for writes.
 
-Each used ID's entry of ``sfr_fabric_order`` holds a down-counter of 20 bits
-beside its count, 8 for reads and 12 for writes. The counter is loaded from
-``ctrl_sup.resp_limit`` on a push while the count is zero and on a pop that
-leaves the count above zero, and it counts down while the count is not zero.
-The fire bit is registered in the cycle in which the counter steps from one to
-zero, so a limit of zero never fires. A counter needs no search: the entry at
-the front of an ID is the only one whose response can come next.
+Response timers and stopped heads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A fire sets the ID's late bit, which is cleared when the ID's count reaches
-zero. The delivery register ORs the late bit of the response's ID into
-``err`` and masks the bus-error event. ``sfr_fabric_resp`` ORs the fire bits
-of each head's IDs in both directions into a registered ``resp_late`` bit,
-which ``sfr_fabric`` registers once more into ``fabric_ctrl_evt[h].resp_late``
-and into the head's stopped bit. The stopped bit is cleared in the cycle after
-every ID of the head has a count of zero. A stopped head's request at a port's
-third stage is treated like a firewall failure without the event
-(``port_issue_s3`` low). Control takes ``resp_late`` as a fatal event beside
-``bus_error`` and ``firewall`` and sets ``STATUS`` bit 15 for it.
+Each used ID of ``sfr_fabric_order`` keeps, beside its count and its queue of
+slots (and lengths, for reads), a down-counter of 20 bits, 8 for reads and 12
+for writes. The counter is loaded from the registered ``ctrl_sup.resp_limit``
+on a push while the count is zero and on a pop that leaves the count above
+zero. It counts down while the count is not zero and holds at zero. The fire
+bit is registered when the counter is one, the count is not zero and no pop
+of the ID happens in that cycle. A counter needs no search: the entry at the
+front of an ID is the only one whose response can come next.
+
+``sfr_fabric_resp`` ORs the fire bits of each head's IDs in both directions
+into a registered ``resp_late`` bit. ``sfr_fabric`` registers it once more
+into ``fabric_ctrl_evt[h].resp_late`` and sets the head's stopped bit from it.
+The stopped bit is cleared in the cycle after every ID of the head has a count
+of zero and neither direction's answer engine is busy with the head. A stopped
+head's request at a port's third stage is treated like a firewall failure
+without the event (``port_issue_s3`` low). Control takes ``resp_late`` as a
+fatal event beside ``bus_error`` and ``firewall`` and sets ``STATUS`` bit 15
+for it.
+
+Each ID also counts its answered entries, the entries at the front of its
+queue that the fabric has already answered to the client. An R beat or B
+response of an ID with answered entries belongs to the first of them, so it
+is dropped after the capture register and its pop decrements both counts.
+Otherwise a response of a stopped head is delivered with ``err`` set, and the
+bus-error event is masked for it. For reads the ID also counts the beats of
+its front burst that have been delivered.
+
+The answer engine of each direction (in ``sfr_fabric_resp_dir``) works on one
+entry at a time. When it is idle it picks the lowest ID of a stopped head
+whose count exceeds its answered count, increments that answered count,
+registers the ID and, for a read, the entry's length and its first beat not
+yet delivered. From the next cycle it emits one beat (or one write response)
+with ``err`` set in every cycle in which the direction's capture register
+holds no response to deliver, and it returns to idle after the entry's last
+beat. Because the claim and the first emission are a cycle apart, a beat of
+the same entry received in the claim cycle is delivered and counted in the
+first beat. The local completion queue may emit only while the answer engine
+is idle, and its front entry's ID counts as drained when its count equals its
+answered count, so a refused request of a stopped head waits for the answers
+and never for the late responses.
 
 Stream buckets
+~~~~~~~~~~~~~~
+
+The stream buckets are kept inStream buckets
 ~~~~~~~~~~~~~~
 
 The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 30

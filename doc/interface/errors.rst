@@ -38,9 +38,10 @@ it. The register section gives the counter and interrupt register fields.
    * - Response limit: read data or a write response of the head not
        received within ``RESP_LIMIT`` cycles
      - Head, fatal
-     - As a bus error. The fabric also refuses the head's further requests
-       and delivers the late responses with ``err`` set when they arrive. The
-       drain ends only when every late response has arrived
+     - As a bus error. The fabric also stops the head: it answers the head's
+       outstanding transactions to their clients at once with ``err`` set,
+       refuses its further requests, and discards the late responses when
+       they arrive. The drain ends only when every late response has arrived
      - Error status, head interrupt, drain-done event. ``STATUS`` bit 15
        gives the cause
    * - Head soft reset

@@ -264,34 +264,63 @@ while they have 16-beat writes ready.
 Per-head caps
 ~~~~~~~~~~~~~
 
-The fabric counts the AXI transactions that each head has outstanding in two
-pools: its reads (Doppler tile reads and angle gathers) and its writes of the
-Doppler engine and point output (the 8 shared write slots). A request that
-passes its checks is granted only while its head holds fewer than the cap of
-its pool, 16 reads or 4 shared writes, in addition to the limits of the whole
-port. A request that waits at its head's cap waits at its client's port, like
-a request that waits for a free slot, and the client's later requests wait
-behind it. Refused requests take no slot and are never held by a cap. The
-counts are those of the outstanding limits above: a transaction is counted
-from its grant until its last R beat or its B response is received.
+The fabric counts the AXI transactions that each head has outstanding in
+three pools, and a request that passes its checks is granted only while its
+head holds fewer than the cap of its pool, in addition to the limits of the
+whole port:
 
-Each cap is half of its pool, so that one head whose responses are late can
-hold at most half of the pool, and the other heads keep the other half
-whatever that head does. The Doppler engine writes back one tile at a time,
-at most four samples (16 bytes) per cycle,
-one 16-beat burst every 32 cycles. Four slots carry that rate while every
-write's response returns within 128 cycles of its grant, for the head whose
-tile is in write-back as well as for a head that runs alone, so the cap costs
-a healthy head nothing that it would not already lose to the slow head. Point
-output writes at most one burst per 32 records of a head, far below the
-write-back. In the same way the 16 reads left to the other heads carry 256
-beats in flight, a Doppler tile read at one beat per cycle with responses
-within 256 cycles of the grant, or the angle engine's gathers of one cell of
-at most 25 beats.
+.. list-table::
+   :header-rows: 1
+
+   * - Pool
+     - Transactions
+     - Cap per head
+   * - Reads
+     - Doppler tile reads and angle gathers
+     - 16
+   * - Shared writes
+     - Writes of the Doppler engine and point output (the 8 shared slots)
+     - 4
+   * - Cube writes
+     - Writes of the cube writer
+     - 6
+
+A transaction is counted from its grant until its last R beat or its B
+response is received, as for the outstanding limits above. A request that
+waits at its head's cap waits at its client's port, like a request that waits
+for a free slot, and the client's later requests wait behind it, whatever
+their heads. The cube writer's queue is served oldest first, so a burst at its
+head's cap holds the cube writer's later bursts of every head. Refused
+requests take no slot and are never held by a cap.
+
+The caps of the reads and the shared writes are half of their pools, so that
+one head whose responses are late holds at most half of the pool and the
+other heads keep the other half. The cube writes are capped at a quarter of
+the 24 write slots that the cube writer keeps, so that every head keeps its
+own 6 whatever the others hold.
+
+The caps set the latency at which a healthy head keeps its rate:
+
+* The Doppler engine writes back one tile at a time at up to four samples
+  (16 bytes) per cycle, one 16-beat burst every 32 cycles. A head's 4 shared
+  write slots carry that rate only while each write's response returns within
+  128 cycles of its grant. Before the cap a lone head had all 8 slots and
+  kept the rate up to 256 cycles. Between 128 and 256 cycles the write-back
+  now runs at ``4 x 512 / latency`` bytes per cycle, and the Doppler engine
+  runs at that pace for every head. The Doppler rate of four samples per
+  cycle and the use case 2 bound are therefore given for write responses
+  within 128 cycles of their grant.
+* A head's 16 reads carry 256 beats in flight, a Doppler tile read at one
+  beat per cycle while the data return within 256 cycles of the grant. The
+  angle engine's gathers of one cell take at most 25 beats.
+* A head's 6 cube writes carry 6 x 128 bytes at the smallest segment, the
+  peak input of 16 RX at 40 Msps (6.03 bytes per cycle) while each response
+  returns within 127 cycles of its grant, which is the same condition as for
+  the cube writer's 24 slots in `Peak write rate`_. Four heads at the peak
+  input are then lossless. Larger segments raise the latency in proportion.
 
 The caps contain one head with late responses. When two or more heads hold
-their caps at once, the remaining heads can find no slot until one of them
-receives a response.
+their caps at once, the remaining heads keep only what is left of each pool.
 
 Response limit
 ~~~~~~~~~~~~~~
@@ -307,15 +336,17 @@ For each ID the fabric keeps one timer. The timer is loaded with
 transaction outstanding, and again when a transaction of the ID completes
 (its last R beat or its B response is received) while another transaction of
 the ID is outstanding. While the ID has a transaction outstanding the timer
-counts down by one per cycle, and the limit fires for the ID when it reaches
-zero. The oldest transaction of an ID therefore has ``RESP_LIMIT`` cycles from
-the later of its own grant and the completion of the transaction before it.
-A transaction with ``k`` transactions of its ID ahead of it can wait at most
-``(k + 1) x RESP_LIMIT`` cycles from its grant without firing the limit.
-``fabric_ctrl_evt[h].resp_late`` pulses for the head ``h`` in ID bits 1:0
-between ``RESP_LIMIT`` and ``RESP_LIMIT + 4`` cycles after the grant or
-completion that loaded the timer. A new value of ``RESP_LIMIT`` applies from
-the next load of each timer.
+counts down by one per cycle and holds at zero. The limit fires for the ID in
+the cycle in which the timer steps from one to zero without a completion of
+the ID in that cycle. A completion in that cycle is on time, and a timer
+loaded with zero never fires. The oldest transaction of an ID therefore has
+``RESP_LIMIT`` cycles from the later of its own grant and the completion of
+the transaction before it. A transaction with ``k`` transactions of its ID
+ahead of it can wait at most ``(k + 1) x RESP_LIMIT`` cycles from its grant
+without firing the limit. ``fabric_ctrl_evt[h].resp_late`` pulses for the
+head ``h`` in ID bits 1:0 between ``RESP_LIMIT`` and ``RESP_LIMIT + 4``
+cycles after the grant or completion that loaded the timer. A new value of
+``RESP_LIMIT`` applies from the next load of each timer.
 
 When the limit fires for an ID of head ``h``:
 
@@ -323,24 +354,38 @@ When the limit fires for an ID of head ``h``:
   cause (see `Errors`_). A head in RUN is aborted, drains and halts, and
   ``STATUS`` bits 10 and 15, ``SAFETY_STATUS`` bit ``h`` and the interrupts
   are set where enabled. In any other state the event is only reported.
-* The ID is marked late until it has no transaction outstanding. Every R
-  beat and B response of a late ID is still received (``RREADY`` and
-  ``BREADY`` stay high), counted as a completion, and delivered to its client
-  with ``err`` = 1. It raises no bus-error event, whatever its ``xRESP``.
-* Head ``h`` is marked stopped until none of its IDs has an AXI transaction
-  outstanding. Every request of a stopped head is refused like a firewall
-  violation, without a firewall event, and completed locally (see `Local
-  error completions`_). A request of the head that waits at its cap is
-  therefore taken from its client's port at most four cycles after the
-  limit fires, and its client moves on to its other heads' requests.
+* Head ``h`` is stopped from the second cycle after the limit fires until
+  none of its transactions is outstanding on AXI and the fabric has finished
+  answering them, as below.
 
-The head's late transactions keep their slots and their pools' counts until
-their responses arrive, because an AXI master cannot abandon a transaction.
-``fabric_sched_busy`` stays set for their slots over the same time, so the
-head's drain ends only when every late response has arrived. Its clients'
-work is stale by then (its epoch changed at the abort), so a late response is
-never taken as data of a later frame. No new frame of the head can start
-before the drain has ended.
+While a head is stopped:
+
+* The fabric answers every outstanding AXI transaction of the head towards
+  its client at once, without waiting for the memory: a read with its beats
+  that have not yet been delivered, each with ``err`` = 1, zero data and
+  ``last`` on the final beat, and a write with one response with ``err`` = 1.
+  The answers of one ID are given in request order, one beat or response per
+  cycle, in cycles in which no AXI response of their direction is delivered
+  to a client. They come before any local completion of that direction. A
+  write's answer can come before all of its beats have been taken from its
+  client, and the beats are still taken and written.
+* Every response of the head that arrives from AXI is still received
+  (``RREADY`` and ``BREADY`` stay high) and counted as a completion. If the
+  fabric has already answered its transaction it is discarded and reaches no
+  client. Otherwise it is delivered with ``err`` = 1. Either way it raises no
+  bus-error event, whatever its ``xRESP``.
+* Every request of the head is refused like a firewall violation, without a
+  firewall event, and completed locally (see `Local error completions`_). A
+  request of the head that waits at its cap is therefore taken from its
+  client's port at most four cycles after the limit fires.
+
+An answered transaction keeps its slot, its pool's count and its place in its
+ID until its AXI response arrives, because an AXI master cannot abandon a
+transaction. ``fabric_sched_busy`` stays set for its slot over the same time
+(see `Outstanding work per slot`_), so the head's drain ends only when every
+late response has arrived, while no client waits for one. The head's work is
+stale by then (its epoch changed at the abort), and no new frame of the head
+can start before its drain has ended.
 
 A response that never arrives keeps the head in DRAINING. The drain timeout
 is reported after 2^20 cycles, the head keeps at most its caps of slots, and
@@ -348,33 +393,40 @@ the other heads run on with the rest. Neither the soft reset nor
 ``HEAD_ENABLE`` takes a head out of DRAINING. Only a core reset, together
 with the reset of the AXI interconnect, clears the head and its slots.
 
-A late head costs another head at most the following:
+A head whose responses are late costs another head at most the following:
 
-* Slots: up to 16 reads and 4 shared writes, from the late transactions'
-  grants until their responses arrive.
+* Slots: up to 16 reads, 4 shared writes and 6 cube writes, from the late
+  transactions' grants until their responses arrive.
 * Before the limit fires, a request of the late head that waits at its cap
   holds its client's port, and the client's requests of other heads behind
-  it, until one of the head's transactions completes or the limit fires. That
-  is at most ``RESP_LIMIT + 4`` cycles after the last completion of the
-  head's oldest waiting ID, once per fault, because the head is stopped
-  after the limit fires.
-* After the limit fires, each request of the head that reaches the arbiter
-  is refused and costs as a refused request (see `Local error completions`_).
-  The abort purges the head within eight cycles of the limit firing, and no
-  client offers a request of a purged head after that. A refused request of
-  the head is delivered only after the late responses of its ID, so if the
-  head's refused requests fill a local completion queue, a further refused
-  request waits at its client's port, and the client's requests of other
-  heads wait behind it, until those responses arrive.
-* Work that an engine holds while it waits for the head's late read data is
-  bounded by the engine. The Doppler engine section of the microarchitecture
-  describes what a tile does while it waits.
+  it, until one of the head's transactions of that pool completes or the
+  limit fires. That is at most ``RESP_LIMIT + 4`` cycles after the last
+  completion of the head's oldest waiting ID, once per fault. A client that
+  waits for the late data itself (a Doppler tile read or an angle gather)
+  waits as long, at most ``RESP_LIMIT + 4`` cycles after the load of that
+  ID's timer.
+* After the limit fires, the head's outstanding transactions are answered
+  within the cycles of their beats (at most 16 x 16 read beats and 10 write
+  responses) that carry no AXI response of their direction. Each request of
+  the head that reaches the arbiter after that is refused and costs as a
+  refused request (see `Local error completions`_). The abort purges the head
+  within eight cycles of the limit firing, and no client offers a request of
+  a purged head after that.
 
-Choose ``RESP_LIMIT`` above the longest time in which your memory can answer a
-healthy transaction, counted from its grant and including the time that its
-address and write data wait behind other transactions. To keep the wait at a
-cap short, choose it below the length of the shortest Doppler turn of your
-heads.
+A head whose responses are slow but each arrive within ``RESP_LIMIT`` never
+fires the limit, and the caps and the timers do not contain it. Each request
+of such a head that waits at its cap waits up to ``RESP_LIMIT`` for the next
+response of its head, and holds its client's port meanwhile. A Doppler tile
+write-back of ``b`` bursts then holds the engine's request port, and with it
+every head's Doppler work, for up to ``(b / 4) x RESP_LIMIT`` cycles, a tile
+read of ``r`` bursts for up to ``(r / 16) x RESP_LIMIT`` cycles, each angle
+gather slot for up to ``RESP_LIMIT`` per gather, and point output and the cube
+writer for up to ``RESP_LIMIT`` per burst of the head beyond its cap. The
+containment of use case 3 therefore holds only for responses that are late
+beyond ``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your
+memory system guarantees to a healthy transaction, counted from its grant and
+including the time that its address and write data wait behind other
+transactions.
 
 Firewall
 ~~~~~~~~
@@ -421,7 +473,8 @@ request that passes never waits for the queue.
 
 The queue is served in order. Its front entry is delivered once every
 transaction of the same client and head that was granted before it has
-completed. Its read beats, or its write response after its last beat has been
+completed or, for a stopped head, has been answered by the fabric (see
+`Response limit`_). Its read beats, or its write response after its last beat has been
 taken, are delivered one per cycle in cycles in which no AXI response of that
 direction is delivered to a client. A local completion therefore never delays
 an AXI response, and it takes as many cycles without an AXI response of its
@@ -591,8 +644,9 @@ Outstanding work per slot
 ``fabric_sched_busy[h][s]`` is set from the cycle after the fabric accepts a
 request of head ``h`` and slot ``s`` until the cycle in which the last read
 beat or the write response of that request is presented to the client,
-including local error completions. The scheduler uses it to decide when a
-slot is drained.
+including local error completions. A transaction that the fabric has
+answered for a stopped head keeps the bit set until its AXI response has been
+received. The scheduler uses it to decide when a slot is drained.
 
 Point ring writes
 ~~~~~~~~~~~~~~~~~
@@ -642,11 +696,17 @@ Ordering
    * - A request of a head that holds its cap of a pool
      - Waits at its client's port until one of the head's transactions of
        that pool completes or the head is stopped
-   * - A request of a head whose response limit has fired
-     - Refused and completed locally, after the head's earlier transactions
-       of the same ID
-   * - A response of an ID whose response limit has fired
-     - Delivered with ``err`` = 1 and counted, with no bus-error event
+   * - A request of a stopped head (its response limit has fired)
+     - Refused and completed locally, after the fabric's answers to the
+       head's earlier transactions of the same ID
+   * - An AXI response of a stopped head
+     - Counted. Discarded if the fabric has answered its transaction,
+       otherwise delivered with ``err`` = 1. No bus-error event
+   * - A response received in the cycle in which its ID's timer reaches zero
+     - On time. The limit does not fire for it
+   * - The fabric's answers and an AXI response of the same direction in one
+       cycle
+     - The AXI response is delivered first, the answer in a later cycle
    * - A refused request and later requests of other heads in the same
        client
      - The later requests are granted after it, each delayed by at most one
