@@ -138,6 +138,7 @@ formal:
 	$(call formal_run,formal/fabric/fabric.sby,port,firewall of one request port)
 	$(call formal_run,formal/fabric/fabric.sby,fabric,firewall of the whole fabric on the AXI port)
 	$(call formal_run,formal/fabric/fabric.sby,wr_arb,cube writer's share in the write arbiter)
+	$(call formal_run,formal/fabric/fabric.sby,caps,per-head caps of the fabric's slots)
 	@echo "formal: passed"
 
 synth:

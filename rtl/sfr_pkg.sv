@@ -199,6 +199,13 @@ package sfr_pkg;
     logic                        bank_geometry;
   } sfr_cfg_t;
 
+  // Response limit and per-head caps of the memory fabric
+  localparam int RESP_LIMIT_W = 20;
+  localparam int RESP_LIMIT_RESET = 4096;
+  localparam int HEAD_READ_CAP = 16;
+  localparam int HEAD_SHARED_CAP = 4;
+  localparam int HEAD_CUBE_CAP = 6;
+
   // Supervisor settings
   typedef struct packed {
     logic [NUM_HEADS_MAX-1:0]                  head_enable;
@@ -213,6 +220,9 @@ package sfr_pkg;
     logic [NUM_HEADS_MAX-1:0][23:0]            job_bucket_depth;
     logic [NUM_HEADS_MAX-1:0]                  stream_bucket_enable;
     logic [NUM_HEADS_MAX-1:0]                  job_bucket_enable;
+
+    // Response limit of the fabric
+    logic [RESP_LIMIT_W-1:0]                   resp_limit;
   } sfr_sup_cfg_t;
 
   // Point ring of one head
@@ -412,6 +422,9 @@ package sfr_pkg;
     logic                          drain_done;
     logic                          drain_timeout;
     logic                          intf_wide;
+
+    // Response limit of the fabric
+    logic                          resp_late;
   } sfr_head_evt_t;
 
   // Derived frame geometry

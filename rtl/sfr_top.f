@@ -84,12 +84,14 @@ rtl/output/sfr_output_cpl.sv
 rtl/output/sfr_output.sv
 rtl/fabric/sfr_fabric_skid.sv
 rtl/fabric/sfr_fabric_order.sv
+rtl/fabric/sfr_fabric_cap.sv
 rtl/fabric/sfr_fabric_bucket.sv
 rtl/fabric/sfr_fabric_credit.sv
 rtl/fabric/sfr_fabric_local.sv
 rtl/fabric/sfr_fabric_port.sv
 rtl/fabric/sfr_fabric_wr_arb.sv
 rtl/fabric/sfr_fabric_wdata.sv
+rtl/fabric/sfr_fabric_resp_dir.sv
 rtl/fabric/sfr_fabric_resp.sv
 rtl/fabric/sfr_fabric.sv
 rtl/sfr_top_glue.sv

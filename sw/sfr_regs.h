@@ -31,6 +31,7 @@
 #define SFR_ECC_FIRST                0x0C0u
 #define SFR_ECC_COUNT                0x0C4u
 #define SFR_ECC_INJECT               0x0C8u
+#define SFR_RESP_LIMIT               0x0CCu
 
 #define SFR_BUILD_HEADS(v)           ((uint32_t)(v) & 0xFu)
 #define SFR_BUILD_RANGE_LOG2(v)      (((uint32_t)(v) >> 4) & 0xFu)
@@ -77,6 +78,9 @@
 #define SFR_ECC_INJECT_READ          (1u << 14)
 #define SFR_ECC_INJECT_DATA_PAIR     (1u << 15)
 #define SFR_ECC_INJECT_DISARM        0u
+
+#define SFR_RESP_LIMIT_CYCLES(c)     ((uint32_t)(c) & 0xFFFFFu)
+#define SFR_RESP_LIMIT_RESET         4096u
 
 /* RAM groups of ECC_FIRST and ECC_INJECT */
 #define SFR_RAM_INGEST_BUFFER        0u
@@ -202,6 +206,7 @@
 #define SFR_ST_SUMMARY_DROP          (1u << 12)
 #define SFR_ST_INTF_WIDE             (1u << 13)
 #define SFR_ST_ECC_FATAL             (1u << 14)
+#define SFR_ST_RESP_LATE             (1u << 15)
 
 #define SFR_STATE_HEAD(v)            ((uint32_t)(v) & 3u)
 #define SFR_STATE_SLOT(v, s)         (((uint32_t)(v) >> (2u + 3u * (uint32_t)(s))) & 7u)

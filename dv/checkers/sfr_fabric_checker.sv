@@ -3,7 +3,13 @@
 module sfr_fabric_checker
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = NUM_HEADS_MAX
+  parameter int  NUM_HEADS     = NUM_HEADS_MAX,
+  localparam int NUM_IDS       = 1 << AXI_ID_W,
+  localparam int READ_CAP_W    = $clog2(HEAD_READ_CAP + 1),
+  localparam int SHARED_CAP_W  = $clog2(HEAD_SHARED_CAP + 1),
+  localparam int CUBE_CAP_W    = $clog2(HEAD_CUBE_CAP + 1),
+  localparam int RD_ID_COUNT_W = $clog2(HEAD_READ_CAP + 1),
+  localparam int WR_ID_COUNT_W = $clog2(8 + 1)
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -54,7 +60,20 @@ module sfr_fabric_checker
   input logic                                  r1_last_q,
   input logic                                  r1_known,
   input logic                                  b1_valid_q,
-  input logic                                  b1_known
+  input logic                                  b1_known,
+  input logic                                  rd_grant_valid,
+  input logic                                  rd_grant_pass,
+  input sfr_mem_req_t                          rd_grant_req,
+  input sfr_mem_req_t                          wr_grant_req,
+  input logic [NUM_HEADS-1:0]                  stopped_q,
+  input logic [NUM_HEADS-1:0]                  rd_room,
+  input logic [NUM_HEADS-1:0]                  shared_room,
+  input logic [NUM_HEADS-1:0]                  cube_room,
+  input logic [NUM_HEADS-1:0][READ_CAP_W-1:0]  rd_cap_count,
+  input logic [NUM_HEADS-1:0][SHARED_CAP_W-1:0] shared_cap_count,
+  input logic [NUM_HEADS-1:0][CUBE_CAP_W-1:0]  cube_cap_count,
+  input logic [NUM_IDS-1:0][RD_ID_COUNT_W-1:0] rd_id_count,
+  input logic [NUM_IDS-1:0][WR_ID_COUNT_W-1:0] wr_id_count
 );
 
   // Whole burst inside the window of the head in its ID, within one 4 KB page, from a
@@ -128,6 +147,42 @@ module sfr_fabric_checker
                                         |-> client_fabric_wdat[client].last == drop_last[client]);
   end
 
+  // Per-head caps: within the cap, room as registered, and equal to the outstanding
+  // transactions of the head's IDs
+  logic [6:0] shared_sum;
+
+  always_comb begin
+    shared_sum = '0;
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      shared_sum = shared_sum + 7'(shared_cap_count[head]);
+    end
+  end
+
+  a_shared_sum: assert property (7'(others_count_q) == shared_sum);
+
+  for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
+    a_read_cap:   assert property (rd_cap_count[head] <= READ_CAP_W'(HEAD_READ_CAP));
+    a_shared_cap: assert property (shared_cap_count[head] <= SHARED_CAP_W'(HEAD_SHARED_CAP));
+    a_cube_cap:   assert property (cube_cap_count[head] <= CUBE_CAP_W'(HEAD_CUBE_CAP));
+    a_read_room:   assert property (rd_room[head] == (rd_cap_count[head] < READ_CAP_W'(HEAD_READ_CAP)));
+    a_shared_room: assert property (shared_room[head]
+                                    == (shared_cap_count[head] < SHARED_CAP_W'(HEAD_SHARED_CAP)));
+    a_cube_room:   assert property (cube_room[head] == (cube_cap_count[head] < CUBE_CAP_W'(HEAD_CUBE_CAP)));
+    a_read_ids:   assert property (32'(rd_cap_count[head])
+                                   == 32'(rd_id_count[{CLIENT_DOPPLER, 2'(head)}])
+                                    + 32'(rd_id_count[{CLIENT_ANGLE, 2'(head)}]));
+    a_shared_ids: assert property (32'(shared_cap_count[head])
+                                   == 32'(wr_id_count[{CLIENT_DOPPLER, 2'(head)}])
+                                    + 32'(wr_id_count[{CLIENT_OUTPUT, 2'(head)}]));
+    a_cube_ids:   assert property (32'(cube_cap_count[head]) == 32'(wr_id_count[{CLIENT_CUBE, 2'(head)}]));
+
+    // A stopped head issues nothing on AXI
+    a_stopped_read:  assert property (rd_grant_valid && rd_grant_pass
+                                      && (rd_grant_req.tag.head == HEAD_W'(head)) |-> !stopped_q[head]);
+    a_stopped_write: assert property (wr_grant_valid && wr_grant_pass
+                                      && (wr_grant_req.tag.head == HEAD_W'(head)) |-> !stopped_q[head]);
+  end
+
   logic unused_ok;
   assign unused_ok = ^{client_fabric_wdat_valid, client_fabric_wdat_ready, m_axi_rvalid, m_axi_rlast,
                        m_axi_rid, m_axi_bvalid, m_axi_bid};
@@ -186,5 +241,18 @@ bind sfr_fabric sfr_fabric_checker #(
   .r1_last_q                 (r1_last_q),
   .r1_known                  (r1_known),
   .b1_valid_q                (b1_valid_q),
-  .b1_known                  (b1_known)
+  .b1_known                  (b1_known),
+  .rd_grant_valid            (rd_grant_valid),
+  .rd_grant_pass             (rd_grant_pass),
+  .rd_grant_req              (rd_grant_req),
+  .wr_grant_req              (wr_grant_req),
+  .stopped_q                 (stopped_q),
+  .rd_room                   (rd_room),
+  .shared_room               (shared_room),
+  .cube_room                 (cube_room),
+  .rd_cap_count              (rd_cap_count),
+  .shared_cap_count          (shared_cap_count),
+  .cube_cap_count            (cube_cap_count),
+  .rd_id_count               (rd_id_count),
+  .wr_id_count               (wr_id_count)
 );

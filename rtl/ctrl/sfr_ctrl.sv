@@ -70,6 +70,7 @@ module sfr_ctrl
   localparam logic [11:0] OFS_ECC_FIRST = 12'h0C0;
   localparam logic [11:0] OFS_ECC_COUNT = 12'h0C4;
   localparam logic [11:0] OFS_ECC_INJECT = 12'h0C8;
+  localparam logic [11:0] OFS_RESP_LIMIT = 12'h0CC;
 
   localparam int SAFETY_W = 14;
   localparam int SAFETY_ECC_UNC = 12;
@@ -96,6 +97,7 @@ module sfr_ctrl
   logic [NUM_HEADS-1:0][AXI_ADDR_W-1:0]  window_size_q;
   logic [NUM_HEADS-1:0][3:0][31:0]       bucket_q;
   logic                                  window_lock_q;
+  logic [RESP_LIMIT_W-1:0]               resp_limit_q;
   logic [SAFETY_W-1:0]                   safety_status_q;
   logic [SAFETY_W-1:0]                   safety_enable_q;
   logic [SAFETY_W-1:0]                   safety_set;
@@ -236,6 +238,10 @@ module sfr_ctrl
       OFS_ECC_INJECT: begin
         sup_known = 1'b1;
       end
+      OFS_RESP_LIMIT: begin
+        sup_known = 1'b1;
+        sup_rdata = 32'(resp_limit_q);
+      end
       default: begin
         if (sup_offset >= OFS_WEIGHT && sup_offset < OFS_WEIGHT + 12'(4 * NUM_HEADS)
             && sup_offset[1:0] == 2'b00) begin
@@ -284,12 +290,16 @@ module sfr_ctrl
       bucket_q        <= '0;
       window_lock_q   <= 1'b0;
       safety_enable_q <= '0;
+      resp_limit_q    <= RESP_LIMIT_W'(RESP_LIMIT_RESET);
     end else if (sup_wr && sup_known && !sup_wr_err) begin
       if (sup_offset == OFS_WINDOW_LOCK && regs_strb[0] && regs_wdata[0]) begin
         window_lock_q <= 1'b1;
       end
       if (sup_offset == OFS_SAFETY_ENABLE) begin
         safety_enable_q <= SAFETY_W'(merge(32'(safety_enable_q), regs_wdata, wmask));
+      end
+      if (sup_offset == OFS_RESP_LIMIT) begin
+        resp_limit_q <= RESP_LIMIT_W'(merge(32'(resp_limit_q), regs_wdata, wmask));
       end
       for (int h = 0; h < NUM_HEADS; h++) begin
         if (sup_offset == OFS_WEIGHT + 12'(4 * h)) begin
@@ -545,6 +555,7 @@ module sfr_ctrl
   // Supervisor settings
   always_comb begin
     ctrl_sup = '0;
+    ctrl_sup.resp_limit = resp_limit_q;
     for (int h = 0; h < NUM_HEADS; h++) begin
       ctrl_sup.head_enable[h]         = (head_state[h] == HEAD_RUN);
       ctrl_sup.weight_range[h]        = weight_q[h][7:0];

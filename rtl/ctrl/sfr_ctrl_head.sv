@@ -118,10 +118,11 @@ module sfr_ctrl_head
   localparam int ST_SUMMARY_DROP = 12;
   localparam int ST_INTF_WIDE = 13;
   localparam int ST_ECC_FATAL = 14;
-  localparam int STATUS_W = 15;
+  localparam int ST_RESP_LATE = 15;
+  localparam int STATUS_W = 16;
 
   // Status bits this build sets
-  localparam logic [STATUS_W-1:0] STATUS_BITS = STATUS_W'(15'h7FFF);
+  localparam logic [STATUS_W-1:0] STATUS_BITS = STATUS_W'(16'hFFFF);
 
   // Pending set, active set and commit
   logic [NUM_PENDING-1:0][31:0]          pending_q;
@@ -407,7 +408,7 @@ module sfr_ctrl_head
 
   // Head error domain
   assign soft_reset  = wr && (reg_offset == OFS_CONTROL) && reg_strb[0] && reg_wdata[0];
-  assign fatal_event = unit_evt.bus_error || unit_evt.firewall || ecc_fatal;
+  assign fatal_event = unit_evt.bus_error || unit_evt.firewall || unit_evt.resp_late || ecc_fatal;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,6 +475,7 @@ module sfr_ctrl_head
     status_set[ST_SUMMARY_DROP]  = unit_evt.summary_drop;
     status_set[ST_INTF_WIDE]     = unit_evt.intf_wide;
     status_set[ST_ECC_FATAL]     = ecc_fatal;
+    status_set[ST_RESP_LATE]     = unit_evt.resp_late;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -64,6 +64,11 @@ module sfr_fabric
   localparam int OTHER_SLOTS = 8;
   localparam int BUSY_W = 8;
   localparam int LOCAL_DEPTH = 16;
+  localparam int READ_CAP_W = $clog2(HEAD_READ_CAP + 1);
+  localparam int SHARED_CAP_W = $clog2(HEAD_SHARED_CAP + 1);
+  localparam int CUBE_CAP_W = $clog2(HEAD_CUBE_CAP + 1);
+  localparam int RD_ID_COUNT_W = $clog2(HEAD_READ_CAP + 1);
+  localparam int WR_ID_COUNT_W = $clog2(8 + 1);
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -85,6 +90,30 @@ module sfr_fabric
   logic [NUM_CLIENTS-1:0][3:0]          port_len_s3;
   logic [NUM_CLIENTS-1:0]               arb_port_pop;
   logic [NUM_CLIENTS-1:0]               client_accept;
+  logic [NUM_CLIENTS-1:0][HEAD_W-1:0]   port_head_s3;
+
+  // Per-head caps and stopped heads
+  logic [RESP_LIMIT_W-1:0]                   resp_limit_q;
+  logic [NUM_HEADS-1:0]                      stopped_q;
+  logic [NUM_HEADS-1:0]                      resp_late;
+  logic [NUM_HEADS-1:0]                      head_busy;
+  logic [NUM_HEADS-1:0]                      rd_room;
+  logic [NUM_HEADS-1:0]                      shared_room;
+  logic [NUM_HEADS-1:0]                      cube_room;
+  logic [NUM_HEADS-1:0][READ_CAP_W-1:0]      rd_cap_count;
+  logic [NUM_HEADS-1:0][SHARED_CAP_W-1:0]    shared_cap_count;
+  logic [NUM_HEADS-1:0][CUBE_CAP_W-1:0]      cube_cap_count;
+  logic [NUM_CLIENTS-1:0]                    wr_valid_s3;
+  logic                                      wr_grant_shared;
+  logic [AXI_ID_W-1:0]                       rd_retire_id;
+  logic [AXI_ID_W-1:0]                       wr_retire_id;
+  logic                                      wr_retire_cube;
+  logic [NUM_IDS-1:0][RD_ID_COUNT_W-1:0]     rd_id_count;
+  logic [NUM_IDS-1:0][WR_ID_COUNT_W-1:0]     wr_id_count;
+  logic [NUM_HEADS_MAX-1:0]                  stopped_all;
+  logic [NUM_HEADS_MAX-1:0]                  rd_room_all;
+  logic [NUM_HEADS_MAX-1:0]                  shared_room_all;
+  logic [NUM_HEADS_MAX-1:0]                  cube_room_all;
 
   // Read issue
   logic                   rd_issue_ok;
@@ -189,6 +218,12 @@ module sfr_fabric
     .fabric_cube_stream_open   (fabric_cube_stream_open)
   );
 
+  // Head bits indexed by a request's head field, which may name a head the build lacks
+  assign stopped_all     = NUM_HEADS_MAX'(stopped_q);
+  assign rd_room_all     = NUM_HEADS_MAX'(rd_room);
+  assign shared_room_all = NUM_HEADS_MAX'(shared_room);
+  assign cube_room_all   = NUM_HEADS_MAX'(cube_room);
+
   // Client request ports
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
     sfr_fabric_port #(
@@ -212,12 +247,22 @@ module sfr_fabric
     );
 
     assign port_len_s3[client]   = port_req_s3[client].len;
+    assign port_head_s3[client]  = port_req_s3[client].tag.head;
 
-    // A request of an ID with a local completion waiting is refused as well
-    assign port_issue_s3[client] = port_pass_s3[client]
+    // A request of an ID with a local completion waiting, or of a stopped head, is refused as well
+    assign port_issue_s3[client] = port_pass_s3[client] && !stopped_all[port_head_s3[client]]
                                 && !(port_write_s3[client]
-                                     ? wr_poison[{2'(client), port_req_s3[client].tag.head}]
-                                     : rd_poison[{2'(client), port_req_s3[client].tag.head}]);
+                                     ? wr_poison[{2'(client), port_head_s3[client]}]
+                                     : rd_poison[{2'(client), port_head_s3[client]}]);
+
+    // A passing write is hidden from the arbiter while its head is at the cap of its pool
+    if (client == int'(CLIENT_CUBE)) begin : g_cube
+      assign wr_valid_s3[client] = port_valid_s3[client] && port_write_s3[client]
+                                && !(port_issue_s3[client] && !cube_room_all[port_head_s3[client]]);
+    end else begin : g_shared
+      assign wr_valid_s3[client] = port_valid_s3[client] && port_write_s3[client]
+                                && !(port_issue_s3[client] && !shared_room_all[port_head_s3[client]]);
+    end
     assign client_accept[client] = client_fabric_req_valid[client] && client_fabric_req_ready[client];
     assign arb_port_pop[client]  = (rd_grant_valid && (rd_grant_client == 2'(client)))
                                 || (wr_grant_valid && (wr_grant_client == 2'(client)));
@@ -229,7 +274,9 @@ module sfr_fabric
   always_comb begin
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       rd_eligible[client] = port_valid_s3[client] && !port_write_s3[client]
-                          && (port_issue_s3[client] ? rd_issue_ok : rd_local_room);
+                          && (port_issue_s3[client]
+                              ? (rd_issue_ok && rd_room_all[port_head_s3[client]])
+                              : rd_local_room);
     end
   end
 
@@ -265,7 +312,7 @@ module sfr_fabric
   sfr_fabric_wr_arb u_wr_arb (
     .clk              (clk),
     .rst_n            (rst_n),
-    .port_arb_valid   (port_valid_s3 & port_write_s3),
+    .port_arb_valid   (wr_valid_s3),
     .port_arb_pass    (port_issue_s3),
     .port_arb_len     (port_len_s3),
     .cube_data_queued (cube_data_queued),
@@ -348,6 +395,70 @@ module sfr_fabric
     end
   end
 
+  // Outstanding counts per head and pool
+  assign wr_grant_shared = wr_grant_valid && wr_grant_pass && (wr_grant_client != CLIENT_CUBE);
+  assign wr_retire_cube  = wr_retire && (wr_retire_id[AXI_ID_W-1 -: 2] == CLIENT_CUBE);
+  assign wr_retire_other = wr_retire && !wr_retire_cube;
+
+  sfr_fabric_cap #(
+    .NUM_HEADS (NUM_HEADS),
+    .CAP       (HEAD_READ_CAP)
+  ) u_rd_cap (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take_valid (rd_grant_valid && rd_grant_pass),
+    .take_head  (rd_grant_req.tag.head),
+    .drop_valid (rd_retire),
+    .drop_head  (rd_retire_id[HEAD_W-1:0]),
+    .room       (rd_room),
+    .count      (rd_cap_count)
+  );
+
+  sfr_fabric_cap #(
+    .NUM_HEADS (NUM_HEADS),
+    .CAP       (HEAD_SHARED_CAP)
+  ) u_shared_cap (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take_valid (wr_grant_shared),
+    .take_head  (wr_grant_req.tag.head),
+    .drop_valid (wr_retire_other),
+    .drop_head  (wr_retire_id[HEAD_W-1:0]),
+    .room       (shared_room),
+    .count      (shared_cap_count)
+  );
+
+  sfr_fabric_cap #(
+    .NUM_HEADS (NUM_HEADS),
+    .CAP       (HEAD_CUBE_CAP)
+  ) u_cube_cap (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take_valid (wr_grant_valid && wr_grant_pass && (wr_grant_client == CLIENT_CUBE)),
+    .take_head  (wr_grant_req.tag.head),
+    .drop_valid (wr_retire_cube),
+    .drop_head  (wr_retire_id[HEAD_W-1:0]),
+    .room       (cube_room),
+    .count      (cube_cap_count)
+  );
+
+  // Response limit, and heads stopped by it until nothing of theirs is outstanding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_limit_q <= RESP_LIMIT_W'(RESP_LIMIT_RESET);
+      stopped_q    <= '0;
+    end else begin
+      resp_limit_q <= ctrl_sup.resp_limit;
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        if (resp_late[head]) begin
+          stopped_q[head] <= 1'b1;
+        end else if (!head_busy[head]) begin
+          stopped_q[head] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Write data in grant order
   sfr_fabric_wdata #(
     .LOCAL_DEPTH(LOCAL_DEPTH)
@@ -384,6 +495,8 @@ module sfr_fabric
   ) u_resp (
     .clk                       (clk),
     .rst_n                     (rst_n),
+    .resp_limit                (resp_limit_q),
+    .head_stopped              (stopped_q),
     .arb_resp_rd_valid         (rd_grant_valid),
     .arb_resp_rd_pass          (rd_grant_pass),
     .arb_resp_rd_id            (ar_in.id),
@@ -414,8 +527,9 @@ module sfr_fabric
     .fabric_client_bresp_valid (fabric_client_bresp_valid),
     .fabric_client_bresp       (fabric_client_bresp),
     .resp_rd_retire            (rd_retire),
+    .resp_rd_retire_id         (rd_retire_id),
     .resp_wr_retire            (wr_retire),
-    .resp_wr_retire_other      (wr_retire_other),
+    .resp_wr_retire_id         (wr_retire_id),
     .resp_rd_done_valid        (rd_done_valid),
     .resp_rd_done_head         (rd_done_head),
     .resp_rd_done_slot         (rd_done_slot),
@@ -423,6 +537,10 @@ module sfr_fabric
     .resp_wr_done_head         (wr_done_head),
     .resp_wr_done_slot         (wr_done_slot),
     .resp_bus_error            (bus_error),
+    .resp_late                 (resp_late),
+    .resp_head_busy            (head_busy),
+    .resp_rd_outstanding       (rd_id_count),
+    .resp_wr_outstanding       (wr_id_count),
     .resp_r1_valid             (r1_valid_q),
     .resp_r1_last              (r1_last_q),
     .resp_r1_known             (r1_known),
@@ -472,6 +590,7 @@ module sfr_fabric
     for (int head = 0; head < NUM_HEADS; head++) begin
       evt_next[head] = '0;
       evt_next[head].bus_error = bus_error[head];
+      evt_next[head].resp_late = resp_late[head];
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (port_firewall_s3[client] && (port_req_s3[client].tag.head == HEAD_W'(head))) begin
           evt_next[head].firewall = 1'b1;
@@ -498,6 +617,7 @@ module sfr_fabric
                        ctrl_sup.job_bucket_rate, ctrl_sup.job_bucket_depth,
                        ctrl_sup.job_bucket_enable, client_wr_room, drop_take, drop_last, w_take,
                        w_last, wr_order_front_client, r1_valid_q, r1_last_q, r1_known, b1_valid_q,
-                       b1_known};
+                       b1_known, rd_cap_count, shared_cap_count, cube_cap_count, rd_id_count,
+                       wr_id_count, rd_retire_id};
 
 endmodule

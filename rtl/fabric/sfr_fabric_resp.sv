@@ -6,10 +6,16 @@ module sfr_fabric_resp
   parameter int  NUM_HEADS   = NUM_HEADS_MAX,
   parameter int  LOCAL_DEPTH = 16,
   localparam int NUM_IDS     = 1 << AXI_ID_W,
-  localparam int COUNT_W     = $clog2(AXI_OUTSTANDING + 1)
+  // A head holds at most its read cap, and at most its cube cap of writes of one ID
+  localparam int READ_DEPTH  = HEAD_READ_CAP,
+  localparam int WRITE_DEPTH = 8,
+  localparam int RD_COUNT_W  = $clog2(READ_DEPTH + 1),
+  localparam int WR_COUNT_W  = $clog2(WRITE_DEPTH + 1)
 ) (
   input  logic                          clk,
   input  logic                          rst_n,
+  input  logic [RESP_LIMIT_W-1:0]       resp_limit,
+  input  logic [NUM_HEADS-1:0]          head_stopped,
 
   // Granted requests, issued or refused
   input  logic                          arb_resp_rd_valid,
@@ -48,8 +54,9 @@ module sfr_fabric_resp
 
   // Completed transactions
   output logic                          resp_rd_retire,
+  output logic [AXI_ID_W-1:0]           resp_rd_retire_id,
   output logic                          resp_wr_retire,
-  output logic                          resp_wr_retire_other,
+  output logic [AXI_ID_W-1:0]           resp_wr_retire_id,
   output logic                          resp_rd_done_valid,
   output logic [HEAD_W-1:0]             resp_rd_done_head,
   output logic                          resp_rd_done_slot,
@@ -57,8 +64,12 @@ module sfr_fabric_resp
   output logic [HEAD_W-1:0]             resp_wr_done_head,
   output logic                          resp_wr_done_slot,
   output logic [NUM_HEADS-1:0]          resp_bus_error,
+  output logic [NUM_HEADS-1:0]          resp_late,
+  output logic [NUM_HEADS-1:0]          resp_head_busy,
 
   // State seen by the bound checker
+  output logic [NUM_IDS-1:0][RD_COUNT_W-1:0] resp_rd_outstanding,
+  output logic [NUM_IDS-1:0][WR_COUNT_W-1:0] resp_wr_outstanding,
   output logic                          resp_r1_valid,
   output logic                          resp_r1_last,
   output logic                          resp_r1_known,
@@ -70,245 +81,137 @@ module sfr_fabric_resp
   localparam logic [NUM_IDS-1:0] READ_IDS = 16'h0FF0;
   localparam logic [NUM_IDS-1:0] WRITE_IDS = 16'hF0FF;
 
-  logic [NUM_IDS-1:0]              rd_front_slot;
-  logic [NUM_IDS-1:0][COUNT_W-1:0] rd_id_count;
-  logic [NUM_IDS-1:0]              wr_front_slot;
-  logic [NUM_IDS-1:0][COUNT_W-1:0] wr_id_count;
-  logic [NUM_IDS-1:0]              rd_id_idle;
-  logic [NUM_IDS-1:0]              wr_id_idle;
+  logic                 rd_last;
+  logic                 rd_err;
+  logic [HEAD_W-1:0]    rd_head;
+  logic [AXI_DATA_W-1:0] rd_data;
+  logic [NUM_HEADS-1:0] rd_bus_error;
+  logic [NUM_HEADS-1:0] rd_late;
+  logic [NUM_HEADS-1:0] rd_busy;
 
-  logic                    r1_valid_q;
-  logic [AXI_ID_W-1:0]     r1_id_q;
-  logic [AXI_DATA_W-1:0]   r1_data_q;
-  logic [1:0]              r1_resp_q;
-  logic                    r1_last_q;
-  logic                    r1_known;
-  logic [NUM_CLIENTS-1:0]  rdat_valid_q;
-  sfr_mem_rdat_t           rdat_q;
-  logic                    local_rd_emit;
-  logic [AXI_ID_W-1:0]     local_rd_id;
-  logic                    local_rd_slot;
-  logic                    local_rd_last;
+  logic                 wr_data;
+  logic                 wr_last;
+  logic                 wr_err;
+  logic [HEAD_W-1:0]    wr_head;
+  logic [NUM_HEADS-1:0] wr_bus_error;
+  logic [NUM_HEADS-1:0] wr_late;
+  logic [NUM_HEADS-1:0] wr_busy;
+  logic                 wr_capture_last;
 
-  logic                    b1_valid_q;
-  logic [AXI_ID_W-1:0]     b1_id_q;
-  logic [1:0]              b1_resp_q;
-  logic                    b1_known;
-  logic [NUM_CLIENTS-1:0]  bresp_valid_q;
-  sfr_mem_bresp_t          bresp_q;
-  logic                    local_wr_emit;
-  logic [AXI_ID_W-1:0]     local_wr_id;
-  logic                    local_wr_slot;
-  logic                    local_wr_last;
+  logic [NUM_HEADS-1:0] late_q;
 
-  // Slot of every outstanding transaction, per ID in issue order
-  sfr_fabric_order #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (AXI_OUTSTANDING),
-    .ID_USED (READ_IDS)
-  ) u_rd_order (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (arb_resp_rd_valid && arb_resp_rd_pass),
-    .push_id    (arb_resp_rd_id),
-    .push_slot  (arb_resp_rd_slot),
-    .pop_valid  (r1_valid_q && r1_last_q),
-    .pop_id     (r1_id_q),
-    .front_slot (rd_front_slot),
-    .count      (rd_id_count)
+  // Read data
+  sfr_fabric_resp_dir #(
+    .NUM_HEADS   (NUM_HEADS),
+    .WRITE       (1'b0),
+    .DATA_W      (AXI_DATA_W),
+    .DEPTH       (READ_DEPTH),
+    .LOCAL_DEPTH (LOCAL_DEPTH),
+    .ID_USED     (READ_IDS)
+  ) u_rd (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .limit         (resp_limit),
+    .stopped       (head_stopped),
+    .grant_valid   (arb_resp_rd_valid),
+    .grant_pass    (arb_resp_rd_pass),
+    .grant_id      (arb_resp_rd_id),
+    .grant_slot    (arb_resp_rd_slot),
+    .grant_len     (arb_resp_rd_len),
+    .drop_done     ('0),
+    .local_room    (resp_arb_rd_local_room),
+    .poison        (resp_arb_rd_poison),
+    .axi_valid     (m_axi_rvalid && m_axi_rready),
+    .axi_id        (m_axi_rid),
+    .axi_data      (m_axi_rdata),
+    .axi_resp      (m_axi_rresp),
+    .axi_last      (m_axi_rlast),
+    .deliver_valid (fabric_client_rdat_valid),
+    .deliver_data  (rd_data),
+    .deliver_last  (rd_last),
+    .deliver_err   (rd_err),
+    .deliver_head  (rd_head),
+    .retire        (resp_rd_retire),
+    .retire_id     (resp_rd_retire_id),
+    .done_valid    (resp_rd_done_valid),
+    .done_head     (resp_rd_done_head),
+    .done_slot     (resp_rd_done_slot),
+    .bus_error     (rd_bus_error),
+    .late_fire     (rd_late),
+    .head_busy     (rd_busy),
+    .id_outstanding (resp_rd_outstanding),
+    .capture_valid (resp_r1_valid),
+    .capture_last  (resp_r1_last),
+    .capture_known (resp_r1_known)
   );
 
-  sfr_fabric_order #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (AXI_OUTSTANDING),
-    .ID_USED (WRITE_IDS)
-  ) u_wr_order (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (arb_resp_wr_valid && arb_resp_wr_pass),
-    .push_id    (arb_resp_wr_id),
-    .push_slot  (arb_resp_wr_slot),
-    .pop_valid  (b1_valid_q),
-    .pop_id     (b1_id_q),
-    .front_slot (wr_front_slot),
-    .count      (wr_id_count)
+  assign fabric_client_rdat.data = rd_data;
+  assign fabric_client_rdat.last = rd_last;
+  assign fabric_client_rdat.err  = rd_err;
+  assign fabric_client_rdat.head = rd_head;
+
+  // Write responses
+  sfr_fabric_resp_dir #(
+    .NUM_HEADS   (NUM_HEADS),
+    .WRITE       (1'b1),
+    .DATA_W      (1),
+    .DEPTH       (WRITE_DEPTH),
+    .LOCAL_DEPTH (LOCAL_DEPTH),
+    .ID_USED     (WRITE_IDS)
+  ) u_wr (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .limit         (resp_limit),
+    .stopped       (head_stopped),
+    .grant_valid   (arb_resp_wr_valid),
+    .grant_pass    (arb_resp_wr_pass),
+    .grant_id      (arb_resp_wr_id),
+    .grant_slot    (arb_resp_wr_slot),
+    .grant_len     (arb_resp_wr_len),
+    .drop_done     (wdata_resp_drop_done),
+    .local_room    (resp_arb_wr_local_room),
+    .poison        (resp_arb_wr_poison),
+    .axi_valid     (m_axi_bvalid && m_axi_bready),
+    .axi_id        (m_axi_bid),
+    .axi_data      (1'b0),
+    .axi_resp      (m_axi_bresp),
+    .axi_last      (1'b1),
+    .deliver_valid (fabric_client_bresp_valid),
+    .deliver_data  (wr_data),
+    .deliver_last  (wr_last),
+    .deliver_err   (wr_err),
+    .deliver_head  (wr_head),
+    .retire        (resp_wr_retire),
+    .retire_id     (resp_wr_retire_id),
+    .done_valid    (resp_wr_done_valid),
+    .done_head     (resp_wr_done_head),
+    .done_slot     (resp_wr_done_slot),
+    .bus_error     (wr_bus_error),
+    .late_fire     (wr_late),
+    .head_busy     (wr_busy),
+    .id_outstanding (resp_wr_outstanding),
+    .capture_valid (resp_b1_valid),
+    .capture_last  (wr_capture_last),
+    .capture_known (resp_b1_known)
   );
 
-  always_comb begin
-    for (int id = 0; id < NUM_IDS; id++) begin
-      rd_id_idle[id] = (rd_id_count[id] == '0);
-      wr_id_idle[id] = (wr_id_count[id] == '0);
-    end
-  end
+  assign fabric_client_bresp.err  = wr_err;
+  assign fabric_client_bresp.head = wr_head;
 
-  // Capture read data
+  // Events and state per head
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r1_valid_q <= 1'b0;
+      late_q <= '0;
     end else begin
-      r1_valid_q <= m_axi_rvalid && m_axi_rready;
+      late_q <= rd_late | wr_late;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (m_axi_rvalid) begin
-      r1_id_q   <= m_axi_rid;
-      r1_data_q <= m_axi_rdata;
-      r1_resp_q <= m_axi_rresp;
-      r1_last_q <= m_axi_rlast;
-    end
-  end
-
-  assign r1_known = (rd_id_count[r1_id_q] != '0);
-
-  // Local read completions wait for their ID to drain, then fill free cycles
-  sfr_fabric_local #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (LOCAL_DEPTH),
-    .WRITE   (1'b0)
-  ) u_rd_local (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (arb_resp_rd_valid && !arb_resp_rd_pass),
-    .push_ready (resp_arb_rd_local_room),
-    .push_id    (arb_resp_rd_id),
-    .push_slot  (arb_resp_rd_slot),
-    .push_len   (arb_resp_rd_len),
-    .drop_done  ('0),
-    .id_idle    (rd_id_idle),
-    .emit_allow (!r1_valid_q),
-    .id_poison  (resp_arb_rd_poison),
-    .emit_valid (local_rd_emit),
-    .emit_id    (local_rd_id),
-    .emit_slot  (local_rd_slot),
-    .emit_last  (local_rd_last)
-  );
-
-  // Deliver read data
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdat_valid_q <= '0;
-    end else begin
-      rdat_valid_q <= '0;
-      if (r1_valid_q) begin
-        rdat_valid_q[r1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end else if (local_rd_emit) begin
-        rdat_valid_q[local_rd_id[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (r1_valid_q) begin
-      rdat_q.data <= r1_data_q;
-      rdat_q.last <= r1_last_q;
-      rdat_q.err  <= r1_resp_q[1];
-      rdat_q.head <= r1_id_q[HEAD_W-1:0];
-    end else if (local_rd_emit) begin
-      rdat_q.data <= '0;
-      rdat_q.last <= local_rd_last;
-      rdat_q.err  <= 1'b1;
-      rdat_q.head <= local_rd_id[HEAD_W-1:0];
-    end
-  end
-
-  assign fabric_client_rdat_valid = rdat_valid_q;
-  assign fabric_client_rdat       = rdat_q;
-
-  // Capture write responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b1_valid_q <= 1'b0;
-    end else begin
-      b1_valid_q <= m_axi_bvalid && m_axi_bready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (m_axi_bvalid) begin
-      b1_id_q   <= m_axi_bid;
-      b1_resp_q <= m_axi_bresp;
-    end
-  end
-
-  assign b1_known = (wr_id_count[b1_id_q] != '0);
-
-  // Local write responses after their beats, once their ID has drained
-  sfr_fabric_local #(
-    .NUM_IDS (NUM_IDS),
-    .DEPTH   (LOCAL_DEPTH),
-    .WRITE   (1'b1)
-  ) u_wr_local (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .push_valid (arb_resp_wr_valid && !arb_resp_wr_pass),
-    .push_ready (resp_arb_wr_local_room),
-    .push_id    (arb_resp_wr_id),
-    .push_slot  (arb_resp_wr_slot),
-    .push_len   (arb_resp_wr_len),
-    .drop_done  (wdata_resp_drop_done),
-    .id_idle    (wr_id_idle),
-    .emit_allow (!b1_valid_q),
-    .id_poison  (resp_arb_wr_poison),
-    .emit_valid (local_wr_emit),
-    .emit_id    (local_wr_id),
-    .emit_slot  (local_wr_slot),
-    .emit_last  (local_wr_last)
-  );
-
-  // Deliver write responses
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bresp_valid_q <= '0;
-    end else begin
-      bresp_valid_q <= '0;
-      if (b1_valid_q) begin
-        bresp_valid_q[b1_id_q[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end else if (local_wr_emit) begin
-        bresp_valid_q[local_wr_id[AXI_ID_W-1 -: 2]] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b1_valid_q) begin
-      bresp_q.err  <= b1_resp_q[1];
-      bresp_q.head <= b1_id_q[HEAD_W-1:0];
-    end else if (local_wr_emit) begin
-      bresp_q.err  <= 1'b1;
-      bresp_q.head <= local_wr_id[HEAD_W-1:0];
-    end
-  end
-
-  assign fabric_client_bresp_valid = bresp_valid_q;
-  assign fabric_client_bresp       = bresp_q;
-
-  // Retire issued transactions and report completions per head and slot
-  assign resp_rd_retire       = r1_valid_q && r1_last_q && r1_known;
-  assign resp_wr_retire       = b1_valid_q && b1_known;
-  assign resp_wr_retire_other = b1_valid_q && b1_known && (b1_id_q[AXI_ID_W-1 -: 2] != CLIENT_CUBE);
-  assign resp_rd_done_valid   = resp_rd_retire || (local_rd_emit && local_rd_last);
-  assign resp_rd_done_head    = r1_valid_q ? r1_id_q[HEAD_W-1:0] : local_rd_id[HEAD_W-1:0];
-  assign resp_rd_done_slot    = r1_valid_q ? rd_front_slot[r1_id_q] : local_rd_slot;
-  assign resp_wr_done_valid   = resp_wr_retire || local_wr_emit;
-  assign resp_wr_done_head    = b1_valid_q ? b1_id_q[HEAD_W-1:0] : local_wr_id[HEAD_W-1:0];
-  assign resp_wr_done_slot    = b1_valid_q ? wr_front_slot[b1_id_q] : local_wr_slot;
-
-  // Error responses per head
-  always_comb begin
-    for (int head = 0; head < NUM_HEADS; head++) begin
-      resp_bus_error[head] = (r1_valid_q && r1_resp_q[1] && (r1_id_q[HEAD_W-1:0] == HEAD_W'(head)))
-                          || (b1_valid_q && b1_resp_q[1] && (b1_id_q[HEAD_W-1:0] == HEAD_W'(head)));
-    end
-  end
-
-  assign resp_r1_valid = r1_valid_q;
-  assign resp_r1_last  = r1_last_q;
-  assign resp_r1_known = r1_known;
-  assign resp_b1_valid = b1_valid_q;
-  assign resp_b1_known = b1_known;
+  assign resp_bus_error = rd_bus_error | wr_bus_error;
+  assign resp_late      = late_q;
+  assign resp_head_busy = rd_busy | wr_busy;
 
   logic unused_ok;
-  assign unused_ok = ^{rd_front_slot[0], local_wr_last, r1_resp_q[0], b1_resp_q[0]};
+  assign unused_ok = ^{wr_data, wr_last, wr_capture_last};
 
 endmodule
