@@ -1559,8 +1559,8 @@ path to a grant. A passing request whose head has no room is hidden from its
 arbiter (its valid is masked), and a refused request never is. The bound
 checker ``sfr_fabric_checker`` asserts that no count exceeds its cap, that
 each room bit matches its count and that each count equals the outstanding
-counts of its head's IDs, and the formal proof of ``formal/fabric`` proves
-the same.
+counts of its head's IDs. The task ``caps`` of ``formal/fabric`` proves the
+same by k-induction at depth 2 with two heads, beside the firewall.
 
 Because a head holds at most 16 reads and at most 6 writes of one ID, the
 per-ID order queues of ``sfr_fabric_order`` are 16 entries deep for reads
@@ -1600,12 +1600,13 @@ The answer engine of each direction (in ``sfr_fabric_resp_dir``) works on one
 entry at a time. When it is idle it picks the lowest ID of a stopped head
 whose count exceeds its answered count, increments that answered count,
 registers the ID and, for a read, the entry's length and its first beat not
-yet delivered. From the next cycle it emits one beat (or one write response)
-with ``err`` set in every cycle in which the direction's capture register
-holds no response to deliver, and it returns to idle after the entry's last
-beat. Because the claim and the first emission are a cycle apart, a beat of
-the same entry received in the claim cycle is delivered and counted in the
-first beat. The local completion queue may emit only while the answer engine
+yet delivered. It never claims the ID whose response is in the capture
+register in that cycle, because that response may complete or extend the
+entry. From the next cycle it emits one beat (or one write response) with
+``err`` set in every cycle in which the direction's capture register holds no
+response to deliver, and it returns to idle after the entry's last beat. A
+beat of the claimed entry that arrives later finds the entry answered and is
+dropped. The local completion queue may emit only while the answer engine
 is idle, and its front entry's ID counts as drained when its count equals its
 answered count, so a refused request of a stopped head waits for the answers
 and never for the late responses.

@@ -27,8 +27,8 @@ fabric: read_slang --top sfr_fabric_formal -G NUM_HEADS=4 sfr_pkg.sv sfr_fifo.sv
 fabric: prep -top sfr_fabric_formal
 wr_arb: read_slang --top sfr_fabric_wr_arb_formal sfr_pkg.sv sfr_fabric_wr_arb.sv sfr_fabric_wr_arb_formal.sv
 wr_arb: prep -top sfr_fabric_wr_arb_formal
-caps: read_slang --top sfr_fabric_cap_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_cap_formal.sv
-caps: prep -top sfr_fabric_cap_formal
+caps: read_slang --top sfr_fabric_formal -G NUM_HEADS=2 -G CAPS=1 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_formal.sv
+caps: prep -top sfr_fabric_formal
 
 [files]
 ../../rtl/sfr_pkg.sv
@@ -48,4 +48,3 @@ caps: prep -top sfr_fabric_cap_formal
 sfr_fabric_formal.sv
 sfr_fabric_port_formal.sv
 sfr_fabric_wr_arb_formal.sv
-sfr_fabric_cap_formal.sv

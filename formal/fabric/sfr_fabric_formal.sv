@@ -1,9 +1,10 @@
-// Firewall proof harness for the memory fabric
+// Firewall and per-head cap proof harness for the memory fabric
 
 module sfr_fabric_formal
   import sfr_pkg::*;
 #(
-  parameter int NUM_HEADS = 2
+  parameter int NUM_HEADS = 2,
+  parameter bit CAPS      = 1'b0
 ) (
   input  logic                                          clk,
   input  logic                                          rst_n,
@@ -198,5 +199,58 @@ module sfr_fabric_formal
   a_aw_inside_window: assert property (@(posedge clk)
     !started_q || !rst_n || !m_axi_awvalid
     || inside_window(m_axi_awid, m_axi_awaddr, m_axi_awlen));
+
+  // Per-head caps, proved with the firewall as a separate task
+  if (CAPS) begin : g_caps
+    // Fixed request directions of the clients, as the top ties them, and held in the port stages
+    a_directions: assume property (@(posedge clk)
+      client_fabric_req_write[CLIENT_CUBE] && !client_fabric_req_write[CLIENT_ANGLE]
+      && client_fabric_req_write[CLIENT_OUTPUT]);
+
+    for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
+      if (client != int'(CLIENT_DOPPLER)) begin : g_fixed
+        a_stage1_direction: assert property (@(posedge clk)
+          !started_q || !u_fabric.g_port[client].u_port.valid_s1_q
+          || (u_fabric.g_port[client].u_port.write_s1_q == (client != int'(CLIENT_ANGLE))));
+        a_stage2_direction: assert property (@(posedge clk)
+          !started_q || !u_fabric.g_port[client].u_port.valid_s2_q
+          || (u_fabric.g_port[client].u_port.write_s2_q == (client != int'(CLIENT_ANGLE))));
+        a_stage3_direction: assert property (@(posedge clk)
+          !started_q || !u_fabric.g_port[client].u_port.valid_s3_q
+          || (u_fabric.g_port[client].u_port.write_s3_q == (client != int'(CLIENT_ANGLE))));
+      end
+    end
+
+    // No head holds more than its cap of a pool. The room bits and the sums over the head's IDs
+    // make the proof inductive.
+    for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
+      a_read_cap: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_rd_cap.count_q[head] <= HEAD_READ_CAP));
+      a_shared_cap: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_shared_cap.count_q[head] <= HEAD_SHARED_CAP));
+      a_cube_cap: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_cube_cap.count_q[head] <= HEAD_CUBE_CAP));
+      a_read_room: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_rd_cap.room_q[head]
+                       == (u_fabric.u_rd_cap.count_q[head] < HEAD_READ_CAP)));
+      a_shared_room: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_shared_cap.room_q[head]
+                       == (u_fabric.u_shared_cap.count_q[head] < HEAD_SHARED_CAP)));
+      a_cube_room: assert property (@(posedge clk)
+        !started_q || (u_fabric.u_cube_cap.room_q[head]
+                       == (u_fabric.u_cube_cap.count_q[head] < HEAD_CUBE_CAP)));
+      a_read_ids: assert property (@(posedge clk)
+        !started_q || (32'(u_fabric.u_rd_cap.count_q[head])
+                       == 32'(u_fabric.rd_id_count[{CLIENT_DOPPLER, 2'(head)}])
+                        + 32'(u_fabric.rd_id_count[{CLIENT_ANGLE, 2'(head)}])));
+      a_shared_ids: assert property (@(posedge clk)
+        !started_q || (32'(u_fabric.u_shared_cap.count_q[head])
+                       == 32'(u_fabric.wr_id_count[{CLIENT_DOPPLER, 2'(head)}])
+                        + 32'(u_fabric.wr_id_count[{CLIENT_OUTPUT, 2'(head)}])));
+      a_cube_ids: assert property (@(posedge clk)
+        !started_q || (32'(u_fabric.u_cube_cap.count_q[head])
+                       == 32'(u_fabric.wr_id_count[{CLIENT_CUBE, 2'(head)}])));
+    end
+  end
 
 endmodule
