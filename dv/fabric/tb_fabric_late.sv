@@ -10,7 +10,7 @@ module tb_fabric_late;
   localparam int SHARED_CAP = 4;
   localparam int READ_CAP = 16;
   localparam int CUBE_CAP = 6;
-  localparam int RESET_LIMIT = 4096;
+  localparam int RESET_LIMIT = 16384;
   localparam logic [AXI_ADDR_W-1:0] WINDOW_SIZE = 40'h10_0000;
 
   // Expected completion of one request
@@ -713,7 +713,7 @@ module tb_fabric_late;
     ctrl_sup.resp_limit = '0;
     b_allow[id_of(CLIENT_DOPPLER, 0)] = 0;
     offer(CLIENT_DOPPLER, 1'b1, 0, 0, ERR_NONE);
-    wait_cycles(3 * RESET_LIMIT);
+    wait_cycles(RESET_LIMIT + 1000);
     b_allow[id_of(CLIENT_DOPPLER, 0)] = -1;
     wait_idle("limit_off", 500);
     expect_events("front_timer_events", 0, 1'b0);
