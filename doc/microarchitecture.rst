@@ -1574,8 +1574,8 @@ slots (and lengths, for reads), a down-counter of 20 bits, 8 for reads and 12
 for writes. The counter is loaded from the registered ``ctrl_sup.resp_limit``
 on a push while the count is zero and on a pop that leaves the count above
 zero. It counts down while the count is not zero and holds at zero. The fire
-bit is registered when the counter is one, the count is not zero and no pop
-of the ID happens in that cycle. A counter needs no search: the entry at the
+bit is registered when the counter is one, the count is not zero, the front
+entry has not been answered and no pop of the ID happens in that cycle. A counter needs no search: the entry at the
 front of an ID is the only one whose response can come next.
 
 ``sfr_fabric_resp`` ORs the fire bits of each head's IDs in both directions

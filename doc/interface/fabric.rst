@@ -340,7 +340,9 @@ transaction outstanding, and again when a transaction of the ID completes
 the ID is outstanding. While the ID has a transaction outstanding the timer
 counts down by one per cycle and holds at zero. The limit fires for the ID in
 the cycle in which the timer steps from one to zero without a completion of
-the ID in that cycle. A completion in that cycle is on time, and a timer
+the ID in that cycle, unless the fabric has already answered the ID's oldest
+transaction (see below), so a stopped head does not fire again for the
+transactions that it has answered. A completion in that cycle is on time, and a timer
 loaded with zero never fires. The oldest transaction of an ID therefore has
 ``RESP_LIMIT`` cycles from the later of its own grant and the completion of
 the transaction before it. A transaction with ``k`` transactions of its ID

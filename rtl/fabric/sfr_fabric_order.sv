@@ -98,7 +98,8 @@ module sfr_fabric_order
           end else if ((count_q != '0) && (timer_q != '0)) begin
             timer_q <= timer_q - 1'b1;
           end
-          fire_q <= (count_q != '0) && !pop_here && (timer_q == RESP_LIMIT_W'(1));
+          fire_q <= (count_q != '0) && (answered_q == '0) && !pop_here
+                 && (timer_q == RESP_LIMIT_W'(1));
         end
       end
 
