@@ -106,9 +106,11 @@ IDLE, and gets one turn per round. Only a head in RUN that is not draining
 dispatches in its turn, so the turns of a draining, halted or idle member run
 idle for their whole load, as the turns of a working head without an admitted
 job do. A head that is not a member has no turn, and the round passes it in
-one cycle. While no head is a member, the round rests at head 0, so heads
-that join an empty round in the same cycle always start with the lowest
-member's turn, whatever the cycle of the join.
+one cycle. When exactly one head is a member, the end of its turn is followed
+at once by its own next turn, so the round passes no other head. While no
+head is a member, the round rests at head 0, so heads that join an empty
+round in the same cycle always start with the lowest member's turn, whatever
+the cycle of the join.
 
 A fault, a frame drop, an abort or a soft reset of one head therefore never
 takes it out of the round, and a head that software soft-resets and starts
@@ -131,7 +133,7 @@ round only in IDLE, so it has not dispatched since it left RUN and its debt
 is already zero. The cut turn's budget remainder or overdraw is dropped, and
 jobs that the head dispatched before it left RUN are not charged (see `Engine
 time charged as used`_). A cut turn is the only turn that lasts fewer counted
-cycles than its timer was loaded with.
+cycles than its head's quantum.
 
 Each head has a quantum ``Q_h = max(w_h, 1) x base`` in engine cycles, where
 ``w_h`` is its weight for the engine and the base is ``TILE_SIZE / 4 + 2``
@@ -180,48 +182,97 @@ Turns
 ^^^^^
 
 A turn has a timer ``T`` that sets its length and a budget ``B`` that limits
-its dispatches, and each head carries a signed debt ``D_h`` in engine cycles.
-The debt is the engine time that the head's jobs took outside the head's own
-turns, and the head pays it by shortening its own later turns. When head
-``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
-decreases by ``Q_h`` and the round moves to the next head in the next cycle,
-as for a head that is not a member. Otherwise ``T`` and ``B`` are both loaded with
-``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to zero.
-A negative debt is forgiven at this point, because the engine time it stands
-for was reserved for the head and lay idle. The rule uses the debt as it
-stands in the last cycle before the turn starts, after the overdraw of the
-turn that ends in that cycle has been added. A report that changes ``D_h`` at
-the same clock edge is added after the rule.
+its dispatches. Each head carries a signed debt ``D_h`` in engine cycles: the
+engine time that its jobs were charged or held beyond the budgets of its
+turns. The head pays the debt from the budgets of its later turns, and the
+debt never changes the length of a turn.
 
-The timer decreases by one in every counted cycle of the turn. A cycle is
-counted when the engine is ready (``doppler_sched_ready`` or
-``angle_sched_ready`` high, see `Engine ready`_), and every cycle of the turn
-after its first counted cycle is counted too. The cycles that are not counted
-are therefore those at the start of a turn before the engine is first ready.
-Their number depends only on the jobs that earlier turns left in the engine,
-never on what the head does in its own turn. The turn ends in the cycle in
-which the timer reaches zero, and the next turn starts in the cycle after. A
-turn of ``h`` therefore lasts its cycles that are not counted followed by
-exactly as many cycles as its timer was loaded with, whether ``h``
-dispatches, has no admitted job, drains or is halted, and never more than
-``Q_h`` counted cycles.
+When head ``h``'s turn starts, its timer is loaded with the current quantum
+``Q_h``, and its budget and the head's debt are loaded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Debt before the start
+     - Budget ``B``
+     - Debt after the start
+   * - ``D_h <= 0``
+     - ``Q_h``
+     - 0
+   * - ``0 < D_h < Q_h``
+     - ``Q_h - D_h``
+     - 0
+   * - ``D_h >= Q_h``
+     - 0
+     - ``D_h - Q_h``
+
+A debt of a whole quantum or more therefore takes away the dispatches of the
+turn, never the turn itself. A negative debt is forgiven, because the engine
+time it stands for was reserved for the head and lay idle. The rule uses the
+debt as it stands in the last cycle before the turn starts, after the ending
+turn's overdraw has been added (or the debt cleared, see below). A report
+that changes ``D_h`` at the same clock edge is added after the rule. The debt
+of a head that is not in RUN, or is draining, is held at zero, so its turns
+are loaded with ``B = T = Q_h``.
+
+The timer decreases by one in every counted cycle of the turn, and the turn
+ends in the cycle in which it reaches zero. The next turn starts in the cycle
+after. A member's turn therefore lasts exactly ``Q_h`` counted cycles,
+whatever the head's debt, load or state. Which cycles are counted depends on
+the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - A cycle of the turn is counted when
+   * - Doppler engine
+     - ``doppler_sched_ready`` is high, or an earlier cycle of the turn was
+       counted
+   * - Angle engine
+     - the turn's work credit is above zero, or no angle item is between its
+       dispatch and its hold report
+
+A Doppler turn counts every cycle from the first one in which the engine is
+ready (see `Engine ready`_). The cycles that it does not count lie at its
+start, and their number depends only on the jobs that earlier turns left in
+the engine.
+
+An angle turn counts the engine's own work on the turn head's items. Its work
+credit is zero when the turn starts. A hold report of an item of the turn
+head adds the item's hold time ``H`` to the credit, at the clock edge at
+which it changes the debt (see `Engine time charged as used`_), and every
+counted cycle in which the credit is above zero takes one from it. Credit
+left when the turn ends is dropped. The cycles that an angle turn does not
+count are those in which the engine works off items of earlier turns, and
+those in which the turn head's own items wait for their gather reads. Once
+the engine holds no item, every cycle is counted, so the turn of a head
+without work runs its quantum idle. Because the engine reports every item
+exactly once, in acceptance order, and gather reads always return, an angle
+turn always ends.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
 apart. A job of the head is dispatched in a decision cycle in which all of
 these hold:
 
-* the engine is ready,
+* the engine is ready (``doppler_sched_ready`` or ``angle_sched_ready``
+  high),
 * the head is in RUN and not draining, and the job is admitted,
 * the budget is above zero (``B > 0``) and at least two cycles are left in
   the turn (``T >= 2``), with ``T`` as it stands in the decision cycle,
 * the job fits in the cycles left in the turn (``e + 2 <= T``), unless the
-  head has already dispatched in this turn or the cycle is the turn's first
-  counted cycle.
+  head has already dispatched in this turn or the cycle is the first cycle
+  of the turn in which the engine is ready.
 
 The budget then decreases by the job's charge. Otherwise nothing is
 dispatched. Time left in a turn is never lent to another head, because
 lending it would let one head's load change another head's latency.
+
+The charge depends on whether the turn is shared. A turn is shared when a
+head other than the turn's own is a member in the last cycle before the turn
+starts, the cycle in which the start rule is applied. A member that joins or
+leaves during the turn does not change the turn's charges.
 
 .. list-table::
    :header-rows: 1
@@ -230,62 +281,65 @@ lending it would let one head's load change another head's latency.
      - Charge of a dispatch
    * - Angle engine
      - ``max(e, 2)``
-   * - Doppler engine, two members or more
+   * - Doppler engine, shared turn
      - ``e + 2``
-   * - Doppler engine, the head is the only member
+   * - Doppler engine, turn that is not shared
      - ``max(e, 2)``
 
 The angle charge is the estimate alone because a backlogged engine works a
 job for ``e`` cycles, and the decision and output cycles of its dispatch
-overlap the work on the jobs ahead of it. Charging the two cycles as well
-would give a head of short jobs less engine time than its weight (an angle
-head of 4-cycle items would be charged 6 cycles for every 4 it holds). The
-charge is never less than two cycles, because a head dispatches at most once
-in two cycles.
+overlap the work on the jobs ahead of it. The charge is never less than two
+cycles, because a head dispatches at most once in two cycles.
 
-A Doppler tile in a shared round is charged the two cycles as well, because
+A Doppler tile in a shared turn is charged the two cycles as well, because
 the Doppler base is the largest tile's estimate plus two. A full tile then
 spends a whole weight-1 quantum, and a turn of weight ``w`` with full tiles
-takes exactly ``w`` of them and ends with ``B = 0``. Charged ``e`` alone, a
-full tile would leave ``B = 2 w`` and the turn would take one more tile that
-overdraws by nearly a whole quantum. Whether that tile is admitted before the
-turn ends depends on the head's own load (its job bucket, its line buffer
-room), so the head's next turn would last a few cycles or a whole quantum
-depending on that load, and every other head's turns would move by up to a
-whole turn. The two cycles are at most 0.4% of the smallest Doppler tile
-(512 cycles), so they change the Doppler shares by less than that. A head
-that is the only member moves no other head's turns, so its tiles are
-charged ``e`` and it keeps both tile buffers fed.
+takes exactly ``w`` of them and ends with ``B = 0``. The two cycles are at
+most 0.4% of the smallest Doppler tile (512 cycles), so they change the
+Doppler shares by less than that. A head that is the only member moves no
+other head's turns, so its tiles are charged ``e`` and it keeps both tile
+buffers fed (see `Worked cases`_).
+
+When a turn that was not shared ends and another head is then a member, the
+turn's overdraw is dropped and the head's debt is set to zero. A lone
+member's overdraw only keeps its second tile buffer fed, and carried into a
+shared round it would hold back the head's first dispatches for engine time
+that no other head was waiting for. Its jobs still in the engine keep the
+charge they were dispatched with.
 
 The fit test above keeps the two cycles for every engine, so a job admitted
-late in a turn still ends inside the turn when the engine is idle.
-
-A job that is admitted only after the turn's first counted cycle, in a turn in
-which its head has not dispatched, is therefore dispatched only if it fits,
-and otherwise waits for the head's next turn. A head that has already
-dispatched in the turn, or that dispatches in its first counted cycle, may
-overdraw its budget with its last job of the turn. This keeps the share of a
-head whose jobs are comparable to its quantum (an angle item of up to 256
-cycles against a quantum of 202), and it lets a job whose estimate is larger
-than the quantum be dispatched at all. Because a dispatch needs ``T >= 2``,
-its output cycle lies inside the turn, so the last cycle of a turn never
-dispatches and the first cycle of every turn is a decision cycle.
+late in a turn still ends inside the turn when the engine is idle. A job that
+is admitted only after the turn's first cycle with the engine ready, in a
+turn in which its head has not dispatched, is therefore dispatched only if it
+fits, and otherwise waits for the head's next turn. A head that has already
+dispatched in the turn, or that dispatches in its first cycle with the engine
+ready, may overdraw its budget with its last job of the turn. This keeps the
+share of a head whose jobs are comparable to its quantum (an angle item of up
+to 256 cycles against a quantum of 202), and it lets a job whose estimate is
+larger than the quantum be dispatched at all. Because a dispatch needs
+``T >= 2``, its output cycle lies inside the turn, so the last cycle of a
+turn never dispatches and the first cycle of every turn is a decision cycle.
 
 The budget never exceeds the timer. In a counted cycle without a dispatch in
-which ``B = T``, the budget decreases by one with the timer. The estimates of
-the head's jobs that the engine has not yet worked off therefore never exceed
-``T - B``, counting from the turn's first counted cycle as if the engine
-worked on them from then on. When the turn ends with a negative budget, the
-overdraw (the budget's magnitude) is added to ``D_h``. It covers the
-estimated work of the head that the engine still holds after the turn's end,
-which the head pays from its next turns. A positive remainder is dropped. A
-head's jobs therefore never hold the engine past its turn for longer than the
-overdraw and the work that the engine still held from earlier turns at the
-turn's first counted cycle, plus the two cycles of a dispatch into an idle
-engine, which starts the job two cycles after its decision cycle. Only the
-last dispatch of a turn, made with less budget than
-its charge, overdraws, and it overdraws by less than its charge. A job whose
-estimate is larger than the quantum is paid by skipped turns.
+which ``B = T``, the budget decreases by one with the timer. When the turn
+ends with a negative budget, the overdraw (the budget's magnitude) is added
+to ``D_h``. A positive remainder is dropped. Only the last dispatch of a
+turn, made with less budget than its charge, overdraws, and it overdraws by
+less than its charge. A job whose estimate is larger than the quantum is paid
+by turns without dispatches.
+
+The work that a head's jobs leave in an engine after its turn ends is at
+most its overdraw, plus the work that the engine still held from earlier
+turns at the turn's first counted cycle, plus the memory time of the head's
+last jobs, plus the two cycles of a dispatch into an idle engine. For the
+Doppler engine that memory time is the column reads of the head's last tile,
+because a tile's feed starts only when its reads have returned. A full tile
+read in address order takes about 2,000 cycles, so a tile admitted with
+exactly its charge left in a turn of an idle engine ends its feed that long
+after the turn. The read time is not charged. The jobs of the turns that
+follow wait behind this work, in the cycles that their turns do not count or
+inside the engine. For the angle engine it is the gather reads of the head's
+items that were dispatched but not yet worked when the turn ended.
 
 For example, take a head of Doppler weight 1 (``Q_h = 4,098``) with full
 tiles (``e = 4,096``) whose job bucket covers its next tile only in the 100th
@@ -294,60 +348,81 @@ the head dispatches nothing in this turn and the next head's turn starts on
 time. The tile is dispatched in the first counted cycle of the head's next
 turn, if the bucket still covers it then.
 
-When exactly one head is a member, the end of its turn is followed at once by
-its own next turn, with the same start rule.
-
 Worked cases
 ^^^^^^^^^^^^
 
-The cases below follow the rules above with full Doppler tiles of
-``e = 4,096`` cycles and a Doppler engine with two tile buffers.
-
-A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
-loads its first turn with 4,098 cycles. Its first tile leaves ``B = 2``, and
-two cycles later the second tile buffer takes a second tile, which leaves
-``B = -4,094``. The turn ends 4,098 counted cycles after its first, with a
-debt of 4,094, so the next turn is loaded with 4 cycles. That turn counts
-from the cycle in which a tile buffer is free again and dispatches the third
-tile in its first counted cycle, leaving a debt of 4,092. Every later turn is
-loaded with two cycles more than the one before and refills the tile buffer
-that has just been freed, so the engine feeds its tiles back to back. Were
-each dispatch charged ``e + 2``, the first tile would leave ``B = 0``, the
-turn would take one tile in 4,098 counted cycles, and the engine would lose
-two cycles per tile.
+The Doppler cases below use full tiles of ``e = 4,096`` cycles unless they
+say otherwise, and a Doppler engine with two tile buffers.
 
 Two members of Doppler weights 2 and 1 (quanta 8,196 and 4,098), both with
 tiles always admitted, are charged 4,098 per tile. Their turns take exactly
-two tiles and one tile and end with ``B = 0``, so neither overdraws, every
-round gives the heads their tiles in the ratio 2 to 1, and the length of a
-head's turns does not depend on when its tiles are admitted. A turn whose
+two tiles and one tile and end with ``B = 0``, so neither overdraws, and
+every round gives the heads their tiles in the ratio 2 to 1. A turn whose
 last tile went into the second buffer leaves the engine busy for up to one
 tile into the next turn, which counts from the next free buffer on.
 
-The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
-cell at weights 4, 2, 1 and 1. Charged ``e + 2``, they would be charged 26,
-10, 14 and 6 cycles, which gives engine shares of 0.542, 0.235, 0.126 and
-0.098 while all four are backlogged. Charged ``e``, every head's charge per
-round equals its quantum. The engine's ready signal counts items and not
-cycles, so a head of short items can run fewer cycles ahead of the engine
-than a head of long items, and a head whose turn follows a head of longer
-items waits in its own counted cycles while those items are worked off. The
-charge does not remove this difference.
+A head of Doppler weight 2 in a shared round whose first tile of a frame is
+admitted 100 counted cycles into its turn has ``T = B = 8,096`` then. The
+tile fits (4,098 against 8,096) and leaves ``B = 3,998``. The second tile
+needs no fit test and leaves ``B = -100``, so the turn ends after its 8,196
+counted cycles with a debt of 100. Every later turn of the frame is loaded
+with ``T = 8,196`` and ``B = 8,096``, takes two tiles in its first counted
+cycles and ends with a debt of 100 again. Admitted 4,097 counted cycles in,
+the first tile meets ``T = B = 4,099`` and fits, the second leaves
+``B = -4,097``, and every later turn is loaded with ``B = 4,099`` and takes
+two tiles. Admitted 4,099 or more counted cycles in, the tile does not fit
+and waits for the next turn. In every case each of the head's turns lasts
+8,196 counted cycles and takes at most two tiles, as when its first tile is
+admitted in the turn's first counted cycle, so the other heads' turns start
+after the same number of counted cycles.
 
-A job admitted late in a turn (the example above) meets the fit test, which
-still counts the two cycles of a dispatch, so the charge does not change when
-it is dispatched. In a shared round a weight-1 Doppler head with full tiles
-takes one tile per turn whether its second tile is admitted early or late in
-the turn, so a late admission changes only when that tile is dispatched,
-never the length of the head's turns.
+A head of Doppler weight 1 in a shared round whose tiles are 3,072 cycles
+(12 RX and 64 chirps, charge 3,074) loads its first turn with
+``T = B = 4,098``. Its first tile leaves ``B = 1,024``. When a second tile is
+admitted before the turn ends, it needs no fit test and leaves
+``B = -2,050``, and the next turns are loaded with budgets 2,048, 3,072 and
+4,096, which take one, one and two tiles, so the head gets four tiles in
+every three turns, 4,096 engine cycles per turn. When no second tile comes in
+time, each turn takes one tile and drops the remainder. Every turn lasts
+4,098 counted cycles either way.
+
+A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
+loads its first turn with ``T = B = 4,098``. Its first tile leaves ``B = 2``,
+and two cycles later the second tile buffer takes a second tile, which leaves
+``B = -4,094``. The turn ends with a debt of 4,094, so the next turn is
+loaded with ``B = 4``. That turn counts from the cycle in which a tile buffer
+is free again and dispatches the third tile in its first counted cycle,
+leaving a debt of 4,092. Each later turn does the same with a debt two cycles
+smaller. The reads of each tile overlap the feed ahead of it, so the feeds
+follow each other at once until a turn's first counted cycle falls more than
+a tile's read time after its buffer was freed. Over a long run the head gets
+one tile per 4,098 counted cycles, two cycles per tile below back-to-back
+feeds.
+
+A lone member of Doppler weight 1 with a debt of 4,094 that is joined by a
+second head finishes its running turn with the charge of a lone turn. When
+that turn ends, its overdraw is dropped and its debt is set to zero. Its
+next turn is shared, is loaded with ``B = 4,098`` and takes one tile charged
+4,098. The joining head's first turn counts from the cycle in which a tile
+buffer is free, at most one tile feed and the reads of the lone head's last
+tile after it starts.
+
+The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
+cell at weights 4, 2, 1 and 1. Charged ``e``, every head's charges per round
+equal its quantum, and its turn counts the engine cycles reported for its
+own items. A head whose cells are shorter than the time the engine needs to
+gather them keeps its turn open in wall-clock cycles until its items are
+worked, so each head gets engine time in the ratio of the weights, and a head
+of short cells makes the angle round longer in wall-clock cycles by the
+gather time of its cells (see `Bounds`_).
 
 The turns of a halted head, a draining head and an idle member dispatch
 nothing, so the charge does not apply to them. Each lasts its cycles that are
-not counted and then its load, and the head's debt is zero.
+not counted and then its quantum, and the head's debt is zero.
 
 A head that is soft-reset enters IDLE as a member, so its running turn is not
-cut and runs to its load. Its later turns run idle until software starts it
-again, and the other heads' turns stay where they were. A turn is cut only
+cut and runs to its quantum. Its later turns run idle until software starts
+it again, and the other heads' turns stay where they were. A turn is cut only
 when software writes 0 to the head's ``HEAD_ENABLE`` bit and the head is, or
 then becomes, IDLE.
 
@@ -356,14 +431,21 @@ Engine time charged as used
 
 Every Doppler tile and every angle item that enters its engine, stale or not,
 is reported back to the scheduler exactly once with its head, its slot and its
-hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - e``
-at the clock edge that ends cycle ``c + 1``, where ``e`` is the estimate the
-job was charged at dispatch. The scheduler keeps the charged estimates of the
-jobs in each engine in dispatch order, because both engines report in the
-order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and
-at ``-(2^23 - 1)``. A
-report that arrives during the head's own turn changes ``D_h`` and not the
-running budget, so it applies at the head's next turn start.
+hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - k``
+at the clock edge that ends cycle ``c + 1``, where ``k`` is the charge that
+the job was dispatched with. The scheduler keeps the charges of the jobs in
+each engine in dispatch order, because both engines report in the order in
+which they accepted the jobs. The debt saturates at ``2^23 - 1`` and at
+``-(2^23 - 1)``. A report that arrives during the head's own turn changes
+``D_h`` and not the running budget, so it applies at the head's next turn
+start.
+
+Correcting by the charge, and not by the estimate, keeps a full tile in a
+shared turn from adding to the debt. Its report changes the debt by ``-2`` or
+``-1``, which the next turn start forgives. Corrected by the estimate, a
+tile held one cycle longer than its estimate would add one cycle to the debt
+that the head's turns never pay back, since the charge already covers it,
+and the budgets of the head's turns would fall by one cycle per tile.
 
 A job holds its engine for as many cycles as the busier of the engine's two
 serial stages works on it. Each stage counts the cycles in which it does work
@@ -399,13 +481,13 @@ settings and work.
 
 For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
 ``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and at most ``X = 4096``
-extraction steps, so in a shared round it is charged 4,098 at dispatch and
-its report changes the debt by at most one. A tile whose reads are held back by the memory
-holds the engine no longer in this count, because waits are not counted. A
-cell with 8 occupied rows at ``N_az = 64``, 192
-channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's
-estimate starts at 96, so the cells dispatched before the first report add 32
-each to the debt, and later cells are charged 128.
+extraction steps, so in a shared turn it is charged 4,098 at dispatch and its
+report changes the debt by ``-2`` or ``-1``. A tile whose reads are held back
+by the memory holds the engine no longer in this count, because waits are
+not counted. A cell with 8 occupied rows at ``N_az = 64``, 192 channels and
+no lane conflicts has ``H = max(96, 128) = 128``. Its slot's estimate starts
+at 96, so the cells dispatched before the first report add 32 each to the
+debt, and later cells are charged 128.
 
 While a head is not in RUN, or is draining, its debt is held at zero. An
 abort, a soft reset, a fatal error or clearing the head's enable therefore
@@ -418,6 +500,8 @@ Engine ready
 ^^^^^^^^^^^^
 
 Both ready signals are registered, and they fall only after an acceptance.
+They gate every dispatch to their engine, and ``doppler_sched_ready`` also
+starts the count of a Doppler turn.
 
 .. list-table::
    :header-rows: 1
@@ -451,84 +535,141 @@ the jobs it already holds, so it is made of engine work (at most one tile's
 feed, or the placement of the items ahead in the angle engine) and of memory
 time (a tile's reads and write responses, the items' gather reads). This
 specification does not bound the memory time in cycles while other heads
-share the port. The longest not-ready stretch at the start of a turn is
-called ``U`` below.
+share the port. The cycles that a turn does not count are called ``U`` below:
+for a Doppler turn the longest not-ready stretch at its start (``U_D``), and
+for an angle turn the cycles in which the engine works off earlier turns'
+items or waits for the gathers of the turn head's items (``U_A``).
 
 Bounds
 ^^^^^^
 
 The bound is first counted in the counted cycles of the turns as defined
-above, and a turn that is skipped or a head that is not a member, which the
-round passes, counts as one cycle. Let ``h`` be a member with an admitted job at every
-decision of its turns. Between the end of one of its turns and the start of
-the next, every other member ``g`` runs a turn of at most ``Q_g`` counted
-cycles or is skipped in one cycle, and every head that is not a member is
-passed in one cycle. A member in IDLE runs its turns idle, so it costs its
-whole quantum in ``W_h`` like a working member. Head ``h``'s next turn therefore starts within
+above, and a head that is not a member, which the round passes, counts as
+one cycle. Let ``h`` be a member. Between the end of one of its turns and the
+start of its next, the round visits every other head once. A member ``g``
+runs a turn of exactly ``Q_g`` counted cycles, or fewer if the turn is cut
+when ``g`` leaves, whether ``g`` works, is idle, halted or draining, or has a
+debt. A head that is not a member is passed in one cycle, and a head that
+is a member in any cycle between ``h``'s two turns counts as a member. When
+``h`` is the only member, its next turn follows at once. Head ``h``'s next
+turn therefore starts within
 
 .. code-block:: text
 
-   W_h = sum over g != h of Q_g
+   W_h = (sum of Q_g over the other members g) + (number of other heads that are not members)
 
-counted cycles. In wall-clock cycles every other member's turn adds at most
-``U`` cycles that are not counted, so the next turn starts within
+counted cycles. In wall-clock cycles every other member's turn adds its
+cycles that are not counted, so the next turn starts within
+``W_h + (number of other members) x U`` cycles. For the Doppler engine
+``U_D`` depends only on the jobs that earlier turns left in the engine. For
+the angle engine ``U_A`` also contains the memory time of the turn head's
+own gathers, so a member of short cells lengthens the angle round in
+wall-clock cycles by the time that its items wait for their gathers, which
+is the gather time of at most ``Q_g / 2 + 1`` items per turn.
 
-.. code-block:: text
+If ``h`` is in RUN, not draining, has an admitted job at every decision of
+its turn and ``D_h < Q_h`` when the turn starts, it dispatches in the first
+cycle of the turn in which the engine is ready, if at least two cycles of
+the turn are left then. That cycle is a decision
+cycle, and for the Doppler engine it is the turn's first counted cycle. A
+debt ``D_h >= Q_h`` leaves ``floor(D_h / Q_h)`` of ``h``'s turns without a
+dispatch first, and each of them lasts its quantum, so the dispatch comes at
+most that many rounds of ``W_h + Q_h`` counted cycles later.
 
-   W_h + (number of heads - 1) x U
-
-cycles. A halted, draining or idle member and a head without admitted work
-never lengthen this, because the cycles that are not counted depend only on
-the jobs already in the engine.
-
-If ``D_h < Q_h`` when its turn starts and the turn is loaded with at least
-two cycles, ``h`` dispatches in the turn's first counted cycle, which is a
-decision cycle. A debt ``D_h >= Q_h`` makes ``h`` skip ``floor(D_h / Q_h)``
-turns first, each adding one round of at most ``W_h + (number of heads - 1)
-x U + 1`` cycles, and a turn loaded with one cycle adds one more round.
-
-The bound checker asserts the counted form: every turn lasts exactly the
-counted cycles its timer was loaded with, never more than its quantum,
-except a turn cut short when its head leaves the round, a skipped turn or a
-head that is not a member is passed in one cycle, and every member's next turn starts within
-``W_h`` counted cycles.
+The bound checker asserts the counted form: every member's turn is loaded
+with its quantum and lasts exactly that many counted cycles, except a turn
+cut short when its head leaves the round, a head that is not a member is
+passed in one cycle, and every member's next turn starts within ``W_h``
+counted cycles.
 
 A fault, a soft reset or a restart of one head does not move the other
 heads' turns, because the head keeps its turns in every state until software
 clears its enable bit. Only a head that joins or leaves the round changes it,
-and that moves the other heads' turns by up to its quantum. A turn lasts
-its counted cycles whether its head dispatches or not. The engine time that
-a head's jobs hold outside its own turns (the last job of a turn dispatched
-with less budget than its charge, or a job that holds the engine longer
-than its estimate) delays the
-turns that follow it, and the head's debt gives the same time back by
-shortening or skipping the head's own later turns. Over a few rounds the
-other heads therefore keep their place. The exception is the hold that is
-not charged: the rest of a job whose head left RUN, and the angle cells
-dispatched before their slot's first report, at most 32 items of at most 256
-cycles once per frame of the head. A head's settings therefore slow its own
+and that moves the other heads' turns by up to its quantum. A turn lasts its
+counted cycles whether its head dispatches or not, and whatever its debt, so
+the other heads' turns start after the same number of counted cycles
+whatever the head's load. The engine time that a head's jobs hold outside its
+own turns (the last job of a turn dispatched with less budget than its
+charge, or a job that holds the engine longer than its charge) adds to the
+cycles that the turns after it do not count, and the head's debt gives the
+same time back by lowering the budgets of the head's later turns, which
+leaves the engine that much emptier for the turns that follow them. The
+exception is the hold that is not charged: the rest of a job whose head left
+RUN, the angle cells dispatched before their slot's first report, at most 32
+items of at most 256 cycles once per frame of the head, and the read time of
+a head's last tile (see `Turns`_). A head's settings therefore slow its own
 frames, and another head's frames only for the round or two in which its
-debt is paid, or by the uncharged hold.
+debt is paid, by the uncharged hold, and through the gather time of its
+angle items.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
 
 Reserved turns make the latency of a head depend on the other heads'
-weights, because idle turns are not lent. For the CI scene (16 tiles and 256
-cells per head) the head of smallest weight ``w_min`` gets ``w_min`` tiles
-per Doppler round of ``sum(w) x 4,098`` counted cycles and ``w_min`` cells
-per angle round of ``sum(w) x 202`` counted cycles, whatever the other heads
-still have to do. The sum runs over the members, halted and idle members included. With
-``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
-``16 / w_min`` rounds, ``65,568 r`` counted cycles, and its cells ``256 /
-w_min`` rounds, ``51,712 r`` counted cycles, even if none of its cells can be
-processed during its Doppler phase. The 600,000-cycle target from last chirp
-to last record therefore holds when ``r <= 5`` for both engines (at most
-586,400 counted cycles), for example weights 1:1:1:1, 2:1:1:1 or 3:3:2:2, with
-cells of at most 200 cycles as in the CI scene. Weights with a larger spread,
-such as 1:2:3:4 (``r = 10``), are outside the target. Cycles that are not
-counted come on top, and ``top_uc2_four_heads`` measures the latency in
-wall-clock cycles.
+weights, because idle turns are not lent. The bound below is for use case 2
+with weights 4, 2, 1 and 1 on both engines, and with every head a member in
+RUN on the CI scene: 256 range bins, 64 chirps and 16 RX, so 16 full tiles of
+``F = 4,096``, and 256 detected cells per frame whose hold time is ``H_c``.
+A Doppler round is then ``8 x 4,098 = 32,784`` counted cycles and an angle
+round ``8 x 202 = 1,616`` counted cycles.
+
+Take head ``h`` of weight ``w`` with one frame in flight, whose frame is
+WRITTEN at cycle ``t_0``. Its first tile is dispatched within one Doppler
+round of ``t_0`` and every later tile in the head's next turn, because each
+turn of weight ``w`` takes exactly ``w`` full tiles charged 4,098. Its last
+tile is therefore dispatched within ``16 / w`` rounds. The cells of a tile
+can be dispatched once the tile is fenced, and in the worst case every cell
+of the frame lies in the last tile. The head's turns are then charged ``H_c``
+per cell and spend their whole budget of ``202 w`` on every turn after the
+first, so its 256 cells are dispatched within ``ceil(256 H_c / (202 w)) + 1``
+angle rounds of the last fence, and the frame-end marker within one round
+more. The bound in counted cycles is
+
+.. code-block:: text
+
+   L_w = (16 / w) x 32,784 + 4,096 + (ceil(256 H_c / (202 w)) + 2) x 1,616
+
+after ``t_0``, plus the cycles that are not counted and the memory time:
+the range and cube writes from the last chirp to ``t_0``, the reads,
+write-back and fence of the last tile, the gathers of the last cells, and the
+write of the last record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight ``w``
+     - Doppler rounds
+     - Angle rounds at ``H_c = 24``
+     - ``L_w`` in counted cycles
+     - Left of 600,000 cycles
+   * - 4
+     - 4
+     - 10
+     - 151,392
+     - 448,608
+   * - 2
+     - 8
+     - 18
+     - 295,456
+     - 304,544
+   * - 1
+     - 16
+     - 33
+     - 581,968
+     - 18,032
+
+``H_c = 24`` is the cell of 16 RX and 3 TX placed on one row of 64 azimuth
+points, as in ``top_uc2_four_heads``. The weight-1 heads meet the
+600,000-cycle target from last chirp to last record only with cells of at
+most 33 cycles (``L_1 = 599,744`` at ``H_c = 33``), and only if the cycles
+that are not counted and the memory time stay within the cycles left. This
+specification does not bound those in cycles. Cells of 128 cycles (192
+channels on 8 rows of 64 points) give ``L_1 = 795,280``, outside the target.
+Reserved turns make a weight-1 head pay for the weight-4 head's idle turns,
+so weights with a spread of 8 hold only for small cells. Weights 1, 1, 1 and
+1 give rounds of 16,392 and 808 counted cycles and ``L = 399,688`` at
+``H_c = 128``. ``top_uc2_four_heads`` measures the latency in wall-clock
+cycles on its own scene, in which only head 0 has the CI scene.
 
 Range round robin
 ^^^^^^^^^^^^^^^^^
