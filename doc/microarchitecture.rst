@@ -1396,16 +1396,19 @@ Turn timer and debt
 ~~~~~~~~~~~~~~~~~~~
 
 Each reserved round robin keeps the turn position, a signed 25-bit turn
-timer, a signed 25-bit budget, a flag that the turn is counting every cycle
-(``worked_q``), a flag that the turn has dispatched (``dispatched_q``), a skip
-flag and a signed 24-bit debt per head. The quanta
-``max(w, 1) x base`` are computed in a three-stage pipeline from the weight
-registers, so a weight reaches the start rule three cycles after it is
-written. The start rule is evaluated in the last cycle of the previous turn,
-from the registered debt of the next head and the budget of the ending turn,
-and the timer, budget and debt are loaded at the clock edge that starts the
-turn. A skipped turn holds the position for one cycle, like a head without a
-turn.
+timer, a signed 25-bit budget, a flag that the turn counts every cycle
+(``worked_q``), a flag that the turn has dispatched (``dispatched_q``), a
+flag that the turn is shared (``shared_q``), an 11-bit grace count and a
+signed 24-bit debt per head. The quanta ``max(w, 1) x base`` are computed in
+a three-stage pipeline from the weight registers, so a weight reaches the
+start rule three cycles after it is written. The start rule is evaluated in
+the last cycle of the previous turn: the timer takes the next head's
+quantum, and the budget and the next debt are selected by a compare of the
+debt (with the ending turn's overdraw when the same head restarts) against
+the quantum, all formed from registers. The timer, budget, debt, grace count
+and ``shared_q`` are loaded at the clock edge that starts the turn.
+``shared_q`` is set when a head other than the next turn's own is a member
+in that last cycle.
 
 Round membership comes from control as ``ctrl_sched_member``. Control keeps a
 member flag per head, set by an accepted enable and cleared by a write of 0
@@ -1415,33 +1418,41 @@ head's RUN state without a purge. A turn whose head loses membership ends in
 that cycle through the same path as a pass. While no head is a member the
 next head is head 0, so the position rests there. A head's debt counts as
 zero from its first cycle out of RUN: the dispatch enable selects the whole
-quantum and no skip for the next turn's start values after the debt terms
-are formed, zeroes the next debt, and gates the debt seen by the bound
-checker. The timer decrements on
-``engine_ready || worked_q``, where ``worked_q`` is set by the turn's first
-counted cycle and cleared at the turn end. The turn end is decoded from the
-registered timer and the counted flag alone, so the grant path (decision,
-engine ready, run, admitted job, budget and fit) does not feed it.
+quantum as budget for the next turn's start values after the debt terms are
+formed, zeroes the next debt, and gates the debt seen by the bound checker.
+When a turn with ``shared_q`` clear hands over to another head, the turn
+head's next debt is its report alone, which drops the lone member's
+overdraw.
 
-The grant needs the timer less two to be at least zero, and at least the job
-cost unless ``dispatched_q`` is set or ``worked_q`` is clear (the turn's first
-counted cycle). The job cost arrives late through the turn head's select, so
-it passes one comparator before the grant, and the budget takes the
-registered budget less the cost or less two, selected by a compare of the
-cost against two that runs beside the subtractor. The Doppler instance sets
-``SHARED_CHARGE_DISPATCH``, which selects the registered budget less two less
-the cost instead while the round has another member. That select is decoded
-from ``head_member`` and ``turn_q`` alone, and its subtractor takes the cost
-after one subtraction of two from the registered budget, so the cost still
-passes one subtractor before the budget. Every operand other than the cost
-is formed from registers. In a counted cycle
-without a grant, a budget equal to the timer is decremented with it. A grant
-leaves at least two cycles in the turn, so no grant falls in a turn's last
-cycle. The overdraw at a turn end is therefore the registered budget, and
-the next debt of the turn head, the restart values of a single member and
-the start values of the next head are all formed from registers. The range
-round robin uses the work-conserving variant of the same module, with its
-run enable as membership.
+The timer decrements on ``count_ready || worked_q``, where ``worked_q`` is set
+by the turn's first counted cycle and cleared at the turn end. The Doppler
+instance takes ``count_ready`` from ``doppler_sched_ready``. The angle
+instance takes it from the angle queue of charges: high while the queue is
+empty or its front entry belongs to the turn head (``decide_head``). Both are
+formed from registers, and the turn end is decoded from the registered timer
+and the counted flag alone, so the grant path (decision, engine ready, run,
+admitted job, budget and fit) does not feed it.
+
+The grant needs the timer less two to be at least zero, a positive budget,
+and the job to fit unless ``dispatched_q`` is set or the grace count is not
+zero. The grace count is loaded with 1,024 at the turn start and falls by one
+in every counted cycle down to zero. The fit compares the job cost against
+the timer less two, and the timer against the charge floor, which is a
+register compare. The job cost arrives late through the turn head's select,
+so it passes one comparator before the grant, and the budget takes the
+registered budget less the charge: less the cost and two for a shared
+Doppler turn (``SHARED_CHARGE_DISPATCH`` with ``shared_q``), less the floor
+``CHARGE_MIN`` for a cost below it (2 for the Doppler instance, 32 for the
+angle instance), and less the cost otherwise. The select is decoded from
+``shared_q`` and a compare of the cost against the floor that runs beside the
+subtractors, so the cost still passes one subtractor before the budget. The
+same select drives ``decide_charge``, the charge that the scheduler queues
+with the dispatch. In a counted cycle without a grant, a budget equal to the
+timer is decremented with it. A grant leaves at least two cycles in the
+turn, so no grant falls in a turn's last cycle. The overdraw at a turn end is
+therefore the registered budget. The range round robin uses the
+work-conserving variant of the same module, with its run enable as
+membership.
 
 The estimates of each slot are computed in ``sfr_sched_head`` from the
 snapshot when the slot takes its frame, with each product registered twice.
@@ -1449,32 +1460,37 @@ The angle estimate of a slot is replaced by the hold time of the slot's first
 reported cell with data.
 
 Hold reports are registered in the scheduler before they change a debt or a
-counter. The scheduler pushes the estimate of every dispatch into a queue of
-its engine in the decision cycle, and pops the front entry in the cycle in
-which a report is registered. The Doppler queue has five entries, one more
-than the engine's four contexts, because a context is free again in the cycle
-its tile retires while its report is registered two cycles later. The angle
-queue has 32 entries, more than the items that can be between a pop and the
-azimuth feeder: at most four pops in flight to the input queue of 8, the
-gather stage's 8 descriptors, and placement with its queue of 4. The bound
-checker asserts that neither queue is pushed when full or popped when empty. A debt is
-held at zero while its head is not enabled for dispatch.
+counter. The scheduler pushes the charge and head of every dispatch into a
+queue of its engine in the decision cycle, and pops the front entry in the
+cycle in which a report is registered. The registered report's engine time
+(the hold time, at least 32 cycles for an angle item) less the popped charge
+is the debt correction, and the same engine time goes to the counters. The
+Doppler queue has five entries, one more than the engine's four contexts,
+because a context is free again in the cycle its tile retires while its
+report is registered two cycles later. The angle queue has 32 entries, more
+than the items that can be between a pop and the azimuth feeder: at most four
+pops in flight to the input queue of 8, the gather stage's 8 descriptors, and
+placement with its queue of 4. The bound checker asserts that neither queue
+is pushed when full or popped when empty. A debt is held at zero while its
+head is not enabled for dispatch.
 
-The round robin's own checker, ``sfr_sched_dwrr_checker``, asserts that a turn
-starts with timer and budget equal and at most the quantum (or is skipped),
-that the timer falls by one in exactly the counted cycles and the turn ends
-when it reaches zero, that a skipped turn or a head outside the round is
-passed in one cycle, that every cycle is counted after the turn's first
-grant, that a grant needs a positive budget, a ready engine, a running member
-and an admitted job, and that a member's next turn starts within the sum of
-the other heads' largest quanta in counted cycles. It asserts that a grant
-takes its charge from the budget (``e + 2`` for the Doppler engine in a
-shared round, ``max(e, 2)`` otherwise) and that the budget never exceeds the
-timer. It also asserts that a
-member in RUN with a job ready dispatches in the first counted cycle of a
-turn loaded with two cycles or more, and the wall-clock forms of both bounds
-with the longest wait for the engine at a turn start seen so far (see
-"Formal proofs" in the test plan).
+The round robin's own checker, ``sfr_sched_dwrr_checker``, recomputes the
+start rule from the interface specification: a turn's timer is loaded with
+the quantum whatever the debt, its budget and every head's debt as the debt
+table gives them, including the dropped overdraw of a turn that was not
+shared. It asserts that the timer falls by one in exactly the counted cycles,
+that a member's turn lasts exactly its quantum in counted cycles, that a head
+outside the round is passed in one cycle, that the counted cycles follow the
+first ``count_ready`` cycle, and that a grant needs a positive budget, two
+cycles left, a ready engine, a running member and an admitted job, and fits
+once the grace count is spent. It asserts that the charge of a grant follows
+the membership at the turn start, and that the budget never exceeds the
+timer. It also asserts that a member's next turn starts within the other
+members' largest quanta and one cycle per other head that was not a member
+meanwhile, that a member in RUN with a job ready dispatches in the first
+cycle of a turn loaded with budget in which the engine is ready, and the
+wall-clock form of the bound with the longest uncounted stretch of a turn
+seen so far (see "Formal proofs" in the test plan).
 
 Job buckets
 ~~~~~~~~~~~

@@ -230,26 +230,21 @@ the engine.
      - ``doppler_sched_ready`` is high, or an earlier cycle of the turn was
        counted
    * - Angle engine
-     - the turn's work credit is above zero, or no angle item is between its
-       dispatch and its hold report
+     - no angle item is between its dispatch and its hold report, or the
+       oldest such item belongs to the turn's head, or an earlier cycle of
+       the turn was counted
 
-A Doppler turn counts every cycle from the first one in which the engine is
-ready (see `Engine ready`_). The cycles that it does not count lie at its
-start, and their number depends only on the jobs that earlier turns left in
-the engine.
-
-An angle turn counts the engine's own work on the turn head's items. Its work
-credit is zero when the turn starts. A hold report of an item of the turn
-head adds the item's hold time ``H`` to the credit, at the clock edge at
-which it changes the debt (see `Engine time charged as used`_), and every
-counted cycle in which the credit is above zero takes one from it. Credit
-left when the turn ends is dropped. The cycles that an angle turn does not
-count are those in which the engine works off items of earlier turns, and
-those in which the turn head's own items wait for their gather reads. Once
-the engine holds no item, every cycle is counted, so the turn of a head
-without work runs its quantum idle. Because the engine reports every item
-exactly once, in acceptance order, and gather reads always return, an angle
-turn always ends.
+Either turn counts every cycle from its first counted cycle on. The cycles
+that it does not count lie at its start, and their number depends only on
+the jobs that earlier turns left in the engine, never on what the head does
+in its own turn. A Doppler turn starts to count when the engine is first
+ready (see `Engine ready`_). An angle turn starts to count when the engine
+has reported every item that earlier turns dispatched to it, so the time in
+which the engine works off another head's items is never counted in the
+turn. The angle engine reports its items in acceptance order, and the oldest
+item that it has not reported is the one that it is gathering or placing.
+The oldest item is taken from the scheduler's queue of charges (see `Engine
+time charged as used`_) as it stands after the previous clock edge.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
@@ -261,9 +256,10 @@ these hold:
 * the head is in RUN and not draining, and the job is admitted,
 * the budget is above zero (``B > 0``) and at least two cycles are left in
   the turn (``T >= 2``), with ``T`` as it stands in the decision cycle,
-* the job fits in the cycles left in the turn (``e + 2 <= T``), unless the
-  head has already dispatched in this turn or the cycle is the first cycle
-  of the turn in which the engine is ready.
+* the job fits in the cycles left in the turn (``e + 2 <= T`` and
+  ``k <= T`` for a job of estimate ``e`` charged ``k``), unless the head has
+  already dispatched in this turn or fewer than ``G = 1,024`` counted cycles
+  of the turn have passed before this cycle (``T > Q_h - 1,024``).
 
 The budget then decreases by the job's charge. Otherwise nothing is
 dispatched. Time left in a turn is never lent to another head, because
@@ -280,7 +276,7 @@ leaves during the turn does not change the turn's charges.
    * - Engine
      - Charge of a dispatch
    * - Angle engine
-     - ``max(e, 2)``
+     - ``max(e, 32)``
    * - Doppler engine, shared turn
      - ``e + 2``
    * - Doppler engine, turn that is not shared
@@ -288,8 +284,14 @@ leaves during the turn does not change the turn's charges.
 
 The angle charge is the estimate alone because a backlogged engine works a
 job for ``e`` cycles, and the decision and output cycles of its dispatch
-overlap the work on the jobs ahead of it. The charge is never less than two
-cycles, because a head dispatches at most once in two cycles.
+overlap the work on the jobs ahead of it. It is never less than 32 cycles,
+because every item takes one of the engine's four gather slots while its
+gather reads are outstanding, and with gathers of about 128 cycles the
+engine cannot take items faster than one per 32 cycles whatever their hold
+time. The engine time of an angle item is counted with the same floor (see
+`Engine time charged as used`_), so a head of short cells gets its share of
+the engine's items in that time, and its turn holds at most ``Q_h / 32 + 1``
+items.
 
 A Doppler tile in a shared turn is charged the two cycles as well, because
 the Doppler base is the largest tile's estimate plus two. A full tile then
@@ -307,18 +309,23 @@ shared round it would hold back the head's first dispatches for engine time
 that no other head was waiting for. Its jobs still in the engine keep the
 charge they were dispatched with.
 
-The fit test above keeps the two cycles for every engine, so a job admitted
-late in a turn still ends inside the turn when the engine is idle. A job that
-is admitted only after the turn's first cycle with the engine ready, in a
-turn in which its head has not dispatched, is therefore dispatched only if it
-fits, and otherwise waits for the head's next turn. A head that has already
-dispatched in the turn, or that dispatches in its first cycle with the engine
-ready, may overdraw its budget with its last job of the turn. This keeps the
-share of a head whose jobs are comparable to its quantum (an angle item of up
-to 256 cycles against a quantum of 202), and it lets a job whose estimate is
-larger than the quantum be dispatched at all. Because a dispatch needs
-``T >= 2``, its output cycle lies inside the turn, so the last cycle of a
-turn never dispatches and the first cycle of every turn is a decision cycle.
+The fit test keeps the two cycles for every engine, so a job admitted late
+in a turn still ends inside the turn when the engine is idle. It applies only
+to a turn's first dispatch after the turn's first ``G`` counted cycles. A job
+admitted within ``G`` counted cycles of the turn's first counted cycle is
+dispatched in that turn even if it does not fit, and its overdraw goes to the
+head's debt. ``G`` covers the waits that one head's traffic can add to
+another head's admission (a write that waits up to 983 cycles under a
+flooding head, see "Flooding head"), so such a wait delays a job by the wait
+itself and not by a whole round. A job admitted later, in a turn in which its
+head has not dispatched, is dispatched only if it fits, and otherwise waits
+for the head's next turn. A head that has already dispatched in the turn may
+overdraw its budget with its last job of the turn. This keeps the share of a
+head whose jobs are comparable to its quantum (an angle item of up to 256
+cycles against a quantum of 202), and it lets a job whose estimate is larger
+than the quantum be dispatched at all. Because a dispatch needs ``T >= 2``,
+its output cycle lies inside the turn, so the last cycle of a turn never
+dispatches and the first cycle of every turn is a decision cycle.
 
 The budget never exceeds the timer. In a counted cycle without a dispatch in
 which ``B = T``, the budget decreases by one with the timer. When the turn
@@ -342,11 +349,26 @@ inside the engine. For the angle engine it is the gather reads of the head's
 items that were dispatched but not yet worked when the turn ended.
 
 For example, take a head of Doppler weight 1 (``Q_h = 4,098``) with full
-tiles (``e = 4,096``) whose job bucket covers its next tile only in the 100th
-counted cycle of its turn. Then ``T = 3,998`` and the tile does not fit, so
-the head dispatches nothing in this turn and the next head's turn starts on
-time. The tile is dispatched in the first counted cycle of the head's next
-turn, if the bucket still covers it then.
+tiles (``e = 4,096``) whose job bucket covers its next tile only in the
+100th counted cycle of its turn. The tile is within ``G``, so it is
+dispatched with ``T = B = 3,998`` and leaves ``B = -100``. The turn still
+ends 4,098 counted cycles after its first, and the next turn is loaded with
+``B = 4,000`` once the tile's report (``-2``) is in. Were the tile covered
+only in the 1,100th counted cycle, ``T = 2,998`` would be past ``G`` and too
+short for it, so the head would dispatch nothing in this turn and the tile
+would go in the first counted cycle of the head's next turn, if the bucket
+still covers it then.
+
+A debt smaller than one charge is carried from turn to turn. With full
+tiles a turn of weight ``w`` then still takes ``w`` tiles, its last one
+overdraws by the same amount again, and the debt falls only by the reports'
+one or two cycles per tile, or to zero at the first turn in which the head
+has no tile to dispatch. Meanwhile the engine finishes each of the head's
+turns up to that debt later than without it, so the next turns' jobs run up
+to the debt plus one tile read later in wall-clock cycles, while every turn
+still starts after the same number of counted cycles. The debt is less than
+one charge (at most 4,098 cycles for the Doppler engine, at most 256 plus
+``G`` for the angle engine), because only a turn's last dispatch overdraws.
 
 Worked cases
 ^^^^^^^^^^^^
@@ -363,28 +385,32 @@ tile into the next turn, which counts from the next free buffer on.
 
 A head of Doppler weight 2 in a shared round whose first tile of a frame is
 admitted 100 counted cycles into its turn has ``T = B = 8,096`` then. The
-tile fits (4,098 against 8,096) and leaves ``B = 3,998``. The second tile
-needs no fit test and leaves ``B = -100``, so the turn ends after its 8,196
-counted cycles with a debt of 100. Every later turn of the frame is loaded
-with ``T = 8,196`` and ``B = 8,096``, takes two tiles in its first counted
-cycles and ends with a debt of 100 again. Admitted 4,097 counted cycles in,
-the first tile meets ``T = B = 4,099`` and fits, the second leaves
-``B = -4,097``, and every later turn is loaded with ``B = 4,099`` and takes
-two tiles. Admitted 4,099 or more counted cycles in, the tile does not fit
-and waits for the next turn. In every case each of the head's turns lasts
-8,196 counted cycles and takes at most two tiles, as when its first tile is
-admitted in the turn's first counted cycle, so the other heads' turns start
-after the same number of counted cycles.
+tile is within ``G`` and leaves ``B = 3,998``. The second tile needs no fit
+test and leaves ``B = -100``, so the turn ends after its 8,196 counted cycles
+with a debt of 100. The two tiles' reports (``-2`` each) bring it to 96, so
+the next turn is loaded with ``T = 8,196`` and ``B = 8,100``, takes two tiles
+in its first counted cycles and ends with a debt of 96, and each later turn
+of the frame with a debt four cycles smaller. Admitted 4,097 counted cycles
+in, the first tile meets ``T = B = 4,099`` and fits, the second leaves
+``B = -4,097``, and the later turns are loaded with ``B = 4,103``, 4,107 and
+so on and take two tiles each. Admitted 4,099 or more counted cycles in, the
+tile is past ``G`` and does not fit, so it waits for the next turn. In every
+case each of the head's turns lasts 8,196 counted cycles and takes at most
+two tiles, as when its first tile is admitted in the turn's first counted
+cycle, so the other heads' turns start after the same number of counted
+cycles. In wall-clock cycles the engine runs up to the debt behind, as
+described under `Turns`_, until the head's first turn without a tile.
 
 A head of Doppler weight 1 in a shared round whose tiles are 3,072 cycles
 (12 RX and 64 chirps, charge 3,074) loads its first turn with
 ``T = B = 4,098``. Its first tile leaves ``B = 1,024``. When a second tile is
 admitted before the turn ends, it needs no fit test and leaves
-``B = -2,050``, and the next turns are loaded with budgets 2,048, 3,072 and
-4,096, which take one, one and two tiles, so the head gets four tiles in
-every three turns, 4,096 engine cycles per turn. When no second tile comes in
-time, each turn takes one tile and drops the remainder. Every turn lasts
-4,098 counted cycles either way.
+``B = -2,050``. Its next turns are loaded with budgets of about 2,048, 3,072
+and 4,096 (each tile's report adds two cycles back), which take one, one or
+two, and two tiles. Over many turns the charges equal the budgets, so the
+head gets 4,098 / 3,074 tiles per turn on average, 4,096 engine cycles per
+turn. When no second tile comes in time, each turn takes one tile and drops
+the remainder. Every turn lasts 4,098 counted cycles either way.
 
 A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
 loads its first turn with ``T = B = 4,098``. Its first tile leaves ``B = 2``,
@@ -408,13 +434,13 @@ buffer is free, at most one tile feed and the reads of the lone head's last
 tile after it starts.
 
 The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
-cell at weights 4, 2, 1 and 1. Charged ``e``, every head's charges per round
-equal its quantum, and its turn counts the engine cycles reported for its
-own items. A head whose cells are shorter than the time the engine needs to
-gather them keeps its turn open in wall-clock cycles until its items are
-worked, so each head gets engine time in the ratio of the weights, and a head
-of short cells makes the angle round longer in wall-clock cycles by the
-gather time of its cells (see `Bounds`_).
+cell at weights 4, 2, 1 and 1. Every cell is charged and counted 32 cycles,
+so with every head backlogged a round takes about 25, 13, 6 and 6 cells of
+the four heads, one per 32 counted cycles, which is about the rate at which
+the engine gathers them. Each turn counts only from the cycle in which the
+engine has reported the items of the turns before it, so a head whose turn
+follows a head of long items loses none of its counted cycles to them, and
+each head's engine time is in the ratio of the weights.
 
 The turns of a halted head, a draining head and an idle member dispatch
 nothing, so the charge does not apply to them. Each lasts its cycles that are
@@ -431,11 +457,13 @@ Engine time charged as used
 
 Every Doppler tile and every angle item that enters its engine, stale or not,
 is reported back to the scheduler exactly once with its head, its slot and its
-hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - k``
-at the clock edge that ends cycle ``c + 1``, where ``k`` is the charge that
-the job was dispatched with. The scheduler keeps the charges of the jobs in
-each engine in dispatch order, because both engines report in the order in
-which they accepted the jobs. The debt saturates at ``2^23 - 1`` and at
+hold time ``H``. The engine time of a Doppler tile is ``H``, and that of an
+angle item is ``max(H, 32)``, the floor of its charge. A report in cycle
+``c`` changes the head's debt by the engine time less ``k`` at the clock edge
+that ends cycle ``c + 1``, where ``k`` is the charge that the job was
+dispatched with. The scheduler keeps the charges of the jobs in each engine,
+with their heads, in dispatch order, because both engines report in the
+order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and at
 ``-(2^23 - 1)``. A report that arrives during the head's own turn changes
 ``D_h`` and not the running budget, so it applies at the head's next turn
 start.
@@ -487,7 +515,8 @@ by the memory holds the engine no longer in this count, because waits are
 not counted. A cell with 8 occupied rows at ``N_az = 64``, 192 channels and
 no lane conflicts has ``H = max(96, 128) = 128``. Its slot's estimate starts
 at 96, so the cells dispatched before the first report add 32 each to the
-debt, and later cells are charged 128.
+debt, and later cells are charged 128. A cell of 4 RX and 1 TX at
+``N_az = 16`` has ``H = 4``, and it is charged and counted 32 cycles.
 
 While a head is not in RUN, or is draining, its debt is held at zero. An
 abort, a soft reset, a fatal error or clearing the head's enable therefore
@@ -501,7 +530,8 @@ Engine ready
 
 Both ready signals are registered, and they fall only after an acceptance.
 They gate every dispatch to their engine, and ``doppler_sched_ready`` also
-starts the count of a Doppler turn.
+starts the count of a Doppler turn. The count of an angle turn starts from
+the scheduler's queue of charges instead (see `Turns`_).
 
 .. list-table::
    :header-rows: 1
@@ -514,13 +544,16 @@ starts the count of a Doppler turn.
        contexts (taken in ring order) and the next of the two tile buffers
        (taken alternately) are both free. A tile buffer is taken at
        acceptance and freed when the last column beat of its tile has been
-       fed. A context is taken at acceptance and freed when its tile retires
-       (reads returned, columns fed, NCI taken, write-back written and
-       answered, fence sent or tile abandoned)
+       fed. A context is taken at acceptance and freed when its tile retires:
+       its reads are finished or handed to its head's discard count, its
+       columns are fed or skipped, its NCI is taken, its extraction is done
+       and its write-back beats have left the engine or been dropped. The
+       tile's fence then waits in its head's fence queue, outside the
+       contexts
      - The time until the older of the two tiles in the tile buffers has
        finished its reads and its feed of ``F`` cycles, or until the oldest
        tile holding a context has retired, whichever frees the missing
-       resource
+       resource. Neither waits for write responses
    * - ``angle_sched_ready``
      - The engine's input queue of 8 items held at most 4 items after the
        previous cycle's push and pop
@@ -537,8 +570,15 @@ time (a tile's reads and write responses, the items' gather reads). This
 specification does not bound the memory time in cycles while other heads
 share the port. The cycles that a turn does not count are called ``U`` below:
 for a Doppler turn the longest not-ready stretch at its start (``U_D``), and
-for an angle turn the cycles in which the engine works off earlier turns'
-items or waits for the gathers of the turn head's items (``U_A``).
+for an angle turn the cycles at its start in which the engine still holds
+items of earlier turns that it has not reported (``U_A``). ``U_A`` is made of
+the work of at most 32 items and of their gathers. A gather of a head whose
+response limit has fired is answered by the fabric at once with ``err`` beats
+(see "Response limit"), which the gather stage takes like data beats, so the
+item leaves its gather slot, passes the engine with that data, and its
+message is discarded downstream as stale. A late gather therefore holds the
+engine for at most the response limit and the answer beats of the head's
+outstanding reads, never for the late data.
 
 Bounds
 ^^^^^^
@@ -560,12 +600,8 @@ turn therefore starts within
 
 counted cycles. In wall-clock cycles every other member's turn adds its
 cycles that are not counted, so the next turn starts within
-``W_h + (number of other members) x U`` cycles. For the Doppler engine
-``U_D`` depends only on the jobs that earlier turns left in the engine. For
-the angle engine ``U_A`` also contains the memory time of the turn head's
-own gathers, so a member of short cells lengthens the angle round in
-wall-clock cycles by the time that its items wait for their gathers, which
-is the gather time of at most ``Q_g / 2 + 1`` items per turn.
+``W_h + (number of other members) x U`` cycles. For both engines ``U``
+depends only on the jobs that earlier turns left in the engine.
 
 If ``h`` is in RUN, not draining, has an admitted job at every decision of
 its turn and ``D_h < Q_h`` when the turn starts, it dispatches in the first
@@ -593,14 +629,24 @@ own turns (the last job of a turn dispatched with less budget than its
 charge, or a job that holds the engine longer than its charge) adds to the
 cycles that the turns after it do not count, and the head's debt gives the
 same time back by lowering the budgets of the head's later turns, which
-leaves the engine that much emptier for the turns that follow them. The
-exception is the hold that is not charged: the rest of a job whose head left
-RUN, the angle cells dispatched before their slot's first report, at most 32
-items of at most 256 cycles once per frame of the head, and the read time of
-a head's last tile (see `Turns`_). A head's settings therefore slow its own
-frames, and another head's frames only for the round or two in which its
-debt is paid, by the uncharged hold, and through the gather time of its
-angle items.
+leaves the engine that much emptier for the turns that follow them. A debt
+of less than one charge is given back only at the head's first turn without
+a job, so until then the other heads' jobs run up to that debt plus one tile
+read later (see `Turns`_), while their turns start after the same number of
+counted cycles. The exception is the hold that is not charged: the rest of a
+job whose head left RUN, the angle cells dispatched before their slot's first
+report, at most 32 items of at most 256 cycles once per frame of the head,
+the read time of a head's last tile (see `Turns`_), and the overdraw of a
+lone member's turn that is dropped when a second head joins, at most one
+tile. A head's settings therefore slow its own frames, and another head's
+frames only by these amounts.
+
+A head whose traffic delays another head's admission (a flooding head whose
+writes hold back another head's cube writes or write-back, for example)
+moves that head's dispatch by the delay itself while the delay ends within
+the first ``G`` counted cycles of the other head's turn, and by one round of
+``W_h + Q_h`` counted cycles for a longer delay. The jobs then wait behind
+the late job by at most ``G`` plus its charge in wall-clock cycles.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
@@ -619,15 +665,15 @@ round of ``t_0`` and every later tile in the head's next turn, because each
 turn of weight ``w`` takes exactly ``w`` full tiles charged 4,098. Its last
 tile is therefore dispatched within ``16 / w`` rounds. The cells of a tile
 can be dispatched once the tile is fenced, and in the worst case every cell
-of the frame lies in the last tile. The head's turns are then charged ``H_c``
-per cell and spend their whole budget of ``202 w`` on every turn after the
-first, so its 256 cells are dispatched within ``ceil(256 H_c / (202 w)) + 1``
-angle rounds of the last fence, and the frame-end marker within one round
-more. The bound in counted cycles is
+of the frame lies in the last tile. The head's turns are then charged
+``C = max(H_c, 32)`` per cell and spend their whole budget of ``202 w`` on
+every turn after the first, so its 256 cells are dispatched within
+``ceil(256 C / (202 w)) + 1`` angle rounds of the last fence, and the
+frame-end marker within one round more. The bound in counted cycles is
 
 .. code-block:: text
 
-   L_w = (16 / w) x 32,784 + 4,096 + (ceil(256 H_c / (202 w)) + 2) x 1,616
+   L_w = (16 / w) x 32,784 + 4,096 + (ceil(256 C / (202 w)) + 2) x 1,616
 
 after ``t_0``, plus the cycles that are not counted and the memory time:
 the range and cube writes from the last chirp to ``t_0``, the reads,
@@ -639,37 +685,40 @@ write of the last record.
 
    * - Weight ``w``
      - Doppler rounds
-     - Angle rounds at ``H_c = 24``
+     - Angle rounds at ``C = 32``
      - ``L_w`` in counted cycles
      - Left of 600,000 cycles
    * - 4
      - 4
-     - 10
-     - 151,392
-     - 448,608
+     - 13
+     - 156,240
+     - 443,760
    * - 2
      - 8
-     - 18
-     - 295,456
-     - 304,544
+     - 23
+     - 303,536
+     - 296,464
    * - 1
      - 16
-     - 33
-     - 581,968
-     - 18,032
+     - 43
+     - 598,128
+     - 1,872
 
-``H_c = 24`` is the cell of 16 RX and 3 TX placed on one row of 64 azimuth
-points, as in ``top_uc2_four_heads``. The weight-1 heads meet the
-600,000-cycle target from last chirp to last record only with cells of at
-most 33 cycles (``L_1 = 599,744`` at ``H_c = 33``), and only if the cycles
-that are not counted and the memory time stay within the cycles left. This
-specification does not bound those in cycles. Cells of 128 cycles (192
-channels on 8 rows of 64 points) give ``L_1 = 795,280``, outside the target.
-Reserved turns make a weight-1 head pay for the weight-4 head's idle turns,
-so weights with a spread of 8 hold only for small cells. Weights 1, 1, 1 and
-1 give rounds of 16,392 and 808 counted cycles and ``L = 399,688`` at
-``H_c = 128``. ``top_uc2_four_heads`` measures the latency in wall-clock
-cycles on its own scene, in which only head 0 has the CI scene.
+``C = 32`` holds for every cell of at most 32 cycles, such as the cell of
+16 RX and 3 TX placed on one row of 64 azimuth points (``H_c = 24``) in
+``top_uc2_four_heads``. A weight-1 head with every cell in its last tile
+meets the 600,000-cycle target from last chirp to last record only if the
+cycles that are not counted and the memory time stay within 1,872 cycles,
+which this specification does not bound, so the target is not guaranteed
+for it. With at most 96 cells in the last tile the angle part takes at most
+18 rounds, ``L_1 = 557,728`` counted cycles, which leaves 42,272. Cells of
+128 cycles (192 channels on 8 rows of 64 points) give ``L_1 = 795,280``,
+outside the target. Reserved turns make a weight-1 head pay for the weight-4
+head's idle turns, so weights with a spread of 8 hold only for small cells
+spread over the frame. Weights 1, 1, 1 and 1 give rounds of 16,392 and 808
+counted cycles and ``L = 399,688`` at ``H_c = 128``. ``top_uc2_four_heads``
+measures the latency in wall-clock cycles on its own scene, in which only
+head 0 has the CI scene.
 
 Range round robin
 ^^^^^^^^^^^^^^^^^
@@ -698,8 +747,9 @@ Engine-time counters
 
 Each head has five 32-bit counters, cleared when the head is started (the only
 counters that are not cleared only by core reset). The Doppler and angle
-counters add the hold time ``H`` of each of the head's jobs
-in the cycle after its report, the same value that corrects the head's debt.
+counters add the engine time of each of the head's jobs (``H`` for a tile,
+``max(H, 32)`` for an angle item) in the cycle after its report, the same
+value that corrects the head's debt.
 The range counter adds the job cost at dispatch.
 
 .. list-table::
@@ -710,14 +760,14 @@ The range counter adds the job cost at dispatch.
    * - ``range_time``
      - Range job costs of the head
    * - ``doppler_time``
-     - Hold times of the head's Doppler tiles
+     - Engine times of the head's Doppler tiles
    * - ``doppler_backlog_time``
-     - Hold times of the head's tiles reported in a cycle in which every
+     - Engine times of the head's tiles reported in a cycle in which every
        enabled head had a tile waiting
    * - ``angle_time``
-     - Hold times of the head's angle items
+     - Engine times of the head's angle items
    * - ``angle_backlog_time``
-     - Hold times of the head's items reported in a cycle in which every
+     - Engine times of the head's items reported in a cycle in which every
        enabled head had a queued item
 
 A head's share of an engine is its backlog-gated count divided by the sum over
