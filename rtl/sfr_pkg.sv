@@ -283,6 +283,12 @@ package sfr_pkg;
     logic [HOLD_W-1:0]      cycles;
   } sfr_angle_hold_t;
 
+  // Charge of a dispatch and its head, queued in the scheduler until the engine reports the job
+  typedef struct packed {
+    logic [HEAD_W-1:0]      head;
+    logic [HOLD_W:0]        charge;
+  } sfr_sched_charge_t;
+
   // NCI cell from the Doppler engine, one per cycle, rows in range order
   typedef struct packed {
     sfr_tag_t                tag;

@@ -52,7 +52,11 @@ module sfr_sched_checker
   input logic                                                     dop_hold_q,
   input logic                                                     ang_estimate_room,
   input logic                                                     ang_estimate_valid,
-  input logic                                                     ang_hold_q
+  input logic                                                     ang_hold_q,
+  input sfr_sched_charge_t                                        dop_charge,
+  input sfr_sched_charge_t                                        ang_charge,
+  input sfr_doppler_hold_t                                        dop_hold_data_q,
+  input sfr_angle_hold_t                                          ang_hold_data_q
 );
 
 
@@ -235,6 +239,12 @@ module sfr_sched_checker
     dop_hold_q |-> dop_estimate_valid);
   a_angle_report_known: assert property (@(posedge clk) disable iff (!rst_n)
     ang_hold_q |-> ang_estimate_valid);
+
+  // Every report meets the charge of its own dispatch, the engines reporting in acceptance order
+  a_doppler_report_head: assert property (@(posedge clk) disable iff (!rst_n)
+    dop_hold_q |-> (dop_charge.head == dop_hold_data_q.tag.head));
+  a_angle_report_head: assert property (@(posedge clk) disable iff (!rst_n)
+    ang_hold_q |-> (ang_charge.head == ang_hold_data_q.head));
 
 endmodule
 

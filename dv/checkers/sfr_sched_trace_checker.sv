@@ -21,7 +21,7 @@ module sfr_sched_trace_checker
   input logic                                          angle_sched_hold_valid,
   input sfr_angle_hold_t                               angle_sched_hold,
   input logic                                          doppler_sched_ready,
-  input logic                                          angle_sched_ready,
+  input logic                                          angle_count_ready,
   input logic [TURN_W-1:0]                             doppler_turn,
   input logic [TURN_W-1:0]                             angle_turn
 );
@@ -60,7 +60,8 @@ module sfr_sched_trace_checker
         $fdisplay(trace, "cv %0d %0d", cycle, detect_sched_cell_valid);
       end
 
-      // Log the turns of both round robins and the engines' ready when they change
+      // Log the turns of both round robins and the signals that start their turns' counts when
+      // they change: the Doppler engine's ready, and the angle round robin's count_ready
       if (doppler_turn != turn_seen[0]) begin
         $fdisplay(trace, "dt %0d %0d", cycle, doppler_turn);
       end
@@ -70,8 +71,8 @@ module sfr_sched_trace_checker
       if (doppler_sched_ready != ready_seen[0]) begin
         $fdisplay(trace, "dr %0d %0d", cycle, doppler_sched_ready);
       end
-      if (angle_sched_ready != ready_seen[1]) begin
-        $fdisplay(trace, "ar %0d %0d", cycle, angle_sched_ready);
+      if (angle_count_ready != ready_seen[1]) begin
+        $fdisplay(trace, "ar %0d %0d", cycle, angle_count_ready);
       end
 
       // Log dispatches, hold reports and fences
@@ -98,7 +99,7 @@ module sfr_sched_trace_checker
     state_seen <= sched_slot_state;
     cell_seen  <= detect_sched_cell_valid;
     if (trace != 0 && rst_n) begin
-      ready_seen <= {angle_sched_ready, doppler_sched_ready};
+      ready_seen <= {angle_count_ready, doppler_sched_ready};
       turn_seen  <= {angle_turn, doppler_turn};
     end
     cycle      <= cycle + 1;
@@ -128,7 +129,7 @@ bind sfr_sched sfr_sched_trace_checker #(
   .angle_sched_hold_valid    (angle_sched_hold_valid),
   .angle_sched_hold          (angle_sched_hold),
   .doppler_sched_ready       (doppler_sched_ready),
-  .angle_sched_ready         (angle_sched_ready),
+  .angle_count_ready         (angle_count_ready),
   .doppler_turn              (doppler_decide_head),
   .angle_turn                (angle_decide_head)
 );

@@ -11,7 +11,6 @@ module sfr_sched_turn_trace_checker
 ) (
   input logic                     clk,
   input logic                     rst_n,
-  input logic                     engine_ready,
   input logic                     grant,
   input logic                     advance,
   input logic [TURN_W-1:0]        turn_q,
@@ -20,19 +19,19 @@ module sfr_sched_turn_trace_checker
   input logic                     turn_over,
   input logic                     turn_counted,
   input logic signed [ROOM_W-1:0] timer_q,
-  input logic signed [ROOM_W-1:0] budget_q,
-  input logic                     skip_q
+  input logic signed [ROOM_W-1:0] budget_q
 );
 
   int                    trace;
   longint unsigned       cycle;
   longint unsigned       start_cycle;
-  longint unsigned       first_ready;
+  longint unsigned       first_counted;
   longint unsigned       first_grant;
   longint unsigned       counted;
   longint                load;
   bit                    fresh;
-  bit                    ready_found;
+  bit                    no_budget;
+  bit                    counted_found;
   bit                    grant_found;
 
   // Open the trace only when a file is named, one per round robin. The cycle count starts at
@@ -41,7 +40,8 @@ module sfr_sched_turn_trace_checker
     string path;
     cycle = 0;
     fresh = 1'b1;
-    ready_found = 1'b0;
+    no_budget = 1'b0;
+    counted_found = 1'b0;
     grant_found = 1'b0;
     counted = 0;
     trace = 0;
@@ -51,23 +51,25 @@ module sfr_sched_turn_trace_checker
   end
 
   // Log every dispatch with the timer and budget it found, and one line per turn: head, start
-  // and end cycle, timer load, counted cycles, first ready cycle, first dispatch cycle, whether
-  // it was a member's turn or skipped, and the head of the next turn
+  // and end cycle, timer load, counted cycles, first counted cycle, first dispatch cycle,
+  // whether it was a member's turn, whether its debt left it no budget, and the head of the
+  // next turn
   always @(posedge clk) begin
     if (trace != 0 && rst_n) begin
       if (fresh) begin
-        start_cycle = cycle;
-        load        = longint'(timer_q);
-        counted     = 0;
-        ready_found = 1'b0;
-        grant_found = 1'b0;
-        fresh       = 1'b0;
+        start_cycle   = cycle;
+        load          = longint'(timer_q);
+        no_budget     = (budget_q <= 0);
+        counted       = 0;
+        counted_found = 1'b0;
+        grant_found   = 1'b0;
+        fresh         = 1'b0;
+      end
+      if (turn_counted && !counted_found) begin
+        first_counted = cycle;
+        counted_found = 1'b1;
       end
       if (turn_counted) counted++;
-      if (engine_ready && !ready_found) begin
-        first_ready = cycle;
-        ready_found = 1'b1;
-      end
       if (grant) begin
         $fdisplay(trace, "grant %0d %0d %0d %0d", turn_q, cycle, timer_q, budget_q);
         if (!grant_found) first_grant = cycle;
@@ -75,8 +77,8 @@ module sfr_sched_turn_trace_checker
       end
       if (turn_over) begin
         $fdisplay(trace, "turn %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", turn_q, start_cycle,
-                  cycle, load, counted, ready_found ? longint'(first_ready) : -1,
-                  grant_found ? longint'(first_grant) : -1, turn_enable, skip_q,
+                  cycle, load, counted, counted_found ? longint'(first_counted) : -1,
+                  grant_found ? longint'(first_grant) : -1, turn_enable, no_budget,
                   advance ? turn_next : turn_q);
         fresh = 1'b1;
       end
@@ -97,7 +99,6 @@ bind sfr_sched_dwrr sfr_sched_turn_trace_checker #(
 ) u_sfr_sched_turn_trace_checker (
   .clk          (clk),
   .rst_n        (rst_n),
-  .engine_ready (engine_ready),
   .grant        (grant),
   .advance      (advance),
   .turn_q       (turn_q),
@@ -106,6 +107,5 @@ bind sfr_sched_dwrr sfr_sched_turn_trace_checker #(
   .turn_over    (turn_over),
   .turn_counted (turn_counted),
   .timer_q      (timer_q),
-  .budget_q     (budget_q),
-  .skip_q       (skip_q)
+  .budget_q     (budget_q)
 );

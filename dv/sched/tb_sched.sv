@@ -485,8 +485,9 @@ module tb_sched;
       hold_ang_d2[h] = hold_ang_d1[h];
       hold_dop_d1[h] = (doppler_sched_hold_valid && (int'(doppler_sched_hold.tag.head) == h))
                      ? longint'(doppler_sched_hold.cycles) : 0;
+      // An angle item counts at least its charge floor of 32 cycles
       hold_ang_d1[h] = (angle_sched_hold_valid && (int'(angle_sched_hold.head) == h))
-                     ? longint'(angle_sched_hold.cycles) : 0;
+                     ? ((angle_sched_hold.cycles < 32) ? 32 : longint'(angle_sched_hold.cycles)) : 0;
       check(sched_ctrl_stat[h].doppler_time == 32'(hold_sum_doppler[h]),
             $sformatf("head %0d DOPPLER_TIME %0d, testbench measured %0d", h,
                       sched_ctrl_stat[h].doppler_time, hold_sum_doppler[h]));

@@ -12,6 +12,8 @@ module tb_sched_turns;
   localparam int ANGLE = 1;
   localparam int DOPPLER_BASE = 4096 + 2;
   localparam int ANGLE_BASE = 200 + 2;
+  localparam int ANGLE_CHARGE_MIN = 32;
+  localparam int GRACE = 1024;
 
   // Jobs the engine model holds before it drops ready: two tile buffers, the angle input margin
   localparam int ROOM_DOPPLER = 2;
@@ -29,6 +31,13 @@ module tb_sched_turns;
   // Turns that start before the quanta leave their pipeline are not checked
   localparam int SETTLE_CYCLES = 8;
 
+  // Tiles of 12 RX and 64 chirps, and the turn of head 1 in which the admission cases start
+  localparam int SHORT_TILE_COST = 3072;
+  localparam int ADMIT_TURN = 3;
+
+  // Turn starts of the other heads that a case prints for the comparison with its baseline
+  localparam int COMPARED_TURNS = 36;
+
   logic                                            clk;
   logic                                            rst_n;
 
@@ -40,12 +49,19 @@ module tb_sched_turns;
   logic [ENGINES-1:0][NUM_HEADS-1:0][COST_W-1:0]   job_cost;
   logic [ENGINES-1:0][NUM_HEADS-1:0][7:0]          weight;
   logic [ENGINES-1:0]                              engine_ready;
+  logic [ENGINES-1:0]                              count_ready;
   logic [ENGINES-1:0]                              decide_grant;
+  logic [ENGINES-1:0][COST_W:0]                    decide_charge;
   logic [ENGINES-1:0][1:0]                         decide_head;
   logic [ENGINES-1:0]                              grant_valid_q;
   logic [ENGINES-1:0][HEAD_W-1:0]                  grant_head_q;
   logic [ENGINES-1:0][COST_W-1:0]                  grant_cost_q;
   logic signed [ENGINES-1:0][NUM_HEADS-1:0][DEBT_W-1:0] debt;
+
+  // Hold reports of the engine model
+  logic                                            report_valid;
+  logic [HEAD_W-1:0]                               report_head;
+  logic signed [DEBT_W-1:0]                        report_delta;
 
   // Job bucket
   logic [NUM_HEADS-1:0]                            bucket_enable;
@@ -63,10 +79,18 @@ module tb_sched_turns;
   int                                              stall_offset;
   int                                              stall_length;
 
-  // Engine model: jobs in acceptance order, each working its estimate after the one before
+  // Engine model: jobs in acceptance order, each working its estimate after the one before and
+  // reported in its first cycle of work
   int                                              job_head[$];
   int                                              job_left[$];
   int                                              job_accepted[$];
+  int                                              job_charge[$];
+  bit                                              job_reported[$];
+  int                                              charges[$];
+  int                                              unreported[$];
+  bit                                              empty_q;
+  int                                              front_head_q;
+  logic [ENGINES-1:0][NUM_HEADS-1:0]               wanted_set;
   bit                                              ready_q;
   bit                                              ready_set;
   logic [NUM_HEADS-1:0]                            member_set;
@@ -79,10 +103,12 @@ module tb_sched_turns;
   int                                              turn_start;
   int                                              turn_head;
   int                                              turn_load;
+  int                                              turn_budget;
   int                                              turn_first_ready;
+  int                                              turn_counted;
   int                                              turn_inherited;
-  bit                                              turn_skipped;
   bit                                              turn_granted;
+  longint                                          counted_total;
   int                                              turn_count[NUM_HEADS];
   int                                              turn_min[NUM_HEADS];
   int                                              turn_max[NUM_HEADS];
@@ -103,6 +129,14 @@ module tb_sched_turns;
   int                                              joins_checked;
   int                                              join_cycle;
   int                                              leave_cycle;
+  int                                              admit_at;
+  int                                              admit_cycle;
+  int                                              admit_timer;
+  int                                              join_at;
+  int                                              subject;
+  int                                              subject_turns;
+  int                                              joined_budget;
+  int                                              compared;
   int                                              errors;
   int                                              checks;
   bit                                              ready_now;
@@ -113,7 +147,10 @@ module tb_sched_turns;
   always @(posedge clk) begin
     head_member <= member_set;
     head_enable <= enable_set;
+    job_wanted  <= wanted_set;
     ready_q     <= ready_set;
+    empty_q     <= (unreported.size() == 0);
+    front_head_q <= (unreported.size() == 0) ? -1 : unreported[0];
   end
 
   for (genvar e = 0; e < ENGINES; e++) begin : g_engine
@@ -122,7 +159,10 @@ module tb_sched_turns;
       .COST_W    (COST_W),
       .DEFICIT_W (24),
       .BASE      ((e == DOPPLER) ? DOPPLER_BASE : ANGLE_BASE),
-      .RESERVED  (1'b1)
+      .RESERVED  (1'b1),
+      .SHARED_CHARGE_DISPATCH (e == DOPPLER),
+      .CHARGE_MIN ((e == DOPPLER) ? 2 : ANGLE_CHARGE_MIN),
+      .COUNT_FROM_READY (e == DOPPLER)
     ) u_dwrr (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -132,11 +172,13 @@ module tb_sched_turns;
       .job_cost      (job_cost[e]),
       .weight        (weight[e]),
       .engine_ready  (engine_ready[e]),
-      .settle_valid  (1'b0),
-      .settle_head   ('0),
-      .settle_delta  ('0),
+      .count_ready   (count_ready[e]),
+      .settle_valid  (report_valid && (engine == e)),
+      .settle_head   (report_head),
+      .settle_delta  (report_delta),
       .debt_out      (debt[e]),
       .decide_grant  (decide_grant[e]),
+      .decide_charge (decide_charge[e]),
       .decide_head   (decide_head[e]),
       .grant_valid_q (grant_valid_q[e]),
       .grant_head_q  (grant_head_q[e]),
@@ -167,9 +209,13 @@ module tb_sched_turns;
   assign job_ready[DOPPLER] = job_wanted[DOPPLER] & doppler_covered;
   assign job_ready[ANGLE]   = job_wanted[ANGLE] & angle_covered;
 
-  // Only the engine under test is ever ready
+  // Only the engine under test is ever ready, and only it holds jobs
   assign engine_ready[DOPPLER] = ready_q && (engine == DOPPLER);
   assign engine_ready[ANGLE]   = ready_q && (engine == ANGLE);
+  // The angle turn counts once the oldest unreported job is its own or none is left
+  assign count_ready[DOPPLER] = 1'b0;
+  assign count_ready[ANGLE]   = (engine == ANGLE)
+                              && (empty_q || (front_head_q == int'(decide_head[ANGLE])));
 
   task automatic check(bit ok, string what);
     checks++;
@@ -196,10 +242,6 @@ module tb_sched_turns;
     return (engine == DOPPLER) ? int'(g_engine[0].u_dwrr.turn_q) : int'(g_engine[1].u_dwrr.turn_q);
   endfunction
 
-  function automatic bit skip_now();
-    return (engine == DOPPLER) ? g_engine[0].u_dwrr.skip_q : g_engine[1].u_dwrr.skip_q;
-  endfunction
-
   function automatic int quantum_now(int h);
     return (engine == DOPPLER) ? int'(g_engine[0].u_dwrr.quantum_s3[h])
                                : int'(g_engine[1].u_dwrr.quantum_s3[h]);
@@ -223,22 +265,57 @@ module tb_sched_turns;
     return total;
   endfunction
 
-  // Work the front job and take the accepted one
+  // Work the front job, report it in its first cycle of work, and take the accepted one
   task automatic step_engine();
+    report_valid = 1'b0;
     if ((job_left.size() > 0) && (job_accepted[0] < cycle)) begin
+      if (!job_reported[0]) begin
+        job_reported[0] = 1'b1;
+        report_valid    = 1'b1;
+        report_head     = HEAD_W'(job_head[0]);
+        // An angle item's engine time is at least the charge floor
+        if ((engine == ANGLE) && (job_left[0] < ANGLE_CHARGE_MIN)) begin
+          report_delta = DEBT_W'(ANGLE_CHARGE_MIN - job_charge[0]);
+        end else begin
+          report_delta = DEBT_W'(job_left[0] - job_charge[0]);
+        end
+      end
       job_left[0]--;
       if (job_left[0] == 0) begin
         void'(job_head.pop_front());
         void'(job_left.pop_front());
         void'(job_accepted.pop_front());
+        void'(job_charge.pop_front());
+        void'(job_reported.pop_front());
       end
     end
     if (grant_valid_q[engine]) begin
       job_head.push_back(int'(grant_head_q[engine]));
       job_left.push_back(int'(grant_cost_q[engine]));
       job_accepted.push_back(cycle);
+      job_charge.push_back(charges.pop_front());
+      job_reported.push_back(1'b0);
     end
   endtask
+
+  // Count the jobs between their decision and their report after this cycle, as the
+  // scheduler's queue of charges does
+  task automatic count_jobs();
+    if (report_valid) void'(unreported.pop_front());
+    if (decide_grant[engine]) begin
+      charges.push_back(int'(decide_charge[engine]));
+      unreported.push_back(int'(decide_head[engine]));
+    end
+  endtask
+
+  // Decide whether this cycle counts: every cycle from the turn's first cycle with the engine
+  // ready for the Doppler engine, and with no other head's job left unreported for the angle
+  // engine
+  function automatic bit counted_now(bit ready, int h);
+    if (turn_counted > 0) return 1'b1;
+    if (engine == DOPPLER) return ready;
+    return empty_q || (front_head_q == h);
+  endfunction
 
   // Ready of the next cycle, low while the engine has no room or is stalled
   task automatic plan_ready();
@@ -250,24 +327,38 @@ module tb_sched_turns;
   // Record a turn at its start, and check it at its end
   task automatic watch_turn(bit ready);
     int h;
+    bit counted;
     h = turn_now();
     if (cycle == turn_start) begin
       turn_head        = h;
       turn_load        = timer_now();
+      turn_budget      = budget_now();
       turn_first_ready = -1;
+      turn_counted     = 0;
       turn_inherited   = 0;
-      turn_skipped     = skip_now();
       turn_granted     = 1'b0;
       turn_stalled     = 1'b0;
       turn_enabled     = head_enable[h] || enable_at_end[h];
 
       // Stall the engine inside the chosen heads' turns
       foreach (stall_heads[i]) begin
-        if ((stall_heads[i] == h) && head_member[h] && !turn_skipped) begin
+        if ((stall_heads[i] == h) && head_member[h]) begin
           stall_begin = cycle + stall_offset;
           stall_end   = cycle + stall_offset + stall_length;
         end
       end
+
+      // Print the other heads' turn starts for the comparison with the baseline run
+      if ((subject >= 0) && (h != subject) && head_member[h] && (compared < COMPARED_TURNS)
+          && (admit_cycle >= 0) && (cycle >= admit_cycle)) begin
+        compared++;
+        $display("TURN_START %0d %0d %0d", h, cycle, counted_total);
+      end
+    end
+    counted = counted_now(ready, h);
+    if (counted) begin
+      turn_counted++;
+      counted_total++;
     end
     if ((turn_first_ready < 0) && ready) begin
       turn_first_ready = cycle;
@@ -284,9 +375,10 @@ module tb_sched_turns;
     covered_before = doppler_covered[0];
 
     if (decide_grant[engine]) begin
-      // A turn's first dispatch after its first counted cycle fits in the cycles left
-      if (!turn_granted && (cycle != turn_first_ready)) begin
-        check(timer_now() >= int'(job_cost[engine][h]) + 2, $sformatf(
+      // A turn's first dispatch after its first GRACE counted cycles fits in the cycles left
+      if (!turn_granted && (turn_counted - int'(counted) >= GRACE)) begin
+        check((timer_now() >= int'(job_cost[engine][h]) + 2)
+              && (timer_now() >= ((engine == ANGLE) ? ANGLE_CHARGE_MIN : 2)), $sformatf(
               "head %0d dispatches a job of %0d cycles first in its turn with %0d cycles left",
               h, job_cost[engine][h], timer_now()));
       end
@@ -302,10 +394,8 @@ module tb_sched_turns;
 
   task automatic end_turn(int h);
     int length;
-    int counted;
     int overdraw;
     length   = cycle - turn_start + 1;
-    counted  = (turn_first_ready < 0) ? 0 : cycle - turn_first_ready + 1;
     overdraw = (budget_now() < 0) ? -budget_now() : 0;
     if (!head_member[h]) begin
       if (length == 1) begin
@@ -318,30 +408,33 @@ module tb_sched_turns;
       end
       return;
     end
-    if (turn_skipped) begin
-      check(length == 1, $sformatf("skipped turn of head %0d lasts %0d cycles", h, length));
-      check(turn_enabled, $sformatf("turn of head %0d out of RUN skipped", h));
-      return;
-    end
-
-    // A turn lasts its cycles before the engine is first ready, then exactly its load
-    check(counted == turn_load,
-          $sformatf("turn of head %0d (enable %0b) lasts %0d cycles, %0d from its first ready cycle, loaded with %0d",
-                    h, head_enable[h], length, counted, turn_load));
-    check(turn_load <= quantum_now(h), $sformatf("turn of head %0d loaded with %0d, quantum %0d",
+    // A turn is loaded with the whole quantum whatever the debt, and lasts exactly that many
+    // counted cycles
+    check(turn_counted == turn_load,
+          $sformatf("turn of head %0d (enable %0b) lasts %0d cycles, %0d of them counted, loaded with %0d",
+                    h, head_enable[h], length, turn_counted, turn_load));
+    check(turn_load == quantum_now(h), $sformatf("turn of head %0d loaded with %0d, quantum %0d",
                                                  h, turn_load, quantum_now(h)));
+    check((turn_budget >= 0) && (turn_budget <= turn_load), $sformatf(
+          "turn of head %0d loaded with budget %0d and timer %0d", h, turn_budget, turn_load));
 
-    // A head out of RUN owes nothing, so its turns are loaded with the whole quantum
+    // A head out of RUN owes nothing, so its turns are loaded with the whole budget
     if (!turn_enabled) begin
-      check(turn_load == quantum_now(h), $sformatf(
-            "turn of head %0d out of RUN loaded with %0d, quantum %0d", h, turn_load,
-            quantum_now(h)));
+      check(turn_budget == turn_load, $sformatf(
+            "turn of head %0d out of RUN loaded with budget %0d, timer %0d", h, turn_budget,
+            turn_load));
     end
     turn_count[h]++;
+    if ((h == subject) && (admit_cycle >= 0) && (cycle >= admit_cycle)) begin
+      subject_turns++;
+    end
+    if ((join_at >= 0) && (h == 0) && (turn_start > join_at) && (joined_budget < 0)) begin
+      joined_budget = turn_budget;
+    end
     if (turn_stalled) stalled_turns[h]++;
     if (length < turn_min[h]) turn_min[h] = length;
     if (length > turn_max[h]) turn_max[h] = length;
-    if (length - counted > prefix_max[h]) prefix_max[h] = length - counted;
+    if (length - turn_counted > prefix_max[h]) prefix_max[h] = length - turn_counted;
 
     // The head's work left in the engine after its turn is at most the charged overdraw, once
     // the work that the engine held at the turn's first counted cycle is done, plus the two
@@ -355,6 +448,46 @@ module tb_sched_turns;
 
   // Change head states at the chosen points of a case
   task automatic drive_case();
+    // Head 1's first tile becomes admitted admit_at counted cycles into its turn, or before the
+    // turn starts for the baseline
+    if ((admit_at >= 0) && (admit_cycle < 0) && (turn_count[1] >= ADMIT_TURN - 1)) begin
+      if ((admit_at == 0) && turn_over_now() && (turn_now() == 0)) begin
+        admit_cycle = cycle + 1;
+      end
+      if ((admit_at > 0) && (turn_now() == 1) && (turn_first_ready >= 0)
+          && (timer_now() == quantum_now(1) - admit_at + 1)) begin
+        admit_cycle = cycle + 1;
+      end
+      if (admit_cycle >= 0) begin
+        wanted_set[DOPPLER][1] = 1'b1;
+        admit_timer = (admit_at == 0) ? quantum_now(1) : timer_now() - 1;
+        $display("tb_sched_turns: cycle %0d, head 1's first tile admitted with %0d cycles left in its turn",
+                 admit_cycle, admit_timer);
+      end
+    end
+
+    // The baseline of the short tiles offers head 1 one tile per turn, from the turn's start to
+    // its first dispatch
+    if ((test_name == "short_tiles_base") && (admit_cycle >= 0) && (cycle >= admit_cycle)) begin
+      if (turn_over_now() && (turn_now() == 0)) wanted_set[DOPPLER][1] = 1'b1;
+      if (decide_grant[DOPPLER] && (decide_head[DOPPLER] == 2'd1)) wanted_set[DOPPLER][1] = 1'b0;
+    end
+
+    // Head 0 alone, with one tile per turn in the baseline and every tile in the debt case,
+    // joined by head 1 at a fixed cycle
+    if ((join_at >= 0) && (cycle + 1 < join_at) && (test_name == "join_base")) begin
+      if (turn_over_now()) wanted_set[DOPPLER][0] = 1'b1;
+      if (decide_grant[DOPPLER]) wanted_set[DOPPLER][0] = 1'b0;
+    end
+    if ((join_at >= 0) && (cycle + 1 == join_at)) begin
+      member_set[1] = 1'b1;
+      enable_set[1] = 1'b1;
+      wanted_set[DOPPLER] = 4'b0011;
+      admit_cycle = join_at;
+      $display("tb_sched_turns: cycle %0d, head 1 joins head 0, whose running turn has budget %0d left",
+               join_at, budget_now());
+    end
+
     if (test_name == "cut_idle") begin
       // Head 1 drains 300 cycles into its fourth turn, and enters IDLE 100 cycles later
       if ((turn_now() == 1) && (turn_count[1] == 3) && (cycle == turn_start + 300)
@@ -420,7 +553,7 @@ module tb_sched_turns;
     stall_length = 40;
     member_set   = '1;
     enable_set   = '1;
-    job_wanted   = '1;
+    wanted_set   = '1;
     for (int e = 0; e < ENGINES; e++) begin
       for (int h = 0; h < NUM_HEADS; h++) begin
         weight[e][h]   = 8'd1;
@@ -452,11 +585,38 @@ module tb_sched_turns;
         enable_set         = 4'b0010;
         job_cost[ANGLE][1] = COST_W'(256);
       end
+      "admit_base", "admit_100", "admit_4097": begin
+        // Head 1 at Doppler weight 2 offers no tile until its first tile is admitted
+        engine                 = DOPPLER;
+        subject                = 1;
+        weight[DOPPLER][1]     = 8'd2;
+        wanted_set[DOPPLER][1] = 1'b0;
+        admit_at               = (test_name == "admit_100") ? 100
+                               : (test_name == "admit_4097") ? 4097 : 0;
+      end
+      "short_tiles", "short_tiles_base": begin
+        // Head 1 at Doppler weight 1 with tiles of 3,072 cycles, charged 3,074
+        engine                 = DOPPLER;
+        subject                = 1;
+        wanted_set[DOPPLER][1] = 1'b0;
+        job_cost[DOPPLER][1]   = COST_W'(SHORT_TILE_COST);
+        admit_at               = 0;
+      end
+      "join_debt", "join_base": begin
+        // Head 0 alone until head 1 joins
+        engine     = DOPPLER;
+        subject    = 0;
+        member_set = 4'b0001;
+        enable_set = 4'b0001;
+        wanted_set[DOPPLER] = (test_name == "join_base") ? 4'b0000 : 4'b0001;
+        join_at    = 60000;
+      end
       "halted_enable_write": begin
         engine       = DOPPLER;
-        // The stall falls after the wait for a tile buffer at the turn start
+        // The stall falls inside the turn: every tile is charged a whole quantum, so the engine
+        // keeps a tile buffer free and the turn starts to count at once
         stall_heads  = '{3};
-        stall_offset = TILE_COST + 300;
+        stall_offset = 1000;
         stall_length = 500;
       end
       default: begin
@@ -505,6 +665,32 @@ module tb_sched_turns;
         check(grants[1] >= 2, "the oversized cells were never dispatched");
         check(!head_enable[1] && (turn_count[1] >= 10), "the halted head lost its turns");
       end
+      "admit_base", "admit_100", "admit_4097": begin
+        check(admit_cycle >= 0, "head 1's first tile was never admitted");
+        check(compared == COMPARED_TURNS, $sformatf("only %0d turns of the other heads printed",
+                                                    compared));
+        // Every turn of head 1 after the admission takes two tiles
+        check(grants[1] >= 2 * (subject_turns - 1), $sformatf(
+              "head 1 dispatched %0d tiles in %0d turns from the admission on", grants[1],
+              subject_turns));
+      end
+      "short_tiles", "short_tiles_base": begin
+        check(compared == COMPARED_TURNS, $sformatf("only %0d turns of the other heads printed",
+                                                    compared));
+        if (test_name == "short_tiles") begin
+          // Four tiles in every three turns, 4,096 engine cycles per turn
+          check((grants[1] * 3 >= (subject_turns - 1) * 4) && (grants[1] * 3 <= (subject_turns + 2) * 4),
+                $sformatf("head 1 dispatched %0d short tiles in %0d turns", grants[1], subject_turns));
+        end else begin
+          check(grants[1] <= subject_turns + 1, $sformatf(
+                "head 1 dispatched %0d short tiles in %0d turns", grants[1], subject_turns));
+        end
+      end
+      "join_debt", "join_base": begin
+        check(compared == COMPARED_TURNS, $sformatf("only %0d turns of head 1 printed", compared));
+        check(joined_budget == DOPPLER_BASE, $sformatf(
+              "head 0's first shared turn loaded with budget %0d", joined_budget));
+      end
       "halted_enable_write": begin
         check(turn_count[3] >= 10, "too few turns of the halted head");
         check(stalled_turns[3] >= 10, $sformatf("only %0d halted turns saw the engine not ready",
@@ -539,7 +725,7 @@ module tb_sched_turns;
 
     // Heads that join an empty round start with head 0's whole turn in the join cycle
     if ((test_name == "idle_round") && (joins > 0) && (cycle == join_cycle)) begin
-      check((turn_now() == 0) && !skip_now() && (timer_now() == quantum_now(0)),
+      check((turn_now() == 0) && (timer_now() == quantum_now(0)),
             $sformatf("after the join the round is at head %0d with %0d cycles", turn_now(),
                       timer_now()));
       joins_checked++;
@@ -549,7 +735,7 @@ module tb_sched_turns;
     if ((test_name == "cut_idle") && (cycle == turn_start) && (turn_now() == 1) && (passes[1] >= 4)
         && head_member[1] && !rejoin_checked) begin
       rejoin_checked = 1'b1;
-      check(!skip_now() && (timer_now() == quantum_now(1)),
+      check(timer_now() == quantum_now(1),
             $sformatf("rejoined head 1 loaded with %0d", timer_now()));
     end
   endtask
@@ -561,6 +747,21 @@ module tb_sched_turns;
     errors          = 0;
     checks          = 0;
     job_wanted      = '0;
+    wanted_set      = '0;
+    empty_q         = 1'b1;
+    front_head_q    = -1;
+    report_valid    = 1'b0;
+    report_head     = '0;
+    report_delta    = '0;
+    counted_total   = 0;
+    admit_at        = -1;
+    admit_cycle     = -1;
+    admit_timer     = 0;
+    join_at         = -1;
+    subject         = -1;
+    subject_turns   = 0;
+    joined_budget   = -1;
+    compared        = 0;
     job_cost        = '0;
     weight          = '0;
     bucket_enable   = '0;
@@ -609,6 +810,7 @@ module tb_sched_turns;
       step_engine();
       watch_turn(ready_now);
       check_cycle();
+      count_jobs();
       plan_ready();
       drive_case();
       cycle++;

@@ -206,6 +206,15 @@ def share_errors(case, label, engine, measured, floor):
 # ambiguous, since the counters see the backlog through their own registers
 GATE_MARGIN = 2
 
+# an angle item's engine time is at least its charge floor (interface specification,
+# Engine time charged as used); a Doppler tile's is its hold time
+ANGLE_CHARGE_MIN = 32
+
+
+def engine_time(engine, hold):
+    """Engine time of a reported job from its hold time."""
+    return max(hold, ANGLE_CHARGE_MIN) if engine == "angle" else hold
+
 
 def read_sched_trace(case):
     """Dispatches, hold reports, slot states, cell-queue flags, turns and engine ready flags that
@@ -321,7 +330,7 @@ def round_shares(case, label, engine, pairs, backlog, floor, required=True):
             continue
         counted += 1
         for d, r in rounds[i]:
-            measured[d[1]] += r[-1]
+            measured[d[1]] += engine_time(engine, r[-1])
     case.log(f"  {label}: {counted} of {len(rounds)} rounds with every head backlogged throughout, "
              f"engine time {', '.join(f'head {h} {v}' for h, v in measured.items())}")
     if counted == 0:
@@ -331,13 +340,13 @@ def round_shares(case, label, engine, pairs, backlog, floor, required=True):
     return share_errors(case, label, engine, measured, floor)
 
 
-def gated_sum(case, pairs, backlog):
-    """Hold times per head of the reports made while every head was backlogged, as a range: the
-    reports whose backlog changes within GATE_MARGIN cycles may fall either way."""
+def gated_sum(case, engine, pairs, backlog):
+    """Engine times per head of the reports made while every head was backlogged, as a range:
+    the reports whose backlog changes within GATE_MARGIN cycles may fall either way."""
     low = {hs.head: 0 for hs in case.heads}
     high = dict(low)
     for _, r in pairs:
-        cycle, head, value = r[0], r[1], r[-1]
+        cycle, head, value = r[0], r[1], engine_time(engine, r[-1])
         seen = {backlog.at(c) for c in range(cycle - GATE_MARGIN, cycle + GATE_MARGIN + 1)}
         if seen == {True}:
             low[head] += value
@@ -383,13 +392,13 @@ def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_
     values = counters(case)
     errors = check_holds(case, doppler, angle)
     tiles = {hs.head: frames * (hs.cfg.n // hs.cfg.tile_rows) for hs in case.heads}
-    d_low, d_high = gated_sum(case, doppler, doppler_wait)
-    a_low, a_high = gated_sum(case, angle, angle_wait)
+    d_low, d_high = gated_sum(case, "doppler", doppler, doppler_wait)
+    a_low, a_high = gated_sum(case, "angle", angle, angle_wait)
     for hs in case.heads:
         h = hs.head
         reported = sum(r[-1] for _, r in doppler if r[1] == h)
         count = sum(1 for _, r in doppler if r[1] == h)
-        items = sum(r[-1] for _, r in angle if r[1] == h)
+        items = sum(engine_time("angle", r[-1]) for _, r in angle if r[1] == h)
         case.log(f"  head {h}: {count} Doppler tiles (expected {tiles[h]}) reporting {reported} cycles, "
                  f"DOPPLER_TIME {values[(h, 'DOPPLER_TIME')]}, DOPPLER_BACKLOG_TIME "
                  f"{values[(h, 'DOPPLER_BACKLOG_TIME')]} (trace {d_low[h]} to {d_high[h]}); angle "
@@ -416,9 +425,10 @@ def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_
 
 def turn_shares(case, label, engine, turns, ready, dispatches, last):
     """Counted cycles of each head's turns over the whole rounds from the engine's first dispatch
-    to its last hold report. A turn's cycles are counted from its first cycle with the engine
-    ready to its end (interface specification, Turns). The round visits the heads in order, so
-    a turn of the lowest member starts a round."""
+    to its last hold report. A turn's cycles are counted from its first cycle with the signal
+    that starts its count high to its end: the Doppler engine's ready, or the angle round
+    robin's count_ready (interface specification, Turns). The round visits the heads in order,
+    so a turn of the lowest member starts a round."""
     if not turns or not dispatches:
         case.log(f"  {label}: no turn or no dispatch in the trace")
         return 1, {}

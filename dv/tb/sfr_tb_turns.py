@@ -8,13 +8,17 @@ ENGINES = ("doppler", "angle")
 # Not-ready cycles at a turn start beyond the baseline's that show a held write-back context
 HELD_MARGIN = 1000
 
+# Counted cycles from a turn's first counted cycle within which a first dispatch needs no fit
+# (interface specification, Turns)
+GRACE = 1024
+
 
 class Turn:
     """One turn as the trace logged it."""
 
     def __init__(self, fields):
-        (self.head, self.start, self.end, self.load, self.counted, self.first_ready,
-         self.first_grant, self.member, self.skipped, self.next_head) = fields
+        (self.head, self.start, self.end, self.load, self.counted, self.first_counted,
+         self.first_grant, self.member, self.no_budget, self.next_head) = fields
 
     @property
     def cycles(self):
@@ -66,10 +70,11 @@ def turn_of(turns, head, cycle):
 
 
 def check_fit(case, label, traces):
-    """Every Doppler dispatch has budget and two cycles left, and a turn's first dispatch after
-    its first counted cycle fits in the cycles left, e + 2 <= T in its decision cycle
-    (interface specification, Turns). A job admitted late in a turn therefore never holds the
-    engine past the turn without being charged for it."""
+    """Every Doppler dispatch has budget and two cycles left, and a turn's first dispatch made
+    GRACE or more counted cycles after its first counted cycle fits in the cycles left,
+    e + 2 <= T in its decision cycle (interface specification, Turns). Every cycle after a
+    Doppler turn's first counted cycle is counted. A job admitted late in a turn therefore never
+    holds the engine past the turn by more than the grace without being charged for it."""
     turns, grants = traces["doppler"]
     heads = {hs.head: hs for hs in case.heads}
     late = []
@@ -80,9 +85,9 @@ def check_fit(case, label, traces):
             late.append((head, cycle, timer, budget, e, "outside every turn of its head"))
         elif budget <= 0 or timer < 2:
             late.append((head, cycle, timer, budget, e, "without budget or two cycles left"))
-        elif e + 2 > timer and cycle == turn.first_grant and cycle != turn.first_ready:
+        elif e + 2 > timer and cycle == turn.first_grant and cycle - turn.first_counted >= GRACE:
             late.append((head, cycle, timer, budget, e,
-                         f"as the turn's first dispatch, {cycle - turn.first_ready} cycles after "
+                         f"as the turn's first dispatch, {cycle - turn.first_counted} cycles after "
                          f"its first counted cycle, {e + 2 - timer} cycles past the turn"))
     case.log(f"  {label}: {len(grants)} Doppler dispatches, {len(late)} against the turn rules")
     for head, cycle, timer, budget, e, why in late[:8]:
@@ -96,7 +101,7 @@ def check_fit(case, label, traces):
 
 def check_counted(case, label, traces, heads=None, in_a_row=True):
     """Every turn lasts exactly as many counted cycles as its timer was loaded with, and with
-    in_a_row all of them follow one another from its first ready cycle. Only a turn cut short
+    in_a_row all of them follow one another from its first counted cycle. Only a turn cut short
     by its head entering IDLE is shorter."""
     errors = 0
     for engine in ENGINES:
@@ -106,20 +111,20 @@ def check_counted(case, label, traces, heads=None, in_a_row=True):
         for turn in turns:
             if heads is not None and turn.head not in heads:
                 continue
-            if turn.skipped or turn.cut or not turn.member or turn.load <= 0:
+            if turn.cut or not turn.member or turn.load <= 0:
                 continue
             checked += 1
-            after_ready = turn.end - turn.first_ready + 1 if turn.first_ready >= 0 else -1
+            after_ready = turn.end - turn.first_counted + 1 if turn.first_counted >= 0 else -1
             if turn.counted != turn.load or (in_a_row and after_ready != turn.load):
                 bad.append(turn)
         who = "every head" if heads is None else "head " + ", ".join(map(str, sorted(heads)))
-        rule = "in a row from the first ready cycle" if in_a_row else "in counted cycles"
+        rule = "in a row from the first counted cycle" if in_a_row else "in counted cycles"
         case.log(f"  {label} {engine}: {checked} turns of {who}, {len(bad)} not lasting their "
                  f"load {rule}")
         for turn in bad[:6]:
             case.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: load {turn.load}, "
-                     f"counted {turn.counted}, first ready {turn.first_ready}, "
-                     f"{turn.end - turn.first_ready + 1} cycles from it to the end, "
+                     f"counted {turn.counted}, first counted {turn.first_counted}, "
+                     f"{turn.end - turn.first_counted + 1} cycles from it to the end, "
                      f"{'no dispatch' if turn.first_grant < 0 else 'dispatched'}")
         if checked == 0:
             case.log(f"  {label} {engine}: no turn to check")
@@ -131,7 +136,7 @@ def check_counted(case, label, traces, heads=None, in_a_row=True):
 def turn_lengths(traces, engine, head, dispatched):
     """Wall-clock lengths of a head's member turns, with or without a dispatch."""
     turns, _ = traces[engine]
-    return [t.cycles for t in turns if t.head == head and t.member and not t.skipped
+    return [t.cycles for t in turns if t.head == head and t.member
             and t.load > 0 and (t.first_grant >= 0) == dispatched]
 
 
@@ -146,7 +151,7 @@ def compare_halted(base, fault, base_traces, fault_traces, head):
 
     # take every turn after the head's last dispatch, not a sample of them
     halted_at = max((t.end for t in turns if t.head == head and t.first_grant >= 0), default=0)
-    halted = [t for t in turns if t.head == head and t.member and not t.skipped and t.load > 0
+    halted = [t for t in turns if t.head == head and t.member and t.load > 0
               and t.first_grant < 0 and t.start > halted_at]
     if not working or not halted:
         base.log(f"  head {head}: {len(working)} working and {len(halted)} halted angle turns, "
@@ -158,12 +163,12 @@ def compare_halted(base, fault, base_traces, fault_traces, head):
              f"{halted_at} on, {min(t.cycles for t in halted)} to {longest} cycles (mean "
              f"{sum(t.cycles for t in halted) / len(halted):.0f})")
     for t in halted:
-        limit = (t.first_ready - t.start if t.first_ready >= 0 else t.cycles) + t.load
+        limit = (t.first_counted - t.start if t.first_counted >= 0 else t.cycles) + t.load
         if t.cycles > limit:
             errors += 1
             if errors <= 6:
                 base.log(f"    halted turn at {t.start}..{t.end}: {t.cycles} cycles, not ready "
-                         f"for {t.first_ready - t.start}, load {t.load}, so {t.cycles - limit} "
+                         f"for {t.first_counted - t.start}, load {t.load}, so {t.cycles - limit} "
                          f"more cycles than a working turn")
     base.log(f"  head {head}: {errors} of {len(halted)} halted angle turns longer than a working "
              f"turn would be")
@@ -197,8 +202,8 @@ def uncounted_starts(case, label, traces, heads):
     """Print the longest stretch before the first counted cycle of each head's Doppler turns."""
     turns, _ = traces["doppler"]
     for head in heads:
-        waits = [t.first_ready - t.start for t in turns
-                 if t.head == head and t.member and not t.skipped and t.first_ready >= 0]
+        waits = [t.first_counted - t.start for t in turns
+                 if t.head == head and t.member and t.first_counted >= 0]
         if waits:
             case.log(f"  {label}: head {head} Doppler turns start with up to {max(waits)} cycles "
                      f"that are not counted ({sum(waits)} over {len(waits)} turns)")
@@ -207,8 +212,8 @@ def uncounted_starts(case, label, traces, heads):
 def longest_uncounted(traces, heads):
     """The longest stretch before the first counted cycle of the heads' Doppler turns."""
     turns, _ = traces["doppler"]
-    waits = [t.first_ready - t.start for t in turns
-             if t.head in heads and t.member and not t.skipped and t.first_ready >= 0]
+    waits = [t.first_counted - t.start for t in turns
+             if t.head in heads and t.member and t.first_counted >= 0]
     return max(waits) if waits else None
 
 
@@ -243,14 +248,14 @@ def check_on_time(base, fault, base_traces, fault_traces, heads):
         base.log("  turn starts: no member turn of the other heads in a trace")
         return 1
     turns, _ = fault_traces["doppler"]
-    late = [t for t in turns if t.head in heads and t.member and not t.skipped
-            and t.first_ready >= 0 and t.first_ready - t.start >= before + HELD_MARGIN]
+    late = [t for t in turns if t.head in heads and t.member
+            and t.first_counted >= 0 and t.first_counted - t.start >= before + HELD_MARGIN]
     base.log(f"  turn starts: other heads' Doppler turns start with up to {after} cycles not "
              f"counted, against {before} in the baseline, {len(late)} of them {HELD_MARGIN} or "
              f"more cycles longer")
     for turn in late[:6]:
         base.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: first ready at "
-                 f"{turn.first_ready}, {turn.first_ready - turn.start} cycles not counted")
+                 f"{turn.first_counted}, {turn.first_counted - turn.start} cycles not counted")
     return len(late)
 
 
@@ -311,15 +316,15 @@ def check_late_reached(case, label, traces, head):
             return 1
         turn = turn_of(turns, head, covers[0])
         if turn is None or turn is not turn_of(turns, head, covers[1]) \
-                or not turn.member or turn.first_ready < 0:
+                or not turn.member or turn.first_counted < 0:
             continue
-        if turn.first_ready + 2 < covers[0] and covers[1] < turn.end - 2 \
+        if turn.first_counted + 2 < covers[0] and covers[1] < turn.end - 2 \
                 and (turn.first_grant < 0 or turn.first_grant > covers[1]):
             late += 1
             left = turn.end - covers[1] + 1
             fits = "fits" if estimate + 2 <= left else "does not fit"
             case.log(f"  {label}: head {head}'s bucket covers a tile at cycle {covers[0]} to "
-                     f"{covers[1]}, {covers[0] - turn.first_ready} cycles into its turn "
+                     f"{covers[1]}, {covers[0] - turn.first_counted} cycles into its turn "
                      f"{turn.start}..{turn.end}, with {left} cycles left, so e + 2 = "
                      f"{estimate + 2} {fits}")
     case.log(f"  {label}: {late} late admissions of head {head}")

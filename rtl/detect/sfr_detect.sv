@@ -208,8 +208,15 @@ module sfr_detect
     pick_found = 1'b0;
     pick_head  = '0;
     for (int i = 1; i <= NUM_HEADS; i++) begin
+      int                    index;
       logic [HEAD_IDX_W-1:0] h;
-      h = HEAD_IDX_W'((int'(pick_last_q) + i) % NUM_HEADS);
+
+      // Wrap past the last head
+      index = int'(pick_last_q) + i;
+      if (index >= NUM_HEADS) begin
+        index = index - NUM_HEADS;
+      end
+      h = HEAD_IDX_W'(index);
       if (!pick_found && line_pick_ready[h]) begin
         pick_found = 1'b1;
         pick_head  = HEAD_IDX_W'(h);

@@ -85,6 +85,9 @@ module sfr_sched
 );
 
   localparam int ANGLE_BASE = 200;
+  localparam int ANGLE_CHARGE_MIN = 32;
+  localparam int GRACE = 1024;
+  localparam int CHARGE_W = HOLD_W + 1;
   localparam int INDEX_W = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1;
   localparam int BYTES_W = 18;
   localparam int DEBT_W = 24;
@@ -148,8 +151,14 @@ module sfr_sched
   sfr_doppler_hold_t                               dop_hold_data_q;
   logic                                            ang_hold_q;
   sfr_angle_hold_t                                 ang_hold_data_q;
-  logic            [15:0]                          dop_estimate;
-  logic            [15:0]                          ang_estimate;
+  sfr_sched_charge_t                               dop_charge;
+  sfr_sched_charge_t                               ang_charge;
+  sfr_sched_charge_t                               dop_charge_in;
+  sfr_sched_charge_t                               ang_charge_in;
+  logic            [CHARGE_W-1:0]                  doppler_decide_charge;
+  logic            [CHARGE_W-1:0]                  angle_decide_charge;
+  logic            [HOLD_W-1:0]                    ang_time;
+  logic                                            angle_count_ready;
   logic                                            dop_estimate_valid;
   logic                                            ang_estimate_valid;
   logic                                            dop_estimate_room;
@@ -289,7 +298,9 @@ module sfr_sched
     .DEFICIT_W (24),
     .BASE                   (TILE_SIZE / 4 + 2),
     .RESERVED               (1'b1),
-    .SHARED_CHARGE_DISPATCH (1'b1)
+    .SHARED_CHARGE_DISPATCH (1'b1),
+    .CHARGE_MIN             (2),
+    .GRACE                  (GRACE)
   ) u_doppler_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -299,11 +310,13 @@ module sfr_sched
     .job_cost      (doppler_cost),
     .weight        (ctrl_sup.weight_doppler[NUM_HEADS-1:0]),
     .engine_ready  (doppler_sched_ready),
+    .count_ready   (1'b0),
     .settle_valid  (dop_hold_q),
     .settle_head   (dop_hold_data_q.tag.head),
     .settle_delta  (dop_settle),
     .debt_out      (doppler_debt),
     .decide_grant  (doppler_decide),
+    .decide_charge (doppler_decide_charge),
     .decide_head   (doppler_decide_head),
     .grant_valid_q (doppler_grant_q),
     .grant_head_q  (doppler_head_q),
@@ -338,8 +351,11 @@ module sfr_sched
     .NUM_HEADS (NUM_HEADS),
     .COST_W    (16),
     .DEFICIT_W (24),
-    .BASE      (ANGLE_BASE + 2),
-    .RESERVED  (1'b1)
+    .BASE       (ANGLE_BASE + 2),
+    .RESERVED   (1'b1),
+    .CHARGE_MIN (ANGLE_CHARGE_MIN),
+    .GRACE      (GRACE),
+    .COUNT_FROM_READY (1'b0)
   ) u_angle_dwrr (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -349,11 +365,13 @@ module sfr_sched
     .job_cost      (angle_cost),
     .weight        (ctrl_sup.weight_angle[NUM_HEADS-1:0]),
     .engine_ready  (angle_sched_ready),
+    .count_ready   (angle_count_ready),
     .settle_valid  (ang_hold_q),
     .settle_head   (ang_hold_data_q.head),
     .settle_delta  (ang_settle),
     .debt_out      (angle_debt),
     .decide_grant  (angle_decide),
+    .decide_charge (angle_decide_charge),
     .decide_head   (angle_decide_head),
     .grant_valid_q (angle_grant_q),
     .grant_head_q  (angle_head_q),
@@ -389,9 +407,14 @@ module sfr_sched
     .angle_covered      (angle_covered)
   );
 
-  // Estimates charged at dispatch, in the order the engines report the jobs
+  // Charges and heads of the dispatches, in the order the engines report the jobs
+  assign dop_charge_in.head   = HEAD_W'(doppler_decide_head);
+  assign dop_charge_in.charge = doppler_decide_charge;
+  assign ang_charge_in.head   = HEAD_W'(angle_decide_head);
+  assign ang_charge_in.charge = angle_decide_charge;
+
   sfr_fifo #(
-    .T     (logic [15:0]),
+    .T     (sfr_sched_charge_t),
     .DEPTH (DOPPLER_ESTIMATES)
   ) u_dop_estimates (
     .clk       (clk),
@@ -399,15 +422,15 @@ module sfr_sched
     .flush     (1'b0),
     .in_valid  (doppler_decide),
     .in_ready  (dop_estimate_room),
-    .in_data   (doppler_cost[doppler_decide_head]),
+    .in_data   (dop_charge_in),
     .out_valid (dop_estimate_valid),
     .out_ready (dop_hold_q),
-    .out_data  (dop_estimate),
+    .out_data  (dop_charge),
     .count     (dop_estimate_count)
   );
 
   sfr_fifo #(
-    .T     (logic [15:0]),
+    .T     (sfr_sched_charge_t),
     .DEPTH (ANGLE_ESTIMATES)
   ) u_ang_estimates (
     .clk       (clk),
@@ -415,12 +438,15 @@ module sfr_sched
     .flush     (1'b0),
     .in_valid  (angle_decide),
     .in_ready  (ang_estimate_room),
-    .in_data   (angle_cost[angle_decide_head]),
+    .in_data   (ang_charge_in),
     .out_valid (ang_estimate_valid),
     .out_ready (ang_hold_q),
-    .out_data  (ang_estimate),
+    .out_data  (ang_charge),
     .count     (ang_estimate_count)
   );
+
+  // Count an angle turn once the engine has reported every item of the turns before it
+  assign angle_count_ready = !ang_estimate_valid || (ang_charge.head == HEAD_W'(angle_decide_head));
 
   // Register the reports, then settle each against its estimate
   always_ff @(posedge clk or negedge rst_n) begin
@@ -442,8 +468,13 @@ module sfr_sched
     end
   end
 
-  assign dop_settle = DEBT_W'($signed({1'b0, dop_hold_data_q.cycles}) - $signed({1'b0, dop_estimate}));
-  assign ang_settle = DEBT_W'($signed({1'b0, ang_hold_data_q.cycles}) - $signed({1'b0, ang_estimate}));
+  // Take an angle item's engine time as at least its charge floor
+  assign ang_time = (ang_hold_data_q.cycles < HOLD_W'(ANGLE_CHARGE_MIN)) ? HOLD_W'(ANGLE_CHARGE_MIN)
+                                                                       : ang_hold_data_q.cycles;
+
+  assign dop_settle = DEBT_W'($signed({1'b0, dop_hold_data_q.cycles})
+                              - $signed({1'b0, dop_charge.charge}));
+  assign ang_settle = DEBT_W'($signed({1'b0, ang_time}) - $signed({1'b0, ang_charge.charge}));
 
   // Engine-time counters
   sfr_sched_stats #(
@@ -462,12 +493,13 @@ module sfr_sched
     .angle_backlog     (detect_sched_cell_valid),
     .angle_hold        (ang_hold_q),
     .angle_head        (ang_hold_data_q.head),
-    .angle_cycles      (ang_hold_data_q.cycles),
+    .angle_cycles      (ang_time),
     .sched_ctrl_stat   (sched_ctrl_stat)
   );
 
   logic unused_ok;
   assign unused_ok = ^{doppler_sent_cost, angle_sent_cost, angle_sent, dop_estimate_valid,
+                       dop_charge.head,
                        ang_estimate_valid, dop_estimate_room, ang_estimate_room,
                        ang_hold_data_q.slot, ang_hold_data_q.data, dop_hold_data_q.tag.slot,
                        dop_hold_data_q.tag.epoch, dop_estimate_count, ang_estimate_count,

@@ -9,8 +9,13 @@ module sfr_sched_dwrr
   parameter int BASE      = 4096,
   parameter bit RESERVED  = 1'b1,
   parameter bit SHARED_CHARGE_DISPATCH = 1'b0,
+  parameter int CHARGE_MIN = 2,
+  parameter int GRACE      = 1024,
+  parameter bit COUNT_FROM_READY = 1'b1,
   localparam int TURN_W   = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
-  localparam int DEBT_W   = 24
+  localparam int DEBT_W   = 24,
+  localparam int CHARGE_W = COST_W + 1,
+  localparam int GRACE_W  = $clog2(GRACE + 1)
 ) (
   input  logic                                clk,
   input  logic                                rst_n,
@@ -20,11 +25,13 @@ module sfr_sched_dwrr
   input  logic [NUM_HEADS-1:0][COST_W-1:0]    job_cost,
   input  logic [NUM_HEADS-1:0][7:0]           weight,
   input  logic                                engine_ready,
+  input  logic                                count_ready,
   input  logic                                settle_valid,
   input  logic [HEAD_W-1:0]                   settle_head,
   input  logic signed [DEBT_W-1:0]            settle_delta,
   output logic signed [NUM_HEADS-1:0][DEBT_W-1:0] debt_out,
   output logic                                decide_grant,
+  output logic [CHARGE_W-1:0]                 decide_charge,
   output logic [TURN_W-1:0]                   decide_head,
   output logic                                grant_valid_q,
   output logic [HEAD_W-1:0]                   grant_head_q,
@@ -33,13 +40,15 @@ module sfr_sched_dwrr
 
   // A dispatch takes two cycles of the turn, the decision and the valid, so a turn fits a job
   // only with two cycles left beyond its cost. The budget is charged the cost alone, because a
-  // backlogged engine overlaps both cycles with earlier work, and at least the two cycles, because
-  // no head dispatches faster. With SHARED_CHARGE_DISPATCH a round of two members or more charges
-  // the cost and the two cycles, so a full-size job spends a whole base quantum and the turn
-  // never overdraws by a second one.
+  // backlogged engine overlaps both cycles with earlier work, and at least CHARGE_MIN, because no
+  // head dispatches faster than the engine takes its jobs. With SHARED_CHARGE_DISPATCH a turn
+  // that starts with another member charges the cost and the two cycles, so a full-size job
+  // spends a whole base quantum and the turn never overdraws by a second one.
   localparam int DISPATCH_CYCLES = 2;
   localparam int DEBT_MAX = (1 << (DEBT_W - 1)) - 1;
   localparam int ROOM_W = DEFICIT_W + 1;
+
+  typedef logic signed [DEBT_W-1:0] debt_t;
 
   logic [TURN_W-1:0]                   turn_q;
   logic [TURN_W-1:0]                   turn_next;
@@ -57,10 +66,14 @@ module sfr_sched_dwrr
   // The work-conserving variant leaves these to the bound checker alone
   logic                                turn_over;
   logic                                turn_counted;
+  logic                                start_other;
   logic signed [ROOM_W-1:0]            timer_q;
   logic signed [ROOM_W-1:0]            budget_q;
   logic                                worked_q;
-  logic                                skip_q;
+  logic                                dispatched_q;
+  logic                                shared_q;
+  logic [GRACE_W-1:0]                  grace_q;
+  debt_t       [NUM_HEADS-1:0]         debt_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Quantum per head, a zero weight counts as one
@@ -103,8 +116,8 @@ module sfr_sched_dwrr
     // Wide enough that no sum below wraps
     localparam int SUM_W = DEBT_W + 3;
 
-    typedef logic signed [DEBT_W-1:0] debt_t;
     typedef logic signed [SUM_W-1:0] sum_t;
+    typedef logic signed [ROOM_W-1:0] room_t;
 
     logic signed [ROOM_W-1:0]   timer_next;
     logic signed [ROOM_W-1:0]   timer_after;
@@ -112,14 +125,13 @@ module sfr_sched_dwrr
     logic signed [ROOM_W-1:0]   budget_after;
     logic signed [ROOM_W-1:0]   budget_idle;
     logic                       worked_next;
-    logic                       dispatched_q;
     logic                       dispatched_next;
-    logic                       skip_next;
-    debt_t      [NUM_HEADS-1:0] debt_q;
+    logic                       shared_next;
+    logic [GRACE_W-1:0]         grace_next;
     debt_t      [NUM_HEADS-1:0] debt_next;
     logic                       turn_solo;
-    logic                       start_other;
     logic                       restart;
+    logic [TURN_W-1:0]          start_head;
     logic                       timer_low;
     logic                       timer_out;
     logic                       budget_at_timer;
@@ -128,20 +140,17 @@ module sfr_sched_dwrr
     // Debt terms of every head, from registers
     sum_t       [NUM_HEADS-1:0] report_delta;
     sum_t       [NUM_HEADS-1:0] debt_kept;
-    sum_t       [NUM_HEADS-1:0] debt_skipped;
-    sum_t       [NUM_HEADS-1:0] debt_skipped_kept;
-    sum_t       [NUM_HEADS-1:0] start_length;
-    logic       [NUM_HEADS-1:0] start_skip;
+    room_t      [NUM_HEADS-1:0] start_budget;
+    sum_t       [NUM_HEADS-1:0] start_debt;
 
     // Turn head terms, from registers
     sum_t                       turn_debt;
     sum_t                       turn_report;
     sum_t                       turn_quantum;
-    logic                       turn_member;
     sum_t                       end_debt;
-    sum_t                       end_debt_skipped;
-    logic signed [ROOM_W-1:0]   restart_length;
-    logic                       restart_skip;
+    sum_t                       end_over;
+    room_t                      restart_budget;
+    sum_t                       restart_debt;
     debt_t                      turn_debt_next;
 
     // Dispatch terms with the job cost
@@ -149,14 +158,15 @@ module sfr_sched_dwrr
     sum_t                       timer_room;
     logic signed [ROOM_W-1:0]   budget_room;
     logic signed [ROOM_W-1:0]   budget_cost;
-    logic                       cost_short;
+    logic signed [ROOM_W-1:0]   budget_min;
     logic signed [ROOM_W-1:0]   budget_full;
+    logic                       cost_short;
     logic                       charge_full;
     logic signed [ROOM_W-1:0]   dispatch_budget;
 
     // Start values of the next turn
-    logic                       next_skip;
     logic signed [ROOM_W-1:0]   next_length;
+    logic signed [ROOM_W-1:0]   next_budget;
 
     function automatic debt_t saturate(sum_t total);
       if (total > SUM_W'(DEBT_MAX)) begin
@@ -170,10 +180,10 @@ module sfr_sched_dwrr
 
     assign turn_solo = (head_member == (NUM_HEADS'(1) << turn_q));
 
-    // Count from the turn's first ready cycle on
-    assign turn_counted = engine_ready || worked_q;
+    // Count from the turn's first cycle with the engine ready, or with count_ready, on
+    assign turn_counted = (COUNT_FROM_READY ? engine_ready : count_ready) || worked_q;
 
-    // Compare the timer ahead of the count so that engine_ready only selects
+    // Compare the timer ahead of the count so that count_ready only selects
     assign timer_low   = (timer_q <= 1);
     assign timer_out   = (timer_q <= 0);
     assign timer_after = turn_counted ? (timer_q - 1'b1) : timer_q;
@@ -182,32 +192,43 @@ module sfr_sched_dwrr
     assign turn_debt    = SUM_W'(debt_q[turn_q]);
     assign turn_report  = report_delta[turn_q];
     assign turn_quantum = SUM_W'(quantum_s3[turn_q]);
-    assign turn_member  = head_member[turn_q];
 
     // Check the job against the cycles left in the turn
-    // A first dispatch after the turn's first counted cycle must fit in the turn, so that a job
-    // admitted late does not overrun it. The job cost arrives late, through the turn head's
-    // select and its admission, so it meets operands formed from registers alone, one
+    // A first dispatch after the turn's grace must fit in the turn, so that a job admitted late
+    // does not overrun it by more than the grace. The job cost arrives late, through the turn
+    // head's select and its admission, so it meets operands formed from registers alone, one
     // comparator before the grant and one subtractor before the budget.
-    assign cost_sum    = SUM_W'(turn_cost);
-    assign timer_room  = SUM_W'(timer_q) - SUM_W'(DISPATCH_CYCLES);
-    assign cost_fits   = (cost_sum <= timer_room) || dispatched_q || !worked_q;
+    assign cost_sum   = SUM_W'(turn_cost);
+    assign timer_room = SUM_W'(timer_q) - SUM_W'(DISPATCH_CYCLES);
+    assign cost_fits  = ((cost_sum <= timer_room) && (timer_q >= ROOM_W'(CHARGE_MIN)))
+                        || dispatched_q || (grace_q != '0);
 
-    // Charge the budget max(cost, 2), or cost + 2 in a shared round, with every difference
-    // formed beside the compare
-    assign cost_short      = (turn_cost < DEFICIT_W'(DISPATCH_CYCLES));
+    // Charge the budget max(cost, CHARGE_MIN), or cost + 2 in a shared turn, with every
+    // difference formed beside the compare
+    assign cost_short      = (turn_cost < DEFICIT_W'(CHARGE_MIN));
     assign budget_room     = budget_q - ROOM_W'(DISPATCH_CYCLES);
+    assign budget_min      = budget_q - ROOM_W'(CHARGE_MIN);
     assign budget_cost     = budget_q - ROOM_W'(turn_cost);
     assign budget_full     = budget_room - ROOM_W'(turn_cost);
-    assign charge_full     = SHARED_CHARGE_DISPATCH && !turn_solo;
-    assign dispatch_budget = charge_full ? budget_full : (cost_short ? budget_room : budget_cost);
+    assign charge_full     = SHARED_CHARGE_DISPATCH && shared_q;
+    assign dispatch_budget = charge_full ? budget_full : (cost_short ? budget_min : budget_cost);
+
+    always_comb begin
+      if (charge_full) begin
+        decide_charge = CHARGE_W'(job_cost[turn_q]) + CHARGE_W'(DISPATCH_CYCLES);
+      end else if (cost_short) begin
+        decide_charge = CHARGE_W'(CHARGE_MIN);
+      end else begin
+        decide_charge = CHARGE_W'(job_cost[turn_q]);
+      end
+    end
 
     // Dispatch while budget and two cycles are left and the job fits, run the timer down in
     // counted cycles
     always_comb begin
       grant     = 1'b0;
       turn_over = 1'b1;
-      if (turn_enable && !skip_q) begin
+      if (turn_enable) begin
         grant     = decide && engine_ready && turn_run && turn_ready && (budget_q > 0)
                  && (timer_room >= 0) && cost_fits;
         turn_over = turn_counted ? timer_low : timer_out;
@@ -218,72 +239,79 @@ module sfr_sched_dwrr
     // A turn that advances starts another head, unless the round has only one
     assign start_other = advance && (turn_next != turn_q);
     assign restart     = turn_over && !start_other;
+    assign start_head  = start_other ? turn_next : turn_q;
 
     // Keep the budget at or below the timer
     assign budget_at_timer = (budget_q >= timer_q);
     assign budget_idle     = (turn_counted && budget_at_timer) ? (timer_q - 1'b1) : budget_q;
     assign budget_after    = grant ? dispatch_budget : budget_idle;
 
-    // Form the debt terms of every head
+    // Form the start terms of every head: the budget is the quantum less the debt, or nothing
+    // once the debt reaches the quantum, and the debt keeps what is left over
     always_comb begin
       for (int h = 0; h < NUM_HEADS; h++) begin
         sum_t quantum;
         sum_t debt;
-        quantum              = SUM_W'(quantum_s3[h]);
-        debt                 = SUM_W'(debt_q[h]);
-        report_delta[h]      = (settle_valid && (settle_head == HEAD_W'(h))) ? sum_t'(settle_delta)
-                                                                              : sum_t'(0);
-        debt_kept[h]         = debt + report_delta[h];
-        debt_skipped[h]      = debt - quantum;
-        debt_skipped_kept[h] = debt_skipped[h] + report_delta[h];
-        start_length[h]      = quantum - ((debt > 0) ? debt : sum_t'(0));
-        start_skip[h]        = head_member[h] && (debt_skipped[h] >= 0);
+        sum_t over;
+        quantum         = SUM_W'(quantum_s3[h]);
+        debt            = SUM_W'(debt_q[h]);
+        over            = debt - quantum;
+        report_delta[h] = (settle_valid && (settle_head == HEAD_W'(h))) ? sum_t'(settle_delta)
+                                                                         : sum_t'(0);
+        debt_kept[h]    = debt + report_delta[h];
+        start_budget[h] = (over >= 0) ? room_t'(0)
+                        : ROOM_W'(quantum - ((debt > 0) ? debt : sum_t'(0)));
+        start_debt[h]   = ((over >= 0) ? over : sum_t'(0)) + report_delta[h];
       end
     end
 
     // Add the overdraw of the ending turn to the turn head's debt
     // A grant needs two cycles left, so it never falls in the last cycle of a turn and the
     // overdraw at the turn end is the registered budget alone.
-    assign end_debt         = turn_debt - ((budget_q < 0) ? SUM_W'(budget_q) : sum_t'(0));
-    assign end_debt_skipped = end_debt - turn_quantum;
-    assign restart_length   = ROOM_W'(turn_quantum - ((end_debt > 0) ? end_debt : sum_t'(0)));
-    assign restart_skip     = turn_member && (end_debt_skipped >= 0);
+    assign end_debt       = turn_debt - ((budget_q < 0) ? SUM_W'(budget_q) : sum_t'(0));
+    assign end_over       = end_debt - turn_quantum;
+    assign restart_budget = (end_over >= 0) ? room_t'(0)
+                          : ROOM_W'(turn_quantum - ((end_debt > 0) ? end_debt : sum_t'(0)));
+    assign restart_debt   = ((end_over >= 0) ? end_over : sum_t'(0)) + turn_report;
 
+    // A turn that was not shared drops its overdraw and the debt when another head follows
     always_comb begin
       if (!turn_over) begin
         turn_debt_next = saturate(debt_kept[turn_q]);
-      end else if (!restart) begin
+      end else if (restart) begin
+        turn_debt_next = saturate(restart_debt);
+      end else if (shared_q) begin
         turn_debt_next = saturate(end_debt + turn_report);
-      end else if (restart_skip) begin
-        turn_debt_next = saturate(end_debt_skipped + turn_report);
       end else begin
         turn_debt_next = saturate(turn_report);
       end
     end
 
-    // Load the next turn at the turn end
+    // Load the next turn at the turn end: the timer with the quantum whatever the debt
     // A head out of RUN owes nothing from its first cycle out of RUN, so its start values are
     // selected after the debt terms. The dispatch enable then passes only the last selects.
     always_comb begin
       if (start_other) begin
-        next_skip   = head_enable[turn_next] && start_skip[turn_next];
-        next_length = head_enable[turn_next] ? ROOM_W'(start_length[turn_next])
+        next_length = ROOM_W'(quantum_s3[turn_next]);
+        next_budget = head_enable[turn_next] ? start_budget[turn_next]
                                              : ROOM_W'(quantum_s3[turn_next]);
       end else begin
-        next_skip   = turn_run && restart_skip;
-        next_length = turn_run ? restart_length : ROOM_W'(quantum_s3[turn_q]);
+        next_length = ROOM_W'(quantum_s3[turn_q]);
+        next_budget = turn_run ? restart_budget : ROOM_W'(quantum_s3[turn_q]);
       end
-      timer_next  = timer_after;
-      budget_next = budget_after;
+      timer_next      = timer_after;
+      budget_next     = budget_after;
       worked_next     = turn_counted;
       dispatched_next = dispatched_q || grant;
-      skip_next       = 1'b0;
+      shared_next     = shared_q;
+      grace_next      = (turn_counted && (grace_q != '0)) ? (grace_q - 1'b1) : grace_q;
       if (turn_over) begin
         worked_next     = 1'b0;
         dispatched_next = 1'b0;
-        skip_next   = next_skip;
-        timer_next  = next_skip ? '0 : next_length;
-        budget_next = next_skip ? '0 : next_length;
+        shared_next     = (head_member & ~(NUM_HEADS'(1) << start_head)) != '0;
+        grace_next      = GRACE_W'(GRACE);
+        timer_next      = next_length;
+        budget_next     = next_budget;
       end
     end
 
@@ -294,7 +322,7 @@ module sfr_sched_dwrr
         if (TURN_W'(h) == turn_q) begin
           total = turn_debt_next;
         end else if (start_other && (turn_next == TURN_W'(h))) begin
-          total = saturate(start_skip[h] ? debt_skipped_kept[h] : report_delta[h]);
+          total = saturate(start_debt[h]);
         end else begin
           total = saturate(debt_kept[h]);
         end
@@ -308,14 +336,16 @@ module sfr_sched_dwrr
         budget_q     <= '0;
         worked_q     <= 1'b0;
         dispatched_q <= 1'b0;
-        skip_q       <= 1'b0;
+        shared_q     <= 1'b0;
+        grace_q      <= '0;
         debt_q       <= '0;
       end else begin
         timer_q      <= timer_next;
         budget_q     <= budget_next;
         worked_q     <= worked_next;
         dispatched_q <= dispatched_next;
-        skip_q       <= skip_next;
+        shared_q     <= shared_next;
+        grace_q      <= grace_next;
         debt_q       <= debt_next;
       end
     end
@@ -325,6 +355,11 @@ module sfr_sched_dwrr
       for (int h = 0; h < NUM_HEADS; h++) begin
         debt_out[h] = head_enable[h] ? debt_q[h] : '0;
       end
+    end
+
+    if (COUNT_FROM_READY) begin : g_count_ready
+      logic unused_count_ok;
+      assign unused_count_ok = count_ready;
     end
   end else begin : g_deficit
     logic [NUM_HEADS-1:0][DEFICIT_W-1:0] deficit_q;
@@ -368,16 +403,22 @@ module sfr_sched_dwrr
       end
     end
 
-    assign debt_out     = '0;
-    assign timer_q      = '0;
-    assign budget_q     = '0;
-    assign worked_q     = 1'b0;
-    assign skip_q       = 1'b0;
-    assign turn_over    = advance;
-    assign turn_counted = 1'b0;
+    assign debt_out      = '0;
+    assign debt_q        = '0;
+    assign timer_q       = '0;
+    assign budget_q      = '0;
+    assign worked_q      = 1'b0;
+    assign dispatched_q  = 1'b0;
+    assign shared_q      = 1'b0;
+    assign grace_q       = '0;
+    assign turn_over     = advance;
+    assign turn_counted  = 1'b0;
+    assign start_other   = 1'b0;
+    assign decide_charge = CHARGE_W'(turn_cost);
 
     logic unused_settle_ok;
-    assign unused_settle_ok = ^{settle_valid, settle_head, settle_delta, turn_enable, head_member};
+    assign unused_settle_ok = ^{settle_valid, settle_head, settle_delta, turn_enable, head_member,
+                                count_ready};
   end
 
   assign decide_grant = grant;

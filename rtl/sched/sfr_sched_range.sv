@@ -46,9 +46,10 @@ module sfr_sched_range
     end
   end
 
-  // The range round robin keeps no debt
+  // The range round robin keeps no debt and queues no charge
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [NUM_HEADS-1:0][23:0] range_debt;
+  logic [16:0]                       range_charge;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sfr_sched_dwrr #(
@@ -66,11 +67,13 @@ module sfr_sched_range
     .job_cost      (cost),
     .weight        (weight),
     .engine_ready  (1'b1),
+    .count_ready   (1'b1),
     .settle_valid  (1'b0),
     .settle_head   ('0),
     .settle_delta  ('0),
     .debt_out      (range_debt),
     .decide_grant  (decide_grant),
+    .decide_charge (range_charge),
     .decide_head   (decide_head),
     .grant_valid_q (grant_valid_q),
     .grant_head_q  (grant_head_q),
