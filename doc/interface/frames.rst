@@ -366,9 +366,10 @@ one or two cycles per tile, or to zero at the first turn in which the head
 has no tile to dispatch. Meanwhile the engine finishes each of the head's
 turns up to that debt later than without it, so the next turns' jobs run up
 to the debt plus one tile read later in wall-clock cycles, while every turn
-still starts after the same number of counted cycles. The debt is less than
-one charge (at most 4,098 cycles for the Doppler engine, at most 256 plus
-``G`` for the angle engine), because only a turn's last dispatch overdraws.
+still starts after the same number of counted cycles. An overdraw is less
+than one charge (at most 4,097 cycles for the Doppler engine and 255 for the
+angle engine), because only a turn's last dispatch overdraws and a dispatch
+needs a budget above zero.
 
 Worked cases
 ^^^^^^^^^^^^
