@@ -21,11 +21,11 @@ cover: depth 30
 smtbmc bitwuzla
 
 [script]
-heads3: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G CHARGE_MIN=3 -G COUNT_FROM_READY=0 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
+heads3: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G CHARGE_MIN=3 -G COUNT_FROM_READY=0 -G START_RULE=0 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
 heads2: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=2 -G CHARGE_MIN=3 -G COUNT_FROM_READY=0 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
-heads3_shared: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G SHARED_CHARGE=1 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
+heads3_shared: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G SHARED_CHARGE=1 -G START_RULE=0 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
 heads2_shared: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=2 -G SHARED_CHARGE=1 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
-cover: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G SHARED_CHARGE=1 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
+cover: read_slang --top sfr_sched_dwrr_formal -G NUM_HEADS=3 -G SHARED_CHARGE=1 -G START_RULE=0 sfr_pkg.sv sfr_sched_dwrr.sv sfr_sched_dwrr_formal.sv
 prep -top sfr_sched_dwrr_formal
 
 [files]

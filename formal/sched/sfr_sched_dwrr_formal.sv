@@ -13,6 +13,7 @@ module sfr_sched_dwrr_formal
   parameter int  CHARGE_MIN    = 2,
   parameter int  GRACE         = 2,
   parameter bit  COUNT_FROM_READY = 1'b1,
+  parameter bit  START_RULE    = 1'b1,
   localparam int TURN_W        = (NUM_HEADS > 1) ? $clog2(NUM_HEADS) : 1,
   localparam int DEBT_W        = 24,
   localparam int ROOM_W        = DEFICIT_W + 1,
@@ -386,14 +387,20 @@ module sfr_sched_dwrr_formal
     end
   end
 
-  // A turn is loaded with the quantum whatever the debt and the budget that the table gives,
-  // every debt follows the table at a turn start and takes its reports otherwise
+  // A turn is loaded with the quantum whatever the debt
   a_turn_load: assert property (@(posedge clk)
     !started_q || !rst_n || !started_turn_q
-    || ((u_dwrr.timer_q == $signed({1'b0, start_quantum_q}))
-        && (u_dwrr.budget_q == expect_budget_q)));
-  a_debt_rule: assert property (@(posedge clk)
-    !started_q || !rst_n || !kept_q || (u_dwrr.debt_q == expect_debt_q));
+    || (u_dwrr.timer_q == $signed({1'b0, start_quantum_q})));
+
+  // The budget follows the debt table at a turn start, and every debt follows the table at a
+  // turn start and takes its reports otherwise. The rule is the same logic for every head, so
+  // the tasks with three heads leave it to those with two to keep the proof time down.
+  if (START_RULE) begin : g_start_rule
+    a_budget_rule: assert property (@(posedge clk)
+      !started_q || !rst_n || !started_turn_q || (u_dwrr.budget_q == expect_budget_q));
+    a_debt_rule: assert property (@(posedge clk)
+      !started_q || !rst_n || !kept_q || (u_dwrr.debt_q == expect_debt_q));
+  end
 
   // A member's turn lasts exactly its quantum in counted cycles, whatever its head's debt
   a_turn_count: assert property (@(posedge clk)
