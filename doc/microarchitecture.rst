@@ -1421,8 +1421,7 @@ zero from its first cycle out of RUN: the dispatch enable selects the whole
 quantum as budget for the next turn's start values after the debt terms are
 formed, zeroes the next debt, and gates the debt seen by the bound checker.
 When a turn with ``shared_q`` clear hands over to another head, the turn
-head's next debt is its report alone, which drops the lone member's
-overdraw.
+head's next debt is its report alone.
 
 The timer decrements on ``count_ready || worked_q``, where ``worked_q`` is set
 by the turn's first counted cycle and cleared at the turn end. The Doppler
@@ -1433,9 +1432,10 @@ formed from registers, and the turn end is decoded from the registered timer
 and the counted flag alone, so the grant path (decision, engine ready, run,
 admitted job, budget and fit) does not feed it.
 
-The grant needs the timer less two to be at least zero, a positive budget,
-and the job to fit unless ``dispatched_q`` is set or the grace count is not
-zero. The grace count is loaded with 1,024 at the turn start and falls by one
+The grant needs the timer less two to be at least zero and, while
+``shared_q`` is set, a positive budget and the job to fit unless
+``dispatched_q`` is set or the grace count is not zero. With ``shared_q``
+clear the budget only follows the timer and takes no charge. The grace count is loaded with 1,024 at the turn start and falls by one
 in every counted cycle down to zero. The fit compares the job cost against
 the timer less two, and the timer against the charge floor, which is a
 register compare. The job cost arrives late through the turn head's select,
@@ -1477,15 +1477,16 @@ head is not enabled for dispatch.
 The round robin's own checker, ``sfr_sched_dwrr_checker``, recomputes the
 start rule from the interface specification: a turn's timer is loaded with
 the quantum whatever the debt, its budget and every head's debt as the debt
-table gives them, including the dropped overdraw of a turn that was not
+table gives them, including the debt cleared after a turn that was not
 shared. It asserts that the timer falls by one in exactly the counted cycles,
 that a member's turn lasts exactly its quantum in counted cycles, that a head
 outside the round is passed in one cycle, that the counted cycles follow the
 first ``count_ready`` cycle, and that a grant needs a positive budget, two
-cycles left, a ready engine, a running member and an admitted job, and fits
-once the grace count is spent. It asserts that the charge of a grant follows
-the membership at the turn start, and that the budget never exceeds the
-timer. It also asserts that a member's next turn starts within the other
+cycles left, a ready engine, a running member and an admitted job, and in a
+shared turn a positive budget and a fit once the grace count is spent. It
+asserts that the charge of a grant follows the membership at the turn
+start, that a turn that is not shared takes no charge, and that the budget
+never exceeds the timer. It also asserts that a member's next turn starts within the other
 members' largest quanta and one cycle per other head that was not a member
 meanwhile, that a member in RUN with a job ready dispatches in the first
 cycle of a turn loaded with budget in which the engine is ready, and the

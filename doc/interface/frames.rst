@@ -254,21 +254,26 @@ these hold:
 * the engine is ready (``doppler_sched_ready`` or ``angle_sched_ready``
   high),
 * the head is in RUN and not draining, and the job is admitted,
-* the budget is above zero (``B > 0``) and at least two cycles are left in
-  the turn (``T >= 2``), with ``T`` as it stands in the decision cycle,
-* the job fits in the cycles left in the turn (``e + 2 <= T`` and
-  ``k <= T`` for a job of estimate ``e`` charged ``k``), unless the head has
+* at least two cycles are left in the turn (``T >= 2``), with ``T`` as it
+  stands in the decision cycle,
+* in a shared turn (see below), the budget is above zero (``B > 0``), and
+  the job fits in the cycles left in the turn (``e + 2 <= T`` and
+  ``k <= T`` for a job of estimate ``e`` charged ``k``) unless the head has
   already dispatched in this turn or fewer than ``G = 1,024`` counted cycles
   of the turn have passed before this cycle (``T > Q_h - 1,024``).
 
-The budget then decreases by the job's charge. Otherwise nothing is
-dispatched. Time left in a turn is never lent to another head, because
-lending it would let one head's load change another head's latency.
+In a shared turn the budget then decreases by the job's charge. Otherwise
+nothing is dispatched. Time left in a turn is never lent to another head,
+because lending it would let one head's load change another head's latency.
 
 The charge depends on whether the turn is shared. A turn is shared when a
 head other than the turn's own is a member in the last cycle before the turn
 starts, the cycle in which the start rule is applied. A member that joins or
-leaves during the turn does not change the turn's charges.
+leaves during the turn does not change the turn's charges. A turn that is not
+shared belongs to the only member, whose dispatches move no other head's
+turns, so its budget neither limits nor takes its dispatches, and the head
+dispatches whenever the engine is ready. Its jobs are still queued with the
+charge that the table gives, which the reports correct.
 
 .. list-table::
    :header-rows: 1
@@ -276,11 +281,11 @@ leaves during the turn does not change the turn's charges.
    * - Engine
      - Charge of a dispatch
    * - Angle engine
-     - ``max(e, 32)``
+     - ``max(e, 32)``, not taken from the budget in a turn that is not shared
    * - Doppler engine, shared turn
      - ``e + 2``
    * - Doppler engine, turn that is not shared
-     - ``max(e, 2)``
+     - ``max(e, 2)``, not taken from the budget
 
 The angle charge is the estimate alone because a backlogged engine works a
 job for ``e`` cycles, and the decision and output cycles of its dispatch
@@ -298,16 +303,16 @@ the Doppler base is the largest tile's estimate plus two. A full tile then
 spends a whole weight-1 quantum, and a turn of weight ``w`` with full tiles
 takes exactly ``w`` of them and ends with ``B = 0``. The two cycles are at
 most 0.4% of the smallest Doppler tile (512 cycles), so they change the
-Doppler shares by less than that. A head that is the only member moves no
-other head's turns, so its tiles are charged ``e`` and it keeps both tile
-buffers fed (see `Worked cases`_).
+Doppler shares by less than that. A head that is the only member keeps both
+tile buffers fed, whatever the size of its tiles (see `Worked cases`_).
 
 When a turn that was not shared ends and another head is then a member, the
-turn's overdraw is dropped and the head's debt is set to zero. A lone
-member's overdraw only keeps its second tile buffer fed, and carried into a
-shared round it would hold back the head's first dispatches for engine time
-that no other head was waiting for. Its jobs still in the engine keep the
-charge they were dispatched with.
+head's debt is set to zero. A lone member's debt holds only the corrections
+of its jobs, which no other head was waiting for, and carried into a shared
+round it would hold back the head's first dispatches. Its jobs still in the
+engine keep the charge they were dispatched with, so their reports correct
+the new debt by one or two cycles at most, or by the angle items' overrun of
+their first estimate.
 
 The fit test keeps the two cycles for every engine, so a job admitted late
 in a turn still ends inside the turn when the engine is idle. It applies only
@@ -414,23 +419,17 @@ turn. When no second tile comes in time, each turn takes one tile and drops
 the remainder. Every turn lasts 4,098 counted cycles either way.
 
 A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
-loads its first turn with ``T = B = 4,098``. Its first tile leaves ``B = 2``,
-and two cycles later the second tile buffer takes a second tile, which leaves
-``B = -4,094``. The turn ends with a debt of 4,094, so the next turn is
-loaded with ``B = 4``. That turn counts from the cycle in which a tile buffer
-is free again and dispatches the third tile in its first counted cycle,
-leaving a debt of 4,092. Each later turn does the same with a debt two cycles
-smaller. The reads of each tile overlap the feed ahead of it, so the feeds
-follow each other at once until a turn's first counted cycle falls more than
-a tile's read time after its buffer was freed. Over a long run the head gets
-one tile per 4,098 counted cycles, two cycles per tile below back-to-back
-feeds.
+dispatches a tile whenever the engine is ready, in whatever cycle of its
+turns that falls, because its turns take nothing from their budget. Both tile
+buffers therefore stay full, the reads of each tile overlap the feed ahead of
+it, and the feeds follow each other at once, for full tiles of 4,096 cycles
+and for tiles of 3,072 cycles alike. Its turns still last 4,098 counted cycles
+each, so a head that joins waits at most the rest of the running turn.
 
-A lone member of Doppler weight 1 with a debt of 4,094 that is joined by a
-second head finishes its running turn with the charge of a lone turn. When
-that turn ends, its overdraw is dropped and its debt is set to zero. Its
-next turn is shared, is loaded with ``B = 4,098`` and takes one tile charged
-4,098. The joining head's first turn counts from the cycle in which a tile
+A lone member of Doppler weight 1 that is joined by a second head finishes
+its running turn as a lone turn. When that turn ends, its debt is set to
+zero. Its next turn is shared, is loaded with ``B = 4,098`` and takes one
+tile charged 4,098. The joining head's first turn counts from the cycle in which a tile
 buffer is free, at most one tile feed and the reads of the lone head's last
 tile after it starts.
 
@@ -637,9 +636,9 @@ read later (see `Turns`_), while their turns start after the same number of
 counted cycles. The exception is the hold that is not charged: the rest of a
 job whose head left RUN, the angle cells dispatched before their slot's first
 report, at most 32 items of at most 256 cycles once per frame of the head,
-the read time of a head's last tile (see `Turns`_), and the overdraw of a
-lone member's turn that is dropped when a second head joins, at most one
-tile. A head's settings therefore slow its own frames, and another head's
+the read time of a head's last tile (see `Turns`_), and the work that a
+lone member's last turn leaves in the engine when a second head joins, at
+most the tiles in the two tile buffers or the items in the angle engine. A head's settings therefore slow its own frames, and another head's
 frames only by these amounts.
 
 A head whose traffic delays another head's admission (a flooding head whose

@@ -289,10 +289,11 @@ module sfr_sched_dwrr_checker
                             : ($past(turn_counted) && ($past(grace_q) != '0)) ? $past(grace_q) - 1'b1
                             : $past(grace_q))));
 
-    // Dispatch only with budget left, for a running member, into a ready engine
+    // Dispatch only with two cycles left, for a running member, into a ready engine, and with
+    // budget left in a shared turn
     a_grant_budget: assert property (@(posedge clk) disable iff (!rst_n)
-      grant |-> (budget_q > 0) && (timer_q >= 2) && engine_ready && decide && turn_ready
-                && head_enable[turn_q] && head_member[turn_q]);
+      grant |-> (!shared_start_q || (budget_q > 0)) && (timer_q >= 2) && engine_ready && decide
+                && turn_ready && head_enable[turn_q] && head_member[turn_q]);
     a_grant_inside: assert property (@(posedge clk) disable iff (!rst_n)
       grant |-> !turn_over);
     a_budget_falls: assert property (@(posedge clk) disable iff (!rst_n)
@@ -300,7 +301,7 @@ module sfr_sched_dwrr_checker
 
     // A first dispatch after the turn's grace fits in the cycles left
     a_fit: assert property (@(posedge clk) disable iff (!rst_n)
-      grant && !dispatched_q && (grace_q == '0)
+      grant && shared_start_q && !dispatched_q && (grace_q == '0)
         |-> (ROOM_W'(turn_cost) + ROOM_W'(2) <= timer_q) && (ROOM_W'(CHARGE_MIN) <= timer_q));
 
     // A dispatch is charged its estimate, and at least the two cycles of a dispatch, or both in a
@@ -320,7 +321,15 @@ module sfr_sched_dwrr_checker
     a_shared_start: assert property (@(posedge clk) disable iff (!rst_n)
       shared_q == shared_start_q);
     a_charge: assert property (@(posedge clk) disable iff (!rst_n)
-      grant |=> (budget_q == $past(budget_q - charge)));
+      grant && shared_start_q |=> (budget_q == $past(budget_q - charge)));
+
+    // A turn that is not shared takes no charge from its budget
+    logic signed [ROOM_W-1:0] budget_idle;
+
+    assign budget_idle = (turn_counted && (budget_q >= timer_q)) ? (timer_q - 1'b1) : budget_q;
+
+    a_lone_budget: assert property (@(posedge clk) disable iff (!rst_n)
+      grant && !shared_start_q |=> (budget_q == $past(budget_idle)));
     a_charge_out: assert property (@(posedge clk) disable iff (!rst_n)
       grant |-> (ROOM_W'(decide_charge) == charge));
     a_budget_below: assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,14 +39,18 @@ TURN_RUNS = [
 
 # Turn cases compared with their baseline run, which differs only in the head's load: the
 # other heads' turns must start after the same number of counted cycles, and in wall-clock
-# cycles at most one tile feed and its dispatch away (the engine model holds two tiles)
+# cycles at most one tile feed and its dispatch away (the engine model holds two tiles). The
+# lone head's load before a join sets how far its running turn is from its end when the second
+# head joins, so the join cases compare the turns from the joining head's first turn on, whose
+# start may differ by at most that turn's quantum and one tile feed before its count started.
 TURN_COMPARISONS = [
-    ("turns_admit_100", "turns_admit_base"),
-    ("turns_admit_4097", "turns_admit_base"),
-    ("turns_short_tiles", "turns_short_tiles_base"),
-    ("turns_join_debt", "turns_join_base"),
+    ("turns_admit_100", "turns_admit_base", False),
+    ("turns_admit_4097", "turns_admit_base", False),
+    ("turns_short_tiles", "turns_short_tiles_base", False),
+    ("turns_join_debt", "turns_join_base", True),
 ]
 TURN_CLOCK_MARGIN = 4098
+JOIN_MARGIN = 4098 + 4096
 
 # Allowed growth of the quiet head's mean latency when another head floods, and of the other
 # heads' frame latency when one head's tiles take three times their estimate
@@ -106,17 +110,25 @@ def run_one(sim, build, name, test, seed, cycles):
     return ok, output
 
 
-def compare_starts(name, base, run, baseline):
+def compare_starts(name, base, run, baseline, from_first):
     """The other heads' turns of a run against its baseline: same heads in the same order, the
-    same counted cycles before each start, and wall-clock starts within the margin."""
+    same counted cycles before each start, and wall-clock starts within the margin, counted from
+    the first printed turn when from_first is set."""
     label = f"{name} against {base}"
     if not run or len(run) != len(baseline):
         print(f"sched: {label} FAIL ({len(run)} and {len(baseline)} turn starts printed)")
         return False
+    first_ok = True
+    if from_first:
+        offset = abs(run[0][1] - baseline[0][1])
+        first_ok = offset <= JOIN_MARGIN
+        print(f"  {label}: first turn starts {offset} cycles apart (limit {JOIN_MARGIN})")
+        run = [(h, c - run[0][1], n - run[0][2]) for h, c, n in run]
+        baseline = [(h, c - baseline[0][1], n - baseline[0][2]) for h, c, n in baseline]
     heads = all(r[0] == b[0] for r, b in zip(run, baseline))
     counted = sum(1 for r, b in zip(run, baseline) if r[2] != b[2])
     shift = max(abs(r[1] - b[1]) for r, b in zip(run, baseline))
-    ok = heads and counted == 0 and shift <= TURN_CLOCK_MARGIN
+    ok = first_ok and heads and counted == 0 and shift <= TURN_CLOCK_MARGIN
     print(f"  {label}: {len(run)} turn starts of the other heads, "
           f"{'same heads' if heads else 'different heads'}, {counted} at another counted cycle, "
           f"largest wall-clock shift {shift} cycles (limit {TURN_CLOCK_MARGIN})")
@@ -172,8 +184,8 @@ def main():
                 return 1
 
     # Other heads' turn starts against the baseline
-    for name, base in TURN_COMPARISONS:
-        ok = compare_starts(name, base, starts.get(name, []), starts.get(base, []))
+    for name, base, from_first in TURN_COMPARISONS:
+        ok = compare_starts(name, base, starts.get(name, []), starts.get(base, []), from_first)
         if ok:
             passed += 1
         else:

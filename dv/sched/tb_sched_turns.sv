@@ -117,6 +117,8 @@ module tb_sched_turns;
   bit                                              turn_stalled;
   bit                                              turn_enabled;
   logic [NUM_HEADS-1:0]                            enable_at_end;
+  logic [NUM_HEADS-1:0]                            member_at_end;
+  bit                                              turn_shared;
   int                                              grants[NUM_HEADS];
   int                                              passes[NUM_HEADS];
   int                                              cuts;
@@ -339,6 +341,7 @@ module tb_sched_turns;
       turn_granted     = 1'b0;
       turn_stalled     = 1'b0;
       turn_enabled     = head_enable[h] || enable_at_end[h];
+      turn_shared      = (member_at_end & ~(NUM_HEADS'(1) << h)) != '0;
 
       // Stall the engine inside the chosen heads' turns
       foreach (stall_heads[i]) begin
@@ -376,7 +379,7 @@ module tb_sched_turns;
 
     if (decide_grant[engine]) begin
       // A turn's first dispatch after its first GRACE counted cycles fits in the cycles left
-      if (!turn_granted && (turn_counted - int'(counted) >= GRACE)) begin
+      if (turn_shared && !turn_granted && (turn_counted - int'(counted) >= GRACE)) begin
         check((timer_now() >= int'(job_cost[engine][h]) + 2)
               && (timer_now() >= ((engine == ANGLE) ? ANGLE_CHARGE_MIN : 2)), $sformatf(
               "head %0d dispatches a job of %0d cycles first in its turn with %0d cycles left",
@@ -390,6 +393,7 @@ module tb_sched_turns;
     if (turn_start >= SETTLE_CYCLES) end_turn(h);
     turn_start    = cycle + 1;
     enable_at_end = head_enable;
+    member_at_end = head_member;
   endtask
 
   task automatic end_turn(int h);
@@ -436,10 +440,10 @@ module tb_sched_turns;
     if (length > turn_max[h]) turn_max[h] = length;
     if (length - turn_counted > prefix_max[h]) prefix_max[h] = length - turn_counted;
 
-    // The head's work left in the engine after its turn is at most the charged overdraw, once
-    // the work that the engine held at the turn's first counted cycle is done, plus the two
+    // The head's work left in the engine after a shared turn is at most the charged overdraw,
+    // once the work that the engine held at the turn's first counted cycle is done, plus the two
     // cycles of a dispatch into an idle engine
-    if ((engine == DOPPLER) && head_enable[h]) begin
+    if ((engine == DOPPLER) && head_enable[h] && turn_shared) begin
       check(work_left(h) <= overdraw + turn_inherited + 2,
             $sformatf("head %0d leaves %0d cycles of work after its turn, overdraw %0d, %0d cycles of work held at its first counted cycle",
                       h, work_left(h), overdraw, turn_inherited));
@@ -526,12 +530,12 @@ module tb_sched_turns;
       end
     end
     if (test_name == "solo_halt") begin
-      // The only member halts in the cycle after an oversized dispatch that leaves its budget
-      // more than a quantum below zero
-      if (decide_grant[ANGLE] && (budget_now() - 258 < -ANGLE_BASE) && enable_set[1]) begin
+      // The only member halts in the cycle after its third oversized dispatch, which its lone
+      // turns do not charge to their budget
+      if (decide_grant[ANGLE] && (grants[1] >= 3) && enable_set[1]) begin
         enable_set[1] = 1'b0;
         $display("tb_sched_turns: cycle %0d, head 1 halts with budget %0d", cycle + 1,
-                 budget_now() - 258);
+                 budget_now());
       end
     end
     if (test_name == "halted_enable_write") begin
@@ -780,6 +784,7 @@ module tb_sched_turns;
     late_admissions = 0;
     covered_before  = 1'b0;
     enable_at_end   = '0;
+    member_at_end   = '0;
     rejoin_checked  = 1'b0;
     joins           = 0;
     joins_checked   = 0;

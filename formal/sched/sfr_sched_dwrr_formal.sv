@@ -411,8 +411,8 @@ module sfr_sched_dwrr_formal
     || ((WIDE_W'(turn_count_q) + WIDE_W'(u_dwrr.turn_counted && (u_dwrr.timer_q > 0)))
         == WIDE_W'(loaded_q)));
 
-  // Charge of a dispatch: its estimate and at least CHARGE_MIN, or the estimate and the two
-  // dispatch cycles in a turn that was shared at its start with SHARED_CHARGE
+  // Charge of a dispatch in a turn that was shared at its start: its estimate and at least
+  // CHARGE_MIN, or the estimate and the two dispatch cycles with SHARED_CHARGE
   logic                     charged_q;
   logic signed [ROOM_W-1:0] charged_budget_q;
   logic        [COST_W-1:0] turn_cost;
@@ -425,7 +425,11 @@ module sfr_sched_dwrr_formal
       charged_budget_q <= '0;
     end else begin
       charged_q <= grant;
-      if (SHARED_CHARGE && shared_start_q) begin
+      if (!shared_start_q) begin
+        // A turn that is not shared takes no charge, and its budget only follows the timer
+        charged_budget_q <= (u_dwrr.turn_counted && (u_dwrr.budget_q >= u_dwrr.timer_q))
+                          ? (u_dwrr.timer_q - 1'b1) : u_dwrr.budget_q;
+      end else if (SHARED_CHARGE) begin
         charged_budget_q <= u_dwrr.budget_q - ROOM_W'(turn_cost) - ROOM_W'(2);
       end else if (turn_cost < COST_W'(CHARGE_MIN)) begin
         charged_budget_q <= u_dwrr.budget_q - ROOM_W'(CHARGE_MIN);
@@ -444,9 +448,13 @@ module sfr_sched_dwrr_formal
   a_budget_below: assert property (@(posedge clk)
     !started_q || !rst_n || (u_dwrr.budget_q <= u_dwrr.timer_q));
 
-  // A first dispatch after the turn's grace fits in the cycles left
+  // A first dispatch of a shared turn after the turn's grace fits in the cycles left, and any
+  // dispatch of a shared turn has budget left
+  a_shared_budget: assert property (@(posedge clk)
+    !started_q || !rst_n || !grant || !shared_start_q || (u_dwrr.budget_q > 0));
   a_fit: assert property (@(posedge clk)
-    !started_q || !rst_n || !grant || u_dwrr.dispatched_q || (u_dwrr.grace_q != '0)
+    !started_q || !rst_n || !grant || !shared_start_q || u_dwrr.dispatched_q
+    || (u_dwrr.grace_q != '0)
     || ((ROOM_W'(turn_cost) + ROOM_W'(2) <= u_dwrr.timer_q)
         && (ROOM_W'(CHARGE_MIN) <= u_dwrr.timer_q)));
 

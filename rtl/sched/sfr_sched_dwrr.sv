@@ -225,12 +225,14 @@ module sfr_sched_dwrr
 
     // Dispatch while budget and two cycles are left and the job fits, run the timer down in
     // counted cycles
+    // A turn that is not shared moves no other head's turns, so its budget neither limits nor
+    // takes its dispatches and the head keeps its engine fed.
     always_comb begin
       grant     = 1'b0;
       turn_over = 1'b1;
       if (turn_enable) begin
-        grant     = decide && engine_ready && turn_run && turn_ready && (budget_q > 0)
-                 && (timer_room >= 0) && cost_fits;
+        grant     = decide && engine_ready && turn_run && turn_ready && (timer_room >= 0)
+                 && (!shared_q || ((budget_q > 0) && cost_fits));
         turn_over = turn_counted ? timer_low : timer_out;
       end
     end
@@ -244,7 +246,7 @@ module sfr_sched_dwrr
     // Keep the budget at or below the timer
     assign budget_at_timer = (budget_q >= timer_q);
     assign budget_idle     = (turn_counted && budget_at_timer) ? (timer_q - 1'b1) : budget_q;
-    assign budget_after    = grant ? dispatch_budget : budget_idle;
+    assign budget_after    = (grant && shared_q) ? dispatch_budget : budget_idle;
 
     // Form the start terms of every head: the budget is the quantum less the debt, or nothing
     // once the debt reaches the quantum, and the debt keeps what is left over
@@ -274,7 +276,7 @@ module sfr_sched_dwrr
                           : ROOM_W'(turn_quantum - ((end_debt > 0) ? end_debt : sum_t'(0)));
     assign restart_debt   = ((end_over >= 0) ? end_over : sum_t'(0)) + turn_report;
 
-    // A turn that was not shared drops its overdraw and the debt when another head follows
+    // A turn that was not shared drops the debt when another head follows
     always_comb begin
       if (!turn_over) begin
         turn_debt_next = saturate(debt_kept[turn_q]);
