@@ -106,9 +106,11 @@ IDLE, and gets one turn per round. Only a head in RUN that is not draining
 dispatches in its turn, so the turns of a draining, halted or idle member run
 idle for their whole load, as the turns of a working head without an admitted
 job do. A head that is not a member has no turn, and the round passes it in
-one cycle. While no head is a member, the round rests at head 0, so heads
-that join an empty round in the same cycle always start with the lowest
-member's turn, whatever the cycle of the join.
+one cycle. When exactly one head is a member, the end of its turn is followed
+at once by its own next turn, so the round passes no other head. While no
+head is a member, the round rests at head 0, so heads that join an empty
+round in the same cycle always start with the lowest member's turn, whatever
+the cycle of the join.
 
 A fault, a frame drop, an abort or a soft reset of one head therefore never
 takes it out of the round, and a head that software soft-resets and starts
@@ -131,7 +133,7 @@ round only in IDLE, so it has not dispatched since it left RUN and its debt
 is already zero. The cut turn's budget remainder or overdraw is dropped, and
 jobs that the head dispatched before it left RUN are not charged (see `Engine
 time charged as used`_). A cut turn is the only turn that lasts fewer counted
-cycles than its timer was loaded with.
+cycles than its head's quantum.
 
 Each head has a quantum ``Q_h = max(w_h, 1) x base`` in engine cycles, where
 ``w_h`` is its weight for the engine and the base is ``TILE_SIZE / 4 + 2``
@@ -180,48 +182,98 @@ Turns
 ^^^^^
 
 A turn has a timer ``T`` that sets its length and a budget ``B`` that limits
-its dispatches, and each head carries a signed debt ``D_h`` in engine cycles.
-The debt is the engine time that the head's jobs took outside the head's own
-turns, and the head pays it by shortening its own later turns. When head
-``h``'s turn starts and ``D_h >= Q_h``, the turn is skipped: ``D_h``
-decreases by ``Q_h`` and the round moves to the next head in the next cycle,
-as for a head that is not a member. Otherwise ``T`` and ``B`` are both loaded with
-``Q_h - max(D_h, 0)``, using the current quantum, and ``D_h`` is set to zero.
-A negative debt is forgiven at this point, because the engine time it stands
-for was reserved for the head and lay idle. The rule uses the debt as it
-stands in the last cycle before the turn starts, after the overdraw of the
-turn that ends in that cycle has been added. A report that changes ``D_h`` at
-the same clock edge is added after the rule.
+its dispatches. Each head carries a signed debt ``D_h`` in engine cycles: the
+engine time that its jobs were charged or held beyond the budgets of its
+turns. The head pays the debt from the budgets of its later turns, and the
+debt never changes the length of a turn.
 
-The timer decreases by one in every counted cycle of the turn. A cycle is
-counted when the engine is ready (``doppler_sched_ready`` or
-``angle_sched_ready`` high, see `Engine ready`_), and every cycle of the turn
-after its first counted cycle is counted too. The cycles that are not counted
-are therefore those at the start of a turn before the engine is first ready.
-Their number depends only on the jobs that earlier turns left in the engine,
-never on what the head does in its own turn. The turn ends in the cycle in
-which the timer reaches zero, and the next turn starts in the cycle after. A
-turn of ``h`` therefore lasts its cycles that are not counted followed by
-exactly as many cycles as its timer was loaded with, whether ``h``
-dispatches, has no admitted job, drains or is halted, and never more than
-``Q_h`` counted cycles.
+When head ``h``'s turn starts, its timer is loaded with the current quantum
+``Q_h``, and its budget and the head's debt are loaded as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Debt before the start
+     - Budget ``B``
+     - Debt after the start
+   * - ``D_h <= 0``
+     - ``Q_h``
+     - 0
+   * - ``0 < D_h < Q_h``
+     - ``Q_h - D_h``
+     - 0
+   * - ``D_h >= Q_h``
+     - 0
+     - ``D_h - Q_h``
+
+A debt of a whole quantum or more therefore takes away the dispatches of the
+turn, never the turn itself. A negative debt is forgiven, because the engine
+time it stands for was reserved for the head and lay idle. The rule uses the
+debt as it stands in the last cycle before the turn starts, after the ending
+turn's overdraw has been added (or the debt cleared, see below). A report
+that changes ``D_h`` at the same clock edge is added after the rule. The debt
+of a head that is not in RUN, or is draining, is held at zero, so its turns
+are loaded with ``B = T = Q_h``.
+
+The timer decreases by one in every counted cycle of the turn, and the turn
+ends in the cycle in which it reaches zero. The next turn starts in the cycle
+after. A member's turn therefore lasts exactly ``Q_h`` counted cycles,
+whatever the head's debt, load or state. Which cycles are counted depends on
+the engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - A cycle of the turn is counted when
+   * - Doppler engine
+     - ``doppler_sched_ready`` is high, or an earlier cycle of the turn was
+       counted
+   * - Angle engine
+     - no angle item is between its dispatch and its hold report, or the
+       oldest such item belongs to the turn's head, or an earlier cycle of
+       the turn was counted
+
+Either turn counts every cycle from its first counted cycle on. The cycles
+that it does not count lie at its start, and their number depends only on
+the jobs that earlier turns left in the engine, never on what the head does
+in its own turn. A Doppler turn starts to count when the engine is first
+ready (see `Engine ready`_). An angle turn starts to count when the engine
+has reported every item that earlier turns dispatched to it, so the time in
+which the engine works off another head's items is never counted in the
+turn. The angle engine reports its items in acceptance order, and the oldest
+item that it has not reported is the one that it is gathering or placing.
+The oldest item is taken from the scheduler's queue of charges (see `Engine
+time charged as used`_) as it stands after the previous clock edge.
 
 Decisions are made in every cycle in which no dispatch of the same engine
 class is on the scheduler's output, so two dispatches are at least two cycles
 apart. A job of the head is dispatched in a decision cycle in which all of
 these hold:
 
-* the engine is ready,
+* the engine is ready (``doppler_sched_ready`` or ``angle_sched_ready``
+  high),
 * the head is in RUN and not draining, and the job is admitted,
-* the budget is above zero (``B > 0``) and at least two cycles are left in
-  the turn (``T >= 2``), with ``T`` as it stands in the decision cycle,
-* the job fits in the cycles left in the turn (``e + 2 <= T``), unless the
-  head has already dispatched in this turn or the cycle is the turn's first
-  counted cycle.
+* at least two cycles are left in the turn (``T >= 2``), with ``T`` as it
+  stands in the decision cycle,
+* in a shared turn (see below), the budget is above zero (``B > 0``), and
+  the job fits in the cycles left in the turn (``e + 2 <= T`` and
+  ``k <= T`` for a job of estimate ``e`` charged ``k``) unless the head has
+  already dispatched in this turn or fewer than ``G = 1,024`` counted cycles
+  of the turn have passed before this cycle (``T > Q_h - 1,024``).
 
-The budget then decreases by the job's charge. Otherwise nothing is
-dispatched. Time left in a turn is never lent to another head, because
-lending it would let one head's load change another head's latency.
+In a shared turn the budget then decreases by the job's charge. Otherwise
+nothing is dispatched. Time left in a turn is never lent to another head,
+because lending it would let one head's load change another head's latency.
+
+The charge depends on whether the turn is shared. A turn is shared when a
+head other than the turn's own is a member in the last cycle before the turn
+starts, the cycle in which the start rule is applied. A member that joins or
+leaves during the turn does not change the turn's charges. A turn that is not
+shared belongs to the only member, whose dispatches move no other head's
+turns, so its budget neither limits nor takes its dispatches, and the head
+dispatches whenever the engine is ready. Its jobs are still queued with the
+charge that the table gives, which the reports correct.
 
 .. list-table::
    :header-rows: 1
@@ -229,41 +281,50 @@ lending it would let one head's load change another head's latency.
    * - Engine
      - Charge of a dispatch
    * - Angle engine
-     - ``max(e, 2)``
-   * - Doppler engine, two members or more
+     - ``max(e, 32)``, not taken from the budget in a turn that is not shared
+   * - Doppler engine, shared turn
      - ``e + 2``
-   * - Doppler engine, the head is the only member
-     - ``max(e, 2)``
+   * - Doppler engine, turn that is not shared
+     - ``max(e, 2)``, not taken from the budget
 
 The angle charge is the estimate alone because a backlogged engine works a
 job for ``e`` cycles, and the decision and output cycles of its dispatch
-overlap the work on the jobs ahead of it. Charging the two cycles as well
-would give a head of short jobs less engine time than its weight (an angle
-head of 4-cycle items would be charged 6 cycles for every 4 it holds). The
-charge is never less than two cycles, because a head dispatches at most once
-in two cycles.
+overlap the work on the jobs ahead of it. It is never less than 32 cycles,
+because every item takes one of the engine's four gather slots while its
+gather reads are outstanding, and with gathers of about 128 cycles the
+engine cannot take items faster than one per 32 cycles whatever their hold
+time. The engine time of an angle item is counted with the same floor (see
+`Engine time charged as used`_), so a head of short cells gets its share of
+the engine's items in that time, and its turn holds at most ``Q_h / 32 + 1``
+items.
 
-A Doppler tile in a shared round is charged the two cycles as well, because
+A Doppler tile in a shared turn is charged the two cycles as well, because
 the Doppler base is the largest tile's estimate plus two. A full tile then
 spends a whole weight-1 quantum, and a turn of weight ``w`` with full tiles
-takes exactly ``w`` of them and ends with ``B = 0``. Charged ``e`` alone, a
-full tile would leave ``B = 2 w`` and the turn would take one more tile that
-overdraws by nearly a whole quantum. Whether that tile is admitted before the
-turn ends depends on the head's own load (its job bucket, its line buffer
-room), so the head's next turn would last a few cycles or a whole quantum
-depending on that load, and every other head's turns would move by up to a
-whole turn. The two cycles are at most 0.4% of the smallest Doppler tile
-(512 cycles), so they change the Doppler shares by less than that. A head
-that is the only member moves no other head's turns, so its tiles are
-charged ``e`` and it keeps both tile buffers fed.
+takes exactly ``w`` of them and ends with ``B = 0``. The two cycles are at
+most 0.4% of the smallest Doppler tile (512 cycles), so they change the
+Doppler shares by less than that. A head that is the only member keeps both
+tile buffers fed, whatever the size of its tiles (see `Worked cases`_).
 
-The fit test above keeps the two cycles for every engine, so a job admitted
-late in a turn still ends inside the turn when the engine is idle.
+When a turn that was not shared ends and another head is then a member, the
+head's debt is set to zero. A lone member's debt holds only the corrections
+of its jobs, which no other head was waiting for, and carried into a shared
+round it would hold back the head's first dispatches. Its jobs still in the
+engine keep the charge they were dispatched with, so their reports correct
+the new debt by one or two cycles at most, or by the angle items' overrun of
+their first estimate.
 
-A job that is admitted only after the turn's first counted cycle, in a turn in
-which its head has not dispatched, is therefore dispatched only if it fits,
-and otherwise waits for the head's next turn. A head that has already
-dispatched in the turn, or that dispatches in its first counted cycle, may
+The fit test keeps the two cycles for every engine, so a job admitted late
+in a turn still ends inside the turn when the engine is idle. It applies only
+to a turn's first dispatch after the turn's first ``G`` counted cycles. A job
+admitted within ``G`` counted cycles of the turn's first counted cycle is
+dispatched in that turn even if it does not fit, and its overdraw goes to the
+head's debt. ``G`` covers the waits that one head's traffic can add to
+another head's admission (a write that waits up to 983 cycles under a
+flooding head, see "Flooding head"), so such a wait delays a job by the wait
+itself and not by a whole round. A job admitted later, in a turn in which its
+head has not dispatched, is dispatched only if it fits, and otherwise waits
+for the head's next turn. A head that has already dispatched in the turn may
 overdraw its budget with its last job of the turn. This keeps the share of a
 head whose jobs are comparable to its quantum (an angle item of up to 256
 cycles against a quantum of 202), and it lets a job whose estimate is larger
@@ -272,82 +333,122 @@ its output cycle lies inside the turn, so the last cycle of a turn never
 dispatches and the first cycle of every turn is a decision cycle.
 
 The budget never exceeds the timer. In a counted cycle without a dispatch in
-which ``B = T``, the budget decreases by one with the timer. The estimates of
-the head's jobs that the engine has not yet worked off therefore never exceed
-``T - B``, counting from the turn's first counted cycle as if the engine
-worked on them from then on. When the turn ends with a negative budget, the
-overdraw (the budget's magnitude) is added to ``D_h``. It covers the
-estimated work of the head that the engine still holds after the turn's end,
-which the head pays from its next turns. A positive remainder is dropped. A
-head's jobs therefore never hold the engine past its turn for longer than the
-overdraw and the work that the engine still held from earlier turns at the
-turn's first counted cycle, plus the two cycles of a dispatch into an idle
-engine, which starts the job two cycles after its decision cycle. Only the
-last dispatch of a turn, made with less budget than
-its charge, overdraws, and it overdraws by less than its charge. A job whose
-estimate is larger than the quantum is paid by skipped turns.
+which ``B = T``, the budget decreases by one with the timer. When the turn
+ends with a negative budget, the overdraw (the budget's magnitude) is added
+to ``D_h``. A positive remainder is dropped. Only the last dispatch of a
+turn, made with less budget than its charge, overdraws, and it overdraws by
+less than its charge. A job whose estimate is larger than the quantum is paid
+by turns without dispatches.
+
+The work that a head's jobs leave in an engine after its turn ends is at
+most its overdraw, plus the work that the engine still held from earlier
+turns at the turn's first counted cycle, plus the memory time of the head's
+last jobs, plus the two cycles of a dispatch into an idle engine. For the
+Doppler engine that memory time is the column reads of the head's last tile,
+because a tile's feed starts only when its reads have returned. A full tile
+read in address order takes about 2,000 cycles, so a tile admitted with
+exactly its charge left in a turn of an idle engine ends its feed that long
+after the turn. The read time is not charged. The jobs of the turns that
+follow wait behind this work, in the cycles that their turns do not count or
+inside the engine. For the angle engine it is the gather reads of the head's
+items that were dispatched but not yet worked when the turn ended.
 
 For example, take a head of Doppler weight 1 (``Q_h = 4,098``) with full
-tiles (``e = 4,096``) whose job bucket covers its next tile only in the 100th
-counted cycle of its turn. Then ``T = 3,998`` and the tile does not fit, so
-the head dispatches nothing in this turn and the next head's turn starts on
-time. The tile is dispatched in the first counted cycle of the head's next
-turn, if the bucket still covers it then.
+tiles (``e = 4,096``) whose job bucket covers its next tile only in the
+100th counted cycle of its turn. The tile is within ``G``, so it is
+dispatched with ``T = B = 3,998`` and leaves ``B = -100``. The turn still
+ends 4,098 counted cycles after its first, and the next turn is loaded with
+``B = 4,000`` once the tile's report (``-2``) is in. Were the tile covered
+only in the 1,100th counted cycle, ``T = 2,998`` would be past ``G`` and too
+short for it, so the head would dispatch nothing in this turn and the tile
+would go in the first counted cycle of the head's next turn, if the bucket
+still covers it then.
 
-When exactly one head is a member, the end of its turn is followed at once by
-its own next turn, with the same start rule.
+A debt smaller than one charge is carried from turn to turn. With full
+tiles a turn of weight ``w`` then still takes ``w`` tiles, its last one
+overdraws by the same amount again, and the debt falls only by the reports'
+one or two cycles per tile, or to zero at the first turn in which the head
+has no tile to dispatch. Meanwhile the engine finishes each of the head's
+turns up to that debt later than without it, so the next turns' jobs run up
+to the debt plus one tile read later in wall-clock cycles, while every turn
+still starts after the same number of counted cycles. An overdraw is less
+than one charge (at most 4,097 cycles for the Doppler engine and 255 for the
+angle engine), because only a turn's last dispatch overdraws and a dispatch
+needs a budget above zero.
 
 Worked cases
 ^^^^^^^^^^^^
 
-The cases below follow the rules above with full Doppler tiles of
-``e = 4,096`` cycles and a Doppler engine with two tile buffers.
-
-A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
-loads its first turn with 4,098 cycles. Its first tile leaves ``B = 2``, and
-two cycles later the second tile buffer takes a second tile, which leaves
-``B = -4,094``. The turn ends 4,098 counted cycles after its first, with a
-debt of 4,094, so the next turn is loaded with 4 cycles. That turn counts
-from the cycle in which a tile buffer is free again and dispatches the third
-tile in its first counted cycle, leaving a debt of 4,092. Every later turn is
-loaded with two cycles more than the one before and refills the tile buffer
-that has just been freed, so the engine feeds its tiles back to back. Were
-each dispatch charged ``e + 2``, the first tile would leave ``B = 0``, the
-turn would take one tile in 4,098 counted cycles, and the engine would lose
-two cycles per tile.
+The Doppler cases below use full tiles of ``e = 4,096`` cycles unless they
+say otherwise, and a Doppler engine with two tile buffers.
 
 Two members of Doppler weights 2 and 1 (quanta 8,196 and 4,098), both with
 tiles always admitted, are charged 4,098 per tile. Their turns take exactly
-two tiles and one tile and end with ``B = 0``, so neither overdraws, every
-round gives the heads their tiles in the ratio 2 to 1, and the length of a
-head's turns does not depend on when its tiles are admitted. A turn whose
+two tiles and one tile and end with ``B = 0``, so neither overdraws, and
+every round gives the heads their tiles in the ratio 2 to 1. A turn whose
 last tile went into the second buffer leaves the engine busy for up to one
 tile into the next turn, which counts from the next free buffer on.
 
-The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
-cell at weights 4, 2, 1 and 1. Charged ``e + 2``, they would be charged 26,
-10, 14 and 6 cycles, which gives engine shares of 0.542, 0.235, 0.126 and
-0.098 while all four are backlogged. Charged ``e``, every head's charge per
-round equals its quantum. The engine's ready signal counts items and not
-cycles, so a head of short items can run fewer cycles ahead of the engine
-than a head of long items, and a head whose turn follows a head of longer
-items waits in its own counted cycles while those items are worked off. The
-charge does not remove this difference.
+A head of Doppler weight 2 in a shared round whose first tile of a frame is
+admitted 100 counted cycles into its turn has ``T = B = 8,096`` then. The
+tile is within ``G`` and leaves ``B = 3,998``. The second tile needs no fit
+test and leaves ``B = -100``, so the turn ends after its 8,196 counted cycles
+with a debt of 100. The two tiles' reports (``-2`` each) bring it to 96, so
+the next turn is loaded with ``T = 8,196`` and ``B = 8,100``, takes two tiles
+in its first counted cycles and ends with a debt of 96, and each later turn
+of the frame with a debt four cycles smaller. Admitted 4,097 counted cycles
+in, the first tile meets ``T = B = 4,099`` and fits, the second leaves
+``B = -4,097``, and the later turns are loaded with ``B = 4,103``, 4,107 and
+so on and take two tiles each. Admitted 4,099 or more counted cycles in, the
+tile is past ``G`` and does not fit, so it waits for the next turn. In every
+case each of the head's turns lasts 8,196 counted cycles and takes at most
+two tiles, as when its first tile is admitted in the turn's first counted
+cycle, so the other heads' turns start after the same number of counted
+cycles. In wall-clock cycles the engine runs up to the debt behind, as
+described under `Turns`_, until the head's first turn without a tile.
 
-A job admitted late in a turn (the example above) meets the fit test, which
-still counts the two cycles of a dispatch, so the charge does not change when
-it is dispatched. In a shared round a weight-1 Doppler head with full tiles
-takes one tile per turn whether its second tile is admitted early or late in
-the turn, so a late admission changes only when that tile is dispatched,
-never the length of the head's turns.
+A head of Doppler weight 1 in a shared round whose tiles are 3,072 cycles
+(12 RX and 64 chirps, charge 3,074) loads its first turn with
+``T = B = 4,098``. Its first tile leaves ``B = 1,024``. When a second tile is
+admitted before the turn ends, it needs no fit test and leaves
+``B = -2,050``. Its next turns are loaded with budgets of about 2,048, 3,072
+and 4,096 (each tile's report adds two cycles back), which take one, one or
+two, and two tiles. Over many turns the charges equal the budgets, so the
+head gets 4,098 / 3,074 tiles per turn on average, 4,096 engine cycles per
+turn. When no second tile comes in time, each turn takes one tile and drops
+the remainder. Every turn lasts 4,098 counted cycles either way.
+
+A lone member of Doppler weight 1 (``Q = 4,098``) with tiles always admitted
+dispatches a tile whenever the engine is ready, in whatever cycle of its
+turns that falls, because its turns take nothing from their budget. Both tile
+buffers therefore stay full, the reads of each tile overlap the feed ahead of
+it, and the feeds follow each other at once, for full tiles of 4,096 cycles
+and for tiles of 3,072 cycles alike. Its turns still last 4,098 counted cycles
+each, so a head that joins waits at most the rest of the running turn.
+
+A lone member of Doppler weight 1 that is joined by a second head finishes
+its running turn as a lone turn. When that turn ends, its debt is set to
+zero. Its next turn is shared, is loaded with ``B = 4,098`` and takes one
+tile charged 4,098. The joining head's first turn counts from the cycle in which a tile
+buffer is free, at most one tile feed and the reads of the lone head's last
+tile after it starts.
+
+The use case 2 heads hold the angle engine for 24, 8, 12 and 4 cycles per
+cell at weights 4, 2, 1 and 1. Every cell is charged and counted 32 cycles,
+so with every head backlogged a round takes about 25, 13, 6 and 6 cells of
+the four heads, one per 32 counted cycles, which is about the rate at which
+the engine gathers them. Each turn counts only from the cycle in which the
+engine has reported the items of the turns before it, so a head whose turn
+follows a head of long items loses none of its counted cycles to them, and
+each head's engine time is in the ratio of the weights.
 
 The turns of a halted head, a draining head and an idle member dispatch
 nothing, so the charge does not apply to them. Each lasts its cycles that are
-not counted and then its load, and the head's debt is zero.
+not counted and then its quantum, and the head's debt is zero.
 
 A head that is soft-reset enters IDLE as a member, so its running turn is not
-cut and runs to its load. Its later turns run idle until software starts it
-again, and the other heads' turns stay where they were. A turn is cut only
+cut and runs to its quantum. Its later turns run idle until software starts
+it again, and the other heads' turns stay where they were. A turn is cut only
 when software writes 0 to the head's ``HEAD_ENABLE`` bit and the head is, or
 then becomes, IDLE.
 
@@ -356,14 +457,23 @@ Engine time charged as used
 
 Every Doppler tile and every angle item that enters its engine, stale or not,
 is reported back to the scheduler exactly once with its head, its slot and its
-hold time ``H``. A report in cycle ``c`` changes the head's debt by ``H - e``
-at the clock edge that ends cycle ``c + 1``, where ``e`` is the estimate the
-job was charged at dispatch. The scheduler keeps the charged estimates of the
-jobs in each engine in dispatch order, because both engines report in the
-order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and
-at ``-(2^23 - 1)``. A
-report that arrives during the head's own turn changes ``D_h`` and not the
-running budget, so it applies at the head's next turn start.
+hold time ``H``. The engine time of a Doppler tile is ``H``, and that of an
+angle item is ``max(H, 32)``, the floor of its charge. A report in cycle
+``c`` changes the head's debt by the engine time less ``k`` at the clock edge
+that ends cycle ``c + 1``, where ``k`` is the charge that the job was
+dispatched with. The scheduler keeps the charges of the jobs in each engine,
+with their heads, in dispatch order, because both engines report in the
+order in which they accepted the jobs. The debt saturates at ``2^23 - 1`` and at
+``-(2^23 - 1)``. A report that arrives during the head's own turn changes
+``D_h`` and not the running budget, so it applies at the head's next turn
+start.
+
+Correcting by the charge, and not by the estimate, keeps a full tile in a
+shared turn from adding to the debt. Its report changes the debt by ``-2`` or
+``-1``, which the next turn start forgives. Corrected by the estimate, a
+tile held one cycle longer than its estimate would add one cycle to the debt
+that the head's turns never pay back, since the charge already covers it,
+and the budgets of the head's turns would fall by one cycle per tile.
 
 A job holds its engine for as many cycles as the busier of the engine's two
 serial stages works on it. Each stage counts the cycles in which it does work
@@ -399,13 +509,14 @@ settings and work.
 
 For example, a whole tile with ``N_rx = 1``, ``N_c = 128``, ``B = 8`` and
 ``N_tx = 7`` (``R_t = 128``) has ``F = 4096`` and at most ``X = 4096``
-extraction steps, so in a shared round it is charged 4,098 at dispatch and
-its report changes the debt by at most one. A tile whose reads are held back by the memory
-holds the engine no longer in this count, because waits are not counted. A
-cell with 8 occupied rows at ``N_az = 64``, 192
-channels and no lane conflicts has ``H = max(96, 128) = 128``. Its slot's
-estimate starts at 96, so the cells dispatched before the first report add 32
-each to the debt, and later cells are charged 128.
+extraction steps, so in a shared turn it is charged 4,098 at dispatch and its
+report changes the debt by ``-2`` or ``-1``. A tile whose reads are held back
+by the memory holds the engine no longer in this count, because waits are
+not counted. A cell with 8 occupied rows at ``N_az = 64``, 192 channels and
+no lane conflicts has ``H = max(96, 128) = 128``. Its slot's estimate starts
+at 96, so the cells dispatched before the first report add 32 each to the
+debt, and later cells are charged 128. A cell of 4 RX and 1 TX at
+``N_az = 16`` has ``H = 4``, and it is charged and counted 32 cycles.
 
 While a head is not in RUN, or is draining, its debt is held at zero. An
 abort, a soft reset, a fatal error or clearing the head's enable therefore
@@ -418,6 +529,9 @@ Engine ready
 ^^^^^^^^^^^^
 
 Both ready signals are registered, and they fall only after an acceptance.
+They gate every dispatch to their engine, and ``doppler_sched_ready`` also
+starts the count of a Doppler turn. The count of an angle turn starts from
+the scheduler's queue of charges instead (see `Turns`_).
 
 .. list-table::
    :header-rows: 1
@@ -430,13 +544,16 @@ Both ready signals are registered, and they fall only after an acceptance.
        contexts (taken in ring order) and the next of the two tile buffers
        (taken alternately) are both free. A tile buffer is taken at
        acceptance and freed when the last column beat of its tile has been
-       fed. A context is taken at acceptance and freed when its tile retires
-       (reads returned, columns fed, NCI taken, write-back written and
-       answered, fence sent or tile abandoned)
+       fed. A context is taken at acceptance and freed when its tile retires:
+       its reads are finished or handed to its head's discard count, its
+       columns are fed or skipped, its NCI is taken, its extraction is done
+       and its write-back beats have left the engine or been dropped. The
+       tile's fence then waits in its head's fence queue, outside the
+       contexts
      - The time until the older of the two tiles in the tile buffers has
        finished its reads and its feed of ``F`` cycles, or until the oldest
        tile holding a context has retired, whichever frees the missing
-       resource
+       resource. Neither waits for write responses
    * - ``angle_sched_ready``
      - The engine's input queue of 8 items held at most 4 items after the
        previous cycle's push and pop
@@ -451,84 +568,157 @@ the jobs it already holds, so it is made of engine work (at most one tile's
 feed, or the placement of the items ahead in the angle engine) and of memory
 time (a tile's reads and write responses, the items' gather reads). This
 specification does not bound the memory time in cycles while other heads
-share the port. The longest not-ready stretch at the start of a turn is
-called ``U`` below.
+share the port. The cycles that a turn does not count are called ``U`` below:
+for a Doppler turn the longest not-ready stretch at its start (``U_D``), and
+for an angle turn the cycles at its start in which the engine still holds
+items of earlier turns that it has not reported (``U_A``). ``U_A`` is made of
+the work of at most 32 items and of their gathers. A gather of a head whose
+response limit has fired is answered by the fabric at once with ``err`` beats
+(see "Response limit"), which the gather stage takes like data beats, so the
+item leaves its gather slot, passes the engine with that data, and its
+message is discarded downstream as stale. A late gather therefore holds the
+engine for at most the response limit and the answer beats of the head's
+outstanding reads, never for the late data.
 
 Bounds
 ^^^^^^
 
 The bound is first counted in the counted cycles of the turns as defined
-above, and a turn that is skipped or a head that is not a member, which the
-round passes, counts as one cycle. Let ``h`` be a member with an admitted job at every
-decision of its turns. Between the end of one of its turns and the start of
-the next, every other member ``g`` runs a turn of at most ``Q_g`` counted
-cycles or is skipped in one cycle, and every head that is not a member is
-passed in one cycle. A member in IDLE runs its turns idle, so it costs its
-whole quantum in ``W_h`` like a working member. Head ``h``'s next turn therefore starts within
+above, and a head that is not a member, which the round passes, counts as
+one cycle. Let ``h`` be a member. Between the end of one of its turns and the
+start of its next, the round visits every other head once. A member ``g``
+runs a turn of exactly ``Q_g`` counted cycles, or fewer if the turn is cut
+when ``g`` leaves, whether ``g`` works, is idle, halted or draining, or has a
+debt. A head that is not a member is passed in one cycle, and a head that
+is a member in any cycle between ``h``'s two turns counts as a member. When
+``h`` is the only member, its next turn follows at once. Head ``h``'s next
+turn therefore starts within
 
 .. code-block:: text
 
-   W_h = sum over g != h of Q_g
+   W_h = (sum of Q_g over the other members g) + (number of other heads that are not members)
 
-counted cycles. In wall-clock cycles every other member's turn adds at most
-``U`` cycles that are not counted, so the next turn starts within
+counted cycles. In wall-clock cycles every other member's turn adds its
+cycles that are not counted, so the next turn starts within
+``W_h + (number of other members) x U`` cycles. For both engines ``U``
+depends only on the jobs that earlier turns left in the engine.
 
-.. code-block:: text
+If ``h`` is in RUN, not draining, has an admitted job at every decision of
+its turn and ``D_h < Q_h`` when the turn starts, it dispatches in the first
+cycle of the turn in which the engine is ready, if at least two cycles of
+the turn are left then. That cycle is a decision
+cycle, and for the Doppler engine it is the turn's first counted cycle. A
+debt ``D_h >= Q_h`` leaves ``floor(D_h / Q_h)`` of ``h``'s turns without a
+dispatch first, and each of them lasts its quantum, so the dispatch comes at
+most that many rounds of ``W_h + Q_h`` counted cycles later.
 
-   W_h + (number of heads - 1) x U
-
-cycles. A halted, draining or idle member and a head without admitted work
-never lengthen this, because the cycles that are not counted depend only on
-the jobs already in the engine.
-
-If ``D_h < Q_h`` when its turn starts and the turn is loaded with at least
-two cycles, ``h`` dispatches in the turn's first counted cycle, which is a
-decision cycle. A debt ``D_h >= Q_h`` makes ``h`` skip ``floor(D_h / Q_h)``
-turns first, each adding one round of at most ``W_h + (number of heads - 1)
-x U + 1`` cycles, and a turn loaded with one cycle adds one more round.
-
-The bound checker asserts the counted form: every turn lasts exactly the
-counted cycles its timer was loaded with, never more than its quantum,
-except a turn cut short when its head leaves the round, a skipped turn or a
-head that is not a member is passed in one cycle, and every member's next turn starts within
-``W_h`` counted cycles.
+The bound checker asserts the counted form: every member's turn is loaded
+with its quantum and lasts exactly that many counted cycles, except a turn
+cut short when its head leaves the round, a head that is not a member is
+passed in one cycle, and every member's next turn starts within ``W_h``
+counted cycles.
 
 A fault, a soft reset or a restart of one head does not move the other
 heads' turns, because the head keeps its turns in every state until software
 clears its enable bit. Only a head that joins or leaves the round changes it,
-and that moves the other heads' turns by up to its quantum. A turn lasts
-its counted cycles whether its head dispatches or not. The engine time that
-a head's jobs hold outside its own turns (the last job of a turn dispatched
-with less budget than its charge, or a job that holds the engine longer
-than its estimate) delays the
-turns that follow it, and the head's debt gives the same time back by
-shortening or skipping the head's own later turns. Over a few rounds the
-other heads therefore keep their place. The exception is the hold that is
-not charged: the rest of a job whose head left RUN, and the angle cells
-dispatched before their slot's first report, at most 32 items of at most 256
-cycles once per frame of the head. A head's settings therefore slow its own
-frames, and another head's frames only for the round or two in which its
-debt is paid, or by the uncharged hold.
+and that moves the other heads' turns by up to its quantum. A turn lasts its
+counted cycles whether its head dispatches or not, and whatever its debt, so
+the other heads' turns start after the same number of counted cycles
+whatever the head's load. The engine time that a head's jobs hold outside its
+own turns (the last job of a turn dispatched with less budget than its
+charge, or a job that holds the engine longer than its charge) adds to the
+cycles that the turns after it do not count, and the head's debt gives the
+same time back by lowering the budgets of the head's later turns, which
+leaves the engine that much emptier for the turns that follow them. A debt
+of less than one charge is given back only at the head's first turn without
+a job, so until then the other heads' jobs run up to that debt plus one tile
+read later (see `Turns`_), while their turns start after the same number of
+counted cycles. The exception is the hold that is not charged: the rest of a
+job whose head left RUN, the angle cells dispatched before their slot's first
+report, at most 32 items of at most 256 cycles once per frame of the head,
+the read time of a head's last tile (see `Turns`_), and the work that a
+lone member's last turn leaves in the engine when a second head joins, at
+most the tiles in the two tile buffers or the items in the angle engine. A head's settings therefore slow its own frames, and another head's
+frames only by these amounts.
+
+A head whose traffic delays another head's admission (a flooding head whose
+writes hold back another head's cube writes or write-back, for example)
+moves that head's dispatch by the delay itself while the delay ends within
+the first ``G`` counted cycles of the other head's turn, and by one round of
+``W_h + Q_h`` counted cycles for a longer delay. The jobs then wait behind
+the late job by at most ``G`` plus its charge in wall-clock cycles.
 
 Use case 2 latency
 ^^^^^^^^^^^^^^^^^^
 
 Reserved turns make the latency of a head depend on the other heads'
-weights, because idle turns are not lent. For the CI scene (16 tiles and 256
-cells per head) the head of smallest weight ``w_min`` gets ``w_min`` tiles
-per Doppler round of ``sum(w) x 4,098`` counted cycles and ``w_min`` cells
-per angle round of ``sum(w) x 202`` counted cycles, whatever the other heads
-still have to do. The sum runs over the members, halted and idle members included. With
-``r = sum(w) / w_min`` for each engine, its Doppler phase takes at most
-``16 / w_min`` rounds, ``65,568 r`` counted cycles, and its cells ``256 /
-w_min`` rounds, ``51,712 r`` counted cycles, even if none of its cells can be
-processed during its Doppler phase. The 600,000-cycle target from last chirp
-to last record therefore holds when ``r <= 5`` for both engines (at most
-586,400 counted cycles), for example weights 1:1:1:1, 2:1:1:1 or 3:3:2:2, with
-cells of at most 200 cycles as in the CI scene. Weights with a larger spread,
-such as 1:2:3:4 (``r = 10``), are outside the target. Cycles that are not
-counted come on top, and ``top_uc2_four_heads`` measures the latency in
-wall-clock cycles.
+weights, because idle turns are not lent. The bound below is for use case 2
+with weights 4, 2, 1 and 1 on both engines, and with every head a member in
+RUN on the CI scene: 256 range bins, 64 chirps and 16 RX, so 16 full tiles of
+``F = 4,096``, and 256 detected cells per frame whose hold time is ``H_c``.
+A Doppler round is then ``8 x 4,098 = 32,784`` counted cycles and an angle
+round ``8 x 202 = 1,616`` counted cycles.
+
+Take head ``h`` of weight ``w`` with one frame in flight, whose frame is
+WRITTEN at cycle ``t_0``. Its first tile is dispatched within one Doppler
+round of ``t_0`` and every later tile in the head's next turn, because each
+turn of weight ``w`` takes exactly ``w`` full tiles charged 4,098. Its last
+tile is therefore dispatched within ``16 / w`` rounds. The cells of a tile
+can be dispatched once the tile is fenced, and in the worst case every cell
+of the frame lies in the last tile. The head's turns are then charged
+``C = max(H_c, 32)`` per cell and spend their whole budget of ``202 w`` on
+every turn after the first, so its 256 cells are dispatched within
+``ceil(256 C / (202 w)) + 1`` angle rounds of the last fence, and the
+frame-end marker within one round more. The bound in counted cycles is
+
+.. code-block:: text
+
+   L_w = (16 / w) x 32,784 + 4,096 + (ceil(256 C / (202 w)) + 2) x 1,616
+
+after ``t_0``, plus the cycles that are not counted and the memory time:
+the range and cube writes from the last chirp to ``t_0``, the reads,
+write-back and fence of the last tile, the gathers of the last cells, and the
+write of the last record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Weight ``w``
+     - Doppler rounds
+     - Angle rounds at ``C = 32``
+     - ``L_w`` in counted cycles
+     - Left of 600,000 cycles
+   * - 4
+     - 4
+     - 13
+     - 156,240
+     - 443,760
+   * - 2
+     - 8
+     - 23
+     - 303,536
+     - 296,464
+   * - 1
+     - 16
+     - 43
+     - 598,128
+     - 1,872
+
+``C = 32`` holds for every cell of at most 32 cycles, such as the cell of
+16 RX and 3 TX placed on one row of 64 azimuth points (``H_c = 24``) in
+``top_uc2_four_heads``. A weight-1 head with every cell in its last tile
+meets the 600,000-cycle target from last chirp to last record only if the
+cycles that are not counted and the memory time stay within 1,872 cycles,
+which this specification does not bound, so the target is not guaranteed
+for it. With at most 96 cells in the last tile the angle part takes at most
+18 rounds, ``L_1 = 557,728`` counted cycles, which leaves 42,272. Cells of
+128 cycles (192 channels on 8 rows of 64 points) give ``L_1 = 795,280``,
+outside the target. Reserved turns make a weight-1 head pay for the weight-4
+head's idle turns, so weights with a spread of 8 hold only for small cells
+spread over the frame. Weights 1, 1, 1 and 1 give rounds of 16,392 and 808
+counted cycles and ``L = 399,688`` at ``H_c = 128``. ``top_uc2_four_heads``
+measures the latency in wall-clock cycles on its own scene, in which only
+head 0 has the CI scene.
 
 Range round robin
 ^^^^^^^^^^^^^^^^^
@@ -557,8 +747,9 @@ Engine-time counters
 
 Each head has five 32-bit counters, cleared when the head is started (the only
 counters that are not cleared only by core reset). The Doppler and angle
-counters add the hold time ``H`` of each of the head's jobs
-in the cycle after its report, the same value that corrects the head's debt.
+counters add the engine time of each of the head's jobs (``H`` for a tile,
+``max(H, 32)`` for an angle item) in the cycle after its report, the same
+value that corrects the head's debt.
 The range counter adds the job cost at dispatch.
 
 .. list-table::
@@ -569,14 +760,14 @@ The range counter adds the job cost at dispatch.
    * - ``range_time``
      - Range job costs of the head
    * - ``doppler_time``
-     - Hold times of the head's Doppler tiles
+     - Engine times of the head's Doppler tiles
    * - ``doppler_backlog_time``
-     - Hold times of the head's tiles reported in a cycle in which every
+     - Engine times of the head's tiles reported in a cycle in which every
        enabled head had a tile waiting
    * - ``angle_time``
-     - Hold times of the head's angle items
+     - Engine times of the head's angle items
    * - ``angle_backlog_time``
-     - Hold times of the head's items reported in a cycle in which every
+     - Engine times of the head's items reported in a cycle in which every
        enabled head had a queued item
 
 A head's share of an engine is its backlog-gated count divided by the sum over
