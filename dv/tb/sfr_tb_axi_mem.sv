@@ -170,6 +170,7 @@ module sfr_tb_axi_mem
   int unsigned     b_extra [4];
   int unsigned     b_extra_head [4][1 << HEAD_W];
   int unsigned     r_extra [4];
+  int unsigned     r_extra_head [4][1 << HEAD_W];
   bit              summary_after_gathers;
   logic [31:0]     replay_state;
 
@@ -187,11 +188,15 @@ module sfr_tb_axi_mem
       if (!$value$plusargs({"mem_b_extra_", name, "=%d"}, b_extra[client])) b_extra[client] = 0;
       if (!$value$plusargs({"mem_r_extra_", name, "=%d"}, r_extra[client])) r_extra[client] = 0;
 
-      // Slow the write responses of one head's client alone
+      // Slow the write responses or the read data of one head's client alone
       for (int head = 0; head < (1 << HEAD_W); head++) begin
         if (!$value$plusargs($sformatf("mem_b_extra_%s_h%0d=%%d", name, head),
                              b_extra_head[client][head])) begin
           b_extra_head[client][head] = 0;
+        end
+        if (!$value$plusargs($sformatf("mem_r_extra_%s_h%0d=%%d", name, head),
+                             r_extra_head[client][head])) begin
+          r_extra_head[client][head] = 0;
         end
       end
     end
@@ -686,7 +691,8 @@ module sfr_tb_axi_mem
     burst.len  = int'(arlen);
     burst.beat = 0;
     burst.resp = response_for(araddr, int'(arlen));
-    burst.due  = cycle + latency(arid, 1'b0) + longint'(r_extra[arid[AXI_ID_W-1 -: 2]]);
+    burst.due  = cycle + latency(arid, 1'b0) + longint'(r_extra[arid[AXI_ID_W-1 -: 2]])
+                 + longint'(r_extra_head[arid[AXI_ID_W-1 -: 2]][arid[HEAD_W-1:0]]);
     if (ar_log != 0) begin
       $fdisplay(ar_log, "%0d %0d %h %0d %0d", arid[AXI_ID_W-1 -: 2], arid[HEAD_W-1:0], araddr,
                 arlen, cycle);

@@ -590,10 +590,11 @@ class Case:
                 if extra:
                     args.append(f"+mem_{kind}_extra_{client}={extra}")
         for hs in self.heads:
-            for client in ("cube", "doppler", "angle", "output"):
-                extra = mem.get(f"{client}_b_extra_h{hs.head}")
-                if extra:
-                    args.append(f"+mem_b_extra_{client}_h{hs.head}={extra}")
+            for kind in ("b", "r"):
+                for client in ("cube", "doppler", "angle", "output"):
+                    extra = mem.get(f"{client}_{kind}_extra_h{hs.head}")
+                    if extra:
+                        args.append(f"+mem_{kind}_extra_{client}_h{hs.head}={extra}")
         if mem.get("summary_after_gathers"):
             args.append("+mem_summary_after_gathers")
         if mem.get("ar_log"):
