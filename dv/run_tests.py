@@ -157,6 +157,12 @@ def test_list(build):
     for name, limit in (("deadline", 600), ("config_refused", 600),
                         ("isolation4_slow_writeback", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
+    for name, limit in (("isolation4_late_doppler_read", 900), ("isolation4_late_angle_read", 900),
+                        ("isolation4_late_cube_write", 900),
+                        ("turn_first_tile_100", 900), ("turn_first_tile_4097", 900),
+                        ("turn_short_tiles", 900), ("turn_join_debt", 900),
+                        ("response_limit", 600)):
+        tests.append((f"top_{name}", case_command(build, name), limit))
     return tests
 
 

@@ -27,6 +27,8 @@ from sfr_tb_corners import CORNER_FLOWS, run_baseline  # noqa: E402
 from sfr_tb_ecc import ECC_FLOWS  # noqa: E402
 from sfr_tb_four import FOUR_FLOWS, compare_with_baseline  # noqa: E402
 from sfr_tb_isolation import ISOLATION_FLOWS  # noqa: E402
+from sfr_tb_join import JOIN_FLOWS  # noqa: E402
+from sfr_tb_limit import LIMIT_FLOWS  # noqa: E402
 from sfr_tb_refused import REFUSED_FLOWS  # noqa: E402
 from sfr_tb_interference import INTERFERENCE_FLOWS  # noqa: E402
 from sfr_tb_ownership import OWNERSHIP_FLOWS  # noqa: E402
@@ -37,7 +39,8 @@ CORE_MHZ = 425.0
 # Wall-clock limit of one simulation, which only stops a hung simulator; +max_cycles is the check
 HANG_LIMIT_S = 3600
 FLOWS = {**FLOWS, **ISOLATION_FLOWS, **INTERFERENCE_FLOWS, **OWNERSHIP_FLOWS, **CORNER_FLOWS,
-         **FOUR_FLOWS, **ECC_FLOWS, **REFUSED_FLOWS}
+         **FOUR_FLOWS, **ECC_FLOWS, **REFUSED_FLOWS, **LIMIT_FLOWS,
+         **JOIN_FLOWS}
 
 
 # Messages of the testbench that each count one error, so that the run can only end in a FAIL

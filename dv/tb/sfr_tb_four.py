@@ -2,9 +2,10 @@
 
 import re
 from bisect import bisect_right
+from types import SimpleNamespace
 
 from sfr_tb_flows import Batch, Script, read_probes
-from sfr_tb_turns import run_turn_checks
+from sfr_tb_turns import first_grant_turn, read_turns, run_turn_checks
 from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
                               expect_good_head_clean, read_latency, safety_bits)
@@ -23,6 +24,7 @@ ENGINE_COUNTERS = ("RANGE_TIME", "DOPPLER_TIME", "DOPPLER_BACKLOG_TIME", "ANGLE_
                    "ANGLE_BACKLOG_TIME")
 IRQ_EVENTS = STATUS_DROPPED | STATUS_FATAL | STATUS_DRAIN_TIMEOUT
 CLIENT_CUBE = 0
+AXI_CLIENTS = ("cube", "doppler", "angle", "output")
 RESP_SLVERR = 2
 RESP_DECERR = 3
 SLOT_FILLING = 1
@@ -49,6 +51,9 @@ def start_all(case):
     for hs in case.heads:
         on(case, s, hs).write("IRQ_ENABLE", IRQ_EVENTS)
     s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} fff")
+    # a case that sets the response limit sets it in both runs
+    if "resp_limit" in case.spec:
+        s.add(f"apb_w {s.sup('RESP_LIMIT'):x} {case.spec['resp_limit']:x}")
     # a baseline and its faulted run enable the heads in the same cycle, however long each
     # one's programming took, so that the two differ only in the fault
     if "enable_cycle" in case.spec:
@@ -709,6 +714,12 @@ def check_write_share(case):
 
 FATAL_KINDS = ("slverr_cube", "decerr_cube", "decerr_ring", "firewall")
 
+# memory faults that leave one head's responses later than RESP_LIMIT, each a fatal error of the
+# head with its own cause (interface specification, Response limit)
+LATE_KINDS = ("slow_writeback", "late_doppler_read", "late_angle_read", "late_cube_write")
+STATUS_LATE = 1 << 15
+STATUS_ECC = 1 << 14
+
 
 def flow_isolation4(case):
     """One head faulted while three others run. The baseline run is the same scene with the same
@@ -764,6 +775,8 @@ def flow_isolation4(case):
         soft_resets(case, s, t, faulty, faulted)
     elif fault == "disable_idle":
         disable_idle(case, t, faulty, faulted)
+    elif fault == "held_admission":
+        held_admission(case, t, faulty, faulted, faulty_frames)
     elif not faulted:
         # baseline: the same head runs its normal frames
         t.add(f"print head {faulty.head} running its normal frames")
@@ -777,6 +790,11 @@ def flow_isolation4(case):
         t.add(f"print head {faulty.head} frames into a {fault.replace('_', ' on the ')} fault")
         t.stream("f", faulty_frames, faulty.cfg)
         t.poll_head_state(HEAD_HALTED, 200000)
+    elif fault in LATE_KINDS:
+        # the drain lasts until the late responses have arrived
+        t.add(f"print head {faulty.head} frames with its {fault.replace('_', ' ')} memory")
+        t.stream("f", faulty_frames, faulty.cfg)
+        t.poll_head_state(HEAD_HALTED, 200000)
     elif fault == "flood":
         flood = case.spec.get("flood", {"rate_msps": 0, "gap_percent": 0, "frame_gap": 0})
         t.add(f"print head {faulty.head} flooding at one beat per cycle, its ring never read")
@@ -784,7 +802,7 @@ def flow_isolation4(case):
         scene.write_text(faulty.scene_text(case.spec.get("flood_frames", 60), faulty.cfg,
                                            stream=flood))
         t.add(f"stream {faulty.head} {scene} {case.out / f'beats_h{faulty.head}_flood.txt'}")
-    elif fault in ("bucket", "overrun", "late_admission", "slow_writeback"):
+    elif fault in ("bucket", "overrun", "late_admission"):
         t.add(f"print head {faulty.head} frames with its {fault.replace('_', ' ')} settings")
         t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames if fault != "bucket" else 0)
         t.stream("f", faulty_frames, faulty.cfg)
@@ -802,7 +820,7 @@ def flow_isolation4(case):
         pass
     elif fault == "halted_disable":
         t.add(f"stream_wait {faulty.head}")
-    elif not faulted or fault in ("overrun", "late_admission", "slow_writeback"):
+    elif not faulted or fault in ("overrun", "late_admission", "held_admission"):
         t.add(f"stream_wait {faulty.head}", f"ring_wait {faulty.head}")
     elif fault == "flood":
         t.add(f"stream_abort {faulty.head}")
@@ -889,6 +907,51 @@ def disable_idle(case, t, faulty, faulted):
     case.unchecked_heads = {h}
 
 
+# Cycles from the script's wait_until before the job bucket write to the dispatch decision of
+# the tile it releases, with the APB bus held by the script so that no ring poll delays the write
+RELEASE_LATENCY = 39
+
+
+def release_cycle(case, faulty, faulted):
+    """Cycle of the job bucket write that admits the held head's first tile. The baseline writes
+    it at the case's cycle, inside another head's turn, so the tile is dispatched in the first
+    counted cycle of the head's next turn. The faulted run writes it the case's number of counted
+    cycles into that same turn, found in the baseline's turn trace: the two runs are the same up
+    to that turn, because the tile is not admitted in either."""
+    if not faulted:
+        return case.spec["release_cycle"]
+    baseline = SimpleNamespace(out=case.build / case.name / "baseline")
+    turn, grant = first_grant_turn(read_turns(baseline), faulty.head)
+    if turn is None:
+        raise ValueError(f"no dispatch of head {faulty.head} in a turn of the baseline's trace")
+    return turn.first_ready + case.spec["admission_offset"] - RELEASE_LATENCY
+
+
+def held_admission(case, t, faulty, faulted, frames):
+    """The faulted head's job bucket holds its jobs from its first frame start, after the check
+    of its commit, until before the frame is written: it is enabled with a rate of zero while its
+    depth is zero. Raising the depth leaves the level at zero, and one write of the highest rate
+    then covers a tile within about 24 cycles, so the head's first tile is admitted only from
+    that write on. Both runs hold it, and only the cycle of the write differs. The bucket then
+    keeps the highest rate and the greatest depth, which hold nothing back."""
+    h = faulty.head
+    depth = case.regs.sup("JOB_DEPTH", h)
+    bucket = case.regs.sup("JOB_BUCKET", h)
+    t.ring(f"ring_h{h}_all.txt", frames)
+    t.stream("f", frames, faulty.cfg)
+    t.poll("FRAMES_STARTED", 1, 0xFFFFFFFF, 100000)
+    t.add(f"print head {h} job bucket held at zero", f"apb_w {bucket:x} 80000000")
+
+    # hold the bus from before the write, so that no ring poll delays it
+    cycle = release_cycle(case, faulty, faulted)
+    t.add(f"wait_until {cycle - 2000}", "apb_lock", f"apb_w {depth:x} ffffff",
+          f"wait_until {cycle}", f"print releasing head {h}'s job bucket",
+          f"apb_w {bucket:x} 8000ffff", "apb_unlock")
+    case.plan.append(Batch(h, "f", frames, faulty.cfg, f"ring_h{h}_all.txt", 0))
+    case.frames_started[h] = frames
+    case.frames_done[h] = frames
+
+
 def faulty_stream_faults(case, s, t, faulty, strip):
     """Frames of the faulted head one at a time, with their stream faults unless stripped."""
     sequence = case.spec["faulty_sequence"]
@@ -935,14 +998,17 @@ def faulty_stream_faults(case, s, t, faulty, strip):
 def faulty_reported(case, s, t, faulty, fault, frames):
     """The faulted head's state, status, counters and interrupts as the specification gives them."""
     h = faulty.head
-    if fault in FATAL_KINDS or fault == "halted_disable":
-        # head-fatal: abort, drain, halt, reported in both status registers and both interrupts
+    if fault in FATAL_KINDS or fault in LATE_KINDS or fault == "halted_disable":
+        # head-fatal: abort, drain, halt, reported in both status registers and both interrupts;
+        # a late response has its own cause bit and no other
+        late = STATUS_LATE if fault in LATE_KINDS else 0
         t.add("wait 200", f"axi_quiet {h} 1")
         t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * h), 3 << (2 * h))
         t.expect("STATE", HEAD_HALTED, 0xFF)
         t.expect_sup("SAFETY_STATUS", 1 << h, 0xFFF)
-        t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE,
-                 STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | 1)
+        t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE | late,
+                 STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | 1 | STATUS_LATE
+                 | (STATUS_ECC if late else 0))
         t.expect("FRAMES_DONE", 0)
         t.add(f"irq_expect {h} 1", "irq_safety_expect 1")
         case.unchecked_heads = {h}
@@ -972,7 +1038,7 @@ def faulty_reported(case, s, t, faulty, fault, frames):
             t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
         case.unchecked_heads = {h}
         case.plan_checks.append(lambda: check_starved(case, h, frames))
-    elif fault in ("overrun", "late_admission", "slow_writeback"):
+    elif fault in ("overrun", "late_admission", "held_admission"):
         t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DROPPED)
     elif fault in ("soft_reset_idle", "disable_idle"):
@@ -1023,6 +1089,34 @@ def check_starved(case, head, frames):
     return errors
 
 
+def response_times(case):
+    """Longest time of a transaction of each client and direction as the response limit counts
+    it, from the later of its own request and the completion of the transaction of its ID before
+    it to its last R beat or its B response, taken from the AXI trace. The trace sees a request
+    when the port takes it, a few cycles after the fabric's grant, so these are a little short
+    of the fabric's count."""
+    events = read_trace(case)
+    if events is None:
+        return None
+    open_since = {}
+    last_done = {}
+    worst = {}
+    for kind, cycle, ident, _ in events:
+        if kind in ("aw", "ar"):
+            direction = "write" if kind == "aw" else "read"
+            open_since.setdefault((direction, ident), []).append(cycle)
+        elif kind in ("b", "rl"):
+            direction = "write" if kind == "b" else "read"
+            queue = open_since.get((direction, ident))
+            if not queue:
+                raise ValueError(f"{kind} of ID {ident} at cycle {cycle} with nothing outstanding")
+            start = max(queue.pop(0), last_done.get((direction, ident), 0))
+            last_done[(direction, ident)] = cycle
+            name = (AXI_CLIENTS[ident >> 2], direction)
+            worst[name] = max(worst.get(name, 0), cycle - start)
+    return worst
+
+
 def compare_with_baseline(base, fault):
     """The other heads' records bit-identical to the baseline and their latency per frame
     within the requirement's growth."""
@@ -1062,7 +1156,78 @@ def compare_with_baseline(base, fault):
         return errors + run_turn_checks(base, fault)
     base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
              f"(limit +{GROWTH_LIMIT:.0f} %)")
+    errors += check_response_margin(base)
+    if base.spec.get("sched_trace"):
+        errors += check_engine_wait(base, fault)
     return errors + run_turn_checks(base, fault)
+
+
+def check_engine_wait(base, fault):
+    """How much later each job of the other heads leaves the Doppler and angle engines in the
+    faulted run than in the baseline, from the hold reports of the scheduler trace. The jobs of
+    one head are matched in order. Where the specification bounds the wait that a late head's
+    job inside an engine puts on the other heads, as RESP_LIMIT plus a number of cycles that the
+    case names per engine, the latest job must stay within it. An engine without a bound is
+    printed only."""
+    faulty_head = base.spec["faulty_head"]
+    bounds = base.spec.get("engine_wait", {})
+    limit = base.spec.get("resp_limit")
+    errors = 0
+    traces = {}
+    for run in (base, fault):
+        trace = read_sched_trace(run)
+        traces[run.run] = {"doppler": trace["dh"], "angle": trace["ah"]}
+    for engine in ("doppler", "angle"):
+        worst = None
+        for hs in base.heads:
+            if hs.head == faulty_head:
+                continue
+            a = [r[0] for r in traces["baseline"][engine] if r[1] == hs.head]
+            b = [r[0] for r in traces["fault"][engine] if r[1] == hs.head]
+            if len(a) != len(b):
+                base.log(f"  {engine} engine: head {hs.head} reports {len(a)} jobs in the "
+                         f"baseline and {len(b)} in the faulted run")
+                errors += 1
+            for n, (x, y) in enumerate(zip(a, b)):
+                if worst is None or y - x > worst[0]:
+                    worst = (y - x, hs.head, n, x, y)
+        if worst is None:
+            base.log(f"  {engine} engine: no job of the other heads to compare")
+            errors += 1
+            continue
+        delay, head, n, x, y = worst
+        if engine in bounds and limit is not None:
+            bound = limit + bounds[engine]
+            verdict = "within" if delay <= bound else "PAST"
+            base.log(f"  {engine} engine: the other heads' jobs leave at most {delay} cycles later "
+                     f"than in the baseline (head {head} job {n}, cycle {x} against {y}), "
+                     f"{verdict} the bound RESP_LIMIT + {bounds[engine]} = {bound}")
+            errors += delay > bound
+        else:
+            base.log(f"  {engine} engine: the other heads' jobs leave at most {delay} cycles later "
+                     f"than in the baseline (head {head} job {n}, cycle {x} against {y}), no bound "
+                     f"stated, printed only")
+    return errors
+
+
+def check_response_margin(base):
+    """The baseline of a case that sets RESP_LIMIT must answer every transaction within it, or
+    its memory is not the normal memory the limit is chosen for. Printed for every client."""
+    limit = base.spec.get("resp_limit")
+    if limit is None or not base.spec.get("axi_trace"):
+        return 0
+    worst = response_times(base)
+    if not worst:
+        base.log("  response limit: no AXI trace of the baseline")
+        return 1
+    for (client, direction), cycles in sorted(worst.items()):
+        base.log(f"  baseline {client} {direction}s: longest {cycles} cycles from the request "
+                 f"or the completion before it (RESP_LIMIT {limit})")
+    longest = max(worst.values())
+    if longest >= limit:
+        base.log(f"  response limit: the baseline takes {longest} cycles, not below {limit}")
+        return 1
+    return 0
 
 
 FOUR_FLOWS = {

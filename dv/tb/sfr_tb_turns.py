@@ -8,6 +8,9 @@ ENGINES = ("doppler", "angle")
 # Not-ready cycles at a turn start beyond the baseline's that show a held write-back context
 HELD_MARGIN = 1000
 
+# Angle engine base of a quantum (interface specification, Shares)
+ANGLE_BASE = 202
+
 
 class Turn:
     """One turn as the trace logged it."""
@@ -361,6 +364,198 @@ def check_left(case, traces, head):
     return errors
 
 
+def quantum(hs, engine):
+    """A head's quantum for one engine: its weight times the engine's base (interface
+    specification, Shares). The Doppler base follows the build's tile size."""
+    if "weights" in hs.spec:
+        weight = hs.spec["weights"][engine]
+    else:
+        weight = hs.spec.get("weight", 1)
+    base = hs.cfg.tile_samples // 4 + 2 if engine == "doppler" else ANGLE_BASE
+    return max(1, weight) * base
+
+
+def check_full_loads(case, label, traces, heads=None):
+    """Every member turn's timer is loaded with its head's whole quantum, whatever the head's
+    debt, so a debt limits only the budget (interface specification, Turns). A turn cut when
+    its head leaves the round is left out, since only its end differs."""
+    errors = 0
+    by_head = {hs.head: hs for hs in case.heads}
+    for engine in ENGINES:
+        turns, _ = traces[engine]
+        checked = 0
+        bad = []
+        for turn in turns:
+            if turn.head not in by_head or (heads is not None and turn.head not in heads):
+                continue
+            if not turn.member or turn.cut:
+                continue
+            checked += 1
+            if turn.load != quantum(by_head[turn.head], engine):
+                bad.append(turn)
+        case.log(f"  {label} {engine}: {checked} member turns, {len(bad)} not loaded with their "
+                 f"head's quantum")
+        for turn in bad[:6]:
+            case.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: load {turn.load}, "
+                     f"quantum {quantum(by_head[turn.head], engine)}, "
+                     f"{'skipped' if turn.skipped else 'not skipped'}")
+        if checked == 0:
+            case.log(f"  {label} {engine}: no member turn to check")
+            errors += 1
+        errors += len(bad)
+    return errors
+
+
+def check_starts(base, fault, base_traces, fault_traces, heads, faulty):
+    """Every turn of the other heads starts in the same cycle as the turn of the same head and
+    number in the baseline, on both engines, up to the last turn that both traces hold. A turn
+    of another head that moves shows that the faulted head's own load changed the length of a
+    turn before it. Each other head needs turns after the faulted head's first Doppler dispatch
+    in the faulted run, the first cycle in which its load can differ, or nothing is compared."""
+    errors = 0
+    _, grants = fault_traces["doppler"]
+    after = next((g[1] for g in grants if g[0] == faulty), None)
+    if after is None:
+        base.log(f"  turn starts: head {faulty} never dispatched a tile in the faulted run")
+        return 1
+    for engine in ENGINES:
+        base_turns, _ = base_traces[engine]
+        fault_turns, _ = fault_traces[engine]
+        common = min(max(t.end for t in base_turns), max(t.end for t in fault_turns))
+        for head in heads:
+            a = [t for t in base_turns if t.head == head and t.member and t.end <= common]
+            b = [t for t in fault_turns if t.head == head and t.member and t.end <= common]
+            moved = [(x, y) for x, y in zip(a, b) if x.start != y.start]
+            later = sum(1 for x in a if x.start >= after)
+            worst = max((abs(y.start - x.start) for x, y in moved), default=0)
+            base.log(f"  turn starts {engine} head {head}: {min(len(a), len(b))} member turns up "
+                     f"to cycle {common} ({later} from cycle {after} on), {len(moved)} moved, "
+                     f"worst by {worst} cycles")
+            for x, y in moved[:4]:
+                base.log(f"    turn {a.index(x)}: baseline {x.start}..{x.end} (load {x.load}), "
+                         f"faulted run {y.start}..{y.end} (load {y.load}), "
+                         f"{y.start - x.start:+d} cycles")
+            if len(a) != len(b):
+                base.log(f"    {len(a)} turns in the baseline and {len(b)} in the faulted run "
+                         f"up to cycle {common}")
+                errors += 1
+            if later < 2:
+                base.log(f"  turn starts {engine} head {head}: fewer than two turns after cycle "
+                         f"{after}, so too little is compared after the difference")
+                errors += 1
+            errors += len(moved)
+    return errors
+
+
+def first_grant_turn(traces, head):
+    """The Doppler turn of a head that holds its first dispatch, and that dispatch."""
+    turns, grants = traces["doppler"]
+    first = next((g for g in grants if g[0] == head), None)
+    if first is None:
+        return None, None
+    return turn_of(turns, head, first[1]), first
+
+
+def check_first_tile(base, fault, base_traces, fault_traces, head):
+    """The case must reach its admission: in the baseline the head's first tile is dispatched in
+    the first counted cycle of its turn, and in the faulted run in the turn that starts in the
+    same cycle, the case's number of counted cycles later, still fitting (e + 2 <= T)."""
+    hs = next(h for h in base.heads if h.head == head)
+    target = base.spec["admission_offset"]
+    tolerance = base.spec.get("admission_tolerance", 0)
+    estimate = doppler_estimate(hs.cfg)
+    errors = 0
+    base_turn, base_grant = first_grant_turn(base_traces, head)
+    fault_turn, fault_grant = first_grant_turn(fault_traces, head)
+    if base_turn is None or fault_turn is None:
+        base.log(f"  first tile: no dispatch of head {head} inside one of its turns in a run")
+        return 1
+    base.log(f"  first tile: baseline dispatch at {base_grant[1]} in the turn at "
+             f"{base_turn.start}..{base_turn.end}, first counted cycle {base_turn.first_ready}, "
+             f"timer {base_grant[2]} of {base_turn.load}")
+    if base_grant[1] != base_turn.first_ready:
+        base.log("  first tile: the baseline does not dispatch in its turn's first counted cycle, "
+                 "so its release is not where the case needs it")
+        errors += 1
+    offset = fault_grant[1] - fault_turn.first_ready
+    fits = estimate + 2 <= fault_grant[2]
+    base.log(f"  first tile: faulted run dispatch at {fault_grant[1]} in the turn at "
+             f"{fault_turn.start}..{fault_turn.end}, {offset} counted cycles in (target {target}, "
+             f"tolerance {tolerance}), timer {fault_grant[2]}, e + 2 = {estimate + 2} "
+             f"{'fits' if fits else 'does not fit'}")
+    if fault_turn.start != base_turn.start:
+        base.log("  first tile: the faulted run's turn does not start where the baseline's does")
+        errors += 1
+    if abs(offset - target) > tolerance or not fits:
+        base.log("  first tile: the admission did not land where the case needs it")
+        errors += 1
+    return errors
+
+
+def dispatches_per_turn(traces, head):
+    """Number of Doppler dispatches in each turn of a head, in turn order."""
+    turns, grants = traces["doppler"]
+    own = [t for t in turns if t.head == head and t.member]
+    return [sum(1 for g in grants if g[0] == head and t.start <= g[1] <= t.end) for t in own]
+
+
+def check_tile_count(base, fault, base_traces, fault_traces, head):
+    """The case must reach the difference it measures: some turn of the head takes a second
+    tile in the baseline, and no turn of it does in the faulted run, in which its tiles come one
+    per turn."""
+    a = dispatches_per_turn(base_traces, head)
+    b = dispatches_per_turn(fault_traces, head)
+    base.log(f"  tiles per turn of head {head}: baseline {sum(1 for n in a if n >= 2)} turns with "
+             f"two or more of {sum(1 for n in a if n)} with a tile, faulted run "
+             f"{sum(1 for n in b if n >= 2)} of {sum(1 for n in b if n)}")
+    if not any(n >= 2 for n in a) or any(n >= 2 for n in b) or sum(1 for n in b if n) < 2:
+        base.log("  tiles per turn: the runs do not differ in the second tile of a turn")
+        return 1
+    return 0
+
+
+def check_join_debt(base, fault, base_traces, fault_traces, lone, joining):
+    """The case must reach its join, and the lone head's debt must not reach the shared round.
+    In the faulted run the lone head's first two tiles go into one lone turn, which overdraws,
+    and the joining head's first turn follows that turn. In the baseline that turn takes one
+    tile. In both runs the lone head's next turn is shared and starts with its whole budget
+    (interface specification, Turns: a lone turn's overdraw is dropped when another head is a
+    member at its end), so its first dispatch finds the budget equal to the timer."""
+    errors = 0
+    for run, traces, tiles in (("baseline", base_traces, 1), ("faulted run", fault_traces, 2)):
+        turns, grants = traces["doppler"]
+        own = [g for g in grants if g[0] == lone]
+        if len(own) < 3:
+            base.log(f"  join: {len(own)} dispatches of head {lone} in the {run}, too few")
+            errors += 1
+            continue
+        turn = turn_of(turns, lone, own[0][1])
+        taken = sum(1 for g in own if turn is not None and turn.start <= g[1] <= turn.end)
+        first_joined = next((t for t in turns if t.head in joining and t.member), None)
+        later = next((t for t in turns if turn is not None and t.head == lone
+                      and t.start > turn.end), None)
+        between = [t for t in turns if turn is not None and first_joined is not None
+                   and t.member and turn.end < t.start < first_joined.start]
+        if turn is None or first_joined is None or later is None:
+            base.log(f"  join: no lone turn with a tile, joining turn or later turn in the {run}")
+            errors += 1
+            continue
+        grant = next((g for g in own if later.start <= g[1] <= later.end), None)
+        base.log(f"  join {run}: head {lone}'s turn at {turn.start}..{turn.end} takes {taken} "
+                 f"tiles, head {first_joined.head}'s first turn starts at {first_joined.start}, "
+                 f"head {lone}'s next turn at {later.start}..{later.end} (load {later.load}) "
+                 + (f"dispatches at {grant[1]} with timer {grant[2]} and budget {grant[3]}"
+                    if grant else "does not dispatch"))
+        if taken != tiles or first_joined.start <= turn.end or between:
+            base.log(f"  join: the {run} does not join after a lone turn of {tiles} tiles")
+            errors += 1
+        if grant is None or grant[3] != grant[2] or grant[1] != later.first_ready:
+            base.log(f"  join: in the {run} head {lone}'s first shared turn does not dispatch in "
+                     f"its first counted cycle with its budget equal to its timer")
+            errors += 1
+    return errors
+
+
 def run_turn_checks(base, fault):
     """The turn checks that a case names, on its baseline and faulted runs."""
     checks = base.spec.get("turn_checks", [])
@@ -382,6 +577,8 @@ def run_turn_checks(base, fault):
             errors += check_counted(case, f"{run} run", traces[run])
         if "loaded" in checks:
             errors += check_counted(case, f"{run} run", traces[run], in_a_row=False)
+        if "full_load" in checks:
+            errors += check_full_loads(case, f"{run} run", traces[run])
     if "held" in checks:
         errors += check_held(base, fault, traces["baseline"], traces["fault"], others)
     if "late_reached" in checks:
@@ -396,6 +593,14 @@ def run_turn_checks(base, fault):
         errors += check_left(fault, traces["fault"], faulty)
     if "kept" in checks:
         errors += check_kept(fault, "fault run", traces["fault"], faulty)
+    if "join_debt" in checks:
+        errors += check_join_debt(base, fault, traces["baseline"], traces["fault"], faulty, others)
+    if "tile_count" in checks:
+        errors += check_tile_count(base, fault, traces["baseline"], traces["fault"], faulty)
+    if "first_tile" in checks:
+        errors += check_first_tile(base, fault, traces["baseline"], traces["fault"], faulty)
+    if "starts" in checks:
+        errors += check_starts(base, fault, traces["baseline"], traces["fault"], others, faulty)
     return errors
 
 
