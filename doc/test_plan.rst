@@ -79,7 +79,7 @@ Verilator (``--binary --timing --assert``). It contains:
   checked word by word only. A planted fault that admits a cell one tile
   before its fence, applied to a copy of the design, failed ``top_smallest_sizes``
   and ``top_uc1_long_range`` on this check first. Per-client extra latency of write responses and
-  read data, a log of read requests and a check that a head's summary record
+  read data, for every head of a client or for one head alone, a log of read requests and a check that a head's summary record
   is written with none of its gathers or write-backs open can be switched on by
   a case. It also checks WLAST against the burst length, the attributes of
   every burst (32-byte INCR beats, ``AxCACHE`` 0011, ``AxPROT`` 000, at most 16
@@ -644,6 +644,20 @@ and every ``DROP_COUNT`` to be zero.
        frame matches the model. W1C clears the ECC status and capture but not
        the counts. A locked window refuses writes
      - Register map, SECDED single error
+   * - ``top_response_limit``
+     - ``RESP_LIMIT`` read after core reset, written with all ones, zero and
+       ``0x5A5A5`` and read back. Then the four heads of the use case 3
+       scene run one frame each with the limit at 2,000 cycles, while the
+       memory answers head 0's Doppler reads and head 2's Doppler write-back
+       3,000 cycles late and head 3's Doppler reads 1,000 and head 1's
+       write-back 500 cycles late. Then the limit is written 0, and head 0 is
+       soft-reset, started again and sends one frame on the same memory
+     - Reset value ``0x4000`` and the 20-bit field read back. Heads 0 and 2
+       head-fatal with ``STATUS`` bit 15, drained only once their late
+       responses have arrived, their frame's records at most a prefix of the
+       model's. Heads 1 and 3 in RUN with no error and exact records. With
+       the limit off, head 0's frame exact with no error
+     - Response limit register and its effect
    * - ``top_slow_memory``
      - N = 64, 16 RX, two tiles per frame, with the Doppler engine's write
        responses delayed by 1,500 more cycles, so responses of two tiles of
@@ -1384,6 +1398,33 @@ interrupt lines high, and no open transaction or request of the head.
      - Every frame start of head 1 accepted or refused for want of a slot,
        head 1 in RUN with no fatal error
      - Use case 3, flood
+   * - ``top_isolation4_late_doppler_read``
+     - Both runs set ``RESP_LIMIT`` to 400 cycles. In the faulted run the
+       memory returns the read data of head 1's Doppler tile reads 30,000
+       cycles late (``+mem_r_extra_doppler_h1``), while every other
+       transaction keeps the baseline's timing rules
+     - Head-fatal as above, with ``STATUS`` bit 15 (late response) set and
+       the drain ended only after the late data has arrived. The baseline's
+       longest response time of every client, counted as the response limit
+       counts it from the AXI trace, is printed and must stay below the
+       limit. Every Doppler tile of the other heads leaves the engine at
+       most ``RESP_LIMIT + 8`` cycles later than in the baseline, the
+       specification's bound on the wait behind a late head's tile (tiles
+       matched per head in order from the scheduler trace). The same delay
+       of the other heads' angle items is printed
+     - Use case 3, late read data of a Doppler tile
+   * - ``top_isolation4_late_angle_read``
+     - As ``top_isolation4_late_doppler_read``, with the read data of head
+       1's angle gathers 30,000 cycles late (``+mem_r_extra_angle_h1``)
+     - As ``top_isolation4_late_doppler_read``. The delay of the other heads'
+       angle items and Doppler tiles is printed only, and the 5 % latency
+       check decides
+     - Use case 3, late read data of a gather
+   * - ``top_isolation4_late_cube_write``
+     - As ``top_isolation4_late_doppler_read``, with the write responses of
+       head 1's cube writer 30,000 cycles late (``+mem_b_extra_cube_h1``)
+     - As ``top_isolation4_late_angle_read``
+     - Use case 3, late responses of a head's cube writes
 
 Turn rules and the write credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1394,6 +1435,17 @@ those do, and check the turn rules of "Shares" and the write arbitration of
 heads' ring entries to be bit-identical to the baseline and, except
 ``top_turn_disable_idle``, their latency per frame to grow by at most 5 %, and
 the turn tests add the checks below on the turn trace of both runs.
+
+Three checks recur in the tests of the turn rule of "Turns". A quantum check
+requires every member turn of both runs, on both engines, to be loaded with
+its head's quantum, whatever the head's debt (a turn cut when its head leaves
+the round is left out). A counted check requires every such turn to last
+exactly its load in counted cycles. A start check compares the member turns
+of every other head with the baseline's, turn by turn in order on both
+engines, up to the last turn that both traces hold: every one must start in
+the same cycle, and each head must have at least two turns after the faulted
+head's first Doppler dispatch, or nothing was compared after the runs could
+differ. The moved turns are printed with their shift.
 
 .. list-table::
    :header-rows: 1
@@ -1483,18 +1535,78 @@ the turn tests add the checks below on the turn trace of both runs.
      - As ``top_isolation4_flood``
      - Write credit with a flood within a stream bucket
    * - ``top_isolation4_slow_writeback``
-     - In the faulted run the memory answers head 1's Doppler write-back
-       30,000 cycles late (``+mem_b_extra_doppler_h1``), longer than a
-       Doppler round, while every other transaction keeps the baseline's
-       timing rules. Head 1 runs its normal frames in both runs
-     - The use case 3 checks of the other heads. Head 1's records exact in
-       both runs, in RUN with no fatal error, drop or drain. The case fails
-       unless a Doppler turn of another head starts in the faulted run with
-       at least 1,000 more cycles before its first counted cycle than any
-       such turn of the baseline, which shows a held write-back context at
-       another head's turn start. The longest such stretch of each head is
-       printed for both runs
+     - Both runs set ``RESP_LIMIT`` to 400 cycles. In the faulted run the
+       memory answers head 1's Doppler write-back 30,000 cycles late
+       (``+mem_b_extra_doppler_h1``), longer than a Doppler round, while
+       every other transaction keeps the baseline's timing rules
+     - The use case 3 checks of the other heads (records bit-identical,
+       latency within 5 % in every frame). Head 1 head-fatal as in the
+       other use case 3 tests, with ``STATUS`` bit 15 (late response), and
+       drained only after the late responses have arrived. The baseline's
+       response times against the limit as in
+       ``top_isolation4_late_doppler_read``. Every Doppler tile of the other
+       heads leaves the engine at most ``RESP_LIMIT + 72`` cycles later than
+       in the baseline: the specification's ``RESP_LIMIT + 8`` for the
+       writer's wait and the refusal, and one cycle for each of the 64 beats
+       that the beat queue drops. The case also fails unless a Doppler turn
+       of another head starts in the faulted run with at least 1,000 more
+       cycles before its first counted cycle than any such turn of the
+       baseline, which showed a held write-back context at another head's
+       turn start before contexts retired without their responses. The
+       longest such stretch of each head is printed for both runs
      - Design review V2, slow write-back of one head
+   * - ``top_turn_first_tile_100``
+     - Head 1 at Doppler weight 2 with two full tiles per frame (64 x 32 x
+       16, 1 TX, ``F = 4,096``) and 40,000 cycles between frames. From its
+       first frame start, after the check of its commit, its job bucket is
+       enabled at rate zero with depth zero, which holds every job. The
+       release raises the depth, which leaves the level at zero, and then
+       writes the highest rate, which covers a tile within about 24 cycles.
+       The baseline writes it in cycle 60,000, inside head 0's turn, so the
+       first tile is dispatched in the first counted cycle of head 1's next
+       turn. The faulted run writes it in a cycle taken from the baseline's
+       turn trace, so that the tile is admitted 100 counted cycles into that
+       same turn, with the APB held by the script so that no ring poll
+       delays the write
+     - The quantum, counted and start checks. The case must reach its
+       admission: the baseline dispatches the tile in its turn's first
+       counted cycle, and the faulted run in the turn that starts in the same
+       cycle, 96 to 100 counted cycles later (the phase of ``pclk`` against
+       ``clk`` moves the write by up to four cycles), with the tile still
+       fitting (``e + 2 <= T``). Records of every head exact in both runs
+     - Design review V11, late first tile of a weight-2 turn
+   * - ``top_turn_first_tile_4097``
+     - As ``top_turn_first_tile_100``, with the tile admitted 4,093 to 4,097
+       counted cycles into the turn, next to 4,098, the latest admission at
+       which it still fits
+     - As ``top_turn_first_tile_100``
+     - Design review V11
+   * - ``top_turn_short_tiles``
+     - Head 1 at Doppler weight 1 with 12 RX and 32 chirps, two tiles of
+       ``F = 3,072`` (charge 3,074) per frame, 40,000 cycles between frames.
+       The baseline refills its job bucket at 65,535 bytes per 16 cycles, so
+       a turn takes a second tile. The faulted run makes the bucket one tile
+       deep (73,728 bytes) and refills it at 39 bytes per 16 cycles, about
+       30,250 cycles a tile, a little longer than a Doppler round
+     - The quantum, counted and start checks. The case must reach the
+       difference: some turn of head 1 takes two tiles in the baseline and
+       none does in the faulted run
+     - Design review V12, tiles that do not fill ``TILE_SIZE``
+   * - ``top_turn_join_debt``
+     - Two heads of the four-head scene. Head 1 at weight 1 with four tiles
+       of ``F = 2,304`` per frame (128 x 32 x 9) is enabled alone in cycle
+       26,000 and runs two frames. Its job bucket pays for one tile and its
+       cells and does not refill. Head 0 is enabled in cycle 72,000, inside
+       the lone turn that takes head 1's first tile, and streams three
+       frames. The faulted run disables head 1's bucket before the frame is
+       written, so the lone turn takes a second tile and overdraws by 510.
+       The baseline disables it in cycle 77,000, inside head 0's first turn
+     - The quantum, counted and start checks. The case must reach its join:
+       in the faulted run the lone turn takes two tiles and in the baseline
+       one, and head 0's first turn is the next member turn after it. In both
+       runs head 1's next turn dispatches in its first counted cycle with its
+       budget equal to its timer, so no debt reached the shared round
+     - Design review V13, a lone member's debt at a join
 
 SECDED
 ~~~~~~

@@ -908,8 +908,10 @@ def disable_idle(case, t, faulty, faulted):
 
 
 # Cycles from the script's wait_until before the job bucket write to the dispatch decision of
-# the tile it releases, with the APB bus held by the script so that no ring poll delays the write
-RELEASE_LATENCY = 39
+# the tile it releases, with the APB bus held by the script so that no ring poll delays the write.
+# The phase of pclk against clk makes it 37 to 40 cycles, so the tile lands up to four cycles
+# before the case's offset and never after it.
+RELEASE_LATENCY = 41
 
 
 def release_cycle(case, faulty, faulted):
