@@ -8,9 +8,6 @@ ENGINES = ("doppler", "angle")
 # Not-ready cycles at a turn start beyond the baseline's that show a held write-back context
 HELD_MARGIN = 1000
 
-# Angle engine base of a quantum (interface specification, Shares)
-ANGLE_BASE = 202
-
 
 class Turn:
     """One turn as the trace logged it."""
@@ -364,6 +361,16 @@ def check_left(case, traces, head):
     return errors
 
 
+# Angle engine base of a quantum (interface specification, Shares)
+ANGLE_BASE = 202
+
+
+def counting_start(turn):
+    """A turn's first counted cycle, the trace's sixth column. Older traces name it the first
+    ready cycle, which is the same cycle for a Doppler turn."""
+    return turn.first_counted if hasattr(turn, "first_counted") else turn.first_ready
+
+
 def quantum(hs, engine):
     """A head's quantum for one engine: its weight times the engine's base (interface
     specification, Shares). The Doppler base follows the build's tile size."""
@@ -397,8 +404,7 @@ def check_full_loads(case, label, traces, heads=None):
                  f"head's quantum")
         for turn in bad[:6]:
             case.log(f"    head {turn.head} turn at {turn.start}..{turn.end}: load {turn.load}, "
-                     f"quantum {quantum(by_head[turn.head], engine)}, "
-                     f"{'skipped' if turn.skipped else 'not skipped'}")
+                     f"quantum {quantum(by_head[turn.head], engine)}")
         if checked == 0:
             case.log(f"  {label} {engine}: no member turn to check")
             errors += 1
@@ -471,13 +477,14 @@ def check_first_tile(base, fault, base_traces, fault_traces, head):
         base.log(f"  first tile: no dispatch of head {head} inside one of its turns in a run")
         return 1
     base.log(f"  first tile: baseline dispatch at {base_grant[1]} in the turn at "
-             f"{base_turn.start}..{base_turn.end}, first counted cycle {base_turn.first_ready}, "
+             f"{base_turn.start}..{base_turn.end}, first counted cycle "
+             f"{counting_start(base_turn)}, "
              f"timer {base_grant[2]} of {base_turn.load}")
-    if base_grant[1] != base_turn.first_ready:
+    if base_grant[1] != counting_start(base_turn):
         base.log("  first tile: the baseline does not dispatch in its turn's first counted cycle, "
                  "so its release is not where the case needs it")
         errors += 1
-    offset = fault_grant[1] - fault_turn.first_ready
+    offset = fault_grant[1] - counting_start(fault_turn)
     fits = estimate + 2 <= fault_grant[2]
     base.log(f"  first tile: faulted run dispatch at {fault_grant[1]} in the turn at "
              f"{fault_turn.start}..{fault_turn.end}, {offset} counted cycles in (target {target}, "
@@ -549,7 +556,7 @@ def check_join_debt(base, fault, base_traces, fault_traces, lone, joining):
         if taken != tiles or first_joined.start <= turn.end or between:
             base.log(f"  join: the {run} does not join after a lone turn of {tiles} tiles")
             errors += 1
-        if grant is None or grant[3] != grant[2] or grant[1] != later.first_ready:
+        if grant is None or grant[3] != grant[2] or grant[1] != counting_start(later):
             base.log(f"  join: in the {run} head {lone}'s first shared turn does not dispatch in "
                      f"its first counted cycle with its budget equal to its timer")
             errors += 1
