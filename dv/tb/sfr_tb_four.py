@@ -5,7 +5,7 @@ from bisect import bisect_right
 from types import SimpleNamespace
 
 from sfr_tb_flows import Batch, Script, read_probes
-from sfr_tb_turns import first_grant_turn, read_turns, run_turn_checks
+from sfr_tb_turns import counting_start, first_grant_turn, read_turns, run_turn_checks
 from sfr_tb_isolation import (CLOCK_PS, FAULTS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
                               expect_good_head_clean, read_latency, safety_bits)
@@ -926,7 +926,7 @@ def release_cycle(case, faulty, faulted):
     turn, grant = first_grant_turn(read_turns(baseline), faulty.head)
     if turn is None:
         raise ValueError(f"no dispatch of head {faulty.head} in a turn of the baseline's trace")
-    return turn.first_ready + case.spec["admission_offset"] - RELEASE_LATENCY
+    return counting_start(turn) + case.spec["admission_offset"] - RELEASE_LATENCY
 
 
 def held_admission(case, t, faulty, faulted, frames):
