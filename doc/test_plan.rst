@@ -1935,6 +1935,12 @@ whole reduced netlist, the top's own netlist linked with all ten units.
 Not covered yet
 ---------------
 
+No test runs a head whose memory responses are each slower than normal but
+within ``RESP_LIMIT``. The specification states that such a head is not
+contained, and bounds only what it costs per tile and per burst (see
+"Response limit" in the interface specification). No test delays the write
+responses of a head's point output, or lets a late response never arrive.
+
 No test flips the strobe bits of the cube writer's segment queue. The
 detection testbench dispatches tiles of different heads back to back, and
 tiles of one head at least three cycles apart, because the head's room flag
