@@ -21,19 +21,26 @@ FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
 
 all: ci
 
-# Every CI target in turn, each timed; a failing target does not stop the ones after it
+# Every CI target in turn, each timed in wall-clock and CPU seconds; a failing target does not
+# stop the ones after it
 CI_TARGETS := lint test elab coverage formal mutants
 
 ci:
-	@status=0; summary=""; \
+	@command -v /usr/bin/time > /dev/null || { echo "ci: /usr/bin/time not found"; exit 1; }
+	@mkdir -p $(BUILD)/ci
+	@status=0; summary=""; total=0; \
 	for target in $(CI_TARGETS); do \
 	  start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; status=1; fi; \
+	  if /usr/bin/time -f "%U %S" -o $(BUILD)/ci/$$target.time \
+	      $(MAKE) --no-print-directory $$target; then result=passed; else result=FAILED; status=1; fi; \
 	  seconds=$$(( $$(date +%s) - start )); \
-	  echo "ci: $$target $$result in $$((seconds / 60)) min $$((seconds % 60)) s"; \
-	  summary="$$summary$$target $$result $$seconds s\n"; \
+	  cpu=$$(tail -n 1 $(BUILD)/ci/$$target.time | awk '{printf "%.0f", $$1 + $$2}'); \
+	  total=$$(( total + cpu )); \
+	  echo "ci: $$target $$result in $$((seconds / 60)) min $$((seconds % 60)) s, CPU $$cpu s"; \
+	  summary="$$summary$$target $$result $$seconds s wall-clock $$cpu s CPU\n"; \
 	done; \
-	echo "ci: wall-clock time of each target"; printf "$$summary" | sed 's/^/ci:   /'; \
+	echo "ci: time of each target on $(JOBS) jobs"; printf "$$summary" | sed 's/^/ci:   /'; \
+	echo "ci: $$total s of CPU time in all"; \
 	exit $$status
 
 lint:
@@ -73,7 +80,8 @@ format:
 	done
 	@echo "format: done"
 
-# The tests run on the coverage build, so that make coverage reports from the same runs
+# The tests run on the coverage build, so that make coverage reports from the same runs. The few
+# runs that dv/run_tests.py names run on the full build without coverage.
 test:
 	@$(PYTHON) dv/run_tests.py --build $(BUILD) --jobs $(JOBS) --coverage
 
@@ -97,8 +105,10 @@ pipeline:
 	@TMPDIR=/tmp SFR_CHECK_REPORT=$(abspath $(BUILD))/pipeline/report.txt \
 	  yosys -q -l $(BUILD)/pipeline/yosys.log -y syn/check_pipeline.py
 
-# Every mutant of dv/mutants/mutants.tsv against its test on the coverage build, several at a time
-MUTANT_JOBS ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
+# Every mutant of dv/mutants/mutants.tsv against its test on make test's builds, one per core.
+# Most of a mutant's time is Verilator and its simulation, which use one core each, so a
+# mutant's compile gets one job rather than a share of the cores.
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	@$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --build $(abspath $(BUILD))/mutants

@@ -297,7 +297,7 @@ def run_test(row, build, env):
         if status != 0:
             return row, "not run", "does not build"
 
-    # Run on the coverage build, whose unchanged objects make test left in ccache
+    # Run on make test's builds, whose unchanged objects ccache holds
     status, output, test_cpu = timed_run(
         [sys.executable, "dv/run_tests.py", "--build", "build", "--jobs", "1", "--coverage-build",
          "--only", row["test"]], copy, env)
@@ -306,7 +306,7 @@ def run_test(row, build, env):
     row = dict(row, cost=cost)
     if status == 0:
         return row, "survived", cost
-    if "FAIL tb_build" in output or "did not build" in output:
+    if re.search(r"FAIL tb\w*_build", output) or "did not build" in output:
         return row, "not run", "testbench does not build"
 
     # A unit testbench builds inside its test, some with every warning fatal
@@ -324,7 +324,7 @@ def main():
     parser.add_argument("--only", nargs="*", default=None, help="mutant ids")
     parser.add_argument("--tests", nargs="*", default=None, help="run only mutants of these tests")
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
-    parser.add_argument("--jobs", type=int, default=max(1, cores() // 2))
+    parser.add_argument("--jobs", type=int, default=cores())
     parser.add_argument("--follow", action="store_true",
                         help="move every row to its line after a change of whitespace, such as "
                              "make format, against the version in --base, and run nothing")
