@@ -9,6 +9,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
@@ -45,12 +46,22 @@ REGRESS = {
 }
 
 
-# Testbench builds: the full build, the reduced build used for place and route, and a build
-# with the smallest Doppler tile
+# Testbench builds: the full build, the reduced build used for place and route, a build with
+# the smallest Doppler tile, and the full build without coverage for the runs below
 TB_BUILDS = {
     "tb": [],
     "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
     "tb_tile4k": ["-GTILE_SIZE=4096"],
+    "tb_plain": [],
+}
+
+# Line coverage doubles the simulation time (top_doppler_rate_16rx took 200 s against 99 s), so
+# make test runs these tests, and the baseline of every pair and unchanged-run case, on the full
+# build without coverage. A baseline repeats the fault-free scene whose faulted run is simulated
+# with coverage, and the tests below add no line that other tests leave unreached.
+UNINSTRUMENTED = {
+    "top_uc2_four_heads": "ten frames of four heads running normally, as in top_peak_rate, "
+                          "top_doppler_mixed_sizes and the four-head isolation runs",
 }
 # cases that run on a build other than the full one
 CASE_BUILDS = {"reduced_build": "tb_reduced", "tile_size_4k": "tb_tile4k"}
@@ -66,12 +77,12 @@ def build_jobs(jobs):
 
 
 def tb_build_jobs(name="tb"):
-    """Compile jobs of a top-level build: SFR_BUILD_JOBS, or every core for the full build, which
-    every top-level test waits for, and a quarter of them for each of the others, which one test
-    each waits for. All three start together."""
+    """Compile jobs of a top-level build: SFR_BUILD_JOBS, or every core for the two full builds,
+    which most top-level tests wait for, and a quarter of them for each of the others, which one
+    test each waits for. They start together."""
     if os.environ.get("SFR_BUILD_JOBS"):
         return os.environ["SFR_BUILD_JOBS"]
-    return str(cores() if name == "tb" else max(1, cores() // 4))
+    return str(cores() if name in ("tb", "tb_plain") else max(1, cores() // 4))
 
 
 def tb_build_command(build, name="tb", coverage=False):
@@ -84,7 +95,7 @@ def tb_build_command(build, name="tb", coverage=False):
             "--output-split-cfuncs", "2000",
             "--Mdir", str(build / name / "obj"), "-f", "dv/tb/tb.f",
             "--top-module", "sfr_tb_top", "-o", "sfr_tb"] \
-        + (COVERAGE_FLAGS if coverage else []) + TB_BUILDS[name] \
+        + (COVERAGE_FLAGS if coverage and name != "tb_plain" else []) + TB_BUILDS[name] \
         + os.environ.get("SFR_VERILATOR_FLAGS", "").split()
 
 
@@ -108,6 +119,23 @@ def compiler_cache(env, build):
 def case_command(build, name, tb="tb"):
     return [sys.executable, "dv/tb/sfr_tb_case.py", str(CASES / f"{name}.json"),
             "--build", str(build / tb)]
+
+
+def has_baseline(name):
+    """Whether a top-level case runs a baseline beside its own run."""
+    spec = json.loads((CASES / f"{name[4:]}.json").read_text())
+    return bool(spec.get("baseline") or spec.get("unchanged_run"))
+
+
+def test_builds(name, coverage, mutant):
+    """The testbench build that a top-level test runs on, and the one its baseline runs on. A
+    mutant's test runs on make test's build without coverage, whose objects ccache holds."""
+    tb = CASE_BUILDS.get(name[4:], "tb")
+    if not coverage or tb != "tb":
+        return tb, tb
+    if mutant or name in UNINSTRUMENTED:
+        return "tb_plain", "tb_plain"
+    return tb, "tb_plain" if has_baseline(name) else tb
 
 
 def test_list(build):
@@ -205,28 +233,44 @@ def source_hash():
 
 
 def run(name, command, limit, logs, env=None):
+    """Run one test or build to its end. Returns its name, result, detail, wall-clock seconds,
+    log and the CPU seconds (user and system) of it and every process below it."""
     start = time.time()
     log_path = logs / f"{name}.log"
+    cpu = 0.0
     try:
         with open(log_path, "w") as out:
             # a session of its own, so that a time-out stops the compilers and simulators below
             proc = subprocess.Popen(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                     env=env, start_new_session=True)
+            expired = threading.Event()
+
+            def expire():
+                expired.set()
+                try:
+                    os.killpg(proc.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+
+            timer = threading.Timer(limit, expire)
+            timer.start()
             try:
-                proc.wait(timeout=limit)
-            except subprocess.TimeoutExpired:
-                os.killpg(proc.pid, signal.SIGKILL)
-                proc.wait()
-                raise
-        ok = proc.returncode == 0
-        detail = f"exit {proc.returncode}"
-    except subprocess.TimeoutExpired:
-        ok = False
-        detail = f"no result after {limit} s, stopped as hung"
+                # wait4 reports the CPU time of the whole process tree that the test waited for
+                _, status, usage = os.wait4(proc.pid, 0)
+            finally:
+                timer.cancel()
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            cpu = usage.ru_utime + usage.ru_stime
+        if expired.is_set():
+            ok = False
+            detail = f"no result after {limit} s, stopped as hung"
+        else:
+            ok = proc.returncode == 0
+            detail = f"exit {proc.returncode}"
     except OSError as exc:
         ok = False
         detail = f"could not start: {exc}"
-    return name, ok, detail, time.time() - start, log_path
+    return name, ok, detail, time.time() - start, log_path, cpu
 
 
 def main():
@@ -239,8 +283,10 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="build every testbench with coverage and keep each run's data")
     parser.add_argument("--coverage-build", action="store_true",
-                        help="run on the coverage build, as make mutants does to take make test's "
-                             "compiled objects from ccache, and tag no data for make coverage")
+                        help="run on make test's builds, as make mutants does to take their "
+                             "compiled objects from ccache: unit tests with coverage and "
+                             "top-level tests on the full build without it; tag no data for "
+                             "make coverage")
     parser.add_argument("--save-durations", action="store_true",
                         help="write this run's times into dv/tests/durations.txt")
     args = parser.parse_args()
@@ -285,15 +331,35 @@ def main():
     unit_args = [f"JOBS={build_jobs(jobs)}"] + (["COVERAGE=1"] if coverage else [])
     tests = [(n, c + unit_args if c[0] == "make" else c, l) for n, c, l in tests]
 
+    # place each top-level test and its baseline on their builds
+    placed = {n: test_builds(n, coverage, args.coverage_build) for n, _, _ in tests
+              if n.startswith("top_")}
+    for index, (name, command, limit) in enumerate(tests):
+        if name in placed:
+            tb, baseline = placed[name]
+            command = case_command(build, name[4:], tb) \
+                + (["--baseline-build", str(build / baseline)] if baseline != tb else [])
+            tests[index] = (name, command, limit)
+    plain_runs = sorted(n for n, (tb, _) in placed.items() if tb == "tb_plain")
+    plain_baselines = sorted(n for n, (tb, base) in placed.items()
+                             if tb != base and base == "tb_plain")
+    if coverage and not args.coverage_build:
+        for name in plain_runs:
+            print(f"without coverage: {name} ({UNINSTRUMENTED[name]})", flush=True)
+        if plain_baselines:
+            print(f"without coverage: the baselines of {len(plain_baselines)} tests", flush=True)
+
     # tests without a top-level build go first, so that they run beside the builds, then the
     # longest first, so that the pool ends together; a test with no measured time counts as long
     durations = load_durations()
     tests.sort(key=lambda t: (t[0].startswith("top_"), -durations.get(t[0], 600)))
 
     # each top-level testbench is built once, as a task of the pool, when a test needs it
-    needed = {tb: any(n.startswith("top_") and CASE_BUILDS.get(n[4:], "tb") == tb
-                      for n, _, _ in tests) for tb in TB_BUILDS}
+    needed = {tb: any(tb in builds_of_test for builds_of_test in placed.values())
+              for tb in TB_BUILDS}
     results = []
+    cpu_times = {}
+    started = time.time()
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         builds = {}
         for tb, need in needed.items():
@@ -306,28 +372,40 @@ def main():
                                          BUILD_LIMIT_S, logs, env)
 
         def task(name, command, limit):
-            tb = CASE_BUILDS.get(name[4:], "tb")
-            if name.startswith("top_") and not builds[tb].result()[1]:
-                return name, False, f"testbench {tb} did not build", 0.0, logs / f"{tb}_build.log"
+            for tb in dict.fromkeys(placed.get(name, ())):
+                if not builds[tb].result()[1]:
+                    return (name, False, f"testbench {tb} did not build", 0.0,
+                            logs / f"{tb}_build.log", 0.0)
             return run(name, command, max(limit, HANG_LIMIT_S), logs, env)
 
         futures = list(builds.values()) + [pool.submit(task, n, c, t) for n, c, t in tests]
         for future in as_completed(futures):
-            name, ok, detail, seconds, log_path = future.result()
+            name, ok, detail, seconds, log_path, cpu = future.result()
             status = "PASS" if ok else ("FAIL (known)" if name in known else "FAIL")
-            print(f"{status} {name} ({seconds:.0f} s, {detail})", flush=True)
+            print(f"{status} {name} ({seconds:.0f} s, CPU {cpu:.0f} s, {detail})", flush=True)
             if not ok:
                 print(f"  see {log_path}", flush=True)
                 if name in known:
                     print(f"  known failure: {known[name]}", flush=True)
             results.append((name, ok, seconds))
+            cpu_times[name] = cpu
 
     if args.coverage:
         tag = {"sources": source_hash(), "regress": args.regress, "only": args.only,
-               "tests": [n for n, _, _ in tests]}
+               "tests": [n for n, _, _ in tests if n not in plain_runs],
+               "uninstrumented": plain_runs, "uninstrumented_baselines": plain_baselines}
         (coverage_dir / "run.json").write_text(json.dumps(tag, indent=1) + "\n")
     if args.save_durations:
         save_durations(results)
+
+    # list the CPU time of every build and test, largest first
+    print(f"CPU time of each build and test, {jobs} at a time:", flush=True)
+    for name in sorted(cpu_times, key=lambda n: -cpu_times[n]):
+        wall = next(seconds for n, _, seconds in results if n == name)
+        print(f"  {name:40s} {cpu_times[name]:7.0f} s CPU {wall:7.0f} s wall-clock", flush=True)
+    builds_cpu = sum(v for n, v in cpu_times.items() if n.endswith("_build"))
+    print(f"CPU time: {sum(cpu_times.values()):.0f} s in all, {builds_cpu:.0f} s of it in "
+          f"top-level testbench builds, in {time.time() - started:.0f} s wall-clock", flush=True)
 
     passed = sum(1 for _, ok, _ in results if ok)
     failed = len(results) - passed

@@ -100,6 +100,11 @@ def main():
             return 1
     files = sorted(data.glob("*.dat"))
     log(f"{len(files)} data files of {len(tag['tests'])} tests")
+    for name in tag.get("uninstrumented", []):
+        log(f"{name} ran on the build without coverage and adds no data")
+    if tag.get("uninstrumented_baselines"):
+        log(f"the baselines of {len(tag['uninstrumented_baselines'])} tests ran on the build "
+            "without coverage")
     # a listed failure may stop before its data is written; every other test must leave data
     listed = listed_failures()
     tests_without_data = []

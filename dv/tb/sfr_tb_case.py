@@ -2,6 +2,7 @@
 """Run one top-level test case: write its stimulus, simulate, compare with the model."""
 
 import argparse
+import fcntl
 import hashlib
 import json
 import math
@@ -629,6 +630,13 @@ class Case:
         reuse = self.run == "baseline" and not os.environ.get("SFR_STOP_AT_FIRST_ERROR")
         key_args = [a for a in args if not a.startswith("+verilator+coverage+file+")]
         stored = self.baseline_store(binary, key_args) if reuse else None
+        # Hold the baseline's lock while it runs, so that a case started beside another with the
+        # same baseline waits for its outputs instead of simulating it a second time
+        lock = None
+        if stored is not None:
+            stored.parent.mkdir(parents=True, exist_ok=True)
+            lock = open(stored.with_name(f"{stored.name}.lock"), "w")
+            fcntl.flock(lock, fcntl.LOCK_EX)
         if stored is not None and (stored / "result.json").exists():
             log(f"{label}: taking the outputs of an identical baseline run from {stored}")
             result = json.loads((stored / "result.json").read_text())
@@ -649,6 +657,8 @@ class Case:
             stdout, returncode = proc.stdout, proc.returncode
             if stored is not None:
                 self.keep_baseline(stored, start, stdout, returncode)
+        if lock is not None:
+            lock.close()
         (self.out / "sim.log").write_text(stdout)
         lines = stdout.splitlines()
         for line in lines:
@@ -909,12 +919,14 @@ def run_one(case, binary):
 def run_pair(args):
     """A baseline run and a faulted run of the same scene, then their comparison."""
     binary = Path(args.build) / "obj" / "sfr_tb"
+    baseline_binary = Path(args.baseline_build or args.build) / "obj" / "sfr_tb"
     runs = [Case(args.case, args.build, args.seed, run=name) for name in ("baseline", "fault")]
     name = runs[0].name
-    if not binary.exists():
-        log(f"{name}: FAIL, testbench binary {binary} missing")
-        return 1
-    clean = [run_one(case, binary) for case in runs]
+    for path in dict.fromkeys((baseline_binary, binary)):
+        if not path.exists():
+            log(f"{name}: FAIL, testbench binary {path} missing")
+            return 1
+    clean = [run_one(case, path) for case, path in zip(runs, (baseline_binary, binary))]
     log(f"{name}: comparing the faulted run with the baseline")
     try:
         errors = compare_with_baseline(runs[0], runs[1])
@@ -931,6 +943,8 @@ def main():
     parser.add_argument("case")
     parser.add_argument("--build", default=str(ROOT / "build" / "tb"))
     parser.add_argument("--seed", type=int)
+    parser.add_argument("--baseline-build",
+                        help="testbench build of the baseline run, when not the one of --build")
     args = parser.parse_args()
     if load_spec(args.case).get("baseline"):
         return run_pair(args)
@@ -951,7 +965,12 @@ def main():
         errors = 1
     ok = sim_ok and errors == 0
     if case.spec.get("unchanged_run"):
-        ok = run_baseline(Case, case, binary) and ok
+        baseline_binary = Path(args.baseline_build or args.build) / "obj" / "sfr_tb"
+        if not baseline_binary.exists():
+            log(f"{case.name}: testbench binary {baseline_binary} missing")
+            ok = False
+        else:
+            ok = run_baseline(Case, case, baseline_binary) and ok
     log(f"{case.name}: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 
