@@ -46,19 +46,21 @@ REGRESS = {
 }
 
 
-# Testbench builds: the full build, the reduced build used for place and route, a build with
-# the smallest Doppler tile, and the full build without coverage for the runs below
+# Testbench builds, started in this order: the full build, the full build without coverage for
+# the runs below, the reduced build used for place and route, and a build with the smallest
+# Doppler tile
 TB_BUILDS = {
     "tb": [],
+    "tb_plain": [],
     "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
     "tb_tile4k": ["-GTILE_SIZE=4096"],
-    "tb_plain": [],
 }
 
-# Line coverage doubles the simulation time (top_doppler_rate_16rx took 200 s against 99 s), so
-# make test runs these tests, and the baseline of every pair and unchanged-run case, on the full
-# build without coverage. A baseline repeats the fault-free scene whose faulted run is simulated
-# with coverage, and the tests below add no line that other tests leave unreached.
+# Coverage about doubles the simulation time (top_doppler_rate_16rx took 177 to 200 s on the
+# coverage build against 99 s without), so make test runs these tests, and the baseline of every
+# pair and unchanged-run case, on the full build without coverage. A baseline repeats the
+# fault-free scene whose faulted run is simulated with coverage. The tests below repeat normal
+# operation that shorter tests also run, and make coverage must reach its figures without them.
 UNINSTRUMENTED = {
     "top_uc2_four_heads": "ten frames of four heads running normally, as in top_peak_rate, "
                           "top_doppler_mixed_sizes and the four-head isolation runs",
