@@ -33,4 +33,4 @@ export CORE_UTILIZATION  = 50
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 60
