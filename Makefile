@@ -162,17 +162,22 @@ gate-reset:
 	@$(PYTHON) dv/gate/run_gate.py reset --build $(BUILD) --units $(GATE_RESET_UNITS) \
 	  --jobs $(GATE_JOBS)
 
-# Place and route of one unit of the reduced build with the OpenROAD flow, not in CI
+# Place and route of one unit of the reduced build with the OpenROAD flow, not in CI. BLOCK
+# names a child instance of the unit by its path (u_pipe, g_head[0].u_head) to route it alone.
+BLOCK    ?=
+PNR_NAME := $(UNIT)$(if $(BLOCK),_$(subst .,_,$(subst [,,$(subst ],,$(BLOCK)))))
+PNR_ARGS := UNIT=$(UNIT) $(if $(BLOCK),BLOCK='$(BLOCK)')
+
 pnr:
 	@test -n "$(UNIT)" || { echo "pnr: name the unit, for example make pnr UNIT=sfr_sched"; exit 1; }
-	@mkdir -p $(BUILD)/pnr/$(UNIT)
+	@mkdir -p $(BUILD)/pnr/$(PNR_NAME)
 	@echo "pnr: register file macro model against the RAM array"
 	@$(PYTHON) syn/pnr/check_ram.py --build $(BUILD)/pnr/check_ram
-	@echo "pnr: $(UNIT) through the OpenROAD flow, log in $(BUILD)/pnr/$(UNIT)/flow.log"
-	@cd $(BUILD)/pnr/$(UNIT) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) UNIT=$(UNIT) WORK_HOME=$(abspath $(BUILD))/pnr/$(UNIT) \
+	@echo "pnr: $(PNR_NAME) through the OpenROAD flow, log in $(BUILD)/pnr/$(PNR_NAME)/flow.log"
+	@cd $(BUILD)/pnr/$(PNR_NAME) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) $(PNR_ARGS) WORK_HOME=$(abspath $(BUILD))/pnr/$(PNR_NAME) \
 	  NUM_CORES=$(JOBS) > flow.log 2>&1 || { echo "pnr: the flow stopped, see flow.log"; exit 1; }
-	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr/$(UNIT) --unit $(UNIT)
+	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr/$(PNR_NAME) --unit $(UNIT) $(if $(BLOCK),--block '$(BLOCK)')
 
 clean:
 	rm -rf $(BUILD)

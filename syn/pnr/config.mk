@@ -1,26 +1,43 @@
 # Place and route of one unit of the reduced build on ASAP7
 
 UNIT     ?= sfr_sched
+BLOCK    ?=
 REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+RTL_FILES := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/sfr_top.f))
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)
-export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/sfr_top.f))
 export SDC_FILE        = $(REPO_DIR)/syn/constraints.sdc
 
 # Parameters of the unit in the reduced build
 FFT_SIZE_UNITS := sfr_ctrl sfr_ingest sfr_cube_writer sfr_range
 PNR_PARAMS     ?= NUM_HEADS 2 $(if $(filter $(UNIT),$(FFT_SIZE_UNITS)),RANGE_FFT_SIZE 256)
-export VERILOG_TOP_PARAMS = $(PNR_PARAMS)
+
+# RAM arrays over 4,096 bits become 1R1W register file macros
+ifeq ($(strip $(BLOCK)),)
+export DESIGN_NAME            = $(UNIT)
+export VERILOG_FILES          = $(RTL_FILES)
+export VERILOG_TOP_PARAMS     = $(PNR_PARAMS)
+export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/ram_macros.tcl
+else
+# A child instance of the unit (BLOCK, its instance path inside the unit) is
+# cut out of the elaborated unit in block.tcl, so it keeps the unit's parameters
+export DESIGN_NAME            = $(UNIT)_$(subst .,_,$(subst [,,$(subst ],,$(BLOCK))))
+export VERILOG_FILES          = $(REPO_DIR)/syn/pnr/block_stub.v
+export VERILOG_DEFINES        = -D SFR_PNR_BLOCK=$(DESIGN_NAME)
+export VERILOG_TOP_PARAMS     =
+export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/block.tcl
+export SFR_PNR_UNIT           = $(UNIT)
+export SFR_PNR_BLOCK          = $(BLOCK)
+export SFR_PNR_RTL_FILES      = $(RTL_FILES)
+export SFR_PNR_UNIT_PARAMS    = $(PNR_PARAMS)
+endif
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_HIERARCHICAL = 0
 export ADDER_MAP_FILE     :=
 
-# RAM arrays over 4,096 bits become 1R1W register file macros
-export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/ram_macros.tcl
 export ADDITIONAL_LEFS        = $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS        = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_128x64.lib
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Figures of one unit's place and route: cells, utilization, slack per corner, unrouted nets, DRC."""
+"""Figures of one unit's or block's place and route: cells, utilization, slack per corner, unrouted nets, DRC."""
 
 import argparse
 import json
@@ -25,11 +25,19 @@ def metric(path, key):
     return data[key]
 
 
-def corner_report(work, unit, stage):
+def design_name(unit, block):
+    """The flow's name of a unit, or of a block as config.mk derives it from the instance path."""
+    if not block:
+        return unit
+    return f"{unit}_{block.replace('[', '').replace(']', '').replace('.', '_')}"
+
+
+def corner_report(work, unit, block, stage):
     """Run the corner script in the flow's environment and parse every line it prints."""
     odb, sdc = STAGE_FILES[stage]
     command = ["make", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
-               f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}", f"UNIT={unit}", f"WORK_HOME={work}",
+               f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}", f"UNIT={unit}", f"BLOCK={block or ''}",
+               f"WORK_HOME={work}",
                "run", f"RUN_SCRIPT={PNR_DIR / 'corners.tcl'}", f"SFR_PNR_ODB={odb}",
                f"SFR_PNR_SDC={sdc}"]
     result = subprocess.run(command, cwd=work, capture_output=True, text=True)
@@ -73,11 +81,13 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, help="the flow's WORK_HOME of the unit")
     parser.add_argument("--unit", required=True)
+    parser.add_argument("--block", default="", help="instance path of a child routed alone")
     parser.add_argument("--stage", choices=sorted(STAGE_FILES), default="finish",
                         help="report after the whole flow, or after global route")
     args = parser.parse_args()
     work = Path(args.work).resolve()
-    logs = work / "logs" / "asap7" / args.unit / "base"
+    name = design_name(args.unit, args.block)
+    logs = work / "logs" / "asap7" / name / "base"
     try:
         if args.stage == "finish":
             cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
@@ -87,15 +97,15 @@ def main():
             cells = metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell")
             utilization = metric(logs / "5_1_grt.json", "globalroute__design__instance__utilization")
             drc = None
-        corners, unrouted = corner_report(work, args.unit, args.stage)
+        corners, unrouted = corner_report(work, args.unit, args.block, args.stage)
     except (OSError, KeyError, ValueError, RuntimeError) as error:
         log(f"FAIL, {error}")
         return 1
 
-    log(f"{args.unit} after {args.stage}: {cells} cells, utilization {100 * utilization:.1f}%")
+    log(f"{name} after {args.stage}: {cells} cells, utilization {100 * utilization:.1f}%")
     failed = False
-    for name, figures in corners.items():
-        log(f"  corner {name}: setup slack {figures['setup']:+.1f} ps, hold slack {figures['hold']:+.1f} ps")
+    for corner, figures in corners.items():
+        log(f"  corner {corner}: setup slack {figures['setup']:+.1f} ps, hold slack {figures['hold']:+.1f} ps")
         failed |= figures["setup"] < 0 or figures["hold"] < 0
     log(f"  unrouted nets {unrouted}, router DRC violations {'not routed' if drc is None else drc}")
     failed |= unrouted != 0 or drc is None or drc != 0
