@@ -114,9 +114,10 @@ def prepare_libraries(build_dir):
     return paths
 
 
-def unit_env(unit, unit_dir, source_dir, params, libraries, netlists):
+def unit_env(unit, unit_dir, source_dir, params, libraries, netlists, hierarchical=False):
     env = dict(os.environ)
     env.update({
+        "SFR_SYN_HIERARCHY": "1" if hierarchical else "0",
         "TMPDIR": "/tmp",
         "SFR_SYN_UNIT": unit,
         "SFR_SYN_UNITS": " ".join(f"{instance} {name}" for instance, name in UNITS),
@@ -152,6 +153,47 @@ def parse_timing(unit_dir):
             int(timing["instances"]), path)
 
 
+def parse_hierarchy(unit, unit_dir):
+    """Cells of every module instance of a unit kept whole, with the cells below it."""
+    own = {}
+    module = None
+    for line in (unit_dir / "hierarchy.txt").read_text().splitlines():
+        header = re.match(r"^=== (.+) ===$", line.strip())
+        if header:
+            module = header.group(1)
+            own.setdefault(module, 0)
+            continue
+        count = re.match(r"^\s*(\d+)\s+cells$", line)
+        if count and module and module != "design hierarchy":
+            own[module] = int(count.group(1))
+    own.pop("design hierarchy", None)
+    if unit not in own:
+        raise RuntimeError(f"no section of {unit} in hierarchy.txt")
+
+    # Each child module is named after its instance path under the unit
+    paths = {"": unit}
+    for name in own:
+        if name == unit:
+            continue
+        match = re.match(rf"^(\w+)\$(?:sfr_top\.\w+|{re.escape(unit)})\.(.+)$", name)
+        if not match:
+            raise RuntimeError(f"module {name} is not named after an instance path")
+        paths[match.group(2)] = name
+    rows = []
+    for path, name in sorted(paths.items()):
+        below = sum(own[other] for key, other in paths.items()
+                    if not path or key == path or key.startswith(path + "."))
+        rows.append((path or "-", name.split("$")[0], own[name], below))
+    total = sum(own.values())
+    if rows[0][3] != total:
+        raise RuntimeError(f"the instance tree holds {rows[0][3]} of {total} cells")
+    lines = [f"{'Instance':<90}{'Module':<28}{'Own cells':>10}{'Cells':>10}"]
+    lines += [f"{path:<90}{module:<28}{own_cells:>10}{cells:>10}"
+              for path, module, own_cells, cells in rows]
+    (unit_dir / "children.txt").write_text("\n".join(lines) + "\n")
+    return total
+
+
 def time_netlists(unit, unit_dir, source_dir, libraries, macro_lists, netlists, timeout,
                   buffer=False):
     # Write the RAM macros' timing models and abstracts
@@ -182,7 +224,8 @@ def time_netlists(unit, unit_dir, source_dir, libraries, macro_lists, netlists, 
     return None
 
 
-def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
+def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only,
+             hierarchical=False):
     unit_dir = build_dir / unit
     result = {"unit": unit, "cells": None, "area": None, "worst": None, "total": None,
               "path": None, "memory": None, "error": None}
@@ -194,7 +237,7 @@ def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
         unit_dir.mkdir(parents=True)
         log(f"{unit}: synthesis started")
         start = time.monotonic()
-        env = unit_env(unit, unit_dir, source_dir, params, libraries, [])
+        env = unit_env(unit, unit_dir, source_dir, params, libraries, [], hierarchical)
         error = run(["yosys", "-q", "-l", str(unit_dir / "yosys.log"), "-c",
                      str(SYN_DIR / "synth.tcl")], source_dir, env, unit_dir / "yosys.out", timeout)
         result["memory"] = peak_memory_gb(unit_dir / "yosys.out")
@@ -206,6 +249,13 @@ def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only):
             f"peak {result['memory']:.1f} GB")
     elif not (unit_dir / "netlist.v").exists():
         result["error"] = "no netlist from an earlier run"
+        return result
+    if hierarchical:
+        try:
+            result["cells"] = parse_hierarchy(unit, unit_dir)
+        except (OSError, RuntimeError) as exc:
+            result["error"] = f"unreadable hierarchy: {exc}"
+        log(f"{unit}: {result['error'] or 'cells of each instance in children.txt'}")
         return result
     try:
         result["cells"], result["area"] = parse_results(unit_dir)
@@ -301,6 +351,10 @@ def table(results, commit, build):
             lines.append(f"{result['unit']:<18}{'-':>10}{'-':>12}{'-':>10}{'-':>12}{memory:>10}"
                          f"  FAIL ({result['error']})")
             continue
+        if result["worst"] is None:
+            lines.append(f"{result['unit']:<18}{result['cells']:>10}{'-':>12}"
+                         f"{'-':>10}{'-':>12}{memory:>10}  hierarchy kept, not timed")
+            continue
         verdict = "pass" if result["worst"] >= 0 else "FAIL"
         lines.append(f"{result['unit']:<18}{result['cells']:>10}{result['area']:>12.0f}"
                      f"{result['worst']:>10.0f}{result['total']:>12.0f}{memory:>10}"
@@ -318,6 +372,8 @@ def main():
                         help="limit in seconds for each synthesis or timing step, set so that only a hang reaches it")
     parser.add_argument("--units", nargs="*",
                         help="run only these units, and the top only if it is named")
+    parser.add_argument("--hierarchy", action="store_true",
+                        help="keep each unit's modules and count the cells of every child, without timing")
     parser.add_argument("--sta-only", action="store_true",
                         help="time the netlists of the last run again")
     args = parser.parse_args()
@@ -345,7 +401,7 @@ def main():
     jobs = names + ([TOP] if with_top else [])
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_unit, name, build_dir, source_dir, params, libraries,
-                               args.timeout, args.sta_only) for name in jobs]
+                               args.timeout, args.sta_only, args.hierarchy) for name in jobs]
         results = [future.result() for future in futures]
 
     # Time the top from the unit netlists
@@ -355,7 +411,8 @@ def main():
     summary = table(results, commit, args.config)
     (build_dir / "summary.txt").write_text(summary + "\n")
     print(summary, flush=True)
-    failed = [result for result in results if result["error"] or result["worst"] < 0]
+    failed = [result for result in results
+              if result["error"] or (result["worst"] is not None and result["worst"] < 0)]
     if failed:
         log(f"failed: {len(failed)} of {len(results)} runs missed timing or did not finish")
         return 1

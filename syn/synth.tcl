@@ -12,6 +12,10 @@ set dff_lib    $::env(SFR_SYN_DFF_LIB)
 set syn_dir    $::env(SFR_SYN_DIR)
 set flow_home  $::env(FLOW_HOME)
 
+# Keep every module of the unit for a count of each child's cells
+set hierarchical [expr {[info exists ::env(SFR_SYN_HIERARCHY)] && $::env(SFR_SYN_HIERARCHY) eq "1"}]
+set flatten_args [expr {$hierarchical ? {} : {-flatten}}]
+
 set param_args {}
 foreach setting [split [string trim $::env(SFR_SYN_PARAMS)]] {
   if {$setting ne ""} {
@@ -73,12 +77,28 @@ if {[llength $wrappers] > 0} {
   opt -full sfr_ram_array*
   memory_dff sfr_ram_array*
   opt_clean sfr_ram_array*
+
+  # Count arrays of 4,096 bits or less as the flip-flops the layout flow makes of them
+  set flop_arrays {}
+  if {$hierarchical} {
+    foreach module $wrappers {
+      set bits [expr {[rtlil::get_param -uint $module mem SIZE] * [rtlil::get_param -uint $module mem WIDTH]}]
+      if {$bits <= 4096} {
+        memory_map "[string map {[ ? ] ?} $module]/mem"
+        lappend flop_arrays $module
+      }
+    }
+  }
   techmap -map $syn_dir/ram_map.v {sfr_ram_array*/t:$mem_v2}
   select -assert-none {sfr_ram_array*/t:$mem_v2}
-  select -assert-count [llength $wrappers] {sfr_ram_array*/t:sfr_ram_macro}
+  select -assert-count [expr {[llength $wrappers] - [llength $flop_arrays]}] \
+    {sfr_ram_array*/t:sfr_ram_macro}
 
   # Name each macro by its depth and width
   foreach module $wrappers {
+    if {$module in $flop_arrays} {
+      continue
+    }
     set depth [rtlil::get_param -uint $module mem DEPTH]
     set width [rtlil::get_param -uint $module mem WIDTH]
     set abits [rtlil::get_param -uint $module mem ABITS]
@@ -115,7 +135,7 @@ hierarchy -check -top $unit
 
 # Generic synthesis with Booth multipliers and fast carry chains. The generic
 # ABC pass is skipped because the Liberty mapping below does the real work.
-synth -top $unit -flatten -booth -noabc -run :fine
+synth -top $unit {*}$flatten_args -booth -noabc -run :fine
 
 # List arrays left outside the RAM wrapper, which become flip-flops
 set memory_report [open $out_dir/memories.txt w]
@@ -131,7 +151,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   puts $memory_report "$cell $depth x $width = [expr {$width * $depth}] bits"
 }
 close $memory_report
-synth -top $unit -flatten -booth -noabc -run fine: \
+synth -top $unit {*}$flatten_args -booth -noabc -run fine: \
   -extra-map $flow_home/platforms/common/lcu_kogge_stone.v
 opt -purge
 
@@ -161,4 +181,8 @@ hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 # Report and write the netlist
 tee -o $out_dir/check.txt check -mapped
 tee -o $out_dir/stat.txt stat {*}$liberty_args
-write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+if {$hierarchical} {
+  tee -o $out_dir/hierarchy.txt stat -top $unit
+} else {
+  write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+}
