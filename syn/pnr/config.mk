@@ -51,3 +51,9 @@ export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export HOLD_SLACK_MARGIN = 60
+
+# The repair after clock tree synthesis and after global route may add hold
+# buffers up to half the instance count
+export SFR_HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL             = $(REPO_DIR)/syn/pnr/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(REPO_DIR)/syn/pnr/hold_repair.tcl
