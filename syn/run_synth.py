@@ -187,8 +187,9 @@ def parse_hierarchy(unit, unit_dir):
     total = sum(own.values())
     if rows[0][3] != total:
         raise RuntimeError(f"the instance tree holds {rows[0][3]} of {total} cells")
-    lines = [f"{'Instance':<90}{'Module':<28}{'Own cells':>10}{'Cells':>10}"]
-    lines += [f"{path:<90}{module:<28}{own_cells:>10}{cells:>10}"
+    width = max(len(row[0]) for row in rows) + 2
+    lines = [f"{'Instance':<{width}}{'Module':<28}{'Own cells':>10}{'Cells':>10}"]
+    lines += [f"{path:<{width}}{module:<28}{own_cells:>10}{cells:>10}"
               for path, module, own_cells, cells in rows]
     (unit_dir / "children.txt").write_text("\n".join(lines) + "\n")
     return total
@@ -378,7 +379,9 @@ def main():
                         help="time the netlists of the last run again")
     args = parser.parse_args()
 
-    build_dir = (REPO_DIR / args.build / args.config).resolve()
+    # Keep the hierarchical run apart from the netlists that the gate-level checks use
+    folder = f"{args.config}_hierarchy" if args.hierarchy else args.config
+    build_dir = (REPO_DIR / args.build / folder).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
     try:
         if args.sta_only:
