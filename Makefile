@@ -149,7 +149,8 @@ synth-reduced:
 # Gate-level checks of the reduced build's netlists, not in CI. A unit without a netlist in
 # $(BUILD)/synth/reduced is synthesized first.
 GATE_UNITS       ?= sfr_output
-GATE_RESET_UNITS ?= sfr_output sfr_ctrl sfr_sched sfr_fabric sfr_cube_writer sfr_ingest sfr_detect
+GATE_RESET_UNITS ?= sfr_output sfr_ctrl sfr_sched sfr_fabric sfr_cube_writer sfr_ingest sfr_detect \
+                    sfr_range sfr_doppler sfr_angle
 GATE_JOBS        ?= 2
 
 gate:
