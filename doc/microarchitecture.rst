@@ -809,7 +809,7 @@ fast as the fabric takes them, and the fabric's per-head cap of 16 reads
 limits how many of them are outstanding.
 
 The reader tells the tiles' read data apart by the head in ``rdat.head``.
-Each head has a read discard count of 10 bits, zero after reset. When the
+Each head has a read discard count of 12 bits, zero after reset. When the
 tile being read is abandoned, the reader stops issuing (a request already
 offered stays offered until the fabric takes it) and, once no request is
 offered, finishes the tile at once. The beats that the tile's issued bursts
@@ -819,9 +819,10 @@ while ``h``'s discard count is above zero is dropped and decrements the
 count. Otherwise it belongs to the tile being read, whose head it must match
 (the bound checker asserts this). Beats of one head return in request order,
 so a head's owed beats always arrive ahead of the beats of a later tile of
-that head. The bursts that a head owes beats of are outstanding reads, and
-the port holds at most 32 reads of 16 beats, so a discard count never
-exceeds 512 (256 under the fabric's per-head cap of 16 reads). A read
+that head. The beats that a tile owes are those of its requests that the
+fabric has taken, granted or not, and never more than the tile's own 2,048
+beats. The count is as wide as a tile's beat count and the head's later
+tiles are stale, so it never wraps (the bound checker asserts this). A read
 request that the fabric refuses after the head's response limit has fired
 is completed locally with ``len + 1`` beats, which count as owed beats like
 those of any other issued burst.

@@ -16,12 +16,13 @@ module sfr_doppler_reader_checker
   input logic                                owed_head,
   input logic                                give_up,
   input logic                                abandon,
-  input logic [NUM_HEADS-1:0][9:0]           discard_q,
+  input logic [NUM_HEADS-1:0][BEATS_W-1:0]   discard_q,
   input logic [BEATS_W-1:0]                  issued_q,
   input logic [BEATS_W-1:0]                  received_q
 );
 
-  localparam int DISCARD_MAX = 512;
+  localparam int TILE_BEATS_MAX = TILE_SAMPLES / SAMPLES_PER_BEAT;
+  localparam int DISCARD_MAX = (1 << BEATS_W) - 1;
 
   // Every beat is either owed to an abandoned tile or data of the tile being read
   a_beat_owner : assert property (@(posedge clk) disable iff (!rst_n)
@@ -31,14 +32,12 @@ module sfr_doppler_reader_checker
   a_give_up_abandoned : assert property (@(posedge clk) disable iff (!rst_n)
     give_up |-> active_q && abandon);
 
-  // The beats handed to a discard count fit it
-  a_owed_fits : assert property (@(posedge clk) disable iff (!rst_n)
-    give_up |-> 32'(issued_q - received_q) <= DISCARD_MAX);
+  // A tile owes at most its own beats, and the count never wraps
+  a_owed_in_tile : assert property (@(posedge clk) disable iff (!rst_n)
+    give_up |-> 32'(issued_q - received_q) <= TILE_BEATS_MAX);
 
-  for (genvar head = 0; head < NUM_HEADS; head++) begin : g_head
-    a_discard_bound : assert property (@(posedge clk) disable iff (!rst_n)
-      32'(discard_q[head]) <= DISCARD_MAX);
-  end
+  a_owed_fits : assert property (@(posedge clk) disable iff (!rst_n)
+    give_up |-> 32'(discard_q[tile_head]) + 32'(issued_q - received_q) <= DISCARD_MAX);
 
   c_give_up_owed : cover property (@(posedge clk) disable iff (!rst_n)
     give_up && $past(active_q) && fabric_doppler_rdat_valid);

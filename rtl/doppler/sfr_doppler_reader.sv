@@ -38,7 +38,7 @@ module sfr_doppler_reader
 );
 
   localparam int BURST_BYTES_LOG2 = $clog2(BURST_BEATS_MAX * BEAT_BYTES);
-  localparam int DISCARD_W = 10;
+  localparam int DISCARD_W = BEATS_W;
 
   logic [CTX_W-1:0]       ctx_q;
   logic                   active_q;
