@@ -201,7 +201,7 @@ package sfr_pkg;
 
   // Response limit and per-head caps of the memory fabric
   localparam int RESP_LIMIT_W = 20;
-  localparam int RESP_LIMIT_RESET = 16384;
+  localparam int RESP_LIMIT_RESET = 4096;
   localparam int HEAD_READ_CAP = 16;
   localparam int HEAD_SHARED_CAP = 4;
   localparam int HEAD_CUBE_CAP = 6;

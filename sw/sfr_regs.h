@@ -80,7 +80,7 @@
 #define SFR_ECC_INJECT_DISARM        0u
 
 #define SFR_RESP_LIMIT_CYCLES(c)     ((uint32_t)(c) & 0xFFFFFu)
-#define SFR_RESP_LIMIT_RESET         16384u
+#define SFR_RESP_LIMIT_RESET         4096u
 
 /* RAM groups of ECC_FIRST and ECC_INJECT */
 #define SFR_RAM_INGEST_BUFFER        0u

@@ -326,10 +326,10 @@ Response limit
 ~~~~~~~~~~~~~~
 
 Every AXI transaction of the fabric must be answered within a programmable
-time. ``RESP_LIMIT`` holds the limit in cycles. It resets to 16,384 cycles
-(38.6 us at 425 MHz), and a value of zero turns the limit off. The reset value
-lies above the response time of a working memory system, so that no healthy
-head is stopped before software has set the limit for its memory. The limit is
+time. ``RESP_LIMIT`` holds the limit in cycles. It resets to 4,096 cycles
+(9.6 us at 425 MHz), and a value of zero turns the limit off. A memory system
+that can take longer than the reset value to answer a healthy transaction
+must have the limit raised before traffic starts, or its heads are stopped. The limit is
 counted per AXI ID, because the responses of one ID return in request order:
 only the oldest outstanding transaction of an ID can be answered next.
 

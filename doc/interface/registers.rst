@@ -138,7 +138,7 @@ Supervisor page
      - ``RESP_LIMIT``
      - RW
      - [19:0] response limit in cycles, 0 turns it off. Reset value
-       ``0x00004000`` (16,384 cycles)
+       ``0x00001000`` (4,096 cycles)
 
 ``RESP_LIMIT`` can be written at any time. Each of the fabric's timers takes
 a new value when it is next loaded, as the memory traffic section describes.

@@ -10,7 +10,7 @@ module tb_fabric_late;
   localparam int SHARED_CAP = 4;
   localparam int READ_CAP = 16;
   localparam int CUBE_CAP = 6;
-  localparam int RESET_LIMIT = 16384;
+  localparam int RESET_LIMIT = 4096;
   localparam logic [AXI_ADDR_W-1:0] WINDOW_SIZE = 40'h10_0000;
 
   // Expected completion of one request

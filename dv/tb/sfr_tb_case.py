@@ -487,11 +487,19 @@ class Case:
                        f"{3 << (2 * hs.head):x} 20000")
         return ops
 
+    def resp_limit_ops(self):
+        """A memory slower than the reset response limit on purpose sets the limit first."""
+        limit = self.spec.get("mem", {}).get("resp_limit")
+        if limit is None:
+            return []
+        return [f"print response limit {limit} cycles",
+                f"apb_w {self.regs.sup('RESP_LIMIT'):x} {limit:x}"]
+
     def script(self):
         frames = self.spec.get("frames", 2)
-        ops = []
+        ops = self.resp_limit_ops()
         if self.flow in FLOWS:
-            ops = FLOWS[self.flow](self)
+            ops += FLOWS[self.flow](self)
             ops += ["print reading counters"] + self.counter_dumps() + ["end"]
             path = self.out / "script.txt"
             path.write_text("\n".join(ops) + "\n")
