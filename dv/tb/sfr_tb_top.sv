@@ -407,11 +407,19 @@ module sfr_tb_top
   task automatic ring_poll(input int head);
     logic [31:0] wr;
     logic [14:0] page;
+    int unsigned generation;
     page = REG_HEAD_PAGE + 15'(head) * REG_HEAD_PAGE;
+    generation = ring_generation[head];
     ring_polling[head] = 1'b1;
     u_apb.bus_lock.get(1);
     u_apb.read(page + REG_RING_WR_PTR, wr, 1'b0);
     u_apb.bus_lock.put(1);
+
+    // A core reset during the read cleared the pointer the host was following
+    if (ring_generation[head] != generation) begin
+      ring_polling[head] = 1'b0;
+      return;
+    end
     if (wr - ring_wr_last[head] > 32'h8000_0000) begin
       tb_errors++;
       $display("%t RING ERROR: head %0d wr_ptr went back from %h to %h", $time, head,
@@ -615,6 +623,12 @@ module sfr_tb_top
         end
         "core_reset_hold": begin
           $display("%t TB: core reset asserted", $time);
+
+          // Stop every ring host, since the reset clears the pointers they follow
+          foreach (ring_active[h]) begin
+            ring_active[h] = 1'b0;
+            ring_generation[h]++;
+          end
           #(317);
           rst_n = 1'b0;
           repeat (4) @(posedge clk);
