@@ -652,7 +652,7 @@ and every ``DROP_COUNT`` to be zero.
        3,000 cycles late and head 3's Doppler reads 1,000 and head 1's
        write-back 500 cycles late. Then the limit is written 0, and head 0 is
        soft-reset, started again and sends one frame on the same memory
-     - Reset value ``0x4000`` and the 20-bit field read back. Heads 0 and 2
+     - Reset value ``0x1000`` and the 20-bit field read back. Heads 0 and 2
        head-fatal with ``STATUS`` bit 15, drained only once their late
        responses have arrived, their frame's records at most a prefix of the
        model's. Heads 1 and 3 in RUN with no error and exact records. With

@@ -7,7 +7,7 @@ from sfr_tb_isolation import (HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DON
 
 # RESP_LIMIT field and reset value (interface specification, Supervisor page)
 LIMIT_FIELD = 0xFFFFF
-LIMIT_RESET = 0x4000
+LIMIT_RESET = 0x1000
 
 
 def memory_extra(case, head):
