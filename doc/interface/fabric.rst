@@ -69,9 +69,10 @@ last R beat (reads) or the B response (writes) is received.
    * - Writes outstanding of the Doppler engine and point output together,
        of one head
      - 4
+   * - Writes outstanding of the cube writer, of one head
+     - 6
 
-The two per-head caps are described in `Per-head caps`_. The cube writer's
-writes have no per-head cap.
+The per-head caps are described in `Per-head caps`_.
 
 The memory may return R beats of different IDs interleaved and in any order
 across IDs. Responses of one ID must return in request order, as AXI requires.
