@@ -120,7 +120,8 @@ def split_unit(rows, limit):
     blocks, glue = [], []
 
     def split(path):
-        if rows[path][2] <= limit:
+        # A leaf over the limit stays a block, which the table marks
+        if rows[path][2] <= limit or not children[path]:
             blocks.append(path)
             return
         glue.append(path)
@@ -180,8 +181,11 @@ def main():
             module, values = instances[join_path(instance, block)] if block else (unit, {})
             key = (module, json.dumps(values, sort_keys=True))
             same = first.setdefault(key, block)
+            routed = "" if same == block else same
+            if rows[block][2] > args.limit:
+                routed = "over the limit"
             table.append((unit, block or "(whole unit)", module, parameter_text(values),
-                          rows[block][2], "" if same == block else same))
+                          rows[block][2], routed))
         for path in glue:
             module, values = instances[join_path(instance, path)] if path else (unit, {})
             key = ("glue", module, json.dumps(values, sort_keys=True))
@@ -190,10 +194,12 @@ def main():
                           "" if same == path else f"{same} glue"))
 
     for unit, block, module, values, cells, same in table:
-        note = f", same as {same}" if same else ""
+        note = f", {same}" if same == "over the limit" else f", same as {same}" if same else ""
         log(f"{unit:<16} {block:<44} {module:<22} {cells:>7} cells{note}  ({values})")
     routes = [row for row in table if not row[5]]
-    log(f"{len(table)} blocks, {len(routes)} routes after identical instances")
+    over = [row for row in table if row[5] == "over the limit"]
+    log(f"{len(table)} blocks, {len(routes)} routes after identical instances, "
+        f"{len(over)} leaf instances over the limit")
     if args.out:
         write_rst(Path(args.out), table, commit, args.limit)
     if failed:
@@ -216,7 +222,8 @@ def write_rst(path, table, commit, limit):
         lines += [f"   * - ``{unit}``", f"     - ``{block}``" if module != "-" else f"     - {block}",
                   f"     - ``{module}``" if module != "-" else "     - -",
                   f"     - {values}", f"     - {cells:,}",
-                  f"     - ``{same}``" if same else "     - itself"]
+                  "     - not routed, over the limit" if same == "over the limit"
+                  else f"     - same as ``{same}``" if same else "     - itself"]
     path.write_text("\n".join(lines) + "\n")
 
 
