@@ -326,30 +326,30 @@ Response limit
 ~~~~~~~~~~~~~~
 
 Every AXI transaction of the fabric must be answered within a programmable
-time. ``RESP_LIMIT`` holds the limit in cycles. It resets to 4,096 cycles
-(9.6 us at 425 MHz), and a value of zero turns the limit off. A memory system
-that can take longer than the reset value to answer a healthy transaction
-must have the limit raised before traffic starts, or its heads are stopped. The limit is
+time. ``RESP_LIMIT`` holds the limit in cycles. It resets to 4,096 cycles (9.6
+us at 425 MHz), and a value of zero turns the limit off. A memory system that
+can take longer than the reset value to answer a healthy transaction must have
+the limit raised before traffic starts, or its heads are stopped. The limit is
 counted per AXI ID, because the responses of one ID return in request order:
 only the oldest outstanding transaction of an ID can be answered next.
 
 For each ID the fabric keeps one timer. The timer is loaded with
 ``RESP_LIMIT`` when a transaction of the ID is granted while the ID has no
-transaction outstanding, and again when a transaction of the ID completes
-(its last R beat or its B response is received) while another transaction of
-the ID is outstanding. While the ID has a transaction outstanding the timer
-counts down by one per cycle and holds at zero. The limit fires for the ID in
-the cycle in which the timer steps from one to zero without a completion of
-the ID in that cycle, unless the fabric has already answered the ID's oldest
+transaction outstanding, and again when a transaction of the ID completes (its
+last R beat or its B response is received) while another transaction of the ID
+is outstanding. While the ID has a transaction outstanding the timer counts
+down by one per cycle and holds at zero. The limit fires for the ID in the
+cycle in which the timer steps from one to zero without a completion of the ID
+in that cycle, unless the fabric has already answered the ID's oldest
 transaction (see below), so a stopped head does not fire again for the
-transactions that it has answered. A completion in that cycle is on time, and a timer
-loaded with zero never fires. The oldest transaction of an ID therefore has
-``RESP_LIMIT`` cycles from the later of its own grant and the completion of
-the transaction before it. A transaction with ``k`` transactions of its ID
-ahead of it can wait at most ``(k + 1) x RESP_LIMIT`` cycles from its grant
-without firing the limit. ``fabric_ctrl_evt[h].resp_late`` pulses for the
-head ``h`` in ID bits 1:0 between ``RESP_LIMIT`` and ``RESP_LIMIT + 4``
-cycles after the grant or completion that loaded the timer. A new value of
+transactions that it has answered. A completion in that cycle is on time, and
+a timer loaded with zero never fires. The oldest transaction of an ID
+therefore has ``RESP_LIMIT`` cycles from the later of its own grant and the
+completion of the transaction before it. A transaction with ``k`` transactions
+of its ID ahead of it can wait at most ``(k + 1) x RESP_LIMIT`` cycles from
+its grant without firing the limit. ``fabric_ctrl_evt[h].resp_late`` pulses
+for the head ``h`` in ID bits 1:0 between ``RESP_LIMIT`` and ``RESP_LIMIT +
+4`` cycles after the grant or completion that loaded the timer. A new value of
 ``RESP_LIMIT`` applies from the next load of each timer.
 
 When the limit fires for an ID of head ``h``:
