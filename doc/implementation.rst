@@ -226,6 +226,11 @@ was not synthesized again on the RTL of ``e91eb79``.
 Place and route
 ---------------
 
+Large units are routed as their child instances with
+``make pnr UNIT=<unit> BLOCK=<instance path>``. The place-and-route blocks
+document gives the method, the list of blocks of the reduced build with
+their cells, and the routes made on it.
+
 ``make pnr UNIT=<unit>`` runs the stock OpenROAD flow on one unit of the
 reduced build. Before the flow it runs ``syn/pnr/check_ram.py`` (see RAM
 macros below), and after it ``syn/pnr/report.py`` prints cells, utilization,
@@ -481,9 +486,12 @@ Open items
 
 The README's known issues give these items in short and point here.
 
-* No unit passes ``make pnr``. ``sfr_output`` fails hold at BC by 34.5 ps on
-  its output ports against the virtual port clock, and no other unit was
-  routed to the end. The mapped RAM arrays rest on the assumed behaviour of
+* No unit passes ``make pnr``. ``sfr_output`` failed hold at BC by 34.5 ps on
+  its output ports against the virtual port clock at a hold margin of
+  20 ps. Its route at a margin of 60 ps and the route of the cube writer's
+  ``u_wqueue`` reached detailed routing and were not finished (see the
+  place-and-route blocks document, section Routes on the RTL of
+  ``0d5f8ce``). No other block was routed to the end. The mapped RAM arrays rest on the assumed behaviour of
   the register file model (see RAM macros).
 * The gate-level checks cover seven of the ten units of the reduced build,
   each alone. Only ``top_reduced_build`` has run on a netlist, with

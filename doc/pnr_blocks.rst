@@ -1,3 +1,6 @@
+Silverfish-RSP place-and-route blocks
+=====================================
+
 Blocks for place and route
 --------------------------
 
