@@ -14,8 +14,9 @@ specification alone, which added T1 to T8 and P1 to P6. The changed turn
 rules and the write credit revised after them were reviewed again, which
 added the V rows below up to V9, and the turn tests of the merged design
 showed V10. The specification of the V10 charge was reviewed the same way
-after its RTL, which added V11 to V17. Most of those are
-open, because the review came after the RTL had been started. This table keeps each
+after its RTL, which added V11 to V17. The containment rules that close V2,
+V7 and V11 to V17 were written into the specification and reviewed from it
+before their RTL was written, which added W1 to W12. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -465,14 +466,23 @@ run that covers it, or says that none exists yet.
        turns as cycles that are not counted and not charged, so the
        wall-clock bound has no number while the memory is shared.
      - serious
-     - Open. The specification states that ``U`` contains memory time that
-       it does not bound. Charging a context's time after its hold to its
-       head, or freeing contexts out of order, was proposed and not built.
-     - ``top_isolation4_slow_writeback`` (listed failure): with head 1's
-       Doppler write responses 30,000 cycles late, other heads' Doppler
-       turns start with up to 110,679 cycles that are not counted, and their
-       frames take up to 17 times as long as in the baseline or miss the
-       run's end
+     - A Doppler context retires when its write-back beats have left the
+       engine. The write responses and each tile's fence are counted in a fence
+       queue per head outside the context ring, and the fence still goes out
+       only after the tile's last response. The fabric caps each head at 16
+       reads, 4 of the 8 shared writes and 6 cube writes, and times every AXI
+       ID against RESP_LIMIT (reset 4,096 cycles). A late response is a fatal
+       error of the owning head (STATUS bit 15). The fabric then answers the
+       head's outstanding transactions to their clients at once with err,
+       refuses its later requests and discards the late responses when they
+       arrive, so the drain ends when they have all arrived and holds no other
+       head's work.
+     - top_isolation4_slow_writeback (head 1's write responses 30,000 cycles
+       late, RESP_LIMIT 400: other heads bit-identical, latency within 5% in
+       every frame, head 1 reported and drained),
+       top_isolation4_late_doppler_read, top_isolation4_late_angle_read,
+       top_isolation4_late_cube_write, top_response_limit, make formal (the caps in the fabric
+       harness). The fabric unit testbench has no case of the caps or the limit
    * - V5
      - The Doppler base of 4,098 was a constant, so a build with a larger
        ``TILE_SIZE`` had tiles larger than a weight-1 quantum.
@@ -510,32 +520,14 @@ run that covers it, or says that none exists yet.
        0.5, 0.25, 0.125 and 0.125, and a lone Doppler head of weight 1 gets
        one 4,096-cycle tile per 4,098-cycle turn, two cycles lost per tile.
      - serious
-     - A dispatch is charged ``max(e, 2)``. The fit test of a turn's first
-       dispatch after its first counted cycle keeps ``e + 2``. The cases
-       worked through the interface specification (Shares, Worked cases)
-       showed that a lone weight-1 Doppler head takes a second tile into the
-       free tile buffer, pays the overdraw of 4,094 from its next turns and
-       keeps the engine fed, that heads of Doppler weights 2 and 1 keep the
-       ratio 2 to 1, and that a late admission, a halted head and an idle
-       member are not changed by the charge. Not removed: a head's last tile in the second tile buffer
-       holds the engine up to one tile feed into the next turn, which starts
-       counting only at the next free buffer, and the angle engine's ready
-       counts items and not cycles, so a head of short items that follows a
-       head of long items loses counted cycles to the earlier items. The
-       Doppler engine has since gone back to ``e + 2`` while another head is
-       a member (V10), so this charge holds for the angle engine and for a
-       lone Doppler member
-     - ``make formal`` and ``sfr_sched_dwrr_checker`` (the charge and a budget
-       never above the timer, proved for estimates of 0 to 7 cycles).
-       ``unit_sched`` (shares within 5 %, turn cases, a head's work left
-       after its turn within the overdraw and the work held at its first
-       counted cycle). ``top_doppler_rate_1rx`` and ``_16rx`` for the lone
-       head (24,576 cycles for 6 tiles against 24,576, records exact).
-       ``top_angle_shares_short`` for the use case 2 holds, a listed failure
-       (angle engine time 0.7219, 0.1332, 0.1038 and 0.0411 over 15
-       backlogged rounds against 0.5, 0.25, 0.125 and 0.125).
-       ``top_doppler_rate_2rx`` was not run on the change. No test runs two
-       Doppler heads of weights 2 and 1 alone
+     - An angle turn counts the engine's own cycles of work: from the oldest
+       unreported item of the head in turn, and every item is charged and
+       credited at least 32 cycles (W11). The Doppler engine keeps e + 2 in a
+       shared round.
+     - top_angle_shares_short (listed failure: 0.5037, 0.2519, 0.1185 and
+       0.1259 over 16 rounds, head 2 at -5.2% because the first round counts it
+       as backlogged while its cells wait for their fence), top_angle_shares,
+       top_uc2_four_heads, unit_sched
    * - P1
      - The 80% write credit belongs to the cube writer as a whole. A flooding
        head without a stream bucket can take it, so the other heads'
@@ -708,12 +700,14 @@ run that covers it, or says that none exists yet.
        counted cycles over a 16-tile frame, set by when this head's frame was
        written.
      - serious
-     - Open. Proposed: in a shared Doppler round, load the timer with the
-       quantum whatever the debt and load only the budget with the quantum
-       less the debt, keeping the skip for a debt of a quantum or more, so
-       that a debt limits a head's dispatches and never the length of its
-       turns.
-     - None yet.
+     - A turn's timer is loaded with the head's whole quantum whatever its
+       debt, and only its dispatch budget with the quantum less the debt. A
+       debt of a quantum or more leaves the turn without dispatches but never
+       shortens it.
+     - top_turn_first_tile_100 and top_turn_first_tile_4097 (other heads' turns
+       start where the baseline's do, frames within 5%), make formal (a turn
+       lasts its quantum in counted cycles whatever the debt, k-induction) and
+       sfr_sched_dwrr_checker, unit_sched
    * - V12
      - Tiles that do not fill ``TILE_SIZE`` overdraw under the V10 charge.
        At 12 RX and 64 chirps (3,072-cycle tiles, charge 3,074) a weight-1
@@ -723,10 +717,9 @@ run that covers it, or says that none exists yet.
        heads' turns move by 2,050 to 3,586 counted cycles with this head's
        load.
      - serious
-     - Open. The fix of V11 also covers it. Without that fix the
-       specification must state the load-dependent overdraw of a turn's last
-       tile.
-     - None yet.
+     - Covered by the timer rule of V11: a tile that does not fill TILE_SIZE
+       changes only the head's own budget.
+     - top_turn_short_tiles (3,072-cycle tiles at weight 1), unit_sched
    * - V13
      - A debt in a shared Doppler round is repaid only when the head has no
        tile at its turn's first counted cycle, because that dispatch
@@ -738,38 +731,41 @@ run that covers it, or says that none exists yet.
        estimate, rather than the charge, also lets a tile held one cycle long
        ramp a weight-1 turn down from 4,098 to 1 over 4,098 rounds.
      - serious
-     - Open. Proposed: the timer rule of V11, the debt corrected by the hold
-       less the charge in a shared round, and a lone member's debt cleared
-       when a second head joins.
-     - None yet.
+     - The timer rule of V11, the debt corrected by the hold less the charge,
+       and a lone member's debt cleared when a second head joins. The only
+       member dispatches whenever the engine is ready.
+     - top_turn_join_debt (a lone head with a debt joined by a second head,
+       compared from the joining head's first turn), unit_sched
    * - V14
      - The specification does not say which cycle's membership selects the
        charge. A lone head's first tile dispatched in the cycle in which a
        second head's member flag sets is charged 4,096 or 4,098, which
        decides whether a second tile follows in that turn.
      - minor
-     - Open. Proposed: take the membership from the turn's start, as the
-       weight is taken.
-     - None yet.
+     - The membership that selects the charge is sampled at the turn's start,
+       as the weight is.
+     - sfr_sched_dwrr_checker (the charge of every grant), make formal (charge
+       tasks)
    * - V15
      - With one member, the text says its next turn follows at once, and
        also that the round passes each non-member in one cycle, so the next
        turn starts 1 or 4 cycles after the last ends. The bound ``W_h``
        does not say whether non-members count.
      - minor
-     - Open. One rule is to be stated, for example one cycle per non-member
-       in ``W_h``.
-     - None yet.
+     - The bound W_h counts one cycle for every head that is not a member.
+     - make formal (progress bound tasks with non-members),
+       sfr_sched_dwrr_checker
    * - V16
      - A job admitted with exactly its charge left in the turn still ends
        after the turn when the engine is idle, because the tile's feed starts
        only after its column reads, about 2,000 cycles for a full tile read
        in address order, and that time is not charged.
      - minor
-     - Open. Proposed: the specification states that the work left after a
-       turn is the overdraw plus the last tile's read time, which is memory
-       time counted in ``U``.
-     - None yet.
+     - The interface specification (Bounds) states the work left after a turn
+       as the overdraw plus the last tile's read time, which is memory time
+       counted in U.
+     - unit_sched (work left after a turn within the overdraw and the work held
+       at its first counted cycle)
    * - V17
      - The use case 2 weights 4:2:1:1 give a weight ratio of 8, while the
        latency section assumes a ratio of at most 5. Its own formula gives
@@ -780,6 +776,113 @@ run that covers it, or says that none exists yet.
        cycles, which are not bounded. ``top_uc2_four_heads`` measures a
        worst of 149,494 cycles on its scene.
      - minor
-     - Open. Proposed: derive the bound for 4:2:1:1 with its conditions.
-     - ``top_uc2_four_heads`` measures the latency of one scene, not the
-       bound.
+     - The interface specification (Use case 2 latency) derives the bound for
+       weights 4:2:1:1 with its conditions: 581,968 counted cycles for a
+       weight-1 head, with write responses within 128 cycles of their grant.
+     - top_uc2_four_heads measures one scene against 600,000 cycles. The bound
+       itself is a derivation, not a test
+   * - W1
+     - The Doppler reader's limit of 16 read bursts still counts the bursts of
+       a head that was stopped for late read data, so the next tile of every
+       other head is read only when the late beats arrive (about 26,000 cycles
+       later with data 30,000 cycles late), or never.
+     - serious
+     - The fabric answers a stopped head's outstanding reads at once with err
+       beats, so the reader's bursts complete and leave its limit. The reader's
+       discard count holds a whole tile's beats.
+     - top_isolation4_late_doppler_read
+   * - W2
+     - The angle engine has no discard path, so a stale item whose gather data
+       is late keeps its gather slot and its place in the in-order pipeline,
+       and the engine and the angle round wait for the data.
+     - serious
+     - As W1: the gather's outstanding reads are answered at once with err
+       beats when the head is stopped, and the item passes as stale.
+     - top_isolation4_late_angle_read
+   * - W3
+     - Cube-writer writes have no per-head cap, so one head with late cube
+       write responses takes every write slot of the port in about 2,200 cycles
+       and stops the writes of every head.
+     - serious
+     - Each head holds at most 6 cube-writer writes, a quarter of the cube
+       writer's 24 slots, which carries the peak input of one head at 16 RX and
+       40 Msps with responses within 127 cycles.
+     - top_isolation4_late_cube_write, top_peak_rate
+   * - W4
+     - Responses that are slow but each within RESP_LIMIT are not contained. At
+       4,000 cycles per write response and a cap of 4, one tile's write-back
+       takes about 96,000 cycles, and the Doppler engine waits meanwhile for
+       every head.
+     - serious
+     - Not fixed. The specification states what a head whose responses each
+       arrive within the limit can cost the others per tile and per cell, and
+       that software sets RESP_LIMIT to the memory system's response time.
+       Listed in the README's known issues.
+     - None
+   * - W5
+     - The interface's Engine ready table still freed a context only after its
+       write-back was answered and its fence sent.
+     - serious
+     - The row frees a context when its write-back beats have left the engine
+       or been dropped, and the fences wait in the head's fence queue.
+     - top_isolation4_slow_writeback
+   * - W6
+     - The microarchitecture's Turn timer and debt section still described
+       skipped turns, one load for timer and budget and an item-counted angle
+       turn.
+     - serious
+     - The section was rewritten from the interface rules: timer loaded with
+       the quantum, budget from the debt, no skip, angle counting from the
+       oldest unreported item, a charge queue of charges.
+     - sfr_sched_dwrr_checker, make formal
+   * - W7
+     - Turn granularity turns a delay of tens of cycles into a whole round. A
+       weight-1 head with full tiles can dispatch only in its turn's first
+       counted cycle, so a flood that delays its frame by about 128 cycles
+       moves the frame by a Doppler round (+32,784 counted cycles).
+     - serious
+     - A grace count of 1,024 cycles from the turn's start lets a first
+       dispatch go without the fit test, with its overdraw taken into the debt.
+       The angle round's quantization remains (see the flood tests).
+     - top_flood_no_bucket and top_flood_stream_bucket (listed failures: head 0
+       now within limits, head 2's third frame +7.5% and +6.9% with its fence
+       141 and 42 cycles later under the flood, one angle round), unit_sched
+   * - W8
+     - The local completion queues are served in order, so a late head's
+       refused request at the front holds later refused requests of other
+       heads.
+     - minor
+     - A stopped head's outstanding transactions are answered by the fabric at
+       once, so a front entry of that head no longer waits for its late
+       responses.
+     - None (no test has two faulty heads at once)
+   * - W9
+     - The per-head cap of 4 shared writes halves the Doppler write-back's
+       latency tolerance for a healthy head, against the text that the cap
+       costs a healthy head nothing.
+     - minor
+     - The text was corrected: the Doppler rate and the use case 2 bound are
+       given for write responses within 128 cycles of their grant.
+     - None (top_peak_rate and top_uc2_four_heads run with shorter latencies)
+   * - W10
+     - A debt below one full-tile charge is not given back, so a late admission
+       shifts the other heads in wall-clock time for hundreds of rounds.
+     - minor
+     - The specification states that such a debt is carried, bounds the wall-
+       clock shift and lists the dropped lone overdraw among the uncharged
+       holds.
+     - top_turn_first_tile_4097
+   * - W11
+     - Short angle cells make the angle round several times longer in wall-
+       clock time than in counted time, which uses up the use case 2 margin.
+     - serious
+     - Every angle item is charged and credited at least 32 cycles for its
+       gather slot.
+     - top_angle_shares_short (listed failure, see V7), top_angle_shares,
+       unit_sched
+   * - W12
+     - The outcome of a response in the cycle in which its ID's limit expires
+       was not given, and a limit of zero relied on an unstated hold at zero.
+     - minor
+     - A completion in that cycle is on time, and the timer holds at zero, so a limit of zero never fires.
+     - None
