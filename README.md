@@ -51,24 +51,24 @@ the proofs.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | The CI checks in turn: lint, test, elab, coverage, formal and mutants, each with its wall-clock time, and a failing one does not stop the rest. `.ci/run` installs the apt and Python packages (ccache, `model/requirements.txt`) and runs this with the job count from `nproc` |
+| `make ci` | The CI checks in turn: lint, test, elab, coverage, formal and mutants, each with its wall-clock and CPU time, and a failing one does not stop the rest. `.ci/run` installs the apt and Python packages (ccache, time, `model/requirements.txt`) and runs this with the job count from `nproc` |
 | `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build, then Verible's format check of every file under `rtl/`, which lists the files that are not formatted |
 | `make format` | Formats every file under `rtl/` in place with Verible and the flags of `syn/verible_format.flags`, and stops at a file that Verible refuses or would change in more than whitespace |
 | `python3 dv/mutants/run.py --follow` | After `make format`, moves every row of `dv/mutants/mutants.tsv` to its reformatted line, or lists the rows that cannot follow and leaves the table as it is |
-| `make test` | Unit and top-level testbenches on the coverage build, `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
+| `make test` | Unit and top-level testbenches on the coverage build (`top_uc2_four_heads` and the baseline run of every paired case on a second full build without coverage, because coverage about doubles the simulation time), `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
 | `make regress` | The stress variants kept out of CI (see below) |
 | `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
-| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test on the coverage build, `JOBS / 2` mutants at a time, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
+| `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test (a top-level test on the full build without coverage), one mutant per core with one build job each, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
 | `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall and the write arbiter's share, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
-| `make pnr UNIT=<unit>` | The OpenROAD flow on ASAP7 for one unit of the reduced build, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
+| `make pnr UNIT=<unit> [BLOCK=<instance>]` | The OpenROAD flow on ASAP7 for one unit of the reduced build, or for one child instance of it at the parameters that the unit passes it, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
 | `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's combinational ASAP7 cell models, `dv/gate/sfr_gate_flops.v` for its flip-flops and `dv/gate/sfr_gate_ram.v` for the RAM macros. The flip-flop models are first simulated against the platform's own in Icarus Verilog. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
 | `make gate-unit` | The point output testbench (`dv/output`) with the `sfr_output` netlist of the reduced build in place of its RTL, at two heads, every test of its list on the same models as `make gate` (not in CI) |
-| `make gate-reset` | Each netlist of `GATE_RESET_UNITS` alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
+| `make gate-reset` | Each netlist of `GATE_RESET_UNITS` (all ten units unless given) alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
 
 The design is past 40,000 cells, so `make pnr` runs on the reduced build,
 which has two heads and a 256-point range FFT (`NUM_HEADS=2`,
@@ -106,7 +106,9 @@ Only what runs in `make test` or `make model` is listed here.
   that a frame's first chirp does not wait for the previous frame's output.
 - Doppler engine: tile reads, column FFTs of 32 to 512 points, DDMA
   empty-band search, NCI rows and in-place VC write-back with a per-tile
-  fence, at four samples per cycle.
+  fence, at four samples per cycle. A context retires when its write-back beats
+  have left, and each head's responses and fences are counted in its own
+  fence queue.
 - Detection: CA- or OS-CFAR per dimension, along range (OS over up to 16
   training cells) and Doppler (circular, OS over up to 32).
 - Angle engine: fenced gathers, calibration and geometry tables, azimuth and
@@ -119,14 +121,17 @@ Only what runs in `make test` or `make model` is listed here.
   - The Doppler and angle engines each have a deficit-weighted round robin.
     A head keeps its reserved turns through drains, halts and soft resets
     until software clears its `HEAD_ENABLE` bit.
-  - A turn runs down from its first engine-ready cycle. Each dispatch is
-    charged its estimate (at least two cycles, and two more for a Doppler
-    tile while another head is a member) against a budget that never exceeds
-    the time left.
-  - A first dispatch after the turn's first ready cycle must fit in the time
-    left.
-  - The engine time that jobs actually hold is charged to the head, and debts
-    shorten its own later turns.
+  - Every turn lasts its head's whole quantum in counted cycles, whatever
+    the head's load or debt. A debt shortens only the turn's dispatch
+    budget.
+  - A Doppler turn counts from its first engine-ready cycle, an angle turn
+    from the engine's work on the head's own items.
+  - Each dispatch is charged its estimate (at least two cycles, two more for
+    a Doppler tile while another head is a member, at least 32 for an angle
+    item). A first dispatch must fit in the time left once the turn's grace
+    of 1,024 cycles is spent.
+  - The engine time that jobs actually hold is corrected into the head's
+    debt, so a slow job costs only its own head.
   - Job buckets are debited at admission, and deadline monitors, engine-time
     counters, and abort and drain run per head.
 - Memory fabric: 32 reads and 32 writes outstanding, 80% of the write beats
@@ -134,6 +139,12 @@ Only what runs in `make test` or `make model` is listed here.
   (the stream bucket's rate, capped at 25 bytes per cycle shared among the
   heads in RUN, 64 KB deep), an address firewall with local error completions
   and errors attributed by AXI ID.
+- Per head, at most 16 reads, 4 of the 8 writes that the Doppler engine and
+  point output share, and 6 cube-writer writes outstanding. Every AXI ID is
+  timed against `RESP_LIMIT` (4,096 cycles after reset). A head whose
+  response is late is halted with its own error cause, and the fabric
+  answers its outstanding transactions at once and discards the late
+  responses, so no other head waits on them.
 - SECDED on every RAM behind the wrapper, with injection and error reports per
   RAM group. An uncorrectable error halts the head that owns the RAM, or
   raises the safety interrupt in shared state.
