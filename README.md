@@ -28,8 +28,9 @@ and a head's faults are contained to that head.
 ## Release
 
 Release 1.0 is not cut, because no unit passes `make pnr` yet, the whole
-reduced netlist has not run at gate level, and the failing tests and open
-design review items of the known issues remain.
+reduced netlist has not run at gate level, `make synth` has not run on this
+RTL, `.ci/run` does not fit two cores, and the failing tests and open design
+review items of the known issues remain.
 
 ## Documents
 
@@ -219,8 +220,14 @@ figures in full.
 
 Features and runs not finished:
 
-- No unit passes `make pnr`, because `sfr_output` fails hold at BC by 34.5 ps
-  and no other unit was routed (implementation guide, section Place and route).
+- No unit passes `make pnr`. `sfr_output` failed hold at BC by 34.5 ps at a
+  20 ps hold margin. Its route at a 60 ps margin and that of the cube
+  writer's `u_wqueue` reached detailed routing with BC hold +59.1 and
+  +59.8 ps after global route, and were not finished (place-and-route blocks
+  document, section Routes on the RTL of `0d5f8ce`). Two detection leaves
+  (`u_seq.u_rank`, 103,085 cells, and `u_cfar`, 47,687) are past the
+  40,000-cell limit and have no children to split into, and a split unit's
+  glue cannot be routed yet.
 - The register file model of the mapped RAMs is assumed, because the Liberty
   model gives timing only (implementation guide, section RAM macros).
 - The whole reduced netlist has not run at gate level, because the range,
@@ -232,20 +239,27 @@ Features and runs not finished:
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
-- `.ci/run` used 12,942 s of CPU time on 8 cores (test about 9,500 s, mutants
-  2,804 s), so on 2 cores it would take at least 108 of its 120 minutes. The
-  2-core time was not measured.
-- `make mutants` spends most of its time on M07, which rebuilds the whole
-  testbench (694 s of CPU time), and on seven top-level mutants that end only
-  on their test's cycle watchdog, about 2.5 times a passing run. No faster
-  test that kills them was found (`unit_detect` did not finish M06 in 190 s).
+- `.ci/run` does not finish within 75 minutes on 2 cores. On a clean clone of
+  `b550e61` under `taskset -c 0,1`, with the other six cores loaded, it was
+  stopped after 80 minutes in its test step with 24 of its tests and builds
+  done (8,824 s of CPU time). Coverage about doubles the simulation time, so
+  `top_uc2_four_heads`, the baseline runs and the mutants now run on a full
+  build without coverage, but that build costs about 1,000 s of CPU time of
+  its own. Reaching 75 minutes needs a decision on coverage or the test list.
+- The mutant table holds 27 rows, not 30. M25, M27 and M30 left it because
+  their lines in the Doppler writer are gone (the write-back's response
+  counts moved into the fence queues), and no rows were drawn to replace
+  them. M07 still rebuilds the whole testbench, and four top-level mutants
+  (M06 to M09) end only on their test's cycle watchdog.
 - `make formal` proves at small sizes only (test plan, section Formal proofs)
   and does not prove the range round robin or the scheduler's ready wiring.
   The fabric proof's base case is 2 cycles deep, so a fault would show as an
   undecided proof (which fails) and not as a trace.
-- The review of the changed turn rules and write credit (design review, V
-  rows) came after their RTL was started. V2, V8 and V11 to V17 are open,
-  and no test places V11 to V13.
+- The containment rules (design review V2, V7, V11 to V17) were specified
+  and reviewed from the specification before their RTL, which added W1 to
+  W12. W4 is not fixed: a head whose responses are each slow but within
+  `RESP_LIMIT` (for example 4,000 cycles per write response) can hold the
+  Doppler engine for every head for many times the limit. V8 is open.
 - `sfr_top.sv` is past the 600-line guideline (649 lines), because synthesis
   and the top's checkers need every unit directly under it. Its logic is in
   `sfr_top_glue.sv`.
@@ -263,30 +277,36 @@ Features and runs not finished:
 
 Failing tests, with their traces in `dv/tests/known_failures.txt`:
 
-- `top_flood_no_bucket` and `top_flood_stream_bucket` grow head 0's third
-  frame by +10.9% and +10.5%, because its cells miss an angle turn (traced in
-  the first). Both passed with the write credit regulator at the queue entry
-  alone.
-- `top_angle_shares_short` splits the angle engine 0.7219, 0.1332, 0.1038 and
-  0.0411 against 4:2:1:1, because its ready counts items, not cycles (design
-  review V7).
-- `top_isolation4_slow_writeback` slows the other heads by up to +1,659% and
-  leaves two without a third summary, because a slow write-back holds its
-  Doppler context (design review V2).
+- `top_flood_no_bucket` and `top_flood_stream_bucket`: head 0 is now within
+  limits, but head 2's third frame grows by +7.5% and +6.9%, because its
+  tile's fence comes 141 and 42 cycles later under the flood and its cells
+  miss part of an angle turn (traced, second of the two attempts).
+- `top_angle_shares_short` splits the angle engine 0.5037, 0.2519, 0.1185 and
+  0.1259 against 4:2:1:1 (head 2 at −5.2%), because the first measured round
+  counts head 2 as backlogged while its cells wait for their fence.
+- `top_turn_first_tile_4097` (V11) and `top_turn_short_tiles` (V12): every
+  turn lasts its load in counted cycles, but the other heads' Doppler turns
+  start up to 2,968 and 3,800 cycles away from the baseline's, and their
+  frames grow by up to +67.6% and +313.9% (not traced).
+- `top_isolation4_late_doppler_read` failed its reader checker's discard
+  bound before the last Doppler change and was not run again before landing.
 
 Known weaknesses of the design:
 
-- The angle engine's ready counts items, not cycles, so a head of short items
-  loses time behind longer ones (V7). The CI scene never backlogs it.
 - Latency is quantized by reserved turns, so a small delay can move a frame
   by a whole round (1,414 cycles, about 12%, on the isolation scene's angle
   engine).
 - A shared Doppler tile is charged two unworked cycles (at most 0.4% of a
   tile), and a turn's last tile can run one tile feed (4,096 cycles) into the
   next turn, so `U` can too.
-- A Doppler context whose write-back waits on memory stays held and
-  uncharged, which delays other heads by a time the specification does not
-  bound (V2).
+- A head with late responses holds up to its caps of the fabric's slots
+  (16 reads, 4 shared writes, 6 cube writes) until its responses arrive, and
+  the Doppler engine and the angle engine wait up to `RESP_LIMIT` plus a few
+  cycles for it before it is stopped. A response that never arrives keeps the
+  head draining until a core reset with the interconnect's reset.
+- The shared-write cap of 4 keeps the Doppler engine at four samples per
+  cycle only while write responses return within 128 cycles of their grant
+  (W9).
 - A flooding head still passes 64 KB beyond its rate, about 6,700 cycles at
   16 bytes per cycle (V8). With four heads in RUN a head is held to 6.25
   bytes per cycle and can drop frames.
