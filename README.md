@@ -160,7 +160,11 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Measured results
 
-Each figure comes from the make target and the commit of its row. A figure of
+Each figure comes from the make target and the commit of its row. The RTL
+of this landing changes the scheduler, the memory fabric, control and the
+Doppler engine (the containment fixes), so a row of an earlier commit gives
+that commit's figure, not this RTL's. The `.ci/run` of this landing's tree
+had not finished when it landed (see the known issues). A figure of
 `make test`, `make coverage`, `make formal` or `make mutants` is from the
 `.ci/run` of that commit on a clean clone, unless the row names another run.
 Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same RTL. The
@@ -212,7 +216,7 @@ figures in full.
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s, 13,666 s of CPU time | `.ci/run` | `74a4a82` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | The same for the reduced build | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
-| Place and route of the reduced build, one unit at a time: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | none passes. `sfr_output` routed with 0 DRC violations and BC hold −34.5 ps, no other unit routed to the end | `make pnr UNIT=sfr_output` | `d0d8565` |
+| Place and route of the reduced build, one unit at a time: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every unit | none passes. `sfr_output` routed with 0 DRC violations and BC hold −34.5 ps at a 20 ps hold margin. At 60 ps, `sfr_output` and `sfr_cube_writer`'s `u_wqueue` reached detailed routing unfinished | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue` | `d0d8565`, `0d5f8ce` |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 7 of the 10 units, each alone | `make gate-reset` | `d0d8565` (`sfr_output`), `c9dc3b1` |
 
@@ -239,6 +243,11 @@ Features and runs not finished:
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
+- The `.ci/run` of this landing's tree (commit `fb1b801` with the mutant
+  table of `d19e744`), started on 8 cores of the loaded machine, was still in
+  its test step when the tree landed, so the landing's own CI result and its
+  coverage, formal and mutant figures are not known here. Its finished tests
+  had passed, or failed as listed.
 - `.ci/run` does not finish within 75 minutes on 2 cores. On a clean clone of
   `b550e61` under `taskset -c 0,1`, with the other six cores loaded, it was
   stopped after 80 minutes in its test step with 24 of its tests and builds
