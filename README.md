@@ -198,7 +198,7 @@ figures in full.
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5018, 0.2497, 0.1243, 0.1243 | `make test` (top_angle_shares) | `74a4a82` |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) | `74a4a82` |
-| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, flood without a bucket +7.4%, flood with a bucket +6.9% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_flood_no_bucket, top_flood_stream_bucket) in the unfinished `.ci/run` | `fb1b801` |
+| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.0%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) in the unfinished `.ci/run` | `fb1b801` |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) | `74a4a82` |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0% | `make test` (top_ecc_double_ingest) | `74a4a82` |
 | The same with the error in the chirp buffers and in the record staging | at most +5% | chirp buffers +0.0%, record staging +0.0% | `make regress` (top_ecc_double_chirp, top_ecc_double_stage) | `e91eb79` |
