@@ -674,7 +674,7 @@ and every ``DROP_COUNT`` to be zero.
        lies in the first tile, so the second tile's cells lead the cell queue
      - Every record matches the model, and every gather follows the write
        responses of its own tile
-     - The order in which a head's write-back contexts take their
+     - The order in which a head's tiles in its fence queue take their
        responses (cover point ``c_two_contexts_waiting``)
    * - ``top_soft_reset``
      - N = 128, 8 RX, two Doppler tiles. Soft reset at five points, timed on
@@ -1773,9 +1773,9 @@ its reason in ``dv/coverage/exclusions.txt``.
      - ``sfr_sched_checker``
      - A frame that starts while neither cube buffer of its head is free
    * - ``c_two_contexts_waiting``
-     - ``sfr_doppler_writer_checker``
-     - A write response while two finished write-back contexts of one head
-       wait for responses
+     - ``sfr_doppler_fence_checker``
+     - A write response while two finished tiles of one head wait in its
+       fence queue for their responses
    * - ``c_pipe_switch``
      - ``sfr_top_range_checker``
      - A head's channel-chirp entering the other range pipeline while its
