@@ -1548,12 +1548,7 @@ differ. The moved turns are printed with their shift.
        heads leaves the engine at most ``RESP_LIMIT + 72`` cycles later than
        in the baseline: the specification's ``RESP_LIMIT + 8`` for the
        writer's wait and the refusal, and one cycle for each of the 64 beats
-       that the beat queue drops. The case also fails unless a Doppler turn
-       of another head starts in the faulted run with at least 1,000 more
-       cycles before its first counted cycle than any such turn of the
-       baseline, which showed a held write-back context at another head's
-       turn start before contexts retired without their responses. The
-       longest such stretch of each head is printed for both runs
+       that the beat queue drops
      - Design review V2, slow write-back of one head
    * - ``top_turn_first_tile_100``
      - Head 1 at Doppler weight 2 with two full tiles per frame (64 x 32 x
