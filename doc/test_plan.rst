@@ -1591,11 +1591,11 @@ differ. The moved turns are printed with their shift.
      - Two heads of the four-head scene. Head 1 at weight 1 with four tiles
        of ``F = 2,304`` per frame (128 x 32 x 9) is enabled alone in cycle
        26,000 and runs two frames. Its job bucket pays for one tile and its
-       cells and does not refill. Head 0 is enabled in cycle 72,000, inside
+       cells and does not refill. Head 0 is enabled in cycle 70,600, inside
        the lone turn that takes head 1's first tile, and streams three
        frames. The faulted run disables head 1's bucket before the frame is
        written, so the lone turn takes a second tile and overdraws by 510.
-       The baseline disables it in cycle 77,000, inside head 0's first turn
+       The baseline disables it in cycle 73,000, inside head 0's first turn
      - The quantum, counted and start checks. The case must reach its join:
        in the faulted run the lone turn takes two tiles and in the baseline
        one, and head 0's first turn is the next member turn after it. In both
