@@ -300,6 +300,19 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   start up to 2,968 and 3,800 cycles away from the baseline's, and their
   frames grow by up to +67.6% and +313.9% (not traced).
 
+- `top_marker_fence` fails on this RTL: with the Doppler write responses
+  3,000 cycles late, a head's last summary record is written while three of
+  its Doppler write-backs are still open, which breaks the rule that a
+  frame-end marker waits for the frame's last fence. It passed before the
+  containment changes. The cause is not traced, and this is an ordering
+  fault that blocks a release.
+- `make coverage` misses the cover point `c_two_contexts_waiting` (two tiles
+  of one head waiting in its fence queue), listed as a coverage miss. Line
+  and branch coverage in the `.ci/run` of this tree were 97.8% and 97.5%.
+- In that `.ci/run`, on the loaded machine, `top_uc2_four_heads` was stopped
+  by the runner's one-hour wall-clock limit while still simulating, and the
+  test step used 30,293 s of CPU time, so the run of this tree did not pass.
+
 Known weaknesses of the design:
 
 - Latency is quantized by reserved turns, so a small delay can move a frame
