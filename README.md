@@ -244,11 +244,12 @@ Features and runs not finished:
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
-- The `.ci/run` of this landing's tree (commit `fb1b801` with the mutant
-  table of `d19e744`), started on 8 cores of the loaded machine, was still in
-  its test step when the tree landed, so the landing's own CI result and its
-  coverage, formal and mutant figures are not known here. Its finished tests
-  had passed, or failed as listed.
+- The `.ci/run` of this tree (commit `fb1b801` with the mutant table of
+  `d19e744`), on 8 cores of a loaded machine, failed its test step (101 min)
+  on the turn cases, the join case, `top_marker_fence` and the stopped
+  `top_uc2_four_heads`, and its coverage step on `c_two_contexts_waiting`.
+  The turn, join, marker-fence and coverage misses are now listed, and
+  `top_uc2_four_heads` was not run again.
 - `.ci/run` does not finish within 75 minutes on 2 cores. On a clean clone of
   `b550e61` under `taskset -c 0,1`, with the other six cores loaded, it was
   stopped after 80 minutes in its test step with 24 of its tests and builds
