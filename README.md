@@ -188,7 +188,7 @@ figures in full.
 | Bytes a head flooding without a stream bucket takes through its write credit regulator in 30,000 cycles, four heads in RUN (fabric alone, 4 seeds) | at most 6.25 bytes per cycle plus 64 KB and one burst (253,548) | 253,440 on every seed | `make test` (unit_fabric) | `74a4a82` |
 | Four heads at peak input (16 RX, 40 Msps), no stream bucket: frames dropped, cube writer's share while waiting, highest ingest buffer fill, longest wait of another client's write | no drop, 80%, below 1,024 beats, 983 cycles (derived in the specification) | no drop; 88.6% over 223,586 waiting cycles; 77, 58, 42 and 84 beats; 117 cycles (Doppler engine) and 90 (point output) | `make test` (top_peak_rate) | `74a4a82` |
 | Doppler and angle shares, all backlogged, weights 4:2:1:1 and 1:2:3:2 (scheduler alone) | ±5% of weight | Doppler 0.508, 0.238, 0.127, 0.127; angle 0.121, 0.249, 0.376, 0.253 | `make test` (unit_sched, run alone after the charge change) | recorded at `d0d8565` |
-| Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +1.0% | `make test` (unit_sched) | `74a4a82` |
+| Other heads' mean frame Doppler latency while one head's tiles take three times their estimate (scheduler alone) | at most +5% | +5.9% on the full-quantum turn rule, a listed failure of `unit_sched` (+1.0% at `74a4a82`) | `make test` (unit_sched, run on the scheduler's branch) | `b940779` |
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) | `74a4a82` |
 | Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +0.1% (seed 1), +0.1% to +2.2% over 4 seeds | `make test` (unit_fabric) | `74a4a82` |
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) | `74a4a82` |
@@ -313,6 +313,17 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
 - In that `.ci/run`, on the loaded machine, `top_uc2_four_heads` was stopped
   by the runner's one-hour wall-clock limit while still simulating, and the
   test step used 30,293 s of CPU time, so the run of this tree did not pass.
+
+- `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
+  take three times their estimate) fails on the full-quantum turn rule and
+  is listed in `dv/sched/run_sched.py`, because the overrunning head pays
+  its debt in turns that no other head may use. This entry was added to
+  that list without a separate review of the change.
+- Three scheduler changes came after the review of the specification and
+  were not reviewed: the angle count from the oldest unreported item, a
+  lone member's dispatches free of its budget, and the 1,024-cycle grace.
+- `top_isolation4_flood` moved from +1.3% to +4.7% on the new turn rule,
+  close to its 5% limit.
 
 Known weaknesses of the design:
 
