@@ -246,7 +246,8 @@ Features and runs not finished:
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
 - The `.ci/run` of this tree (commit `fb1b801` with the mutant table of
   `d19e744`), on 8 cores of a loaded machine, failed its test step (101 min)
-  on the turn cases, the join case, `top_marker_fence` and the stopped
+  on the turn cases, the join case, `top_marker_fence` (a check that
+  counts the next frame's writes) and the stopped
   `top_uc2_four_heads`, and its coverage step on `c_two_contexts_waiting`.
   The turn, join, marker-fence and coverage misses are now listed, and
   `top_uc2_four_heads` was not run again.
@@ -301,12 +302,12 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   start up to 2,968 and 3,800 cycles away from the baseline's, and their
   frames grow by up to +67.6% and +313.9% (not traced).
 
-- `top_marker_fence` fails on this RTL: with the Doppler write responses
-  3,000 cycles late, a head's last summary record is written while three of
-  its Doppler write-backs are still open, which breaks the rule that a
-  frame-end marker waits for the frame's last fence. It passed before the
-  containment changes. The cause is not traced, and this is an ordering
-  fault that blocks a release.
+- `top_marker_fence` fails on its memory model's summary check, which
+  counts every open Doppler write of the head. Traced: the three open writes
+  belong to the head's next frame, which now overlaps the summary because
+  the per-head cap halves the write-back rate at 3,000-cycle responses, and
+  the frame's own last write response comes before its summary. The check
+  must count the summary's own frame only, and was not changed.
 - `make coverage` misses the cover point `c_two_contexts_waiting` (two tiles
   of one head waiting in its fence queue), listed as a coverage miss. Line
   and branch coverage in the `.ci/run` of this tree were 97.8% and 97.5%.
