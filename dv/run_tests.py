@@ -46,12 +46,12 @@ REGRESS = {
 }
 
 
-# Testbench builds, started in this order: the full build, the full build without coverage for
-# the runs below, the reduced build used for place and route, and a build with the smallest
-# Doppler tile
+# Testbench builds, started in this order: the full build without coverage, which most
+# top-level runs below use, the full build, the reduced build used for place and route, and a
+# build with the smallest Doppler tile
 TB_BUILDS = {
-    "tb": [],
     "tb_plain": [],
+    "tb": [],
     "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
     "tb_tile4k": ["-GTILE_SIZE=4096"],
 }
@@ -65,6 +65,30 @@ UNINSTRUMENTED = {
     "top_uc2_four_heads": "ten frames of four heads running normally, as in top_peak_rate, "
                           "top_doppler_mixed_sizes and the four-head isolation runs",
 }
+
+# Long tests that hit no line, branch or cover point that the tests left on the coverage build
+# miss. The list comes from each test's own coverage data in a full CI run, and make coverage
+# still checks its figures without them, so a change that needs one of them shows as a miss.
+COVERED_BY_SHORTER = (
+    "angle_shares_short", "both_slots", "doppler_512", "ecc_double_ingest", "ecc_single_read",
+    "flood_stream_bucket", "interference", "isolation4_bucket", "isolation4_decerr",
+    "isolation4_decerr_ring", "isolation4_firewall", "isolation4_flood",
+    "isolation4_late_angle_read", "isolation4_late_cube_write", "isolation4_late_doppler_read",
+    "isolation4_markers", "isolation4_overrun", "isolation4_slow_writeback", "isolation4_slverr",
+    "isolation4_stall", "marker_fence", "peak_rate", "points_limit", "range_sqnr_1024",
+    "reconfig_fields", "reconfig_heads", "ring_full", "soft_reset", "turn_disable_halted",
+    "turn_disable_idle", "turn_first_tile_100", "turn_first_tile_4097", "turn_halted",
+    "turn_join_debt", "turn_late_admission", "turn_short_tiles", "uc1_long_range",
+    "writeback_order",
+)
+UNINSTRUMENTED.update({f"top_{name}": "adds no coverage point to the tests on the coverage build"
+                       for name in COVERED_BY_SHORTER})
+# The longest simulation runs at the normal priority and every other test at nice 5, so that
+# on a loaded machine it keeps a core of its own and ends within its wall-clock limit. The
+# testbench builds keep the normal priority, because the tests wait for them.
+PRIORITY = {"top_uc2_four_heads"}
+LOWER_PRIORITY = ["nice", "-n", "5"]
+
 # cases that run on a build other than the full one
 CASE_BUILDS = {"reduced_build": "tb_reduced", "tile_size_4k": "tb_tile4k"}
 
@@ -352,8 +376,11 @@ def main():
     plain_baselines = sorted(n for n, (tb, base) in placed.items()
                              if tb != base and base == "tb_plain")
     if coverage and not args.coverage_build:
+        reasons = {}
         for name in plain_runs:
-            print(f"without coverage: {name} ({UNINSTRUMENTED[name]})", flush=True)
+            reasons.setdefault(UNINSTRUMENTED[name], []).append(name)
+        for reason, names in reasons.items():
+            print(f"without coverage ({reason}): {' '.join(names)}", flush=True)
         if plain_baselines:
             print(f"without coverage: the baselines of {len(plain_baselines)} tests", flush=True)
 
@@ -384,6 +411,8 @@ def main():
                 if not builds[tb].result()[1]:
                     return (name, False, f"testbench {tb} did not build", 0.0,
                             logs / f"{tb}_build.log", 0.0)
+            if name not in PRIORITY and shutil.which("nice"):
+                command = LOWER_PRIORITY + command
             return run(name, command, max(limit, HANG_LIMIT_S), logs, env)
 
         futures = list(builds.values()) + [pool.submit(task, n, c, t) for n, c, t in tests]
