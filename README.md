@@ -56,7 +56,7 @@ the proofs.
 | `make lint` | Verilator `-Wall` and slang on the full build and on the reduced build, then Verible's format check of every file under `rtl/`, which lists the files that are not formatted |
 | `make format` | Formats every file under `rtl/` in place with Verible and the flags of `syn/verible_format.flags`, and stops at a file that Verible refuses or would change in more than whitespace |
 | `python3 dv/mutants/run.py --follow` | After `make format`, moves every row of `dv/mutants/mutants.tsv` to its reformatted line, or lists the rows that cannot follow and leaves the table as it is |
-| `make test` | Unit and top-level testbenches on the coverage build (`top_uc2_four_heads` and the baseline run of every paired case on a second full build without coverage, because coverage about doubles the simulation time), `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
+| `make test` | Unit and top-level testbenches, `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. The top-level tests run on the coverage build, except `top_uc2_four_heads`, the baseline run of every paired case and the long tests that hit no line, branch or cover point beyond the others (`UNINSTRUMENTED` in `dv/run_tests.py`, taken from each test's own coverage data in a full run). Those run on a second full build without coverage, which is built first, because coverage about doubles the simulation time. Every test except `top_uc2_four_heads` runs at nice 5, so that on a loaded machine the longest simulation keeps a core. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
 | `make regress` | The stress variants kept out of CI (see below) |
 | `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
 | `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
