@@ -91,6 +91,39 @@ that CI runs. Their last results, from `make regress` on commit `e91eb79`
 | `top_range_1024` | `top_range_sqnr_1024` | pass |
 | `top_tile_size_4k` | the full build's tests, on its own 4,096-sample tile build | pass |
 
+### CI time
+
+`make ci` prints the wall-clock and CPU time of each target, and `make test`
+lists the CPU time of every build and test, largest first. The requirements
+aim at half an hour on 8 cores, and the project's target for `.ci/run` is 75
+minutes on 2 cores, which is 9,000 s of CPU time. It is not met (see the
+known issues).
+
+Nearly all of the test step's time is spent in the Verilator model of the RTL.
+A profile of `top_both_slots` puts about 85% of its simulation in the units'
+logic, 9% in the sampled values of the bound checkers' assertions and under
+5% in the testbench, and the Python checks take a few seconds per test.
+Coverage makes a simulation about twice as long, so the long tests that add
+no coverage run on the build without it. The figures below were all taken on
+the RTL and testbench of `e0e05a5` (unchanged since `fb1b801`) on six cores of
+a shared 8-core machine at a load of about 20, so a quiet machine needs less.
+
+| Run | With coverage | Without coverage |
+| --- | --- | --- |
+| `top_soft_reset` | 462 s of CPU time | 245 s |
+| `top_peak_rate` | 495 s | 258 s |
+| First 60,000 cycles of `top_both_slots` | 54.0 s | 30.3 to 31.5 s |
+
+The figures of both tests are the same on either build. The coverage that
+`make coverage` reports without the moved tests, recomputed from each test's
+own data in the `.ci/run` of `fb1b801`, is unchanged at 1,609 of 1,645 lines
+and 2,054 of 2,106 branches, with the same cover points hit.
+
+The full testbench without coverage takes 667 s of CPU time to build with
+the model code at `-Os` and 415 s at `-O1`, but simulates 44% slower at `-O1`
+(43.7 s against 30.3 s for the 60,000 cycles above), so the testbench builds
+keep `-Os`.
+
 ## Features
 
 Only what runs in `make test` or `make model` is listed here.
@@ -257,7 +290,12 @@ Features and runs not finished:
   done (8,824 s of CPU time). Coverage about doubles the simulation time, so
   `top_uc2_four_heads`, the baseline runs and the mutants now run on a full
   build without coverage, but that build costs about 1,000 s of CPU time of
-  its own. Reaching 75 minutes needs a decision on coverage or the test list.
+  its own. The long tests that add no coverage point now run without coverage
+  too, which should take about 7,400 s off the 30,293 s of CPU time that the
+  test step used in the loaded `.ci/run` of `fb1b801` (an estimate from that
+  run's per-test figures and the ratio of 1.9 measured on two of them, see CI
+  time). Two-core time has not been measured since. Reaching 75 minutes needs a
+  decision on coverage or the test list.
 - The mutant table holds 27 rows, not 30. M25, M27 and M30 left it because
   their lines in the Doppler writer are gone (the write-back's response
   counts moved into the fence queues), and no rows were drawn to replace
@@ -314,6 +352,8 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
 - In that `.ci/run`, on the loaded machine, `top_uc2_four_heads` was stopped
   by the runner's one-hour wall-clock limit while still simulating, and the
   test step used 30,293 s of CPU time, so the run of this tree did not pass.
+  `top_uc2_four_heads` now keeps the normal priority while every other test
+  runs at nice 5, and has not run since in a loaded `.ci/run`.
 
 - `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
   take three times their estimate) fails on the full-quantum turn rule and
