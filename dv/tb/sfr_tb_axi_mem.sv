@@ -172,6 +172,8 @@ module sfr_tb_axi_mem
   int unsigned     r_extra [4];
   int unsigned     r_extra_head [4][1 << HEAD_W];
   bit              summary_after_gathers;
+  longint unsigned phase_start [longint unsigned];
+  logic [HEAD_W-1:0] phase_head [longint unsigned];
   logic [31:0]     replay_state;
 
   // With +mem_hashed every random choice is a hash of the cycle, or of the ID and its own
@@ -226,20 +228,107 @@ module sfr_tb_axi_mem
     endcase
   endfunction
 
-  // Count the gathers and write-backs of one head that are still open
-  function automatic int unsigned frame_work_of_head(input logic [HEAD_W-1:0] head);
+  // Find the cube buffer that holds a byte address, as the first word of its tile map
+  function automatic bit buffer_of(input logic [AXI_ADDR_W-1:0] addr,
+                                   output longint unsigned buffer);
+    longint unsigned word;
+    word = longint'(addr) >> 2;
+    foreach (tile_maps[i]) begin
+      if (word >= tile_maps[i].lo && word < tile_maps[i].hi) begin
+        buffer = tile_maps[i].lo;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_buffer(input logic [AXI_ADDR_W-1:0] addr,
+                                   input longint unsigned buffer);
+    longint unsigned found;
+    return buffer_of(addr, found) && found == buffer;
+  endfunction
+
+  // Open a frame's write-back phase in its cube buffer at its first Doppler write. A range
+  // write into a buffer closes a phase that never got its summary (a dropped or aborted frame).
+  function automatic void note_write_phase(input addr_cmd_t cmd);
+    longint unsigned buffer;
+    logic [1:0] client;
+    client = cmd.id[AXI_ID_W-1 -: 2];
+    if (!summary_after_gathers || !(client == CLIENT_DOPPLER || client == CLIENT_CUBE)) return;
+    if (!buffer_of(cmd.addr, buffer)) begin
+      if (client == CLIENT_DOPPLER) begin
+        fail($sformatf("Doppler write of head %0d at %h lies in no cube buffer",
+                       cmd.id[HEAD_W-1:0], cmd.addr));
+      end
+      return;
+    end
+    if (client == CLIENT_CUBE) begin
+      if (phase_start.exists(buffer)) begin
+        phase_start.delete(buffer);
+        phase_head.delete(buffer);
+      end
+    end else if (!phase_start.exists(buffer)) begin
+      phase_start[buffer] = cycle;
+      phase_head[buffer] = cmd.id[HEAD_W-1:0];
+    end
+  endfunction
+
+  // Pick the cube buffer of the frame whose summary is written, the head's oldest open phase,
+  // because a head's newer frame gets no tile while its older frame has tiles left
+  function automatic bit summary_buffer(input logic [HEAD_W-1:0] head,
+                                        output longint unsigned buffer);
+    longint unsigned candidate;
+    bit found;
+    found = 1'b0;
+    if (phase_start.first(candidate) != 0) begin
+      do begin
+        if (phase_head[candidate] == head
+            && (!found || phase_start[candidate] < phase_start[buffer])) begin
+          buffer = candidate;
+          found = 1'b1;
+        end
+      end while (phase_start.next(candidate) != 0);
+    end
+    return found;
+  endfunction
+
+  // Count the gathers and write-backs of one head and cube buffer that are still open
+  function automatic int unsigned frame_work_of_head(input logic [HEAD_W-1:0] head,
+                                                     input longint unsigned buffer);
     int unsigned open;
     open = 0;
     foreach (r_pending[i]) begin
-      if (r_pending[i].id == {CLIENT_ANGLE, head}) open++;
+      if (r_pending[i].id == {CLIENT_ANGLE, head} && in_buffer(r_pending[i].addr, buffer)) open++;
     end
     foreach (aw_queue[i]) begin
-      if (aw_queue[i].id == {CLIENT_DOPPLER, head}) open++;
+      if (aw_queue[i].id == {CLIENT_DOPPLER, head} && in_buffer(aw_queue[i].addr, buffer)) open++;
     end
     foreach (b_pending[i]) begin
-      if (b_pending[i].id == {CLIENT_DOPPLER, head}) open++;
+      if (b_pending[i].id == {CLIENT_DOPPLER, head}
+          && in_buffer(AXI_ADDR_W'(b_pending[i].first_key << 5), buffer)) begin
+        open++;
+      end
     end
     return open;
+  endfunction
+
+  // Check a summary against the open work of its own frame, then close that frame's phase
+  function automatic void check_summary(input logic [HEAD_W-1:0] head,
+                                        input logic [15:0] frame);
+    longint unsigned buffer;
+    int unsigned open;
+    if (!summary_buffer(head, buffer)) begin
+      fail($sformatf("summary of head %0d frame %0d written with no Doppler write of its frame",
+                     head, frame));
+      return;
+    end
+    open = frame_work_of_head(head, buffer);
+    if (open != 0) begin
+      fail($sformatf({"summary of head %0d frame %0d written with %0d gathers or write-backs ",
+                      "open in its cube buffer at %h"}, head, frame, open, buffer << 2));
+    end
+    phase_start.delete(buffer);
+    phase_head.delete(buffer);
   endfunction
 
   // Report a failed memory check
@@ -398,6 +487,16 @@ module sfr_tb_axi_mem
     end
     foreach (doomed[i]) cube_state.delete(doomed[i]);
     tile_fenced.delete();
+    doomed.delete();
+    if (phase_start.first(word) != 0) begin
+      do begin
+        if (word >= (lo >> 2) && word < (hi >> 2)) doomed.push_back(word);
+      end while (phase_start.next(word) != 0);
+    end
+    foreach (doomed[i]) begin
+      phase_start.delete(doomed[i]);
+      phase_head.delete(doomed[i]);
+    end
   endfunction
 
   // Describe the Doppler tiles of a cube buffer, so that gathers are checked against the fence
@@ -475,6 +574,8 @@ module sfr_tb_axi_mem
     r_pending.delete();
     cube_state.delete();
     tile_fenced.delete();
+    phase_start.delete();
+    phase_head.delete();
     w_beat_index       = 0;
     writes_outstanding = 0;
     reads_outstanding  = 0;
@@ -506,10 +607,8 @@ module sfr_tb_axi_mem
     end
     if (summary_after_gathers && client == CLIENT_OUTPUT && resp == RESP_OKAY) begin
       for (int half = 0; half < 2; half++) begin
-        if (beat.strb[16*half] && beat.data[128*half +: 2] == REC_SUMMARY
-            && frame_work_of_head(cmd.id[HEAD_W-1:0]) != 0) begin
-          fail($sformatf("summary of head %0d written with %0d gathers or write-backs open",
-                         cmd.id[HEAD_W-1:0], frame_work_of_head(cmd.id[HEAD_W-1:0])));
+        if (beat.strb[16*half] && beat.data[128*half +: 2] == REC_SUMMARY) begin
+          check_summary(cmd.id[HEAD_W-1:0], beat.data[128*half + 8 +: 16]);
         end
       end
     end
@@ -738,6 +837,7 @@ module sfr_tb_axi_mem
         cmd.addr = awaddr;
         cmd.len  = int'(awlen);
         aw_queue.push_back(cmd);
+        note_write_phase(cmd);
         write_bursts++;
         aw_count[awid]++;
         writes_outstanding++;
