@@ -66,47 +66,57 @@ when the worst hold slack with placement parasitics was already +34.4 ps.
 (``SFR_HOLD_BUFFER_PERCENT``) after clock tree synthesis and after global
 route. No constraint, port delay or path was changed.
 
-Routes on the RTL of ``0d5f8ce``
---------------------------------
+Routed blocks
+-------------
 
-Both routes ran with ``JOBS=2`` on a machine that was shared with other
-builds (a load average of 20 to 30 on its 8 cores), so every stage took
-several times as long as on an idle machine. Neither reached the end of
-detailed routing, so no block passes ``make pnr`` yet. The figures are from
-``syn/pnr/report.py --stage grt`` after global route, with placement
-parasitics, where every net still counts as unrouted.
+Two blocks pass ``make pnr``: every net routed, no router DRC violation, and
+positive setup and hold slack at WC and BC at 2,350 ps. Both were
+synthesized, placed and globally routed with ``make pnr`` on the RTL of
+``0d5f8ce`` with ``JOBS=2``. Detailed routing, fill and the final report then
+ran in the same work folders from the global route's database, with the
+flow's own ``do-5_2_route``, ``do-5_3_fillcell``, ``do-5_route``,
+``do-5_route.sdc`` and ``do-finish`` steps and the same ``config.mk`` and
+SDC, and the figures are from ``syn/pnr/report.py`` after the finish stage.
+The machine was shared with other builds (a load average of 20 to 25 on its
+8 cores), and detailed routing took 69 and 65 minutes.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Stage reached
      - Cells
      - Utilization
      - WC setup / hold
      - BC setup / hold
+     - Unrouted nets, DRC
      - Make target
    * - ``sfr_output``
-     - Pin access of detailed routing
      - 25,443
      - 56.3%
-     - +102.2 / +60.2 ps
-     - +702.5 / +59.1 ps
+     - +76.3 / +110.2 ps
+     - +717.0 / +11.3 ps
+     - 0, 0
      - ``make pnr UNIT=sfr_output``
    * - ``sfr_cube_writer`` ``u_wqueue`` (5 macros)
-     - Pin access of detailed routing
      - 22,082
      - 56.7%
-     - +403.9 / +57.7 ps
-     - +823.0 / +59.8 ps
+     - +388.7 / +105.1 ps
+     - +827.4 / +12.3 ps
+     - 0, 0
      - ``make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue``
 
 The hold repair of ``sfr_output`` added 4,227 buffers after clock tree
-synthesis and 1,421 after global route, and the flow's own figure after
-global route was +76.5 ps setup and +59.4 ps hold. The repair of
-``u_wqueue`` added 4,333 buffers after clock tree synthesis, which is more
-than the default limit allowed. Whether the 60 ps margin covers what
-detailed routing takes away is not known until a route finishes.
+synthesis and 1,421 after global route, and that of ``u_wqueue`` 4,333 after
+clock tree synthesis. Detailed routing took about 48 ps of the 60 ps margin
+at BC (+59.1 to +11.3 ps for ``sfr_output``, +59.8 to +12.3 ps for
+``u_wqueue``), so the margin covers the routed parasitics of these two blocks
+with about 11 ps to spare.
+
+The source files of ``u_wqueue`` are unchanged since ``0d5f8ce``, and it uses
+no type of the package that changed since. ``sfr_output``'s logic is
+unchanged too, but its ``output_ctrl_evt`` port has gained one bit per head
+(``resp_late`` of ``sfr_head_evt_t``), which it ties to zero, so the routed
+block has two fewer constant output ports than the unit of the current RTL.
 
 Blocks of the reduced build
 ---------------------------
