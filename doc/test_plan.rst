@@ -1891,6 +1891,126 @@ bound the memory time in it. The sizes above are the only bound on the
 proofs: more heads, wider estimates and larger quanta are not covered by
 them.
 
+Mutants
+-------
+
+``make mutants`` runs ``dv/mutants/run.py`` on the mutant table
+``dv/mutants/mutants.tsv``. Each row is one fault on one RTL line. It gives
+the row's kind (control or datapath), the file and line, the old and the new
+text, the test that must catch the fault and the line's own text. The runner
+copies the tracked files into ``build/mutants/<id>``, replaces the first
+occurrence of the old text in the code of that line, and runs the row's test
+on the copy with ``dv/run_tests.py --coverage-build --only <test>``. The
+product itself is never changed.
+
+Drawing rows
+~~~~~~~~~~~~
+
+``dv/mutants/draw.py`` takes as candidates the lines under ``rtl/`` that hold
+one of its operators. Comments, declarations, lines that name a reset and
+files marked as generated are left out. A line that holds a comparison, a
+logical operator, an ``if`` or a one-bit constant is a control line, and any
+other line is a datapath line. The lines of each kind are drawn with ``shuf``
+from a seeded random source. A line's fault is the first operator of this
+list, in order, that its code holds. The arithmetic and bitwise operators
+match only with a space on each side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Old
+     - New
+   * - ``==``
+     - ``!=``
+   * - ``!=``
+     - ``==``
+   * - ``&&``
+     - ``||``
+   * - ``||``
+     - ``&&``
+   * - ``>=``
+     - ``>``
+   * - ``+``
+     - ``-``
+   * - ``-``
+     - ``+``
+   * - ``1'b1``
+     - ``1'b0``
+   * - ``1'b0``
+     - ``1'b1``
+   * - ``&``
+     - ``|``
+   * - ``|``
+     - ``&``
+   * - ``!``
+     - (removed)
+
+``draw.py --add --control C --datapath D --seed S`` appends C control and D
+datapath rows, numbered on from the highest id, from the candidate lines that
+the table does not hold yet. Rows M39 to M41 were drawn with seed 20261221.
+The table follows these rules:
+
+* The table is committed before any run of a new row.
+* A row leaves the table only when its mutant does not build or its line is
+  gone, and never because of its result.
+* Later draws only add rows. They keep half of the rows control rows,
+  counting the kind of every row that left.
+* After ``make format``, ``run.py --follow`` moves every row to its
+  reformatted line, or lists the rows that cannot follow.
+
+A row's test is the cheapest test that the specification says must catch a
+fault of that line, and a unit test where the unit has one. ``draw.py``
+proposes the test of the line's unit (``unit_fft`` for ``rtl/fft`` and
+``rtl/range``, ``unit_sched``, ``unit_fabric``, ``unit_angle``,
+``unit_ingest``, ``unit_detect``) and ``top_smallest_sizes`` for the other
+units. You must check the proposal against what that test checks before the
+row is committed.
+
+Outcomes
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Outcome
+     - When
+     - ``make mutants``
+   * - killed
+     - The row's test fails
+     - Passes
+   * - proved equivalent
+     - The row is listed in ``dv/mutants/equivalent.txt`` with its reason,
+       its test does not kill it, and Yosys's equivalence passes
+       (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) prove the
+       mutated module equal to the original
+     - Passes
+   * - waived
+     - The test column reads ``waived:`` and a reason. At most two rows may
+       be waived
+     - Passes
+   * - known survivor
+     - The row survives and is listed in ``dv/mutants/known_survivors.txt``
+       with its reason
+     - Passes, and the row is printed as failed
+   * - survived
+     - The row's test passes
+     - Fails
+   * - not run
+     - The line is gone, the mutant does not build, its testbench does not
+       build, or its test hits the wall-clock limit
+     - Fails
+
+A survivor gets a new or stronger test that checks what the specification
+requires of its line, or an equivalence proof. A mutant that does not build
+is no kill. Before its unit testbench builds it, a unit mutant is linted by
+Verilator as its own module, or in the whole design when its module needs its
+parent's parameters.
+
+Run ``make mutants`` after ``make test``. A top-level mutant's test runs on
+make test's full build without coverage (``tb_plain``), and ccache supplies
+every compiled object that the mutant leaves unchanged. Each test stops at its
+first counted error, because the runner sets ``SFR_STOP_AT_FIRST_ERROR``.
+
 Gate-level checks
 -----------------
 

@@ -274,7 +274,9 @@ def run_test(row, build, env):
     if row["test"].startswith("waived"):
         return row, "waived", row["test"][len("waived: "):]
     start = time.time()
-    print(f"mutant {row['id']}: started", flush=True)
+    # one write per line, so that lines of mutants started together do not run into each other
+    sys.stdout.write(f"mutant {row['id']}: started\n")
+    sys.stdout.flush()
     copy = pathlib.Path(build) / row["id"]
     copy_repo(copy)
     problem = apply(copy, row)
