@@ -2011,6 +2011,14 @@ make test's full build without coverage (``tb_plain``), and ccache supplies
 every compiled object that the mutant leaves unchanged. Each test stops at its
 first counted error, because the runner sets ``SFR_STOP_AT_FIRST_ERROR``.
 
+The full build without coverage is built with ``-fno-localize``, so Verilator
+keeps every variable as a member of the model class. Without the flag, a
+mutant that moves the split points of a large generated function turns some
+locals into members. That changes the class header that every generated file
+includes, and the mutant's build recompiles the whole testbench (M07 did). With
+the flag, such a mutant recompiles only the pieces of the function that it
+shifts, 43 of its 126 generated C++ files for M07.
+
 Gate-level checks
 -----------------
 

@@ -51,7 +51,10 @@ REGRESS = {
 # Doppler tile
 TB_BUILDS = {
     "tb": [],
-    "tb_plain": [],
+    # Keep every variable a class member in the build that mutants reuse. Otherwise a mutant that
+    # moves the split points of a large function turns some locals into members, which changes the
+    # class header that every generated file includes, so its build recompiles the whole testbench.
+    "tb_plain": ["-fno-localize"],
     "tb_reduced": ["-GNUM_HEADS=2", "-GRANGE_FFT_SIZE=256"],
     "tb_tile4k": ["-GTILE_SIZE=4096"],
 }
