@@ -1987,7 +1987,7 @@ Outcomes
    * - waived
      - The test column reads ``waived:`` and a reason. At most two rows may
        be waived
-     - Passes
+     - Passes, unless the table holds more than two waived rows
    * - known survivor
      - The row survives and is listed in ``dv/mutants/known_survivors.txt``
        with its reason

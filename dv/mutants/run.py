@@ -14,6 +14,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
+MAX_WAIVED = 2
 
 
 def load(table):
@@ -376,6 +377,12 @@ def main():
           f"{counts['waived']} waived, {counts['equivalent']} proved equivalent")
     print(f"{counts['killed'] + counts['equivalent']} passed, "
           f"{counts['survived'] + counts['not run'] + counts['known survivor']} failed")
+
+    # Check the waiver limit over the whole table, whichever rows ran
+    waived = [r["id"] for r in load(args.table) if r["test"].startswith("waived")]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
+        return 1
     return 0 if counts["survived"] == 0 and counts["not run"] == 0 else 1
 
 
