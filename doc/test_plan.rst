@@ -2016,8 +2016,8 @@ keeps every variable as a member of the model class. Without the flag, a
 mutant that moves the split points of a large generated function turns some
 locals into members. That changes the class header that every generated file
 includes, and the mutant's build recompiles the whole testbench (M07 did). With
-the flag, such a mutant recompiles only the pieces of the function that it
-shifts, 43 of its 126 generated C++ files for M07.
+the flag, such a mutant recompiles only the generated files that hold the
+pieces of the function that it shifts.
 
 Gate-level checks
 -----------------
