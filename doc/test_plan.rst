@@ -1962,8 +1962,8 @@ A row's test is the cheapest test that the specification says must catch a
 fault of that line, and a unit test where the unit has one. ``draw.py``
 proposes the test of the line's unit (``unit_fft`` for ``rtl/fft`` and
 ``rtl/range``, ``unit_sched``, ``unit_fabric``, ``unit_angle``,
-``unit_ingest``, ``unit_detect``) and ``top_smallest_sizes`` for the other
-units. You must check the proposal against what that test checks before the
+``unit_ingest``, ``unit_detect``, ``unit_output``) and
+``top_smallest_sizes`` for the other units. You must check the proposal against what that test checks before the
 row is committed.
 
 Outcomes

@@ -37,6 +37,7 @@ UNIT_TEST = {
     "angle": "unit_angle",
     "ingest": "unit_ingest",
     "detect": "unit_detect",
+    "output": "unit_output",
 }
 DEFAULT_TEST = "top_smallest_sizes"
 
