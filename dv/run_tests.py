@@ -440,7 +440,7 @@ def main():
     for name in sorted(cpu_times, key=lambda n: -cpu_times[n]):
         wall = next(seconds for n, _, seconds in results if n == name)
         print(f"  {name:40s} {cpu_times[name]:7.0f} s CPU {wall:7.0f} s wall-clock", flush=True)
-    builds_cpu = sum(v for n, v in cpu_times.items() if n.endswith("_build"))
+    builds_cpu = sum(cpu_times.get(f"{tb}_build", 0.0) for tb in TB_BUILDS)
     print(f"CPU time: {sum(cpu_times.values()):.0f} s in all, {builds_cpu:.0f} s of it in "
           f"top-level testbench builds, in {time.time() - started:.0f} s wall-clock", flush=True)
 
