@@ -91,6 +91,7 @@ LOWER_PRIORITY = ["nice", "-n", "5"]
 
 # cases that run on a build other than the full one
 CASE_BUILDS = {"reduced_build": "tb_reduced", "tile_size_4k": "tb_tile4k"}
+SINGLE_TEST_BUILDS = set(CASE_BUILDS.values())
 
 
 def cores():
@@ -116,11 +117,14 @@ def tb_build_command(build, name="tb", coverage=False):
     # spreads over every job and ccache keeps the pieces that a mutant leaves alone; functions are
     # split too, because one sequential block function of 34,000 lines took GCC most of an hour.
     # The model code keeps Verilator's -Os, which simulated faster than -O2 and built as fast.
+    # A build that only one test runs on compiles it at -O1 instead, which saves more compile
+    # time than its one test loses in simulation.
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
             "--timescale", "1ps/1ps", "-O2", "-j", tb_build_jobs(name), "--output-groups", "0",
             "--output-split-cfuncs", "2000",
             "--Mdir", str(build / name / "obj"), "-f", "dv/tb/tb.f",
             "--top-module", "sfr_tb_top", "-o", "sfr_tb"] \
+        + (["-MAKEFLAGS", "OPT_FAST=-O1"] if name in SINGLE_TEST_BUILDS else []) \
         + (COVERAGE_FLAGS if coverage and name != "tb_plain" else []) + TB_BUILDS[name] \
         + os.environ.get("SFR_VERILATOR_FLAGS", "").split()
 

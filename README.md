@@ -121,8 +121,11 @@ and 2,054 of 2,106 branches, with the same cover points hit.
 
 The full testbench without coverage takes 667 s of CPU time to build with
 the model code at `-Os` and 415 s at `-O1`, but simulates 44% slower at `-O1`
-(43.7 s against 30.3 s for the 60,000 cycles above), so the testbench builds
-keep `-Os`.
+(43.7 s against 30.3 s for the 60,000 cycles above), so the full builds keep
+`-Os`. The reduced build, which only `top_reduced_build` runs on, is compiled
+at `-O1` (and so is the 4,096-sample tile build of `make regress`). With
+coverage it took 551 s of CPU time to build at `-O1` against 733 s at `-Os`,
+and its test 302 s against 296 s (at different loads), with the same figures.
 
 ## Features
 
