@@ -356,7 +356,12 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   by the runner's one-hour wall-clock limit while still simulating, and the
   test step used 30,293 s of CPU time, so the run of this tree did not pass.
   `top_uc2_four_heads` now keeps the normal priority while every other test
-  runs at nice 5, and has not run since in a loaded `.ci/run`.
+  runs at nice 5, and has not run since in a loaded `.ci/run`. Run alone on
+  the build without coverage, itself at nice 5 on six cores at a load of about
+  20, it used 1,063 s of CPU time in its hour and was stopped by the same
+  limit with its five aligned frames done and about half of its staggered
+  frames streamed. Its time is the RTL model's, so it ends within the limit on
+  a loaded machine only if it gets more than a third of a core.
 
 - `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
   take three times their estimate) fails on the full-quantum turn rule and
