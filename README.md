@@ -361,7 +361,7 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   20, it used 1,063 s of CPU time in its hour and was stopped by the same
   limit with its five aligned frames done and about half of its staggered
   frames streamed. Its time is the RTL model's, so it ends within the limit on
-  a loaded machine only if it gets more than a third of a core.
+  a loaded machine only if it gets about 40% of a core or more.
 
 - `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
   take three times their estimate) fails on the full-quantum turn rule and
