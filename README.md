@@ -107,9 +107,9 @@ Coverage makes a simulation about twice as long, so the long tests that add
 no coverage run on the build without it. The figures below were all taken on
 the RTL and testbench of `e0e05a5` (unchanged since `fb1b801`) on six cores of
 a shared 8-core machine at a load of about 20, so a quiet machine needs less.
-Each test ran alone through `dv/tb/sfr_tb_case.py` under `/usr/bin/time`, and
-each build ran the command of `dv/run_tests.py` with two jobs and without
-ccache (the `-O1` reduced build through `dv/run_tests.py --only
+The tests ran through `dv/tb/sfr_tb_case.py` and the 60,000 cycles on the
+testbench binary, several at a time under `/usr/bin/time`, and each build ran
+the command of `dv/run_tests.py` with two jobs and without ccache (the `-O1` reduced build through `dv/run_tests.py --only
 top_reduced_build`, with a cold ccache).
 
 | Run | With coverage | Without coverage |
