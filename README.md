@@ -107,6 +107,10 @@ Coverage makes a simulation about twice as long, so the long tests that add
 no coverage run on the build without it. The figures below were all taken on
 the RTL and testbench of `e0e05a5` (unchanged since `fb1b801`) on six cores of
 a shared 8-core machine at a load of about 20, so a quiet machine needs less.
+The tests ran through `dv/tb/sfr_tb_case.py` and the 60,000 cycles on the
+testbench binary, several at a time under `/usr/bin/time`, and each build ran
+the command of `dv/run_tests.py` with two jobs and without ccache (the `-O1` reduced build through `dv/run_tests.py --only
+top_reduced_build`, with a cold ccache).
 
 | Run | With coverage | Without coverage |
 | --- | --- | --- |
@@ -121,8 +125,11 @@ and 2,054 of 2,106 branches, with the same cover points hit.
 
 The full testbench without coverage takes 667 s of CPU time to build with
 the model code at `-Os` and 415 s at `-O1`, but simulates 44% slower at `-O1`
-(43.7 s against 30.3 s for the 60,000 cycles above), so the testbench builds
-keep `-Os`.
+(43.7 s against 30.3 s for the 60,000 cycles above), so the full builds keep
+`-Os`. The reduced build, which only `top_reduced_build` runs on, is compiled
+at `-O1` (and so is the 4,096-sample tile build of `make regress`). With
+coverage it took 551 s of CPU time to build at `-O1` against 733 s at `-Os`,
+and its test 302 s against 296 s (at different loads), with the same figures.
 
 ## Features
 
@@ -351,7 +358,12 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   by the runner's one-hour wall-clock limit while still simulating, and the
   test step used 30,293 s of CPU time, so the run of this tree did not pass.
   `top_uc2_four_heads` now keeps the normal priority while every other test
-  runs at nice 5, and has not run since in a loaded `.ci/run`.
+  runs at nice 5, and has not run since in a loaded `.ci/run`. Run alone on
+  the build without coverage, itself at nice 5 on six cores at a load of about
+  20, it used 1,063 s of CPU time in its hour and was stopped by the same
+  limit with its five aligned frames done and about half of its staggered
+  frames streamed. Its time is the RTL model's, so it ends within the limit on
+  a loaded machine only if it gets about 40% of a core or more.
 
 - `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
   take three times their estimate) fails on the full-quantum turn rule and
