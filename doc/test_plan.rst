@@ -1980,9 +1980,8 @@ Outcomes
      - Passes
    * - proved equivalent
      - The row is listed in ``dv/mutants/equivalent.txt`` with its reason,
-       its test does not kill it, and Yosys's equivalence passes
-       (``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct``) prove the
-       mutated module equal to the original
+       its test does not kill it, and eqy proves the mutated module equal to
+       the original
      - Passes
    * - waived
      - The test column reads ``waived:`` and a reason. At most two rows may
@@ -2018,6 +2017,47 @@ locals into members. That changes the class header that every generated file
 includes, and the mutant's build recompiles the whole testbench (M07 did). With
 the flag, such a mutant recompiles only the generated files that hold the
 pieces of the function that it shifts.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+The runner proves a row of ``dv/mutants/equivalent.txt`` with eqy in the
+row's copy folder, where it writes ``equivalence.eqy`` and keeps eqy's work
+folder ``equivalence`` and its output ``equivalence.log``. The gold design is
+the checked-out RTL and the gate design is the mutated copy. Both are read
+from the file list of ``rtl/sfr_top.f`` with ``read_slang`` at the mutated
+module as top, then ``prep`` and ``memory_map`` are run, so every memory word
+becomes a register that eqy can match by name. eqy matches every net of the
+same name in the two designs, and a ``join *`` collect rule keeps all bits of
+a net in one partition. Each partition is tried with the strategies below, in
+order, and the second runs only on a partition that the first leaves
+undecided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Strategy
+     - Type
+     - Depth
+     - Time-out
+   * - ``sat``
+     - ``use sat`` (SAT temporal induction)
+     - 10
+     - 600 s
+   * - ``sby``
+     - ``use sby`` (SymbiYosys prove mode, ``smtbmc bitwuzla``)
+     - 10
+     - 1,200 s
+
+A row counts as proved only when eqy exits with code 0, its work folder holds
+a ``PASS`` status file and no other status file, and the last strategy of
+every partition reads ``PASS``. A run that makes no partition is refused, and
+so is a copy whose mutated file equals the original (a row whose line is
+gone), because it would prove itself. A failed, undecided, timed-out or
+crashed proof leaves the row with the outcome of its test, and the reason is
+printed with the path of ``equivalence.log``. The whole eqy run is stopped
+after 3,600 s of wall-clock time. The CPU time of the proof is added to the
+row's CPU time.
 
 Gate-level checks
 -----------------

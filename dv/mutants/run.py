@@ -177,43 +177,85 @@ def mutant_env(build, jobs):
     return env
 
 
-EQUIVALENCE_SCRIPT = """read_slang {gold} --top {top}
+# Settings of an equivalence proof. SAT induction decides nearly every partition, and sby is
+# tried only on the partitions that it leaves undecided.
+EQUIVALENCE_DEPTH = 10
+EQUIVALENCE_SAT_TIMEOUT = 600
+EQUIVALENCE_SBY_TIMEOUT = 1200
+EQUIVALENCE_WALL_LIMIT = 3600
+
+EQUIVALENCE_READ = """read_slang {files} --top {top}
 prep -top {top}
 memory_map
-async2sync
-rename {top} gold
-design -stash gold
-read_slang {gate} --top {top}
-prep -top {top}
-memory_map
-async2sync
-rename {top} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-equiv_make gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq 2
-equiv_induct
-equiv_status -assert
+"""
+
+EQUIVALENCE_CONFIG = """[gold]
+{gold}
+[gate]
+{gate}
+[collect *]
+join *
+
+[strategy sat]
+use sat
+depth {depth}
+timeout {sat_timeout}
+
+[strategy sby]
+use sby
+depth {depth}
+engine smtbmc bitwuzla
+timeout {sby_timeout}
 """
 
 
+def eqy_verdict(workdir, status):
+    """Read eqy's own result from its work folder. Returns None when every partition is proved,
+    or the reason it is not."""
+    if status == 124:
+        return f"eqy stopped at the wall-clock limit of {EQUIVALENCE_WALL_LIMIT} s"
+    if status != 0:
+        return f"eqy exited with {status}"
+    found = [x for x in ("PASS", "FAIL", "UNKNOWN", "ERROR", "TIMEOUT") if (workdir / x).exists()]
+    if found != ["PASS"]:
+        return f"eqy status files: {' '.join(found) or 'none'}"
+
+    # Refuse a vacuous pass, which eqy reports when no partition was made
+    targets = workdir / "summary_targets.list"
+    partitions = targets.read_text().split() if targets.exists() else []
+    if not partitions:
+        return "eqy made no partitions"
+    for target in partitions:
+        result = workdir / target
+        verdict = result.read_text().split() if result.exists() else []
+        if not verdict or verdict[0] != "PASS":
+            return f"{target} reads {' '.join(verdict) or 'nothing'}"
+    return None
+
+
 def prove_equivalent(copy, row):
-    """Prove the mutated module equal to the original with Yosys's equivalence passes. Returns
-    None when proved, or the reason it is not, and the CPU seconds of the proof."""
+    """Prove the mutated module equal to the original with eqy. Returns None when proved, or the
+    reason it is not, and the CPU seconds of the proof."""
     files = [x for x in (ROOT / "rtl" / "sfr_top.f").read_text().split() if x.endswith(".sv")]
-    script = copy / "equivalence.ys"
-    script.write_text(EQUIVALENCE_SCRIPT.format(
-        gold=" ".join(str(ROOT / f) for f in files), gate=" ".join(str(copy / f) for f in files),
-        top=pathlib.Path(row["file"]).stem))
-    status, _, cpu = timed_run(["yosys", "-q", "-l", str(copy / "equivalence.log"), str(script)],
-                               copy)
-    log_text = (copy / "equivalence.log").read_text(errors="replace") \
-        if (copy / "equivalence.log").exists() else ""
-    if status == 0 and "Equivalence successfully proven!" in log_text:
+    # Refuse a copy without the fault, such as one whose line is gone, which would prove itself
+    if (copy / row["file"]).read_bytes() == (ROOT / row["file"]).read_bytes():
+        return f"{copy / row['file']} does not hold the mutant", 0.0
+
+    top = pathlib.Path(row["file"]).stem
+    config = copy / "equivalence.eqy"
+    config.write_text(EQUIVALENCE_CONFIG.format(
+        gold=EQUIVALENCE_READ.format(files=" ".join(str(ROOT / f) for f in files), top=top),
+        gate=EQUIVALENCE_READ.format(files=" ".join(str(copy / f) for f in files), top=top),
+        depth=EQUIVALENCE_DEPTH, sat_timeout=EQUIVALENCE_SAT_TIMEOUT,
+        sby_timeout=EQUIVALENCE_SBY_TIMEOUT))
+    workdir = copy / "equivalence"
+    status, output, cpu = timed_run(["timeout", "-k", "30", str(EQUIVALENCE_WALL_LIMIT), "eqy",
+                                     "-f", "-d", str(workdir), str(config)], copy)
+    (copy / "equivalence.log").write_text(output)
+    problem = eqy_verdict(workdir, status)
+    if problem is None:
         return None, cpu
-    return f"not proved equivalent, see {copy / 'equivalence.log'}", cpu
+    return f"not proved equivalent ({problem}), see {copy / 'equivalence.log'}", cpu
 
 
 def load_equivalent(table):
@@ -254,11 +296,13 @@ def run_one(row, build, env, equivalent=()):
     row, outcome, detail = run_test(row, build, env)
     if row["id"] in equivalent and outcome in ("survived", "not run"):
         test_cpu = float(re.search(r"CPU (\d+) s", row.get("cost", "CPU 0 s")).group(1))
+        sys.stdout.write(f"mutant {row['id']}: {outcome}, proving it equivalent with eqy\n")
+        sys.stdout.flush()
         problem, proof_cpu = prove_equivalent(pathlib.Path(build) / row["id"], row)
         row = dict(row, cost=f"{time.time() - start:.0f} s, CPU {test_cpu + proof_cpu:.0f} s")
         if problem is None:
             how = "its test did not run" if outcome == "not run" else "it survived its test"
-            return row, "equivalent", f"{how}, proved equivalent by Yosys equiv"
+            return row, "equivalent", f"{how}, proved equivalent by eqy"
         return row, outcome, f"{detail}; {problem}" if detail else problem
     return row, outcome, detail
 
