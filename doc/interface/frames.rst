@@ -580,6 +580,49 @@ message is discarded downstream as stale. A late gather therefore holds the
 engine for at most the response limit and the answer beats of the head's
 outstanding reads, never for the late data.
 
+A head is backlogged on the Doppler or angle engine in a cycle in which it
+has a job that the engine can be given now. The head must be enabled (its
+``HEAD_ENABLE`` bit set, in RUN and not draining), and its next job must be
+admitted as `Dispatch order`_ states. The engine's ready and the round
+robin's turn are not part of the condition, because they are the
+scheduler's to give. Queued work that is not admitted does not make a head
+backlogged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Engine
+     - The enabled head is backlogged when all of these hold
+   * - Doppler engine
+     - The head has a next tile (a slot WRITTEN or TRANSFORMING with tiles
+       not yet dispatched, the older frame's tiles first), its detection
+       line buffer has room (``detect_sched_line_room``), and its job
+       bucket covers the tile
+   * - Angle engine
+     - The head's cell queue shows an item (``detect_sched_cell_valid``)
+       that is admitted: a stale item, a frame-end marker of a GATHERING
+       slot, or a cell of a TRANSFORMING or GATHERING slot whose tile is
+       fenced. The head's record staging has room (``output_sched_room``),
+       and its job bucket covers the item or the item is stale
+
+A cell that waits for its tile's fence, a tile that waits for line buffer
+room and a job that the head's bucket does not yet cover therefore leave
+their head not backlogged until the condition holds. Such a job cannot be
+dispatched in any turn, and with reserved turns no later turn gives the time
+back, so a share of engine time is only defined over the cycles in which the
+heads have admitted work. The round robin dispatches in a head's turn only
+in a cycle in which the head is backlogged (see `Turns`_), and the
+backlog-gated engine-time counters use the same flags (see `Engine-time
+counters`_).
+
+Every term is taken as it stands after the previous clock edge. The head's
+queue still shows a dispatched job in the dispatch's output cycle, so a head
+whose only admitted job was just dispatched can stay backlogged for that one
+cycle, and for no later cycle. A head abort clears
+the backlog in the cycle after the abort, when the head starts to drain. At
+core reset no head is backlogged. The definition changes no dispatch and no
+turn, so it costs no head any engine time.
+
 Bounds
 ^^^^^^
 
@@ -762,13 +805,21 @@ The range counter adds the job cost at dispatch.
    * - ``doppler_time``
      - Engine times of the head's Doppler tiles
    * - ``doppler_backlog_time``
-     - Engine times of the head's tiles reported in a cycle in which every
-       enabled head had a tile waiting
+     - Engine times of the head's tiles whose report is counted in a cycle
+       in which every enabled head is backlogged on the Doppler engine
    * - ``angle_time``
      - Engine times of the head's angle items
    * - ``angle_backlog_time``
-     - Engine times of the head's items reported in a cycle in which every
-       enabled head had a queued item
+     - Engine times of the head's items whose report is counted in a cycle
+       in which every enabled head is backlogged on the angle engine
+
+Backlogged has the meaning given under `Engine ready`_, and an enabled head
+is one with its ``HEAD_ENABLE`` bit set, in RUN and not draining. A report is
+counted in the cycle after the engine's report, and the gate is taken in
+that cycle. While no head is enabled, neither backlog-gated counter counts.
+A head that is halted, idle or draining is left out of the gate, so the
+other heads' reports are still gated on their own backlog, and its own
+reports are added only to ``doppler_time`` and ``angle_time``.
 
 A head's share of an engine is its backlog-gated count divided by the sum over
 the heads. Stale and abandoned jobs are counted with the work they did.
