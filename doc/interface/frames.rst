@@ -581,12 +581,11 @@ engine for at most the response limit and the answer beats of the head's
 outstanding reads, never for the late data.
 
 A head is backlogged on the Doppler or angle engine in a cycle in which it
-has a job that the engine can be given now. The head must be enabled (its
-``HEAD_ENABLE`` bit set, in RUN and not draining), and its next job must be
-admitted as `Dispatch order`_ states. The engine's ready and the round
-robin's turn are not part of the condition, because they are the
-scheduler's to give. Queued work that is not admitted does not make a head
-backlogged.
+has a job that the engine can be given now. The head must be enabled (in
+RUN and not draining), and its next job must be admitted as `Dispatch
+order`_ states. The engine's ready and the round robin's turn are not part
+of the condition, because they are the scheduler's to give. Queued work that
+is not admitted does not make a head backlogged.
 
 .. list-table::
    :header-rows: 1
@@ -618,10 +617,10 @@ counters`_).
 Every term is taken as it stands after the previous clock edge. The head's
 queue still shows a dispatched job in the dispatch's output cycle, so a head
 whose only admitted job was just dispatched can stay backlogged for that one
-cycle, and for no later cycle. A head abort clears
-the backlog in the cycle after the abort, when the head starts to drain. At
-core reset no head is backlogged. The definition changes no dispatch and no
-turn, so it costs no head any engine time.
+cycle, and for no later cycle. A head abort clears the backlog in the cycle
+after the abort, when the head starts to drain. At core reset no head is
+backlogged. The definition changes no dispatch and no turn, so it costs no
+head any engine time.
 
 Bounds
 ^^^^^^
@@ -814,7 +813,7 @@ The range counter adds the job cost at dispatch.
        in which every enabled head is backlogged on the angle engine
 
 Backlogged has the meaning given under `Engine ready`_, and an enabled head
-is one with its ``HEAD_ENABLE`` bit set, in RUN and not draining. A report is
+is one in RUN that is not draining. A report is
 counted in the cycle after the engine's report, and the gate is taken in
 that cycle. While no head is enabled, neither backlog-gated counter counts.
 A head that is halted, idle or draining is left out of the gate, so the
