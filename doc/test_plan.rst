@@ -1209,9 +1209,14 @@ A share of engine time used is the sum of the hold reports over whole
 rounds in which every head was backlogged. Hold reports are matched to the
 dispatches in order. Because the round visits the heads in order 0 to 3, a
 dispatch for a lower head than the one before it starts a new round. A head
-is backlogged for the Doppler engine while one of its slots is WRITTEN or
-TRANSFORMING with tiles not yet dispatched, and for the angle engine while
-its cell queue is not empty. A round counts only when every head was
+is backlogged as the specification defines it (Engine ready), which the
+testbench works out from the scheduler trace: for the Doppler engine while
+one of its slots is WRITTEN or TRANSFORMING with tiles not yet dispatched and
+its detection line buffer has room, and for the angle engine while the front
+item of its cell queue is admitted (its tile fenced, its frame's tiles all
+fenced for a frame-end marker, or stale) and its record staging has room.
+The trace does not show the job buckets, so a scene that sets one fails the
+measurement. A round counts only when every head was
 backlogged in every cycle from the round's first dispatch to the next
 round's first dispatch. A round in which a head runs out of work is left out
 whole, because the heads after it in the round order would otherwise be
@@ -1297,8 +1302,9 @@ interrupt lines high, and no open transaction or request of the head.
        them), so ``top_angle_shares`` measures it on a scene of its own.
        ``DOPPLER_TIME`` and ``ANGLE_TIME`` equal to the sum of the head's
        hold reports, ``DOPPLER_BACKLOG_TIME`` and ``ANGLE_BACKLOG_TIME``
-       between the sums of the reports that the trace places in a backlogged
-       cycle with and without those within two cycles of a backlog change.
+       between the sums of the jobs of the whole rounds that the trace
+       shows backlogged with their ends moved two cycles outward and inward,
+       rounds taken from the decisions as the specification states.
        Every hold report against the specification's hold time of its job:
        ``F`` to the largest extraction count for a whole tile, ``max(P, A)``
        for a cell with data and one for a frame-end marker
@@ -1315,8 +1321,8 @@ interrupt lines high, and no open transaction or request of the head.
        weight (4, 2, 1 and 1) needs. Doppler weights are equal. Memory as in
        use case 2
      - Records exact. Angle shares within ±5 % of the angle weight's share
-       over the whole rounds in which every cell queue was occupied, measured
-       as for use case 2, and failing when no round counts. Engine-time
+       over the whole rounds in which every head was backlogged, measured as
+       for use case 2, and failing when no round counts. Engine-time
        counters and hold reports of both engines checked as in
        ``top_uc2_four_heads``
      - Use case 2 (angle share), R10

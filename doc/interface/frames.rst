@@ -84,7 +84,8 @@ when the tile holding it (range bin ``>> log2 R_t``) is fenced, the head's
 record staging has room, the head's job bucket covers the cell and the angle
 engine is ready. A frame-end marker is
 admitted only when its slot is GATHERING, that is when every tile of the frame
-is fenced. An item whose epoch is stale is admitted without the fence and
+is fenced, and, as a cell, when the head's record staging has room and the
+head's job bucket covers it. An item whose epoch is stale is admitted without the fence and
 bucket conditions, and its result is discarded downstream.
 
 Two dispatches of the same class (range, Doppler, angle) are at least two
@@ -553,7 +554,9 @@ the scheduler's queue of charges instead (see `Turns`_).
      - The time until the older of the two tiles in the tile buffers has
        finished its reads and its feed of ``F`` cycles, or until the oldest
        tile holding a context has retired, whichever frees the missing
-       resource. Neither waits for write responses
+       resource. A tile waits for write responses only while its write-back
+       waits for its head's write room, for as long as "Cost of a late head"
+       in the microarchitecture document states
    * - ``angle_sched_ready``
      - The engine's input queue of 8 items held at most 4 items after the
        previous cycle's push and pop
@@ -582,10 +585,11 @@ outstanding reads, never for the late data.
 
 A head is backlogged on the Doppler or angle engine in a cycle in which it
 has a job that the engine can be given now. The head must be enabled (in
-RUN and not draining), and its next job must be admitted as `Dispatch
-order`_ states. The engine's ready and the round robin's turn are not part
-of the condition, because they are the scheduler's to give. Queued work that
-is not admitted does not make a head backlogged.
+RUN and not draining), and its next job must meet every admission condition
+of `Dispatch order`_ other than the engine's ready. The engine's ready and
+the round robin's turn are not part of the condition, because they are the
+scheduler's to give. Queued work that is not admitted does not make a head
+backlogged. The conditions are these.
 
 .. list-table::
    :header-rows: 1
@@ -595,14 +599,16 @@ is not admitted does not make a head backlogged.
    * - Doppler engine
      - The head has a next tile (a slot WRITTEN or TRANSFORMING with tiles
        not yet dispatched, the older frame's tiles first), its detection
-       line buffer has room (``detect_sched_line_room``), and its job
-       bucket covers the tile
+       line buffer has room (``detect_sched_line_room``), its job bucket
+       covers the tile, and every other per-head condition that `Dispatch
+       order`_ puts on a tile holds
    * - Angle engine
      - The head's cell queue shows an item (``detect_sched_cell_valid``)
        that is admitted: a stale item, a frame-end marker of a GATHERING
        slot, or a cell of a TRANSFORMING or GATHERING slot whose tile is
        fenced. The head's record staging has room (``output_sched_room``),
-       and its job bucket covers the item or the item is stale
+       and its job bucket covers the item or the item is stale. This holds
+       for a frame-end marker as for a cell
 
 A cell that waits for its tile's fence, a tile that waits for line buffer
 room and a job that the head's bucket does not yet cover therefore leave
@@ -610,8 +616,9 @@ their head not backlogged until the condition holds. Such a job cannot be
 dispatched in any turn, and with reserved turns no later turn gives the time
 back, so a share of engine time is only defined over the cycles in which the
 heads have admitted work. The round robin dispatches in a head's turn only
-in a cycle in which the head is backlogged (see `Turns`_), and the
-backlog-gated engine-time counters use the same flags (see `Engine-time
+in a cycle in which the head is backlogged (see `Turns`_), and the shares of
+use case 2 and the backlog-gated engine-time counters are taken over whole
+rounds in which every enabled head stays backlogged (see `Engine-time
 counters`_).
 
 Every term is taken as it stands after the previous clock edge. The head's
@@ -804,24 +811,48 @@ The range counter adds the job cost at dispatch.
    * - ``doppler_time``
      - Engine times of the head's Doppler tiles
    * - ``doppler_backlog_time``
-     - Engine times of the head's tiles whose report is counted in a cycle
-       in which every enabled head is backlogged on the Doppler engine
+     - Engine times of the head's tiles of whole backlogged rounds of the
+       Doppler engine
    * - ``angle_time``
      - Engine times of the head's angle items
    * - ``angle_backlog_time``
-     - Engine times of the head's items whose report is counted in a cycle
-       in which every enabled head is backlogged on the angle engine
+     - Engine times of the head's items of whole backlogged rounds of the
+       angle engine
 
-Backlogged has the meaning given under `Engine ready`_, and an enabled head
-is one in RUN that is not draining. A report is
-counted in the cycle after the engine's report, and the gate is taken in
-that cycle. While no head is enabled, neither backlog-gated counter counts.
-A head that is halted, idle or draining is left out of the gate, so the
-other heads' reports are still gated on their own backlog, and its own
-reports are added only to ``doppler_time`` and ``angle_time``.
+The backlog-gated counters sort jobs into rounds of their engine by the
+cycle in which the round robin chose them, the decision cycle, one cycle
+before the dispatch appears on the scheduler's output. A round starts with a
+decision for a head lower than the head of the decision before it, and with
+every decision while exactly one head is enabled. It runs up to the first
+decision of the next round. A round is backlogged when every enabled head is
+backlogged (see `Engine ready`_) in every cycle of it, from its first
+decision cycle to the first decision cycle of the next round, both included.
+An enabled head is one in RUN that is not draining, and a cycle in which no
+head is enabled is not backlogged.
 
-A head's share of an engine is its backlog-gated count divided by the sum over
-the heads. Stale and abandoned jobs are counted with the work they did.
+The counters take the jobs' engine times as the jobs are reported, in
+dispatch order. They hold the engine times of the current round per head
+until the first job of the next round is reported. In the cycle after that
+report they add the held times to the backlog-gated counters if the round
+was backlogged, or drop them otherwise, and start to hold for the new round.
+The engine time of every job is added to ``doppler_time`` or ``angle_time``
+in the cycle after its report whatever its round. The times of the latest
+round therefore wait in the counters until the engine's next round has
+dispatched and reported a job, and a round without a next one is never
+added. A head start clears the head's held times with its counters.
+
+A whole round holds one full turn of every enabled head, so with the heads
+backlogged throughout, the backlog-gated counts follow the weights of the
+enabled heads. Gated job by job instead, a stretch of backlog that opens or
+closes in the middle of a round would take the turns before or after that
+point out of the count, and a share within ±5 % would then need about
+twenty rounds of backlog.
+
+A head's share of an engine is its backlog-gated count divided by the sum
+over the heads, and its target is its weight divided by the sum of the
+weights of the heads that are enabled over those rounds. A halted, idle or
+draining member is not enabled, so its reserved turns do not enter either
+sum. Stale and abandoned jobs are counted with the work they did.
 
 Abort and drain
 ~~~~~~~~~~~~~~~
