@@ -31,6 +31,7 @@ dv/checkers/sfr_output_checker.sv
 dv/checkers/sfr_range_pipe_checker.sv
 dv/checkers/sfr_sched_checker.sv
 dv/checkers/sfr_sched_dwrr_checker.sv
+dv/checkers/sfr_sched_stats_checker.sv
 dv/checkers/sfr_doppler_rate_checker.sv
 dv/checkers/sfr_ram_checker.sv
 dv/checkers/sfr_fabric_share_checker.sv

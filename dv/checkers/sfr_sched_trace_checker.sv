@@ -18,6 +18,9 @@ module sfr_sched_trace_checker
   input logic                                          sched_detect_pop_valid,
   input logic [HEAD_W-1:0]                             sched_detect_pop_head,
   input logic [NUM_HEADS-1:0]                          detect_sched_cell_valid,
+  input sfr_cell_t [NUM_HEADS-1:0]                     detect_sched_cell,
+  input logic [NUM_HEADS-1:0]                          detect_sched_line_room,
+  input logic [NUM_HEADS-1:0]                          output_sched_room,
   input logic                                          angle_sched_hold_valid,
   input sfr_angle_hold_t                               angle_sched_hold,
   input logic                                          doppler_sched_ready,
@@ -30,6 +33,9 @@ module sfr_sched_trace_checker
   longint unsigned                              cycle;
   sfr_slot_state_e [NUM_HEADS-1:0][NUM_SLOTS-1:0] state_seen;
   logic [NUM_HEADS-1:0]                         cell_seen;
+  sfr_cell_t [NUM_HEADS-1:0]                    front_seen;
+  logic [NUM_HEADS-1:0]                         line_room_seen;
+  logic [NUM_HEADS-1:0]                         record_room_seen;
   logic [1:0]                                   ready_seen;
   logic [1:0][TURN_W-1:0]                       turn_seen;
 
@@ -40,6 +46,9 @@ module sfr_sched_trace_checker
     cycle = 0;
     state_seen = '{default: '{default: SLOT_FREE}};
     cell_seen = '0;
+    front_seen = '0;
+    line_room_seen = '0;
+    record_room_seen = '0;
     ready_seen = '0;
     turn_seen = '1;
     if ($value$plusargs("sched_trace=%s", path)) trace = $fopen(path, "w");
@@ -58,6 +67,22 @@ module sfr_sched_trace_checker
       end
       if (detect_sched_cell_valid != cell_seen) begin
         $fdisplay(trace, "cv %0d %0d", cycle, detect_sched_cell_valid);
+      end
+
+      // Log each head's front item and both room flags when they change, for the backlog
+      for (int h = 0; h < NUM_HEADS; h++) begin
+        if (detect_sched_cell_valid[h] != cell_seen[h]
+            || (detect_sched_cell_valid[h] && (detect_sched_cell[h] != front_seen[h]))) begin
+          $fdisplay(trace, "fc %0d %0d %0d %0d %0d %0d %0d", cycle, h, detect_sched_cell_valid[h],
+                    detect_sched_cell[h].tag.slot, detect_sched_cell[h].tag.epoch,
+                    detect_sched_cell[h].range_bin, detect_sched_cell[h].frame_end);
+        end
+      end
+      if (detect_sched_line_room != line_room_seen) begin
+        $fdisplay(trace, "lr %0d %0d", cycle, detect_sched_line_room);
+      end
+      if (output_sched_room != record_room_seen) begin
+        $fdisplay(trace, "or %0d %0d", cycle, output_sched_room);
       end
 
       // Log the turns of both round robins and the signals that start their turns' counts when
@@ -98,6 +123,9 @@ module sfr_sched_trace_checker
     end
     state_seen <= sched_slot_state;
     cell_seen  <= detect_sched_cell_valid;
+    front_seen <= detect_sched_cell;
+    line_room_seen   <= detect_sched_line_room;
+    record_room_seen <= output_sched_room;
     if (trace != 0 && rst_n) begin
       ready_seen <= {angle_count_ready, doppler_sched_ready};
       turn_seen  <= {angle_turn, doppler_turn};
@@ -126,6 +154,9 @@ bind sfr_sched sfr_sched_trace_checker #(
   .sched_detect_pop_valid    (sched_detect_pop_valid),
   .sched_detect_pop_head     (sched_detect_pop_head),
   .detect_sched_cell_valid   (detect_sched_cell_valid),
+  .detect_sched_cell         (detect_sched_cell),
+  .detect_sched_line_room    (detect_sched_line_room),
+  .output_sched_room         (output_sched_room),
   .angle_sched_hold_valid    (angle_sched_hold_valid),
   .angle_sched_hold          (angle_sched_hold),
   .doppler_sched_ready       (doppler_sched_ready),

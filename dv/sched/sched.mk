@@ -16,7 +16,8 @@ SRCS  := rtl/sfr_pkg.sv \
          rtl/sched/sfr_sched_stats.sv \
          rtl/sched/sfr_sched.sv \
          dv/checkers/sfr_sched_checker.sv \
-         dv/checkers/sfr_sched_dwrr_checker.sv
+         dv/checkers/sfr_sched_dwrr_checker.sv \
+         dv/checkers/sfr_sched_stats_checker.sv
 TURN_SRCS := rtl/sfr_pkg.sv \
              rtl/sched/sfr_sched_dwrr.sv \
              rtl/sched/sfr_sched_bucket.sv \

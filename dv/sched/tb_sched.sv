@@ -372,6 +372,26 @@ module tb_sched;
   longint hold_ang_d1      [NH];
   longint hold_ang_d2      [NH];
   int     counter_checks;
+
+  // Backlog-gated counters against the testbench's own backlog, as a range: a whole
+  // round whose ends lie within BACKLOG_MARGIN cycles of a backlog change may fall either way
+  localparam int BACKLOG_MARGIN = 2;
+  typedef struct {
+    longint gate;
+    longint counted;
+    int     head;
+    longint value;
+    bit     angle;
+  } gated_report_t;
+  gated_report_t gated_q[$];
+  longint dop_gate_q[$];
+  longint ang_gate_q[$];
+  bit     dop_all_hist[];
+  bit     ang_all_hist[];
+  longint dop_gated_low  [NH];
+  longint dop_gated_high [NH];
+  longint ang_gated_low  [NH];
+  longint ang_gated_high [NH];
   longint frame_latency_sum;
   int     frame_latency_n;
   longint doppler_work   [NH];
@@ -476,6 +496,33 @@ module tb_sched;
     sfr_tag_t           summ_n;
     logic               dsat_v_n;
     sfr_sat_evt_t       dsat_n;
+
+    // Backlog gate: a job is gated in its decision cycle, the cycle before its dispatch, and a
+    // report on the input in cycle t is counted from cycle t + 2
+    if (doppler_sched_hold_valid) begin
+      check(dop_gate_q.size() > 0, "Doppler hold report without a dispatch");
+    end
+    if (angle_sched_hold_valid) begin
+      check(ang_gate_q.size() > 0, "angle hold report without a dispatch");
+    end
+    if (doppler_sched_hold_valid && dop_gate_q.size() > 0) begin
+      gated_q.push_back('{gate: dop_gate_q.pop_front(), counted: cycle + 2,
+                          head: int'(doppler_sched_hold.tag.head),
+                          value: longint'(doppler_sched_hold.cycles), angle: 1'b0});
+    end
+    if (angle_sched_hold_valid && ang_gate_q.size() > 0) begin
+      gated_q.push_back('{gate: ang_gate_q.pop_front(), counted: cycle + 2,
+                          head: int'(angle_sched_hold.head),
+                          value: (angle_sched_hold.cycles < 32) ? 32
+                                                                : longint'(angle_sched_hold.cycles),
+                          angle: 1'b1});
+    end
+    if (sched_doppler_valid) begin
+      dop_gate_q.push_back(cycle - 1);
+    end
+    if (sched_detect_pop_valid) begin
+      ang_gate_q.push_back(cycle - 1);
+    end
 
     // Engine-time counters: a report on the input in cycle t is counted from cycle t + 2
     for (int h = 0; h < NH; h++) begin
@@ -1038,8 +1085,98 @@ module tb_sched;
     return (int'(c.range_bin) >> fr[h][s].tile_log2) < fr[h][s].fenced;
   endfunction
 
+  // Every enabled head backlogged in this cycle, from the testbench's own model: a written,
+  // live slot with tiles left and line room, or an admitted front item and record room
+  task automatic sample_backlog();
+    bit dop_all;
+    bit ang_all;
+    bit any;
+    dop_all = 1'b1;
+    ang_all = 1'b1;
+    any     = 1'b0;
+    for (int h = 0; h < NH; h++) begin
+      bit tiles_left;
+      if (!(ctrl_sup.head_enable[h] && ctrl_head_run[h] && !sched_head_purge[h])) begin
+        continue;
+      end
+      any = 1'b1;
+      tiles_left = 1'b0;
+      for (int s = 0; s < NS; s++) begin
+        if (fr[h][s].live && !fr[h][s].aborted && fr[h][s].written
+            && fr[h][s].next_tile < fr[h][s].tiles) begin
+          tiles_left = 1'b1;
+        end
+      end
+      if (!(tiles_left && detect_sched_line_room[h])) begin
+        dop_all = 1'b0;
+      end
+      if (!(detect_sched_cell_valid[h] && head_fenced(h) && output_sched_room[h])) begin
+        ang_all = 1'b0;
+      end
+    end
+    if (cycle < dop_all_hist.size()) begin
+      dop_all_hist[cycle] = dop_all && any;
+      ang_all_hist[cycle] = ang_all && any;
+    end
+  endtask
+
+  // Whether the backlog held in every sampled cycle from first to last
+  function automatic bit backlog_always(bit angle, longint first, longint last);
+    for (longint c = first; c <= last; c++) begin
+      if (c < 0 || c >= cycle || c >= dop_all_hist.size()) return 1'b0;
+      if (!(angle ? ang_all_hist[c] : dop_all_hist[c])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Sort the reported jobs of each engine into rounds by their decisions, a decision for a
+  // lower head than the one before starting a round, and add up the rounds that the next
+  // round's first counted report commits: into the low sum when the backlog held over the
+  // round widened by the margin, into the high sum when it held over the round narrowed by it
+  task automatic judge_gated();
+    for (int engine = 0; engine < 2; engine++) begin
+      longint first;
+      int     last_head;
+      bit     open;
+      longint round_value [NH];
+      open = 1'b0;
+      last_head = 0;
+      first = 0;
+      foreach (round_value[h]) round_value[h] = 0;
+      foreach (gated_q[k]) begin
+        gated_report_t r;
+        r = gated_q[k];
+        if (int'(r.angle) != engine) continue;
+        if (!open || r.head < last_head) begin
+          if (open && r.counted <= cycle) begin
+            bit low;
+            bit high;
+            low  = backlog_always(r.angle, first - BACKLOG_MARGIN, r.gate + BACKLOG_MARGIN);
+            high = (first + BACKLOG_MARGIN > r.gate - BACKLOG_MARGIN)
+                || backlog_always(r.angle, first + BACKLOG_MARGIN, r.gate - BACKLOG_MARGIN);
+            for (int h = 0; h < NH; h++) begin
+              if (r.angle) begin
+                if (low) ang_gated_low[h] += round_value[h];
+                if (high) ang_gated_high[h] += round_value[h];
+              end else begin
+                if (low) dop_gated_low[h] += round_value[h];
+                if (high) dop_gated_high[h] += round_value[h];
+              end
+            end
+          end
+          foreach (round_value[h]) round_value[h] = 0;
+          first = r.gate;
+          open  = 1'b1;
+        end
+        round_value[r.head] += r.value;
+        last_head = r.head;
+      end
+    end
+  endtask
+
   // Sample what the scheduler saw in this cycle, for the checks of the next
   task automatic sample_seen();
+    sample_backlog();
     for (int h = 0; h < NH; h++) begin
       line_room_q[h]  = detect_sched_line_room[h];
       out_room_q[h]   = output_sched_room[h];
@@ -1234,7 +1371,13 @@ module tb_sched;
       hold_dop_d2[h] = 0;
       hold_ang_d1[h] = 0;
       hold_ang_d2[h] = 0;
+      dop_gated_low[h] = 0;
+      dop_gated_high[h] = 0;
+      ang_gated_low[h] = 0;
+      ang_gated_high[h] = 0;
     end
+    dop_all_hist = new[cycles_max + 16];
+    ang_all_hist = new[cycles_max + 16];
     n_ctrl_sched_abort = '0;
     n_ingest_sched_frame_start = '0;
     n_ingest_sched_frame_accept = '0;
@@ -1398,6 +1541,28 @@ module tb_sched;
     end
     $display("tb_sched: engine time of head 0: Doppler %0d, angle %0d cycles", hold_sum_doppler[0],
              hold_sum_angle[0]);
+
+    // Backlog-gated counters within the range of the testbench's own backlog
+    judge_gated();
+    for (int h = 0; h < NH; h++) begin
+      $display("tb_sched: head %0d DOPPLER_BACKLOG_TIME %0d (testbench %0d to %0d), ANGLE_BACKLOG_TIME %0d (testbench %0d to %0d)",
+               h, sched_ctrl_stat[h].doppler_backlog_time, dop_gated_low[h], dop_gated_high[h],
+               sched_ctrl_stat[h].angle_backlog_time, ang_gated_low[h], ang_gated_high[h]);
+      if (longint'(sched_ctrl_stat[h].doppler_backlog_time) >= dop_gated_low[h]
+          && longint'(sched_ctrl_stat[h].doppler_backlog_time) <= dop_gated_high[h]
+          && longint'(sched_ctrl_stat[h].angle_backlog_time) >= ang_gated_low[h]
+          && longint'(sched_ctrl_stat[h].angle_backlog_time) <= ang_gated_high[h]) begin
+        pass_count++;
+      end else begin
+        fail_count++;
+        $display("FAIL backlog-gated counters of head %0d outside the testbench's range", h);
+      end
+    end
+    if (gated_q.size() > 0) pass_count++;
+    else begin
+      fail_count++;
+      $display("FAIL no hold report was placed against the backlog");
+    end
 
     if (test_name == "deadline") begin
       $display("tb_sched: %0d deadline misses reported", lates);

@@ -27,9 +27,12 @@ CLIENT_CUBE = 0
 AXI_CLIENTS = ("cube", "doppler", "angle", "output")
 RESP_SLVERR = 2
 RESP_DECERR = 3
+SLOT_FREE = 0
 SLOT_FILLING = 1
 SLOT_WRITTEN = 2
 SLOT_TRANSFORMING = 3
+SLOT_GATHERING = 4
+SLOT_ABORTING = 5
 
 
 def on(case, s, hs):
@@ -207,8 +210,8 @@ def share_errors(case, label, engine, measured, floor):
     return errors, shares
 
 
-# cycles either side of a hold report in which a change of the backlog makes its gating
-# ambiguous, since the counters see the backlog through their own registers
+# cycles at either end of a round in which a change of the backlog makes its gating ambiguous,
+# since the trace logs some flags a cycle after the scheduler sees them
 GATE_MARGIN = 2
 
 # an angle item's engine time is at least its charge floor (interface specification,
@@ -227,10 +230,10 @@ def read_sched_trace(case):
     path = case.out / "sched_trace.txt"
     if not path.exists():
         raise ValueError("no scheduler trace")
-    trace = {"ss": [], "cv": [], "dd": [], "dh": [], "df": [], "ap": [], "ah": [], "dt": [],
-             "at": [], "dr": [], "ar": []}
-    sizes = {"ss": 5, "cv": 3, "dd": 5, "dh": 5, "df": 5, "ap": 3, "ah": 6, "dt": 3, "at": 3,
-             "dr": 3, "ar": 3}
+    trace = {"ss": [], "cv": [], "fc": [], "lr": [], "or": [], "dd": [], "dh": [], "df": [],
+             "ap": [], "ah": [], "dt": [], "at": [], "dr": [], "ar": []}
+    sizes = {"ss": 5, "cv": 3, "fc": 8, "lr": 3, "or": 3, "dd": 5, "dh": 5, "df": 5, "ap": 3,
+             "ah": 6, "dt": 3, "at": 3, "dr": 3, "ar": 3}
     for line in path.read_text().splitlines():
         fields = line.split()
         if not fields:
@@ -264,16 +267,29 @@ class Timeline:
         return True
 
 
+def no_job_buckets(case):
+    """The trace does not show the job buckets, so the backlog is only known while every head's
+    job bucket is disabled, which is the reset state."""
+    for hs in case.heads:
+        if "job_bucket" in {name.lower() for name in hs.spec.get("buckets", {})}:
+            raise ValueError(f"head {hs.head} has a job bucket, which the backlog trace cannot show")
+
+
 def doppler_backlog(case, trace):
-    """Cycles in which every enabled head has a tile waiting: a slot WRITTEN or TRANSFORMING with
-    tiles not yet dispatched. A dispatch takes its tile from the next cycle on."""
+    """Cycles in which every enabled head is backlogged on the Doppler engine (interface
+    specification, Engine ready): a slot WRITTEN or TRANSFORMING with tiles not yet dispatched,
+    and room in the head's detection line buffer. A dispatch takes its tile from the next cycle
+    on."""
+    no_job_buckets(case)
     heads = [hs.head for hs in case.heads]
     tiles = {hs.head: hs.cfg.n // hs.cfg.tile_rows for hs in case.heads}
     events = [(c, 0, h, s, state) for c, h, s, state in trace["ss"]]
     events += [(c + 1, 1, h, s, 0) for c, h, s, _ in trace["dd"]]
+    events += [(c, 2, h, 0, (mask >> h) & 1) for c, mask in trace["lr"] for h in heads]
     events.sort()
     state = {(h, s): 0 for h in heads for s in range(2)}
     taken = {(h, s): 0 for h in heads for s in range(2)}
+    room = {h: 0 for h in heads}
     changes = []
     for i, (cycle, kind, h, s, value) in enumerate(events):
         if h not in tiles:
@@ -282,23 +298,77 @@ def doppler_backlog(case, trace):
             state[(h, s)] = value
             if value == SLOT_FILLING:
                 taken[(h, s)] = 0
-        else:
+        elif kind == 1:
             taken[(h, s)] += 1
+        else:
+            room[h] = value
         if i + 1 < len(events) and events[i + 1][0] == cycle:
             continue
-        waiting = all(any(state[(h, s)] in (SLOT_WRITTEN, SLOT_TRANSFORMING)
-                          and taken[(h, s)] < tiles[h] for s in range(2)) for h in heads)
+        waiting = all(room[h] and any(state[(h, s)] in (SLOT_WRITTEN, SLOT_TRANSFORMING)
+                                      and taken[(h, s)] < tiles[h] for s in range(2))
+                      for h in heads)
         if not changes or changes[-1][1] != waiting:
             changes.append((cycle, waiting))
     return Timeline(changes)
 
 
 def angle_backlog(case, trace):
-    """Cycles in which every enabled head has an item in its cell queue."""
-    mask = sum(1 << hs.head for hs in case.heads)
+    """Cycles in which every enabled head is backlogged on the angle engine (interface
+    specification, Engine ready): its cell queue shows an admitted item and its record staging
+    has room. A cell is admitted when its slot is TRANSFORMING or GATHERING with the cell's tile
+    fenced, a frame-end marker when its slot is GATHERING, and a stale item at once. A fence
+    counts from the cycle after its report, in tile order, and a slot's epoch advances at every
+    entry to ABORTING."""
+    no_job_buckets(case)
+    heads = [hs.head for hs in case.heads]
+    rows = {hs.head: hs.cfg.tile_rows for hs in case.heads}
+    events = [(c, 0, (h, s, v)) for c, h, s, v in trace["ss"]]
+    events += [(c + 1, 1, (h, s, tile)) for c, h, s, tile in trace["df"]]
+    events += [(c, 2, (h, valid, slot, epoch, rbin, end))
+               for c, h, valid, slot, epoch, rbin, end in trace["fc"]]
+    events += [(c, 3, (h, (mask >> h) & 1)) for c, mask in trace["or"] for h in heads]
+    events.sort()
+    state = {(h, s): SLOT_FREE for h in heads for s in range(2)}
+    epoch = {(h, s): 0 for h in heads for s in range(2)}
+    fenced = {(h, s): 0 for h in heads for s in range(2)}
+    front = {h: None for h in heads}
+    room = {h: 0 for h in heads}
+
+    def admitted(h):
+        if front[h] is None or not room[h]:
+            return False
+        slot, tag_epoch, rbin, end = front[h]
+        now = state[(h, slot)]
+        if tag_epoch != epoch[(h, slot)] or now == SLOT_FREE:
+            return True
+        if end:
+            return now == SLOT_GATHERING
+        return now in (SLOT_TRANSFORMING, SLOT_GATHERING) and rbin // rows[h] < fenced[(h, slot)]
+
     changes = []
-    for cycle, value in trace["cv"]:
-        waiting = value & mask == mask
+    for i, (cycle, kind, value) in enumerate(events):
+        h = value[0]
+        if h not in rows:
+            continue
+        if kind == 0:
+            _, s, new = value
+            if new == SLOT_ABORTING and state[(h, s)] != SLOT_ABORTING:
+                epoch[(h, s)] = (epoch[(h, s)] + 1) % 16
+            if new == SLOT_FILLING:
+                fenced[(h, s)] = 0
+            state[(h, s)] = new
+        elif kind == 1:
+            _, s, tile = value
+            if tile == fenced[(h, s)]:
+                fenced[(h, s)] += 1
+        elif kind == 2:
+            _, valid, slot, tag_epoch, rbin, end = value
+            front[h] = (slot, tag_epoch, rbin, end) if valid else None
+        else:
+            room[h] = value[1]
+        if i + 1 < len(events) and events[i + 1][0] == cycle:
+            continue
+        waiting = all(admitted(h) for h in heads)
         if not changes or changes[-1][1] != waiting:
             changes.append((cycle, waiting))
     return Timeline(changes)
@@ -346,17 +416,30 @@ def round_shares(case, label, engine, pairs, backlog, floor, required=True):
 
 
 def gated_sum(case, engine, pairs, backlog):
-    """Engine times per head of the reports made while every head was backlogged, as a range:
-    the reports whose backlog changes within GATE_MARGIN cycles may fall either way."""
+    """Engine times per head of the whole rounds in which every head was backlogged, as the
+    backlog-gated counters take them (interface specification, Engine-time counters), as a
+    range: the low sum takes a round when the backlog held over it widened by GATE_MARGIN
+    cycles at both ends, the high sum when it held over it narrowed by as much. A round runs
+    from its first decision, the cycle before its first dispatch, to the next round's first
+    decision, and the last round is never added."""
+    rounds = []
+    for d, r in pairs:
+        if not rounds or d[1] < rounds[-1][-1][0][1]:
+            rounds.append([])
+        rounds[-1].append((d, r))
     low = {hs.head: 0 for hs in case.heads}
     high = dict(low)
-    for _, r in pairs:
-        cycle, head, value = r[0], r[1], engine_time(engine, r[-1])
-        seen = {backlog.at(c) for c in range(cycle - GATE_MARGIN, cycle + GATE_MARGIN + 1)}
-        if seen == {True}:
-            low[head] += value
-        if True in seen:
-            high[head] += value
+    for i in range(len(rounds) - 1):
+        first = rounds[i][0][0][0] - 1
+        last = rounds[i + 1][0][0][0] - 1
+        sure = backlog.always(first - GATE_MARGIN, last + GATE_MARGIN)
+        maybe = first + GATE_MARGIN > last - GATE_MARGIN \
+            or backlog.always(first + GATE_MARGIN, last - GATE_MARGIN)
+        for d, r in rounds[i]:
+            if sure:
+                low[r[1]] += engine_time(engine, r[-1])
+            if maybe:
+                high[r[1]] += engine_time(engine, r[-1])
     return low, high
 
 
@@ -420,7 +503,7 @@ def check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_
             case.log(f"  head {h}: backlog-gated counters outside the range the trace gives")
             errors += 1
 
-    # shares as the counters give them, which gate each report on its own cycle
+    # shares as the counters give them, over whole backlogged rounds
     for name in ("DOPPLER_BACKLOG_TIME", "ANGLE_BACKLOG_TIME"):
         total = sum(values[(hs.head, name)] for hs in case.heads) or 1
         case.log(f"  {name} shares (counters): " + ", ".join(
@@ -511,8 +594,8 @@ def check_shares(case, frames):
 
 
 def check_angle_shares(case, frames):
-    """Angle shares over the rounds in which every head had a queued item, against the angle
-    weights. The counters of both engines are checked against the hold reports as in use case 2."""
+    """Angle shares over the rounds in which every head was backlogged with an admitted item,
+    against the angle weights. The counters of both engines are checked against the hold reports as in use case 2."""
     doppler, angle, doppler_wait, angle_wait = engine_trace(case)
     errors = check_counters_with_trace(case, frames, doppler, angle, doppler_wait, angle_wait)
     weights = sum(weight_of(hs, "angle") for hs in case.heads)

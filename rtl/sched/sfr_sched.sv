@@ -480,21 +480,25 @@ module sfr_sched
   sfr_sched_stats #(
     .NUM_HEADS(NUM_HEADS)
   ) u_stats (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ctrl_head_run     (ctrl_head_run),
-    .head_enable       (head_enable),
-    .range_sent        (range_sent),
-    .range_cost        (range_sent_cost),
-    .doppler_backlog   (doppler_cand_valid),
-    .doppler_hold      (dop_hold_q),
-    .doppler_head      (dop_hold_data_q.tag.head),
-    .doppler_cycles    (dop_hold_data_q.cycles),
-    .angle_backlog     (detect_sched_cell_valid),
-    .angle_hold        (ang_hold_q),
-    .angle_head        (ang_hold_data_q.head),
-    .angle_cycles      (ang_time),
-    .sched_ctrl_stat   (sched_ctrl_stat)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ctrl_head_run       (ctrl_head_run),
+    .head_enable         (head_enable),
+    .range_sent          (range_sent),
+    .range_cost          (range_sent_cost),
+    .doppler_backlog     (doppler_ready),
+    .doppler_decide      (doppler_decide),
+    .doppler_decide_head (HEAD_W'(doppler_decide_head)),
+    .doppler_hold        (dop_hold_q),
+    .doppler_head        (dop_hold_data_q.tag.head),
+    .doppler_cycles      (dop_hold_data_q.cycles),
+    .angle_backlog       (angle_ready),
+    .angle_decide        (angle_decide),
+    .angle_decide_head   (HEAD_W'(angle_decide_head)),
+    .angle_hold          (ang_hold_q),
+    .angle_head          (ang_hold_data_q.head),
+    .angle_cycles        (ang_time),
+    .sched_ctrl_stat     (sched_ctrl_stat)
   );
 
   logic unused_ok;
