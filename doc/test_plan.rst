@@ -1208,7 +1208,8 @@ round of full quanta.
 A share of engine time used is the sum of the hold reports over whole
 rounds in which every head was backlogged. Hold reports are matched to the
 dispatches in order. Because the round visits the heads in order 0 to 3, a
-dispatch for a lower head than the one before it starts a new round. A head
+dispatch for a lower head than the one before it starts a new round, and the
+dispatches before the first such one belong to no round. A head
 is backlogged as the specification defines it (Engine ready), which the
 testbench works out from the scheduler trace: for the Doppler engine while
 one of its slots is WRITTEN or TRANSFORMING with tiles not yet dispatched and

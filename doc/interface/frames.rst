@@ -823,8 +823,10 @@ The backlog-gated counters sort jobs into rounds of their engine by the
 cycle in which the round robin chose them, the decision cycle, one cycle
 before the dispatch appears on the scheduler's output. A round starts with a
 decision for a head lower than the head of the decision before it, and with
-every decision while exactly one head is enabled. It runs up to the first
-decision of the next round. A round is backlogged when every enabled head is
+every decision while exactly one head is enabled, but not with the first
+decision after a core reset. It runs up to the first decision of the next
+round. The jobs chosen before the first round starts belong to no round, so
+a round that began before the counters saw its start is never counted. A round is backlogged when every enabled head is
 backlogged (see `Engine ready`_) in every cycle of it, from its first
 decision cycle to the first decision cycle of the next round, both included.
 An enabled head is one in RUN that is not draining, and a cycle in which no

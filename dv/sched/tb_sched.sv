@@ -1130,7 +1130,8 @@ module tb_sched;
   endfunction
 
   // Sort the reported jobs of each engine into rounds by their decisions, a decision for a
-  // lower head than the one before starting a round, and add up the rounds that the next
+  // lower head than the one before starting a round and the jobs before the first such
+  // decision belonging to no round, and add up the rounds that the next
   // round's first counted report commits: into the low sum when the backlog held over the
   // round widened by the margin, into the high sum when it held over the round narrowed by it
   task automatic judge_gated();
@@ -1138,8 +1139,10 @@ module tb_sched;
       longint first;
       int     last_head;
       bit     open;
+      bit     whole;
       longint round_value [NH];
       open = 1'b0;
+      whole = 1'b0;
       last_head = 0;
       first = 0;
       foreach (round_value[h]) round_value[h] = 0;
@@ -1148,7 +1151,7 @@ module tb_sched;
         r = gated_q[k];
         if (int'(r.angle) != engine) continue;
         if (!open || r.head < last_head) begin
-          if (open && r.counted <= cycle) begin
+          if (whole && r.counted <= cycle) begin
             bit low;
             bit high;
             low  = backlog_always(r.angle, first - BACKLOG_MARGIN, r.gate + BACKLOG_MARGIN);
@@ -1165,6 +1168,7 @@ module tb_sched;
             end
           end
           foreach (round_value[h]) round_value[h] = 0;
+          whole = open;
           first = r.gate;
           open  = 1'b1;
         end

@@ -389,8 +389,9 @@ def pair_reports(label, dispatches, reports):
 def round_shares(case, label, engine, pairs, backlog, floor, required=True):
     """Engine time per head over whole rounds in which every head was backlogged. The round
     visits the heads in order 0 to 3, so a dispatch of a lower head than the one before starts
-    a round. A round counts when every head had work waiting from its first dispatch up to the
-    first dispatch of the next round, so that no turn in it ended for want of work."""
+    a round, and the dispatches before the first such one belong to no whole round. A round
+    counts when every head had work waiting from its first dispatch up to the first dispatch of
+    the next round, so that no turn in it ended for want of work."""
     rounds = []
     for d, r in pairs:
         if not rounds or d[1] < rounds[-1][-1][0][1]:
@@ -398,7 +399,7 @@ def round_shares(case, label, engine, pairs, backlog, floor, required=True):
         rounds[-1].append((d, r))
     measured = {hs.head: 0 for hs in case.heads}
     counted = 0
-    for i in range(len(rounds) - 1):
+    for i in range(1, len(rounds) - 1):
         first = rounds[i][0][0][0]
         last = rounds[i + 1][0][0][0]
         if not backlog.always(first, last):
@@ -421,7 +422,7 @@ def gated_sum(case, engine, pairs, backlog):
     range: the low sum takes a round when the backlog held over it widened by GATE_MARGIN
     cycles at both ends, the high sum when it held over it narrowed by as much. A round runs
     from its first decision, the cycle before its first dispatch, to the next round's first
-    decision, and the last round is never added."""
+    decision. The jobs before the first round and the last round are never added."""
     rounds = []
     for d, r in pairs:
         if not rounds or d[1] < rounds[-1][-1][0][1]:
@@ -429,7 +430,7 @@ def gated_sum(case, engine, pairs, backlog):
         rounds[-1].append((d, r))
     low = {hs.head: 0 for hs in case.heads}
     high = dict(low)
-    for i in range(len(rounds) - 1):
+    for i in range(1, len(rounds) - 1):
         first = rounds[i][0][0][0] - 1
         last = rounds[i + 1][0][0][0] - 1
         sure = backlog.always(first - GATE_MARGIN, last + GATE_MARGIN)

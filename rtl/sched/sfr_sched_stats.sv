@@ -49,6 +49,7 @@ module sfr_sched_stats
   logic            [ENGINES-1:0][HOLD_W-1:0]            hold_cycles;
   logic            [ENGINES-1:0]                        all_now;
   logic            [ENGINES-1:0]                        round_start;
+  logic            [ENGINES-1:0]                        round_whole_q;
   logic            [ENGINES-1:0]                        started_q;
   logic            [ENGINES-1:0][HEAD_W-1:0]            last_head_q;
   logic            [ENGINES-1:0]                        round_backlogged_q;
@@ -87,14 +88,16 @@ module sfr_sched_stats
     // Every enabled head backlogged in this cycle
     assign all_now[e] = (head_enable != '0) && ((backlog[e] | ~head_enable) == '1);
 
-    // A decision for a lower head than the last one, or any decision of a lone head, starts a round
-    assign round_start[e] = decide[e]
-                         && (!started_q[e] || single || (decide_head[e] < last_head_q[e]));
+    // A decision for a lower head than the last one, or any decision of a lone head, starts a
+    // round. The jobs before the first such decision after reset belong to no whole round.
+    assign round_start[e] = decide[e] && started_q[e]
+                         && (single || (decide_head[e] < last_head_q[e]));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         started_q[e]          <= 1'b0;
         last_head_q[e]        <= '0;
+        round_whole_q[e]      <= 1'b0;
         round_backlogged_q[e] <= 1'b0;
       end else begin
         if (decide[e]) begin
@@ -102,6 +105,7 @@ module sfr_sched_stats
           last_head_q[e] <= decide_head[e];
         end
         if (round_start[e]) begin
+          round_whole_q[e]      <= 1'b1;
           round_backlogged_q[e] <= all_now[e];
         end else begin
           round_backlogged_q[e] <= round_backlogged_q[e] && all_now[e];
@@ -112,7 +116,7 @@ module sfr_sched_stats
     // The first job of a round carries the verdict of the round before it, which ends in the
     // job's own decision cycle
     assign mark_in[e].first      = round_start[e];
-    assign mark_in[e].backlogged = started_q[e] && round_backlogged_q[e] && all_now[e];
+    assign mark_in[e].backlogged = round_whole_q[e] && round_backlogged_q[e] && all_now[e];
 
     localparam int MARK_DEPTH = (e == DOPPLER) ? DOPPLER_JOBS : ANGLE_JOBS;
 
