@@ -294,9 +294,6 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   of this tree), because its
   tile's fence comes 141 and 42 cycles later under the flood and its cells
   miss part of an angle turn (traced, second of the two attempts).
-- `top_angle_shares_short` splits the angle engine 0.5037, 0.2519, 0.1185 and
-  0.1259 against 4:2:1:1 (head 2 at −5.2%), because the first measured round
-  counts head 2 as backlogged while its cells wait for their fence.
 - `top_turn_first_tile_4097` (V11) and `top_turn_short_tiles` (V12): every
   turn lasts its load in counted cycles, but the other heads' Doppler turns
   start up to 2,968 and 3,800 cycles away from the baseline's, and their
@@ -360,8 +357,10 @@ Known weaknesses of the design:
   use case 2, 101 tiles took 413,987 cycles against 413,696 (not traced).
 - At 2 and 3 RX with 12 TX the Doppler hold reports are one cycle per tile
   farther apart than the transform time (not traced).
-- The backlog-gated counters gate each hold report on its arrival cycle,
-  which biases their shares toward heads early in a round.
+- The backlog-gated counters take only whole rounds of admitted backlog, so
+  a scene with short stretches of backlog (one fence per tile, as in
+  `top_angle_shares_short`, or the use case 2 angle engine) counts few rounds,
+  and the latest round waits in the counters until the next one reports.
 - A head's first cells wait for their tile's fence while its angle turns run
   idle, which costs `top_angle_shares`' head 2 most of its shortfall.
 - A single-bit ECC injection fires in every armed copy that a frame reaches,
