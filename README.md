@@ -196,7 +196,8 @@ figures in full.
 | Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.4954, 0.2495, 0.1275, 0.1275 over 71 rounds; angle 0.4999, 0.2500, 0.1250, 0.1250 over 1,442 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4884, 0.2558, 0.1279, 0.1279 over 11 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5018, 0.2497, 0.1243, 0.1243 | `make test` (top_angle_shares) | `74a4a82` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5040, 0.2486, 0.1226, 0.1249 over 35 rounds | `make test` (top_angle_shares) | `9ea7518` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4992, 0.2511, 0.1248, 0.1248 over 13 rounds | `make test` (top_angle_shares_short) | `9ea7518` |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) | `74a4a82` |
 | Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) in the unfinished `.ci/run` | `fb1b801` |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.0%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) in the unfinished `.ci/run` | `fb1b801` |
