@@ -194,7 +194,7 @@ figures in full.
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) | `74a4a82` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,494 cycles | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.4954, 0.2495, 0.1275, 0.1275 over 71 rounds; angle 0.4999, 0.2500, 0.1250, 0.1250 over 1,442 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4884, 0.2558, 0.1279, 0.1279 over 11 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
+| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 over 10 rounds | `make test` (top_uc2_four_heads) | `9ea7518` |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5040, 0.2486, 0.1226, 0.1249 over 35 rounds | `make test` (top_angle_shares) | `9ea7518` |
 | Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4992, 0.2511, 0.1248, 0.1248 over 13 rounds | `make test` (top_angle_shares_short) | `9ea7518` |
