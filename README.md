@@ -234,9 +234,10 @@ figures in full.
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) | `74a4a82` |
 | Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,494 cycles | `make test` (top_uc2_four_heads) | `74a4a82` |
 | Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.4954, 0.2495, 0.1275, 0.1275 over 71 rounds; angle 0.4999, 0.2500, 0.1250, 0.1250 over 1,442 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.4884, 0.2558, 0.1279, 0.1279 over 11 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
+| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 over 10 rounds | `make test` (top_uc2_four_heads) | `9ea7518` |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Angle shares over whole rounds with every cell queue occupied, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5018, 0.2497, 0.1243, 0.1243 | `make test` (top_angle_shares) | `74a4a82` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5040, 0.2486, 0.1226, 0.1249 over 35 rounds | `make test` (top_angle_shares) | `9ea7518` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4992, 0.2511, 0.1248, 0.1248 over 13 rounds | `make test` (top_angle_shares_short) | `9ea7518` |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) | `74a4a82` |
 | Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) in the unfinished `.ci/run` | `fb1b801` |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.0%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) in the unfinished `.ci/run` | `fb1b801` |
@@ -337,9 +338,6 @@ Failing tests, with their traces in `dv/tests/known_failures.txt`:
   of this tree), because its
   tile's fence comes 141 and 42 cycles later under the flood and its cells
   miss part of an angle turn (traced, second of the two attempts).
-- `top_angle_shares_short` splits the angle engine 0.5037, 0.2519, 0.1185 and
-  0.1259 against 4:2:1:1 (head 2 at −5.2%), because the first measured round
-  counts head 2 as backlogged while its cells wait for their fence.
 - `top_turn_first_tile_4097` (V11) and `top_turn_short_tiles` (V12): every
   turn lasts its load in counted cycles, but the other heads' Doppler turns
   start up to 2,968 and 3,800 cycles away from the baseline's, and their
@@ -410,8 +408,10 @@ Known weaknesses of the design:
   use case 2, 101 tiles took 413,987 cycles against 413,696 (not traced).
 - At 2 and 3 RX with 12 TX the Doppler hold reports are one cycle per tile
   farther apart than the transform time (not traced).
-- The backlog-gated counters gate each hold report on its arrival cycle,
-  which biases their shares toward heads early in a round.
+- The backlog-gated counters take only whole rounds of admitted backlog, so
+  a scene with short stretches of backlog (one fence per tile, as in
+  `top_angle_shares_short`, or the use case 2 angle engine) counts few rounds,
+  and the latest round waits in the counters until the next one reports.
 - A head's first cells wait for their tile's fence while its angle turns run
   idle, which costs `top_angle_shares`' head 2 most of its shortfall.
 - A single-bit ECC injection fires in every armed copy that a frame reaches,
