@@ -756,7 +756,10 @@ the blocks below.
    * - ``sfr_doppler_vcgen``
      - VC extraction in write-back order and packing into beats
    * - ``sfr_doppler_writer``
-     - Beat queue, write bursts
+     - Beat queue, write bursts, entry of tiles into the park
+   * - ``sfr_doppler_park``
+     - Write-back park: beats and bursts of a head whose write room stays
+       clear
    * - ``sfr_doppler_fence``
      - Write responses per head, fence queues, fences
 
@@ -781,9 +784,9 @@ A context retires in the cycle in which all of these hold:
 * its columns have been fed or the tile was skipped,
 * its last NCI cell has been taken or dropped,
 * its VC extraction is done,
-* every write burst of the tile has been issued (or the tile is abandoned),
-  and every beat of it has left the beat queue, sent to the fabric or
-  dropped.
+* every write burst of the tile has been issued (or the tile is abandoned, or
+  has entered the write-back park), and every beat of it has left the beat
+  queue, sent to the fabric, moved into the park or dropped.
 
 A context never waits for a write response or a fence. When the last burst
 of a tile that is not abandoned is issued, the tile's entry enters its head's
@@ -791,9 +794,22 @@ fence queue (see `Write responses and fences`_), which sends the fence later.
 The ring, the tile buffers and the beat queue are therefore free of a tile
 once its data has left, whatever its head's memory does with the responses.
 
+A head holds at most two contexts. ``doppler_sched_room[h]`` is a registered
+room flag per head (see `Room flags`_), high when, after the acceptances up
+to the previous cycle, head ``h`` holds fewer than two contexts and the
+write-back park does not belong to ``h``. The scheduler admits a tile of
+``h`` only while the flag is high, beside ``doppler_sched_ready``. A lone head
+with full tiles keeps its rate with two contexts, because the next tile's
+reads (2,048 beats) start when the tile before the current one retires, at
+most the extraction's latency after that tile's last column, and end before
+the current tile's transform (4,096 cycles) does. With smaller tiles the
+next tile's reads can start up to that latency later than with four
+contexts.
+
 ``doppler_sched_busy[head][slot]`` is set from the clock edge that accepts a
-tile of the slot until the edge after the last context of that slot retires
-and the last fence queue entry of that slot leaves. Read beats that the engine
+tile of the slot until the edge after the last context of that slot retires,
+the last park descriptor of that slot leaves and the last fence queue entry
+of that slot leaves. Read beats that the engine
 still discards for a head are not in the vector, because the fabric's own
 ``fabric_sched_busy`` covers every outstanding transaction of the slot.
 
@@ -805,8 +821,10 @@ The next tile starts reading when all read data of the previous one has
 returned. A tile buffer is reserved for the whole tile at acceptance, so
 every read has room for its data. Read data is written at the rate it
 arrives, up to one beat per cycle. The reader issues a tile's bursts as
-fast as the fabric takes them, and the fabric's per-head cap of 16 reads
-limits how many of them are outstanding.
+fast as the fabric takes them, while ``fabric_doppler_rd_room`` of the tile's
+head is set, and the fabric's per-head cap of 16 reads limits how many of them
+are outstanding. The reader raises a request only while the head's room bit
+is set, so a request that it raises is always taken.
 
 The reader tells the tiles' read data apart by the head in ``rdat.head``.
 Each head has a read discard count of 12 bits, zero after reset. When the
@@ -1006,12 +1024,64 @@ because the tile start is 512-byte aligned. The queue holds four bursts
 because the configurations whose extraction exactly matches the transform
 (``N_rx = 2`` or 3 with ``B = 16``) lose every cycle in which the extraction
 waits for a credit, and a queue of two bursts filled while the memory held
-back write data. Reads and writes share the request port. The two take
-turns when both are waiting, and a request that has been offered is held
-until the fabric takes it. The writer works on one tile at a time in ring
-order. It is done with a tile when every burst has been issued, or when the
-tile is abandoned and no request of it is offered, and it moves to the next
-context in the cycle after. Write responses never reach the writer.
+back write data.
+
+The reader, the writer and the park share the request port. Each raises a
+request only while the fabric's room bit of the request's head and pool is
+set (``fabric_doppler_rd_room`` or ``fabric_doppler_wr_room``). The port
+serves the raised requests in round robin, and the request that it offers is
+held until the fabric takes it. A raised request that the port does not offer
+in a cycle is withdrawn when its room bit clears and raised again when it is
+set. The fabric keeps the room of an offered request, so the port never
+offers a request of a head without room.
+
+The writer works on one tile at a time in ring order. It is done with a tile
+when every burst has been issued, when the tile is abandoned and no request
+of it is offered, or when the tile has entered the park and all of its beats
+have been pushed by the extraction and left the beat queue. It moves to the
+next context in the cycle after. Write responses never reach the writer.
+
+Write-back park
+~~~~~~~~~~~~~~~
+
+The park (``sfr_doppler_park``) takes the write-back of a head whose write
+responses are slow, so that the engine never waits for them. It holds
+``PARK_BEATS`` = ``2 x TILE_SIZE / 8`` beats (4,096 beats or 128 KB in the
+full build, two VC regions of the largest tile) with their strobes in one
+``sfr_ram_1r1w`` with SECDED, reported in the class of the beat queue, and
+two tile descriptors (tag, tile index, address of the next burst, beats not
+yet requested, beats not yet in the park). It belongs to at most one head at
+a time, from the cycle in which a tile enters it until its last beat has been
+sent or dropped.
+
+The writer counts the cycles in which the current tile's next burst has all
+of its beats in the beat queue while its head's write room bit is clear. A
+tile enters the park in the cycle after that count reaches 256
+(``PARK_WAIT``), if the park is empty. While the park belongs to head ``h``,
+every later tile of ``h`` that the writer reaches enters the park in the
+cycle after the writer reaches it, whatever the room, so that ``h``'s bursts
+leave in order. A tile enters only while a descriptor is free. From then on
+the writer moves the tile's beats that belong to no issued burst from the
+beat queue into the park, one per cycle, as they reach the queue's front.
+Beats of bursts that the writer issued before the entry are still sent from
+the beat queue. A head whose count reaches 256 while the park belongs to
+another head does not enter and waits for its room, as every tile did before
+the park existed.
+
+The park issues the bursts of its front descriptor as 16-beat bursts, the
+last one shorter, each once all of its beats are in the park and the head's
+write room bit is set. With a tile's last burst it pushes the tile's fence
+queue entry, as the writer does. The beats of issued bursts, from the beat
+queue or the park, are sent to the fabric in the order the bursts were
+taken, and the park reads its beats ahead into a four-beat queue so that a
+burst's beats follow one per cycle. A descriptor leaves when every beat of
+its tile has been sent or dropped.
+
+The park cannot overflow. Its head gets no new tile while it owns the park
+and holds at most two contexts, so at most the rest of the first tile and one
+later tile of the head enter, at most two VC regions. Each descriptor holds
+its tile's VC region and no more, and the bound checker asserts that no beat
+is written into a full park.
 
 Write responses and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1047,8 +1117,8 @@ keeps, for each head ``h``:
      - 0
      - A response of ``h`` had ``err`` set
 
-When the fabric takes the last burst of a tile that is not abandoned, the
-tile's entry is pushed onto its head's queue with ``last`` equal to
+When the fabric takes the last burst of a tile that is not abandoned, from the
+writer or the park, the tile's entry is pushed onto its head's queue with ``last`` equal to
 ``issued[h]`` after that burst. An abandoned tile pushes no entry, and its
 bursts still count in ``issued[h]`` and ``answered[h]``, so the later
 entries stay matched. The front entry of a queue is complete when the
@@ -1070,7 +1140,7 @@ issue order, which is the order in which the scheduler dispatched the
 head's tiles, so each slot's tiles are fenced in order.
 
 An error response sets ``failed[h]``, and the tiles of ``h`` still in the
-contexts are abandoned within two cycles as if stale. ``failed[h]`` clears in
+contexts or the park are abandoned within two cycles as if stale. ``failed[h]`` clears in
 a cycle in which ``h``'s queue is empty and ``issued[h]`` equals
 ``answered[h]``. The fabric makes the head fatal for the same response, so
 its slots are ABORTING long before the flag clears, and the head starts
@@ -1103,7 +1173,7 @@ A tile is abandoned when its epoch differs from
 ``sched_slot_epoch[head][slot]``, when ``sched_head_purge[head]`` is high, when
 read data of the tile comes back with ``err`` set, or when ``failed[head]`` of
 the fence block is set by a write response with ``err``. The engine treats
-all four the same way.
+all four the same way, in the contexts and in the park.
 
 .. list-table:: Abandoned tile
    :header-rows: 1
@@ -1127,6 +1197,11 @@ all four the same way.
        retires without waiting for any response. Its outstanding
        responses and read beats are absorbed per head as above, and the
        fabric's busy bit keeps its slot until they have arrived
+   * - In the park
+     - Issues no further burst, still sends the beats of bursts already
+       issued, and drops its other beats and the beats that reach the beat
+       queue later, one per cycle. The descriptor leaves when its last beat
+       has been sent or dropped
    * - In the fence queue
      - The entry waits for its responses and leaves without a fence
 
@@ -1177,16 +1252,22 @@ within 8 cycles of the limit firing.
      - ``L + 8`` cycles after the start of the oldest late read's wait, then
        the tile is abandoned, finished at once and skipped, and the reads of
        the next tile start. Once per fault, as above
-   * - Responses late but within ``L``
-     - As in the two rows above, for as long as the responses take
+   * - Write responses late but within ``L``
+     - The writer, for at most ``PARK_WAIT`` cycles, then the head's tiles
+       wait in the park for its own responses, and its next tile waits for
+       the park to empty
+     - ``PARK_WAIT + 8`` cycles for a tile that enters the park first, after
+       which the beat queue drains into the park at one beat per cycle. Later
+       tiles of the head enter without waiting. The head's turns idle while
+       it gets no tile, and only its own frames are late
+   * - Read data late but within ``L``
+     - As for read data late beyond ``L``, for as long as the data take
      - While the limit does not fire, each transaction of the head completes
-       within ``L`` cycles of the completion before it. A tile's write-back
-       of ``n`` bursts, 4 outstanding at a time, then holds the engine at
-       most ``ceil(n / 4) x L`` cycles, and its ``m`` read bursts, 16 at a
-       time, at most ``ceil(m / 16) x L`` cycles (for a full CI tile with
-       ``n = 96`` and ``m = 128``, ``24 L`` and ``8 L``). The wait is not
-       charged to the head, because waits are never counted in a hold time.
-       This is not contained (see below)
+       within ``L`` cycles of the completion before it. A tile's ``m`` read
+       bursts, 16 at a time, then hold the engine at most
+       ``ceil(m / 16) x L`` cycles (``8 L`` for a full CI tile with
+       ``m = 128``). The wait is not charged to the head, because waits are
+       never counted in a hold time. This is not contained (see below)
    * - Responses that never arrive
      - Nothing in the engine after the stop, because the fabric answers the
        head's outstanding transactions with ``err`` set. Only the head's
@@ -1209,13 +1290,19 @@ by more when a job then misses its turn and waits for the next round (see
 "Bounds" in the interface specification). The other heads' latency can only
 stay within 5% of a frame of ``T`` cycles when ``L + 8 <= T / 20``, so the
 response limit must be set close to the memory's worst normal latency for
-the containment of use case 3 to hold. A head whose responses are slow but
-each within ``L`` slows the engine for every head while its tiles are in it,
-and nothing aborts it. Software must therefore set ``L`` to the response time
-that the memory system guarantees. Its write-back
-keeps the engine's rate of 4 samples per cycle only while its responses
-return within 128 cycles, because a 16-beat burst leaves every 32 cycles and
-the head holds at most 4 writes.
+the containment of use case 3 to hold. A head whose read data are slow but
+each within ``L`` slows the engine for every head while its tiles are being
+read, and nothing aborts it. Software must therefore set ``L`` to the
+response time that the memory system guarantees. A head's write-back keeps
+the engine's rate of 4 samples per cycle only while its responses return
+within 128 cycles, because a 16-beat burst leaves every 32 cycles and the
+head holds at most 4 writes. A head whose write room stays clear for
+``PARK_WAIT`` cycles, which a head whose responses return within 256 cycles
+of their grant never reaches, goes into the park and costs the others at
+most ``PARK_WAIT + 8`` cycles per entry. A second slow head while the park is
+taken waits in the writer and holds the engine up to ``ceil(n / 4) x L``
+cycles for a tile of ``n`` bursts, so the park contains one slow head at a
+time.
 
 Saturation
 ~~~~~~~~~~
@@ -1749,6 +1836,9 @@ these modules:
        outstanding work per slot, stopped heads, error events
    * - ``sfr_fabric_cap``
      - Outstanding count and cap of one pool per head
+   * - ``sfr_fabric_room``
+     - Held count of one pool per head from the port's take, room bits of
+       the pool's clients
    * - ``sfr_fabric_credit``
      - Stream buckets and write credit regulators, the rate cap
    * - ``sfr_fabric_wr_arb``
@@ -1796,6 +1886,50 @@ checker ``sfr_fabric_checker`` asserts that no count exceeds its cap, that
 each room bit matches its count and that each count equals the outstanding
 counts of its head's IDs. The task ``caps`` of ``formal/fabric`` proves the
 same by k-induction at depth 2 with two heads, beside the firewall.
+
+Room is reserved when a port takes a request, not at the grant, so that no
+request ever reaches the third stage without room. ``sfr_fabric_room`` keeps,
+for each pool and head, the count ``held[h]`` of the head's requests of the
+pool that a port has taken and that have not ended. A take at a port adds
+one. A refused request's grant subtracts one, and so does a retired AXI
+transaction, in the same edge as the cap count. The pool of a request is known
+at the take from its client and its write bit, which the port registers
+unchanged. A request of a head that the build lacks is never counted and
+always has room, because the firewall refuses it.
+
+Each client ``c`` of a pool gets a registered room bit per head,
+``room[c][h]``, and a port takes a request only while the bit of its client
+and head is set. In every cycle, with ``n`` the held count after the cycle's
+takes and ends, and ``W`` the clients of the pool whose request of ``h`` is
+offered with its room bit set and not taken in the cycle, the bits for the
+next cycle are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - ``room[c][h]`` in the next cycle
+   * - In ``W``
+     - Set
+   * - Not in ``W``, with ``f = CAP - n - |W|`` free units
+     - Set when ``f >= 2``, or when ``f = 1`` and the pool's token for ``h``
+       names ``c``. Clear when ``f <= 0``
+
+The token of each two-client pool and head toggles in every cycle. The read
+pool's clients are the Doppler and angle engines, the shared-write pool's the
+Doppler engine and point output, and the cube-write pool's the cube writer
+alone, which gets room whenever ``f >= 1``. Because the bits of the clients in
+``W`` are kept and at most ``f`` new units are handed out, ``n + |W|`` never
+exceeds the cap. A request offered while its bit is clear (the cube writer,
+the angle engine and point output do that) is not in ``W`` and is taken once
+its bit is set and the port has room.
+
+The Doppler engine reads ``fabric_doppler_rd_room`` and
+``fabric_doppler_wr_room``. The bound checker asserts that ``n + |W|`` never exceeds the cap, that no held
+count exceeds its cap, that each held count equals the cap count plus the
+head's requests of the pool in the ports' three stages, that the grant's cap
+mask never hides a passing request, and that the Doppler engine offers a
+request only with its room bit set.
 
 Because a head holds at most 16 reads and at most 6 writes of one ID, the
 per-ID order queues of ``sfr_fabric_order`` are 16 entries deep for reads
@@ -1847,9 +1981,6 @@ answered count, so a refused request of a stopped head waits for the answers
 and never for the late responses.
 
 Stream buckets
-~~~~~~~~~~~~~~
-
-The stream buckets are kept inStream buckets
 ~~~~~~~~~~~~~~
 
 The stream buckets are kept in ``sfr_fabric_bucket``, one signed level of 30

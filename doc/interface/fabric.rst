@@ -286,13 +286,31 @@ whole port:
      - Writes of the cube writer
      - 6
 
-A transaction is counted from its grant until its last R beat or its B
-response is received, as for the outstanding limits above. A request that
-waits at its head's cap waits at its client's port, like a request that waits
-for a free slot, and the client's later requests wait behind it, whatever
-their heads. The cube writer's queue is served oldest first, so a burst at its
-head's cap holds the cube writer's later bursts of every head. Refused
-requests take no slot and are never held by a cap.
+A transaction is counted against the cap from the cycle in which the fabric
+takes its request from the client until its last R beat or its B response is
+received, as for the outstanding limits above. A request that the fabric
+refuses (see `Local error completions`_) is counted from the same cycle until
+its grant as a local completion, and takes no slot. The fabric takes a request
+from a client only while the request's head has room under the cap of the
+request's pool, so a request that the fabric has taken never waits for its
+head's cap.
+
+The fabric tells the Doppler engine in every cycle which heads have room in
+the read pool and in the shared-write pool. The engine offers a request only
+for a head with room, and while the head of its tile read or of its
+write-back has none, it offers its other requests, so a head at its cap never
+holds the engine's port. A request that the engine offers with room is taken
+as soon as the port's pipeline can take it, whatever the other clients do,
+because the fabric keeps the room of a request that has been offered with
+room until the request is taken. When a head has exactly one unit left in a
+pool and neither client of the pool is offering a request of that head, the
+two clients of the pool are given the unit in alternate cycles.
+
+The cube writer, the angle engine and point output do not look at the room.
+A request of theirs whose head has no room waits at their port, and their
+later requests wait behind it, whatever their heads. The cube writer's queue
+is served oldest first, so a burst at its head's cap holds the cube writer's
+later bursts of every head.
 
 The caps of the reads and the shared writes are half of their pools, so that
 one head whose responses are late holds at most half of the pool and the
@@ -403,13 +421,15 @@ A head whose responses are late costs another head at most the following:
 * Slots: up to 16 reads, 4 shared writes and 6 cube writes, from the late
   transactions' grants until their responses arrive.
 * Before the limit fires, a request of the late head that waits at its cap
-  holds its client's port, and the client's requests of other heads behind
-  it, until one of the head's transactions of that pool completes or the
-  limit fires. That is at most ``RESP_LIMIT + 4`` cycles after the last
-  completion of the head's oldest waiting ID, once per fault. A client that
-  waits for the late data itself (a Doppler tile read or an angle gather)
-  waits as long, at most ``RESP_LIMIT + 4`` cycles after the load of that
-  ID's timer.
+  of the cube writer's or point output's pool holds that client's port, and
+  the client's requests of other heads behind it, until one of the head's
+  transactions of that pool completes or the limit fires. That is at most
+  ``RESP_LIMIT + 4`` cycles after the last completion of the head's oldest
+  waiting ID, once per fault. The Doppler engine never waits at a cap (see
+  `Per-head caps`_). A client that waits for the late data itself
+  (a Doppler tile read or an angle gather) waits at most ``RESP_LIMIT + 4``
+  cycles after the load of that ID's timer, and a Doppler write-back waits
+  as described in `Slow heads`_.
 * After the limit fires, the head's outstanding transactions are answered
   within the cycles of their beats (at most 16 x 16 read beats and 10 write
   responses) that carry no AXI response of their direction. Each request of
@@ -418,20 +438,52 @@ A head whose responses are late costs another head at most the following:
   within eight cycles of the limit firing, and no client offers a request of
   a purged head after that.
 
+Slow heads
+^^^^^^^^^^
+
 A head whose responses are slow but each arrive within ``RESP_LIMIT`` never
-fires the limit, and the caps and the timers do not contain it. Each request
-of such a head that waits at its cap waits up to ``RESP_LIMIT`` for the next
-response of its head, and holds its client's port meanwhile. A Doppler tile
-write-back of ``b`` bursts then holds the engine's request port, and with it
-every head's Doppler work, for up to ``(b / 4) x RESP_LIMIT`` cycles, a tile
-read of ``r`` bursts for up to ``(r / 16) x RESP_LIMIT`` cycles, each angle
-gather slot for up to ``RESP_LIMIT`` per gather, and point output and the cube
-writer for up to ``RESP_LIMIT`` per burst of the head beyond its cap. The
-containment of use case 3 therefore holds only for responses that are late
-beyond ``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your
-memory system guarantees to a healthy transaction, counted from its grant and
+fires the limit, and it stays in RUN. Its requests never hold the Doppler
+engine's port, because the engine offers only requests of heads with room.
+What such a head costs the other heads beyond that depends on the client.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - What waits for the slow head
+     - Cost to the other heads
+   * - Doppler engine, write-back
+     - The head's own tiles. After its write-back has waited 256 cycles for
+       room, the rest of the tile and every later tile of the head go into
+       the engine's write-back park, which issues them at the head's pace.
+       The head gets no new tile until its park is empty, so its Doppler
+       turns idle meanwhile
+     - At most 264 cycles of the engine each time a tile of the head enters
+       the empty park. The park's bursts take the write slots, grants and W
+       beats that the tiles would have taken without the park
+   * - Doppler engine, tile reads
+     - The reader and the tile's buffer until the last beat of the tile has
+       arrived, and the feed of every later tile
+     - Up to ``(r / 16) x RESP_LIMIT`` cycles for a tile of ``r`` read
+       bursts. Not contained
+   * - Angle engine
+     - The gather of the head's cell at the port, or its data, and the later
+       cells behind it in the engine
+     - Up to ``RESP_LIMIT`` cycles per gather. Not contained
+   * - Cube writer and point output
+     - The client's port, for a request of the head beyond its cap
+     - Up to ``RESP_LIMIT`` cycles per burst of the head beyond its cap. Not
+       contained
+
+The containment of use case 3 therefore holds for a slow Doppler write-back,
+and for the other clients only for responses that are late beyond
+``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your memory
+system guarantees to a healthy transaction, counted from its grant and
 including the time that its address and write data wait behind other
-transactions.
+transactions. The park contains one slow head at a time. A second head whose
+write-back waits for room while the park holds another head's tiles waits in
+the writer, as every head did before the park, up to
+``(b / 4) x RESP_LIMIT`` cycles for a tile of ``b`` bursts.
 
 Firewall
 ~~~~~~~~
@@ -661,8 +713,10 @@ queue in the engine until the last response of the tile has returned, and
 that entry keeps ``doppler_sched_busy[h][s]`` set, so a slot is not drained
 while a fence of it is pending. A tile's fence is sent only after every write
 response of the tile, in the order the head's tiles were dispatched, and a
-gather is admitted only from a fenced tile. The responses of one head never
-hold a context, a tile buffer or the fences of another head.
+gather is admitted only from a fenced tile. A tile in the engine's write-back
+park keeps the bit set until its last beat has been sent, after which its
+fence queue entry keeps it. The write responses of one head never hold a
+context, a tile buffer or the fences of another head.
 
 Point ring writes
 ~~~~~~~~~~~~~~~~~
@@ -710,8 +764,10 @@ Ordering
      - Later requests are still issued and complete normally. The head is
        stopped by the error domain, not by the fabric
    * - A request of a head that holds its cap of a pool
-     - Waits at its client's port until one of the head's transactions of
-       that pool completes or the head is stopped
+     - Not offered by the Doppler engine, which offers its other requests
+       meanwhile. A request of another client waits at its port until one of
+       the head's counted requests of that pool completes or is refused, or
+       the head is stopped
    * - A request of a stopped head (its response limit has fired)
      - Refused and completed locally, after the fabric's answers to the
        head's earlier transactions of the same ID

@@ -75,9 +75,11 @@ are tagged with the head's older FILLING slot until that slot has received all
 Doppler tiles of a slot are dispatched in order 0 to ``N / R_t - 1``, each
 exactly once. A head's newer frame gets no tile while its older frame still
 has tiles to dispatch (older frame FILLING, WRITTEN, or TRANSFORMING with tiles
-left). A tile is admitted only when the Doppler engine is ready, the head's
-detection line buffer has room and the head's job bucket covers the tile (see
-`Token buckets`_).
+left). A tile is admitted only when the Doppler engine is ready, the engine
+has room for the head (``doppler_sched_room``: the head holds fewer than two
+of its contexts and does not own its write-back park), the head's detection
+line buffer has room and the head's job bucket covers the tile (see `Token
+buckets`_).
 
 Detected cells of a head are taken in queue order. A cell is admitted only
 when the tile holding it (range bin ``>> log2 R_t``) is fenced, the head's

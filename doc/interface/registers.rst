@@ -205,7 +205,7 @@ the word may be wrong.
      - Cube writer segment queue
      - Shared
    * - 4
-     - Doppler tile buffers and write-back beat queue
+     - Doppler tile buffers, write-back beat queue and write-back park
      - Shared
    * - 5
      - Doppler transpose buffer
