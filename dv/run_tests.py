@@ -191,7 +191,8 @@ def test_list(build):
                         ("isolation4_late_cube_write", 900),
                         ("turn_first_tile_100", 900), ("turn_first_tile_4097", 900),
                         ("turn_short_tiles", 900), ("turn_join_debt", 900),
-                        ("response_limit", 600)):
+                        ("response_limit", 600), ("isolation4_slow_within_limit", 900),
+                        ("isolation4_slow_gather_within_limit", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     return tests
 

@@ -727,6 +727,9 @@ FATAL_KINDS = ("slverr_cube", "decerr_cube", "decerr_ring", "firewall")
 # memory faults that leave one head's responses later than RESP_LIMIT, each a fatal error of the
 # head with its own cause (interface specification, Response limit)
 LATE_KINDS = ("slow_writeback", "late_doppler_read", "late_angle_read", "late_cube_write")
+# a memory fault that leaves one head's responses slow but each within RESP_LIMIT: no error of
+# the head, which must finish its own frames correctly while the others run as in the baseline
+SLOW_KINDS = ("slow_within_limit",)
 STATUS_LATE = 1 << 15
 STATUS_ECC = 1 << 14
 
@@ -787,9 +790,10 @@ def flow_isolation4(case):
         disable_idle(case, t, faulty, faulted)
     elif fault == "held_admission":
         held_admission(case, t, faulty, faulted, faulty_frames)
-    elif not faulted:
-        # baseline: the same head runs its normal frames
-        t.add(f"print head {faulty.head} running its normal frames")
+    elif not faulted or fault in SLOW_KINDS:
+        # baseline: the same head runs its normal frames, as it does on the slow memory
+        t.add(f"print head {faulty.head} running its normal frames"
+              + (" on its slow memory" if faulted else ""))
         t.ring(f"ring_h{faulty.head}_all.txt", faulty_frames)
         t.stream("f", faulty_frames, faulty.cfg)
         case.plan.append(Batch(faulty.head, "f", faulty_frames, faulty.cfg,
@@ -830,7 +834,7 @@ def flow_isolation4(case):
         pass
     elif fault == "halted_disable":
         t.add(f"stream_wait {faulty.head}")
-    elif not faulted or fault in ("overrun", "late_admission", "held_admission"):
+    elif not faulted or fault in ("overrun", "late_admission", "held_admission") + SLOW_KINDS:
         t.add(f"stream_wait {faulty.head}", f"ring_wait {faulty.head}")
     elif fault == "flood":
         t.add(f"stream_abort {faulty.head}")
@@ -1056,6 +1060,14 @@ def faulty_reported(case, s, t, faulty, fault, frames):
     elif fault in ("soft_reset_idle", "disable_idle"):
         t.expect_sup("HEAD_STATE", HEAD_IDLE << (2 * h), 3 << (2 * h))
         t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
+    elif fault in SLOW_KINDS:
+        # slow responses within the limit are no fault: no late cause, no abort, every frame done
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
+        t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT
+                 | STATUS_DROPPED | STATUS_LATE)
+        t.expect_sup("SAFETY_STATUS", 0, safety_bits(h))
+        t.expect("FRAMES_DONE", frames)
+        t.add(f"irq_expect {h} 0")
     else:
         t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * h), 3 << (2 * h))
         t.expect("STATUS", 0, STATUS_FATAL | STATUS_DRAIN_DONE)
@@ -1101,10 +1113,10 @@ def check_starved(case, head, frames):
     return errors
 
 
-def response_times(case):
-    """Longest time of a transaction of each client and direction as the response limit counts
-    it, from the later of its own request and the completion of the transaction of its ID before
-    it to its last R beat or its B response, taken from the AXI trace. The trace sees a request
+def id_response_times(case):
+    """Every time of a transaction as the response limit counts it, from the later of its own
+    request and the completion of the transaction of its ID before it to its last R beat or its
+    B response, per direction and AXI ID, taken from the AXI trace. The trace sees a request
     when the port takes it, a few cycles after the fabric's grant, so these are a little short
     of the fabric's count."""
     events = read_trace(case)
@@ -1112,7 +1124,7 @@ def response_times(case):
         return None
     open_since = {}
     last_done = {}
-    worst = {}
+    times = {}
     for kind, cycle, ident, _ in events:
         if kind in ("aw", "ar"):
             direction = "write" if kind == "aw" else "read"
@@ -1124,9 +1136,61 @@ def response_times(case):
                 raise ValueError(f"{kind} of ID {ident} at cycle {cycle} with nothing outstanding")
             start = max(queue.pop(0), last_done.get((direction, ident), 0))
             last_done[(direction, ident)] = cycle
-            name = (AXI_CLIENTS[ident >> 2], direction)
-            worst[name] = max(worst.get(name, 0), cycle - start)
+            times.setdefault((direction, ident), []).append(cycle - start)
+    return times
+
+
+def response_times(case):
+    """Longest time of a transaction of each client and direction as the response limit
+    counts it."""
+    times = id_response_times(case)
+    if times is None:
+        return None
+    worst = {}
+    for (direction, ident), cycles in times.items():
+        name = (AXI_CLIENTS[ident >> 2], direction)
+        worst[name] = max(worst.get(name, 0), max(cycles))
     return worst
+
+
+# reset value of RESP_LIMIT (interface specification, Response limit)
+RESP_LIMIT_RESET = 4096
+
+
+def check_slow_within_limit(fault):
+    """The faulted run's slow client of the faulty head must answer every transaction within
+    RESP_LIMIT, or the case does not test a head that is slow within the limit. It must also be
+    slow: its slowest response at least the added delay."""
+    h = fault.spec["faulty_head"]
+    limit = fault.spec.get("resp_limit", RESP_LIMIT_RESET)
+    slow = []
+    for key, extra in fault.spec.get("fault_mem", {}).items():
+        match = re.fullmatch(r"(cube|doppler|angle|output)_(b|r)_extra_h(\d)", key)
+        if match and int(match.group(3)) == h:
+            slow.append((match.group(1), "write" if match.group(2) == "b" else "read", extra))
+    if not slow:
+        fault.log(f"  slow memory: the case slows no client of head {h}")
+        return 1
+    times = id_response_times(fault)
+    if times is None:
+        fault.log("  slow memory: no AXI trace of the faulted run")
+        return 1
+    errors = 0
+    for client, direction, extra in slow:
+        ident = (AXI_CLIENTS.index(client) << 2) | h
+        cycles = times.get((direction, ident), [])
+        if not cycles:
+            fault.log(f"  slow memory: no {client} {direction} of head {h} in the trace")
+            errors += 1
+            continue
+        fault.log(f"  head {h} {client} {direction}s: {len(cycles)} transactions, "
+                  f"{min(cycles)} to {max(cycles)} cycles from the request or the completion "
+                  f"before it (added delay {extra}, RESP_LIMIT {limit})")
+        if max(cycles) >= limit or max(cycles) < extra:
+            fault.log(f"  slow memory: head {h}'s {client} {direction}s are not slow within "
+                      f"the limit")
+            errors += 1
+    return errors
 
 
 def compare_with_baseline(base, fault):
@@ -1168,6 +1232,18 @@ def compare_with_baseline(base, fault):
         return errors + run_turn_checks(base, fault)
     base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
              f"(limit +{GROWTH_LIMIT:.0f} %)")
+    if base.spec["fault"] in SLOW_KINDS:
+        errors += check_slow_within_limit(fault)
+        slow_head = [hs for hs in base.heads if hs.head == faulty_head]
+        slow_frames = base.spec.get("faulty_frames", 1)
+        lat_slow = frame_latencies(fault, slow_head, slow_frames)
+        lat_slow_base = frame_latencies(base, slow_head, slow_frames)
+        if lat_slow is None or lat_slow_base is None:
+            errors += 1
+        else:
+            base.log(f"  head {faulty_head} latency per frame on its slow memory "
+                     f"{lat_slow[faulty_head]} cycles, baseline {lat_slow_base[faulty_head]}, "
+                     f"not compared")
     errors += check_response_margin(base)
     if base.spec.get("sched_trace"):
         errors += check_engine_wait(base, fault)
