@@ -794,17 +794,29 @@ fence queue (see `Write responses and fences`_), which sends the fence later.
 The ring, the tile buffers and the beat queue are therefore free of a tile
 once its data has left, whatever its head's memory does with the responses.
 
-A head holds at most two contexts. ``doppler_sched_room[h]`` is a registered
-room flag per head (see `Room flags`_), high when, after the acceptances up
-to the previous cycle, head ``h`` holds fewer than two contexts and the
-write-back park does not belong to ``h``. The scheduler admits a tile of
-``h`` only while the flag is high, beside ``doppler_sched_ready``. A lone head
-with full tiles keeps its rate with two contexts, because the next tile's
-reads (2,048 beats) start when the tile before the current one retires, at
-most the extraction's latency after that tile's last column, and end before
-the current tile's transform (4,096 cycles) does. With smaller tiles the
-next tile's reads can start up to that latency later than with four
-contexts.
+``doppler_sched_room[h]`` is a registered room flag per head (see `Room
+flags`_) that keeps every tile of a head within what the write-back park
+(see `Write-back park`_) can hold. ``V[h]`` is the sum of the VC regions of
+the head's tiles in the contexts, each counted as ``TILE_SIZE / 8`` beats (the
+largest region) from its acceptance until its setup is done and as its
+``vc_beats`` after that. The flag is high when, after the acceptances up to
+the previous cycle, ``V[h] + TILE_SIZE / 8 <= PARK_BEATS`` and the park does
+not belong to ``h``. It is high for every head after reset. The scheduler
+admits a tile of ``h`` only while the flag is high, beside
+``doppler_sched_ready``.
+
+A head therefore holds at most three contexts with tiles of the largest
+region, and all four with smaller ones, for example tiles of 512 feed cycles
+whose regions are at most 256 beats. The flag refuses a fourth tile only when
+three tiles of the head hold more than 4,096 beats of VC region together,
+which needs regions above 1,365 beats and so tiles of at least 2,732 feed
+cycles (a region is at most one eighth of its tile's samples). The fourth
+tile also waits for a tile buffer, which the second of the three frees at the
+end of its feed, at least 2,732 cycles after the first tile's feed. The flag
+therefore delays no admission beyond the tile buffers while the first tile
+retires within 2,732 cycles of its last column, which is the transform's,
+extraction's and write-back's latency. That latency is not stated in this
+document.
 
 ``doppler_sched_busy[head][slot]`` is set from the clock edge that accepts a
 tile of the slot until the edge after the last context of that slot retires,
@@ -1046,27 +1058,35 @@ Write-back park
 
 The park (``sfr_doppler_park``) takes the write-back of a head whose write
 responses are slow, so that the engine never waits for them. It holds
-``PARK_BEATS`` = ``2 x TILE_SIZE / 8`` beats (4,096 beats or 128 KB in the
-full build, two VC regions of the largest tile) with their strobes in one
-``sfr_ram_1r1w`` with SECDED, reported in the class of the beat queue, and
-two tile descriptors (tag, tile index, address of the next burst, beats not
-yet requested, beats not yet in the park). It belongs to at most one head at
-a time, from the cycle in which a tile enters it until its last beat has been
-sent or dropped.
+``PARK_BEATS`` = ``3 x TILE_SIZE / 8`` beats (6,144 beats or 192 KB in the
+full build, three VC regions of the largest tile) with their strobes in one
+``sfr_ram_1r1w`` with SECDED, and four tile descriptors (tag, tile index,
+address of the next burst, beats not yet requested, beats not yet in the
+park). It belongs to at most one head at a time, from the cycle in which a
+tile enters it until its last beat has been sent or dropped. After reset it
+is empty and belongs to no head. A core reset drops its contents with the
+rest of the core's work.
 
-The writer counts the cycles in which the current tile's next burst has all
-of its beats in the beat queue while its head's write room bit is clear. A
-tile enters the park in the cycle after that count reaches 256
-(``PARK_WAIT``), if the park is empty. While the park belongs to head ``h``,
-every later tile of ``h`` that the writer reaches enters the park in the
-cycle after the writer reaches it, whatever the room, so that ``h``'s bursts
-leave in order. A tile enters only while a descriptor is free. From then on
-the writer moves the tile's beats that belong to no issued burst from the
-beat queue into the park, one per cycle, as they reach the queue's front.
-Beats of bursts that the writer issued before the entry are still sent from
-the beat queue. A head whose count reaches 256 while the park belongs to
-another head does not enter and waits for its room, as every tile did before
-the park existed.
+The writer counts the cycles in which the beat queue is full, the current
+tile's next burst has all of its beats in the queue and the tile's head has
+its write room bit clear. A full queue means that the extraction waits for a
+credit, so the count runs only while a head's write-back holds up the
+engine. The count is zero after reset and restarts at zero when a burst of
+the tile is issued and when the writer moves to the next tile. A tile enters
+the park in the cycle after the count reaches 32 (``PARK_WAIT``), if the
+park is empty. While the park belongs to head ``h``, every later tile of
+``h`` that the writer reaches enters the park in the cycle after the writer
+reaches it, whatever the room, so that ``h``'s bursts leave in order. A tile
+enters only while a descriptor is free. From then on the writer moves the
+tile's beats that belong to no issued burst from the beat queue into the
+park, one per cycle, as they reach the queue's front. Beats of bursts that
+the writer issued before the entry are still sent from the beat queue.
+
+A head whose count reaches 32 while the park belongs to another head does not
+enter. Its count holds, its tile waits for its room as every tile did before
+the park existed, and it enters in the cycle after the park has emptied if
+its room bit is still clear. A head whose write-back keeps up with the
+extraction never fills the queue and never enters, whatever its latency.
 
 The park issues the bursts of its front descriptor as 16-beat bursts, the
 last one shorter, each once all of its beats are in the park and the head's
@@ -1077,11 +1097,17 @@ taken, and the park reads its beats ahead into a four-beat queue so that a
 burst's beats follow one per cycle. A descriptor leaves when every beat of
 its tile has been sent or dropped.
 
-The park cannot overflow. Its head gets no new tile while it owns the park
-and holds at most two contexts, so at most the rest of the first tile and one
-later tile of the head enter, at most two VC regions. Each descriptor holds
-its tile's VC region and no more, and the bound checker asserts that no beat
-is written into a full park.
+The park cannot overflow. Its head gets no new tile while it owns the park,
+and the room flag kept the VC regions of the head's tiles in the contexts
+within ``PARK_BEATS`` when they were admitted, so everything of the head that
+can enter fits. Each descriptor holds its tile's VC region and no more, and
+the bound checker asserts that no beat is written into a full park.
+
+The park's RAM is reported in RAM group 4 with the tile buffers and the beat
+queue. Its words belong to one head at a time, but the group's error report
+carries no head, so an uncorrectable error in the park is raised on the
+safety line like one in the rest of the group, and the write-back of the
+park's head may be wrong.
 
 Write responses and fences
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1252,14 +1278,14 @@ within 8 cycles of the limit firing.
      - ``L + 8`` cycles after the start of the oldest late read's wait, then
        the tile is abandoned, finished at once and skipped, and the reads of
        the next tile start. Once per fault, as above
-   * - Write responses late but within ``L``
-     - The writer, for at most ``PARK_WAIT`` cycles, then the head's tiles
-       wait in the park for its own responses, and its next tile waits for
-       the park to empty
-     - ``PARK_WAIT + 8`` cycles for a tile that enters the park first, after
-       which the beat queue drains into the park at one beat per cycle. Later
-       tiles of the head enter without waiting. The head's turns idle while
-       it gets no tile, and only its own frames are late
+   * - Write responses slower than the write-back, late or not
+     - The writer, for at most ``PARK_WAIT`` cycles with the beat queue full,
+       then the head's tiles wait in the park for its own responses, and its
+       next tile waits for the park to empty
+     - ``PARK_WAIT + 8`` = 40 cycles for a tile that enters the empty park,
+       after which the beat queue drains into the park at one beat per
+       cycle. Later tiles of the head enter without waiting. The head's turns
+       idle while it gets no tile, and only its own frames are late
    * - Read data late but within ``L``
      - As for read data late beyond ``L``, for as long as the data take
      - While the limit does not fire, each transaction of the head completes
@@ -1296,13 +1322,12 @@ read, and nothing aborts it. Software must therefore set ``L`` to the
 response time that the memory system guarantees. A head's write-back keeps
 the engine's rate of 4 samples per cycle only while its responses return
 within 128 cycles, because a 16-beat burst leaves every 32 cycles and the
-head holds at most 4 writes. A head whose write room stays clear for
-``PARK_WAIT`` cycles, which a head whose responses return within 256 cycles
-of their grant never reaches, goes into the park and costs the others at
-most ``PARK_WAIT + 8`` cycles per entry. A second slow head while the park is
-taken waits in the writer and holds the engine up to ``ceil(n / 4) x L``
-cycles for a tile of ``n`` bursts, so the park contains one slow head at a
-time.
+head holds at most 4 writes. A head whose write-back falls behind fills the
+beat queue, goes into the park ``PARK_WAIT`` cycles later and costs the
+others at most ``PARK_WAIT + 8`` cycles per entry into the empty park. A
+second slow head while the park is taken waits in the writer and holds the
+engine up to ``ceil(n / 4) x L`` cycles for a tile of ``n`` bursts, so the
+park contains one slow head at a time.
 
 Saturation
 ~~~~~~~~~~
@@ -1924,6 +1949,12 @@ exceeds the cap. A request offered while its bit is clear (the cube writer,
 the angle engine and point output do that) is not in ``W`` and is taken once
 its bit is set and the port has room.
 
+After reset every held count is zero, every token names the Doppler engine
+(or the cube writer), and every room bit is set. While a head is stopped by
+its response limit its room bits are forced high, so that its requests are
+taken and refused at once, and its held counts may then exceed the cap by
+the requests in the ports.
+
 The Doppler engine reads ``fabric_doppler_rd_room`` and
 ``fabric_doppler_wr_room``. The bound checker asserts that ``n + |W|`` never exceeds the cap, that no held
 count exceeds its cap, that each held count equals the cap count plus the
@@ -1956,6 +1987,16 @@ head's request at a port's third stage is treated like a firewall failure
 without the event (``port_issue_s3`` low). Control takes ``resp_late`` as a
 fatal event beside ``bus_error`` and ``firewall`` and sets ``STATUS`` bit 15
 for it.
+
+Each head also has a port hold level of 16 bits, zero after reset, in
+``sfr_fabric``. In a cycle in which a request of the head is offered at the
+cube writer's, the angle engine's or point output's port and not taken
+because its room bit is clear, the level rises by 31, and in every other
+cycle it falls by 1 down to zero. One rise is made per head and cycle,
+however many ports wait. When the level reaches 32,768 it is cleared and the
+head's ``resp_late`` bit is set as for a late response, so the head is
+stopped and aborted. While ``ctrl_sup.resp_limit`` is zero the level is held
+at zero.
 
 Each ID also counts its answered entries, the entries at the front of its
 queue that the fabric has already answered to the client. An R beat or B

@@ -453,12 +453,12 @@ What such a head costs the other heads beyond that depends on the client.
      - What waits for the slow head
      - Cost to the other heads
    * - Doppler engine, write-back
-     - The head's own tiles. After its write-back has waited 256 cycles for
-       room, the rest of the tile and every later tile of the head go into
-       the engine's write-back park, which issues them at the head's pace.
-       The head gets no new tile until its park is empty, so its Doppler
-       turns idle meanwhile
-     - At most 264 cycles of the engine each time a tile of the head enters
+     - The head's own tiles. Once its write-back has held up the engine for
+       32 cycles waiting for room, the rest of the tile and every later tile
+       of the head go into the engine's write-back park, which issues them at
+       the head's pace. The head gets no new tile until the park is empty,
+       so its Doppler turns idle meanwhile
+     - At most 40 cycles of the engine each time a tile of the head enters
        the empty park. The park's bursts take the write slots, grants and W
        beats that the tiles would have taken without the park
    * - Doppler engine, tile reads
@@ -466,18 +466,32 @@ What such a head costs the other heads beyond that depends on the client.
        arrived, and the feed of every later tile
      - Up to ``(r / 16) x RESP_LIMIT`` cycles for a tile of ``r`` read
        bursts. Not contained
-   * - Angle engine
-     - The gather of the head's cell at the port, or its data, and the later
-       cells behind it in the engine
+   * - Angle engine, gather data
+     - The gather of the head's cell, and the later cells behind it in the
+       engine
      - Up to ``RESP_LIMIT`` cycles per gather. Not contained
-   * - Cube writer and point output
+   * - Cube writer, angle engine and point output, requests at their port
      - The client's port, for a request of the head beyond its cap
-     - Up to ``RESP_LIMIT`` cycles per burst of the head beyond its cap. Not
-       contained
+     - Bounded by the port hold budget below
 
-The containment of use case 3 therefore holds for a slow Doppler write-back,
-and for the other clients only for responses that are late beyond
-``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your memory
+A request that waits at the cube writer's, the angle engine's or point
+output's port for its head's room holds that port. The fabric keeps a port
+hold level per head, which rises by 31 in each cycle in which a request of
+the head waits at one of these ports for room, falls by 1 in every other
+cycle down to zero, and is zero after reset. When it reaches 32,768 the
+head's response limit fires (``fabric_ctrl_evt[h].resp_late``, with the
+same outcome as a late response), and the head's waiting requests are taken
+and refused within four cycles. A head whose requests wait continuously
+reaches it after 1,058 cycles. A head whose requests wait in less than one
+cycle in 32 over time never reaches it, so another head loses at most 1 /
+32 of those ports' cycles, plus 1,062 cycles once before the head is
+stopped. Four heads at the peak input still fit in the remaining 31 / 32 of
+the cube writer's four fifths of the write channel (24.8 against 24.1
+bytes per cycle). The level is held at zero while ``RESP_LIMIT`` is zero.
+
+The containment of use case 3 therefore holds for a slow Doppler write-back
+and for requests that wait at a port, and for tile reads and gather data
+only for responses that are late beyond ``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your memory
 system guarantees to a healthy transaction, counted from its grant and
 including the time that its address and write data wait behind other
 transactions. The park contains one slow head at a time. A second head whose

@@ -76,8 +76,9 @@ Doppler tiles of a slot are dispatched in order 0 to ``N / R_t - 1``, each
 exactly once. A head's newer frame gets no tile while its older frame still
 has tiles to dispatch (older frame FILLING, WRITTEN, or TRANSFORMING with tiles
 left). A tile is admitted only when the Doppler engine is ready, the engine
-has room for the head (``doppler_sched_room``: the head holds fewer than two
-of its contexts and does not own its write-back park), the head's detection
+has room for the head (``doppler_sched_room``: the head's tiles in the engine
+leave room for one more tile in the engine's write-back park, and the head
+does not own the park), the head's detection
 line buffer has room and the head's job bucket covers the tile (see `Token
 buckets`_).
 
@@ -549,13 +550,17 @@ the scheduler's queue of charges instead (see `Turns`_).
        fed. A context is taken at acceptance and freed when its tile retires:
        its reads are finished or handed to its head's discard count, its
        columns are fed or skipped, its NCI is taken, its extraction is done
-       and its write-back beats have left the engine or been dropped. The
+       and its write-back beats have left the engine, moved into the
+       write-back park or been dropped. The
        tile's fence then waits in its head's fence queue, outside the
        contexts
      - The time until the older of the two tiles in the tile buffers has
        finished its reads and its feed of ``F`` cycles, or until the oldest
        tile holding a context has retired, whichever frees the missing
-       resource. Neither waits for write responses
+       resource. A tile's write-back waits for its head's write responses at
+       most 40 cycles each time it enters the engine's empty write-back park
+       (see "Slow heads" in the memory fabric section), and longer only
+       while the park holds another head's tiles
    * - ``angle_sched_ready``
      - The engine's input queue of 8 items held at most 4 items after the
        previous cycle's push and pop
