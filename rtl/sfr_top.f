@@ -86,6 +86,7 @@ rtl/output/sfr_output.sv
 rtl/fabric/sfr_fabric_skid.sv
 rtl/fabric/sfr_fabric_order.sv
 rtl/fabric/sfr_fabric_cap.sv
+rtl/fabric/sfr_fabric_room.sv
 rtl/fabric/sfr_fabric_bucket.sv
 rtl/fabric/sfr_fabric_credit.sv
 rtl/fabric/sfr_fabric_local.sv

@@ -9,7 +9,10 @@ module sfr_fabric_checker
   localparam int SHARED_CAP_W  = $clog2(HEAD_SHARED_CAP + 1),
   localparam int CUBE_CAP_W    = $clog2(HEAD_CUBE_CAP + 1),
   localparam int RD_ID_COUNT_W = $clog2(HEAD_READ_CAP + 1),
-  localparam int WR_ID_COUNT_W = $clog2(8 + 1)
+  localparam int WR_ID_COUNT_W = $clog2(8 + 1),
+  localparam int READ_HELD_W   = $clog2(HEAD_READ_CAP + 7),
+  localparam int SHARED_HELD_W = $clog2(HEAD_SHARED_CAP + 7),
+  localparam int CUBE_HELD_W   = $clog2(HEAD_CUBE_CAP + 4)
 ) (
   input logic                                  clk,
   input logic                                  rst_n,
@@ -73,7 +76,17 @@ module sfr_fabric_checker
   input logic [NUM_HEADS-1:0][SHARED_CAP_W-1:0] shared_cap_count,
   input logic [NUM_HEADS-1:0][CUBE_CAP_W-1:0]  cube_cap_count,
   input logic [NUM_IDS-1:0][RD_ID_COUNT_W-1:0] rd_id_count,
-  input logic [NUM_IDS-1:0][WR_ID_COUNT_W-1:0] wr_id_count
+  input logic [NUM_IDS-1:0][WR_ID_COUNT_W-1:0] wr_id_count,
+  input logic          [NUM_CLIENTS-1:0]       client_fabric_req_write,
+  input logic          [NUM_CLIENTS-1:0]       port_room,
+  input logic          [NUM_CLIENTS-1:0]       port_valid_s3,
+  input logic          [NUM_CLIENTS-1:0]       port_write_s3,
+  input logic          [NUM_CLIENTS-1:0]       port_issue_s3,
+  input sfr_mem_req_t  [NUM_CLIENTS-1:0]       port_req_s3,
+  input logic          [NUM_CLIENTS-1:0]       arb_port_pop,
+  input logic [NUM_HEADS-1:0][READ_HELD_W-1:0]   rd_held,
+  input logic [NUM_HEADS-1:0][SHARED_HELD_W-1:0] shared_held,
+  input logic [NUM_HEADS-1:0][CUBE_HELD_W-1:0]   cube_held
 );
 
   // Whole burst inside the window of the head in its ID, within one 4 KB page, from a
@@ -183,6 +196,125 @@ module sfr_fabric_checker
                                       && (wr_grant_req.tag.head == HEAD_W'(head)) |-> !stopped_q[head]);
   end
 
+  // Room from the port's take: a request the fabric has taken never waits for its head's cap
+  localparam int POOL_READ   = 0;
+  localparam int POOL_SHARED = 1;
+  localparam int POOL_CUBE   = 2;
+
+  typedef struct {
+    int pool;
+    int head;
+    bit forced;
+  } taken_t;
+
+  function automatic int pool_of(input int client, input logic write);
+    if (client == int'(CLIENT_CUBE)) return POOL_CUBE;
+    return write ? POOL_SHARED : POOL_READ;
+  endfunction
+
+  function automatic int cap_of(input int pool);
+    return (pool == POOL_READ) ? HEAD_READ_CAP : (pool == POOL_SHARED) ? HEAD_SHARED_CAP
+                                                                       : HEAD_CUBE_CAP;
+  endfunction
+
+  function automatic int held_of(input int pool, input int head);
+    return (pool == POOL_READ) ? int'(rd_held[head]) : (pool == POOL_SHARED) ? int'(shared_held[head])
+                                                                             : int'(cube_held[head]);
+  endfunction
+
+  function automatic int cap_count_of(input int pool, input int head);
+    return (pool == POOL_READ) ? int'(rd_cap_count[head])
+         : (pool == POOL_SHARED) ? int'(shared_cap_count[head]) : int'(cube_cap_count[head]);
+  endfunction
+
+  function automatic bit cap_room_of(input int pool, input int head);
+    return (pool == POOL_READ) ? rd_room[head] : (pool == POOL_SHARED) ? shared_room[head]
+                                                                       : cube_room[head];
+  endfunction
+
+  taken_t ports_q [NUM_CLIENTS][$];
+  int     in_ports [3][NUM_HEADS];
+  int     forced [3][NUM_HEADS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int client = 0; client < NUM_CLIENTS; client++) ports_q[client].delete();
+      for (int pool = 0; pool < 3; pool++) begin
+        for (int head = 0; head < NUM_HEADS; head++) begin
+          in_ports[pool][head] = 0;
+          forced[pool][head]   = 0;
+        end
+      end
+    end else begin
+      int offered [3][NUM_HEADS];
+      for (int pool = 0; pool < 3; pool++) begin
+        for (int head = 0; head < NUM_HEADS; head++) offered[pool][head] = 0;
+      end
+
+      // Requests offered with room in this cycle, taken or not, each hold a unit of their pool
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        int head;
+        head = int'(client_fabric_req[client].tag.head);
+        if (client_fabric_req_valid[client] && port_room[client] && (head < NUM_HEADS)
+            && !stopped_q[head]) begin
+          offered[pool_of(client, client_fabric_req_write[client])][head]++;
+        end
+      end
+
+      // Held counts against the outstanding transactions and the requests in the ports, as they
+      // stand before this cycle's takes and grants
+      for (int pool = 0; pool < 3; pool++) begin
+        for (int head = 0; head < NUM_HEADS; head++) begin
+          a_held_count : assert (held_of(pool, head) == cap_count_of(pool, head) + in_ports[pool][head])
+          else $error("pool %0d head %0d holds %0d, %0d outstanding and %0d in the ports", pool,
+                      head, held_of(pool, head), cap_count_of(pool, head), in_ports[pool][head]);
+          a_held_cap : assert (held_of(pool, head) - forced[pool][head] + offered[pool][head]
+                               <= cap_of(pool))
+          else $error("pool %0d head %0d: %0d held and %0d offered with room against a cap of %0d",
+                      pool, head, held_of(pool, head) - forced[pool][head], offered[pool][head],
+                      cap_of(pool));
+        end
+      end
+
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        int head;
+        int pool;
+        head = int'(client_fabric_req[client].tag.head);
+        pool = pool_of(client, client_fabric_req_write[client]);
+
+        // The cap at the grant never hides a request that has passed its checks
+        if (port_valid_s3[client] && port_issue_s3[client]
+            && (int'(port_req_s3[client].tag.head) < NUM_HEADS)) begin
+          a_cap_never_waits : assert (cap_room_of(pool_of(client, port_write_s3[client]),
+                                                  int'(port_req_s3[client].tag.head)))
+          else $error("client %0d request of head %0d waits for its cap at the grant", client,
+                      port_req_s3[client].tag.head);
+        end
+
+        // Requests leave the ports at their grant, in order
+        if (arb_port_pop[client] && (ports_q[client].size() != 0)) begin
+          taken_t gone;
+          gone = ports_q[client].pop_front();
+          if (gone.head >= 0) begin
+            in_ports[gone.pool][gone.head]--;
+            if (gone.forced) forced[gone.pool][gone.head]--;
+          end
+        end
+        if (client_fabric_req_valid[client] && client_fabric_req_ready[client]) begin
+          taken_t one;
+          one.pool   = pool;
+          one.head   = (head < NUM_HEADS) ? head : -1;
+          one.forced = (head < NUM_HEADS) && stopped_q[head];
+          ports_q[client].push_back(one);
+          if (one.head >= 0) begin
+            in_ports[pool][head]++;
+            if (one.forced) forced[pool][head]++;
+          end
+        end
+      end
+    end
+  end
+
   logic unused_ok;
   assign unused_ok = ^{client_fabric_wdat_valid, client_fabric_wdat_ready, m_axi_rvalid, m_axi_rlast,
                        m_axi_rid, m_axi_bvalid, m_axi_bid};
@@ -254,5 +386,15 @@ bind sfr_fabric sfr_fabric_checker #(
   .shared_cap_count          (shared_cap_count),
   .cube_cap_count            (cube_cap_count),
   .rd_id_count               (rd_id_count),
-  .wr_id_count               (wr_id_count)
+  .wr_id_count               (wr_id_count),
+  .client_fabric_req_write   (client_fabric_req_write),
+  .port_room                 (port_room),
+  .port_valid_s3             (port_valid_s3),
+  .port_write_s3             (port_write_s3),
+  .port_issue_s3             (port_issue_s3),
+  .port_req_s3               (port_req_s3),
+  .arb_port_pop              (arb_port_pop),
+  .rd_held                   (rd_held),
+  .shared_held               (shared_held),
+  .cube_held                 (cube_held)
 );

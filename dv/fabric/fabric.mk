@@ -16,6 +16,7 @@ SOURCES := \
   $(ROOT)/rtl/fabric/sfr_fabric_skid.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_order.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_cap.sv \
+  $(ROOT)/rtl/fabric/sfr_fabric_room.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_bucket.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_credit.sv \
   $(ROOT)/rtl/fabric/sfr_fabric_local.sv \

@@ -54,6 +54,11 @@ module tb_fabric_late;
   logic          [NUM_HEADS-1:0][NUM_SLOTS-1:0]  busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                 evt;
   logic          [NUM_HEADS-1:0]                 stream_open;
+  logic          [NUM_HEADS-1:0]                 doppler_rd_room;
+  logic          [NUM_HEADS-1:0]                 doppler_wr_room;
+  logic          [NUM_CLIENTS-1:0]               req_valid_dut;
+  logic                                          doppler_room;
+  bit                                            doppler_by_room;
 
   logic [AXI_ID_W-1:0]   awid;
   logic [AXI_ADDR_W-1:0] awaddr;
@@ -115,6 +120,7 @@ module tb_fabric_late;
   int unsigned           rd_beat [NUM_CLIENTS][NUM_HEADS];
   sfr_mem_wdat_t         wbeat_q [NUM_CLIENTS][$];
   logic [AXI_ADDR_W-1:0] alloc [NUM_HEADS];
+  logic [AXI_ADDR_W-1:0] pending_alloc;
   int unsigned           done_count [NUM_CLIENTS][NUM_HEADS];
   int unsigned           err_count [NUM_CLIENTS][NUM_HEADS];
   int unsigned           err_beats [NUM_CLIENTS][NUM_HEADS];
@@ -129,6 +135,8 @@ module tb_fabric_late;
   longint unsigned late_cycle [NUM_HEADS];
   int unsigned     bus_events [NUM_HEADS];
   int unsigned     firewall_events [NUM_HEADS];
+  int unsigned     doppler_wait;
+  int unsigned     doppler_wait_max;
 
   // Named checks and their failures
   int unsigned check_fail [string];
@@ -160,7 +168,7 @@ module tb_fabric_late;
     .clk                       (clk),
     .rst_n                     (rst_n),
     .ctrl_sup                  (ctrl_sup),
-    .client_fabric_req_valid   (req_valid),
+    .client_fabric_req_valid   (req_valid_dut),
     .client_fabric_req_ready   (req_ready),
     .client_fabric_req_write   (req_write),
     .client_fabric_req         (req),
@@ -176,6 +184,8 @@ module tb_fabric_late;
     .cube_fabric_stream_take   ('0),
     .cube_fabric_stream_len    ('0),
     .fabric_cube_stream_open   (stream_open),
+    .fabric_doppler_rd_room    (doppler_rd_room),
+    .fabric_doppler_wr_room    (doppler_wr_room),
     .m_axi_awid                (awid),
     .m_axi_awaddr              (awaddr),
     .m_axi_awlen               (awlen),
@@ -223,6 +233,17 @@ module tb_fabric_late;
   assign req_write[CLIENT_CUBE]   = 1'b1;
   assign req_write[CLIENT_ANGLE]  = 1'b0;
   assign req_write[CLIENT_OUTPUT] = 1'b1;
+
+  // A Doppler client that follows the room offers its request only while its head has room
+  assign doppler_room = req_write[CLIENT_DOPPLER] ? doppler_wr_room[req[CLIENT_DOPPLER].tag.head]
+                                                  : doppler_rd_room[req[CLIENT_DOPPLER].tag.head];
+
+  always_comb begin
+    req_valid_dut = req_valid;
+    if (doppler_by_room) begin
+      req_valid_dut[CLIENT_DOPPLER] = req_valid[CLIENT_DOPPLER] && doppler_room;
+    end
+  end
 
   function automatic void clear_memory();
     aw_wait.delete();
@@ -354,6 +375,7 @@ module tb_fabric_late;
 
   // Clients: requests in order, write beats as the fabric pulls them, responses in order per head
   always @(posedge clk) begin
+    bit withdrawn;
     cycle++;
     if (!rst_n) begin
       req_valid  <= '0;
@@ -422,11 +444,36 @@ module tb_fabric_late;
             end
           end
         end
-        if (!req_valid[client] || req_ready[client]) begin
+        // A raised request that lost its room before the port saw it goes back to the queue
+        withdrawn = 1'b0;
+        if ((client == CLIENT_DOPPLER) && doppler_by_room && req_valid[client]
+            && !req_valid_dut[client]) begin
+          offer_q[client].push_front(pending[client]);
+          alloc[pending[client].head] = pending_alloc;
+          withdrawn = 1'b1;
+        end
+        if (!req_valid[client] || req_ready[client] || withdrawn) begin
           req_valid[client] <= 1'b0;
           if (offer_q[client].size() != 0) begin
             creq_t one;
-            one = offer_q[client].pop_front();
+            int    pick;
+            pick = 0;
+
+            // Take the oldest request whose head has room, so the others' heads go ahead
+            if ((client == CLIENT_DOPPLER) && doppler_by_room) begin
+              pick = -1;
+              for (int index = 0; index < offer_q[client].size(); index++) begin
+                if ((pick < 0) && (offer_q[client][index].write
+                                   ? doppler_wr_room[offer_q[client][index].head]
+                                   : doppler_rd_room[offer_q[client][index].head])) begin
+                  pick = index;
+                end
+              end
+            end
+            if (pick >= 0) begin
+            one = offer_q[client][pick];
+            offer_q[client].delete(pick);
+            pending_alloc         = alloc[one.head];
             pending[client]       = one;
             req_valid[client]    <= 1'b1;
             req[client].addr     <= alloc[one.head];
@@ -439,10 +486,19 @@ module tb_fabric_late;
             if (alloc[one.head][11:0] > 12'hE00) begin
               alloc[one.head] = {alloc[one.head][AXI_ADDR_W-1:12] + 1'b1, 12'h000};
             end
+            end
           end
         end
         wdat_valid[client] <= (wbeat_q[client].size() != 0);
         if (wbeat_q[client].size() != 0) wdat[client] <= wbeat_q[client][0];
+      end
+
+      // Cycles a Doppler request offered with room waits at the port
+      if (req_valid_dut[CLIENT_DOPPLER] && !req_ready[CLIENT_DOPPLER]) begin
+        doppler_wait++;
+        if (doppler_wait > doppler_wait_max) doppler_wait_max = doppler_wait;
+      end else begin
+        doppler_wait = 0;
       end
 
       // Events
@@ -522,6 +578,7 @@ module tb_fabric_late;
 
   // Directed cases
   initial begin
+    doppler_by_room = 1'b0;
     ctrl_sup = '0;
     ctrl_sup.head_enable[NUM_HEADS-1:0] = '1;
     for (int head = 0; head < NUM_HEADS; head++) begin
@@ -595,6 +652,67 @@ module tb_fabric_late;
     r_allow[id_of(CLIENT_ANGLE, 1)] = -1;
     wait_idle("read_cap_release", 2000);
     expect_events("cap_events", 0, 1'b0);
+
+    // Doppler requests by room: a head at its shared write cap never holds the port
+    $display("cycle %0d: head 1's Doppler write responses held, the Doppler client offers by room",
+             cycle);
+    clear_events();
+    doppler_by_room  = 1'b1;
+    doppler_wait     = 0;
+    doppler_wait_max = 0;
+    b_allow[id_of(CLIENT_DOPPLER, 1)] = 0;
+    for (int index = 0; index < 6; index++) offer(CLIENT_DOPPLER, 1'b1, 1, 3, ERR_NONE);
+    for (int index = 0; index < 4; index++) begin
+      offer(CLIENT_DOPPLER, 1'b1, 2, 15, ERR_NONE);
+      offer(CLIENT_DOPPLER, 1'b0, 3, 15, ERR_NONE);
+    end
+    wait_cycles(400);
+    check("room_cap_held", aw_count[id_of(CLIENT_DOPPLER, 1)] == SHARED_CAP,
+          $sformatf("%0d writes of head 1 issued with its responses held",
+                    aw_count[id_of(CLIENT_DOPPLER, 1)]));
+    check("room_others_pass", (done_count[CLIENT_DOPPLER][2] == 4) && (done_count[CLIENT_DOPPLER][3] == 4),
+          $sformatf("heads 2 and 3 completed %0d and %0d of 4 Doppler requests behind head 1",
+                    done_count[CLIENT_DOPPLER][2], done_count[CLIENT_DOPPLER][3]));
+    check("room_port_free", doppler_wait_max <= 3,
+          $sformatf("a Doppler request offered with room waited %0d cycles at the port",
+                    doppler_wait_max));
+    $display("cycle %0d: heads 2 and 3 completed %0d and %0d requests, longest wait %0d cycles",
+             cycle, done_count[CLIENT_DOPPLER][2], done_count[CLIENT_DOPPLER][3], doppler_wait_max);
+    b_allow[id_of(CLIENT_DOPPLER, 1)] = -1;
+    wait_idle("room_release", 3000);
+    check("room_release", done_count[CLIENT_DOPPLER][1] == 6,
+          $sformatf("head 1 completed %0d of 6 writes", done_count[CLIENT_DOPPLER][1]));
+    expect_events("room_events", 0, 1'b0);
+
+    // The last read unit of a head, wanted by the angle engine and the Doppler engine at once
+    $display("cycle %0d: head 0's gathers held at 15 reads, both engines want its last read", cycle);
+    clear_events();
+    doppler_wait     = 0;
+    doppler_wait_max = 0;
+    r_allow[id_of(CLIENT_ANGLE, 0)] = 0;
+    for (int index = 0; index < 15; index++) offer(CLIENT_ANGLE, 1'b0, 0, 0, ERR_NONE);
+    wait_cycles(60);
+    for (int index = 0; index < 3; index++) offer(CLIENT_ANGLE, 1'b0, 0, 0, ERR_NONE);
+    for (int index = 0; index < 3; index++) begin
+      offer(CLIENT_DOPPLER, 1'b0, 0, 1, ERR_NONE);
+      offer(CLIENT_DOPPLER, 1'b0, 2, 1, ERR_NONE);
+    end
+    wait_cycles(300);
+    check("last_unit_cap", ar_count[id_of(CLIENT_ANGLE, 0)] == READ_CAP,
+          $sformatf("%0d gathers of head 0 issued with their data held",
+                    ar_count[id_of(CLIENT_ANGLE, 0)]));
+    check("last_unit_others", done_count[CLIENT_DOPPLER][2] == 3,
+          $sformatf("head 2 completed %0d of 3 tile reads", done_count[CLIENT_DOPPLER][2]));
+    check("last_unit_port_free", doppler_wait_max <= 3,
+          $sformatf("a Doppler read offered with room waited %0d cycles at the port",
+                    doppler_wait_max));
+    r_allow[id_of(CLIENT_ANGLE, 0)] = -1;
+    wait_idle("last_unit_release", 3000);
+    check("last_unit_release", (done_count[CLIENT_ANGLE][0] == 18) && (done_count[CLIENT_DOPPLER][0] == 3),
+          $sformatf("head 0 completed %0d of 18 gathers and %0d of 3 tile reads",
+                    done_count[CLIENT_ANGLE][0], done_count[CLIENT_DOPPLER][0]));
+    expect_events("last_unit_events", 0, 1'b0);
+    doppler_by_room = 1'b0;
 
     // Late write response
     $display("cycle %0d: head 2's Doppler write response held past a limit of %0d", cycle, LIMIT);
@@ -717,6 +835,36 @@ module tb_fabric_late;
     b_allow[id_of(CLIENT_DOPPLER, 0)] = -1;
     wait_idle("limit_off", 500);
     expect_events("front_timer_events", 0, 1'b0);
+
+    // Port hold budget: point output's ring writes of head 1 wait at its port for room while each
+    // response stays within the limit, so the head is stopped by its hold level instead
+    $display("cycle %0d: head 1's ring writes wait at point output's port for room", cycle);
+    clear_events();
+    ctrl_sup.resp_limit = 20'(RESET_LIMIT);
+    b_allow[id_of(CLIENT_OUTPUT, 1)] = 0;
+    for (int index = 0; index < 6; index++) offer(CLIENT_OUTPUT, 1'b1, 1, 0, ERR_SET);
+    for (int index = 0; index < 4; index++) offer(CLIENT_OUTPUT, 1'b1, 2, 0, ERR_NONE);
+    begin
+      longint unsigned start;
+      start = cycle;
+      wait_cycles(1200);
+      check("hold_budget_event", (late_events[1] == 1) && (late_cycle[1] >= start + 1058)
+            && (late_cycle[1] <= start + 1080),
+            $sformatf("%0d events of head 1, at %0d cycles after its writes were offered",
+                      late_events[1], late_cycle[1] - start));
+      $display("cycle %0d: hold budget of head 1 fired %0d cycles after its writes were offered",
+               cycle, late_cycle[1] - start);
+    end
+    check("hold_budget_port_free", (offer_q[CLIENT_OUTPUT].size() == 0) && !req_valid[CLIENT_OUTPUT]
+          && (done_count[CLIENT_OUTPUT][1] == 6) && (err_count[CLIENT_OUTPUT][1] == 6)
+          && (done_count[CLIENT_OUTPUT][2] == 4) && (err_count[CLIENT_OUTPUT][2] == 0),
+          $sformatf("head 1: %0d of 6 writes answered (%0d err), head 2: %0d of 4 completed",
+                    done_count[CLIENT_OUTPUT][1], err_count[CLIENT_OUTPUT][1],
+                    done_count[CLIENT_OUTPUT][2]));
+    b_allow[id_of(CLIENT_OUTPUT, 1)] = -1;
+    wait_idle("hold_budget_drained", 2000);
+    expect_events("hold_budget_events", 1, 1'b1);
+    clear_events();
 
     // Core reset with a late transaction, then a request in the first cycle after it
     $display("cycle %0d: core and memory reset while head 1 is stopped", cycle);

@@ -23,11 +23,11 @@ caps: smtbmc bitwuzla
 [script]
 port: read_slang --top sfr_fabric_port_formal -G NUM_HEADS=2 sfr_pkg.sv sfr_fabric_port.sv sfr_fabric_port_formal.sv
 port: prep -top sfr_fabric_port_formal
-fabric: read_slang --top sfr_fabric_formal -G NUM_HEADS=4 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_formal.sv
+fabric: read_slang --top sfr_fabric_formal -G NUM_HEADS=4 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_room.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_formal.sv
 fabric: prep -top sfr_fabric_formal
 wr_arb: read_slang --top sfr_fabric_wr_arb_formal sfr_pkg.sv sfr_fabric_wr_arb.sv sfr_fabric_wr_arb_formal.sv
 wr_arb: prep -top sfr_fabric_wr_arb_formal
-caps: read_slang --top sfr_fabric_formal -G NUM_HEADS=2 -G CAPS=1 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_formal.sv
+caps: read_slang --top sfr_fabric_formal -G NUM_HEADS=2 -G CAPS=1 sfr_pkg.sv sfr_fifo.sv sfr_fabric_skid.sv sfr_fabric_order.sv sfr_fabric_cap.sv sfr_fabric_room.sv sfr_fabric_bucket.sv sfr_fabric_credit.sv sfr_fabric_local.sv sfr_fabric_port.sv sfr_fabric_wr_arb.sv sfr_fabric_wdata.sv sfr_fabric_resp_dir.sv sfr_fabric_resp.sv sfr_fabric.sv sfr_fabric_formal.sv
 caps: prep -top sfr_fabric_formal
 
 [files]
@@ -36,6 +36,7 @@ caps: prep -top sfr_fabric_formal
 ../../rtl/fabric/sfr_fabric_skid.sv
 ../../rtl/fabric/sfr_fabric_order.sv
 ../../rtl/fabric/sfr_fabric_cap.sv
+../../rtl/fabric/sfr_fabric_room.sv
 ../../rtl/fabric/sfr_fabric_bucket.sv
 ../../rtl/fabric/sfr_fabric_credit.sv
 ../../rtl/fabric/sfr_fabric_local.sv

@@ -24,6 +24,8 @@ module sfr_fabric
   input  logic          [NUM_HEADS-1:0]                 cube_fabric_stream_take,
   input  logic          [NUM_HEADS-1:0][3:0]            cube_fabric_stream_len,
   output logic          [NUM_HEADS-1:0]                 fabric_cube_stream_open,
+  output logic          [NUM_HEADS-1:0]                 fabric_doppler_rd_room,
+  output logic          [NUM_HEADS-1:0]                 fabric_doppler_wr_room,
   output logic [AXI_ID_W-1:0]                           m_axi_awid,
   output logic [AXI_ADDR_W-1:0]                         m_axi_awaddr,
   output logic [AXI_LEN_W-1:0]                          m_axi_awlen,
@@ -69,6 +71,12 @@ module sfr_fabric
   localparam int CUBE_CAP_W = $clog2(HEAD_CUBE_CAP + 1);
   localparam int RD_ID_COUNT_W = $clog2(HEAD_READ_CAP + 1);
   localparam int WR_ID_COUNT_W = $clog2(8 + 1);
+  localparam int READ_HELD_W = $clog2(HEAD_READ_CAP + 7);
+  localparam int SHARED_HELD_W = $clog2(HEAD_SHARED_CAP + 7);
+  localparam int CUBE_HELD_W = $clog2(HEAD_CUBE_CAP + 4);
+  localparam int PORT_HOLD_W = 16;
+  localparam int PORT_HOLD_RISE = 31;
+  localparam int PORT_HOLD_LIMIT = 32768;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -114,6 +122,24 @@ module sfr_fabric
   logic [NUM_HEADS_MAX-1:0]                  rd_room_all;
   logic [NUM_HEADS_MAX-1:0]                  shared_room_all;
   logic [NUM_HEADS_MAX-1:0]                  cube_room_all;
+
+  // Room from the ports' takes, and the port hold budget
+  logic [NUM_CLIENTS-1:0]                    port_ready;
+  logic [NUM_CLIENTS-1:0]                    port_room;
+  logic [NUM_CLIENTS-1:0]                    port_wait;
+  logic [1:0][NUM_HEADS-1:0]                 rd_pool_room;
+  logic [1:0][NUM_HEADS-1:0]                 shared_pool_room;
+  logic [0:0][NUM_HEADS-1:0]                 cube_pool_room;
+  logic [1:0][NUM_HEADS_MAX-1:0]             rd_pool_room_all;
+  logic [1:0][NUM_HEADS_MAX-1:0]             shared_pool_room_all;
+  logic [NUM_HEADS_MAX-1:0]                  cube_pool_room_all;
+  logic [NUM_HEADS-1:0][READ_HELD_W-1:0]     rd_held;
+  logic [NUM_HEADS-1:0][SHARED_HELD_W-1:0]   shared_held;
+  logic [NUM_HEADS-1:0][CUBE_HELD_W-1:0]     cube_held;
+  logic [NUM_HEADS-1:0]                      hold_wait;
+  logic [NUM_HEADS-1:0][PORT_HOLD_W-1:0]          hold_level_q;
+  logic [NUM_HEADS-1:0]                      hold_fire_q;
+  logic [NUM_HEADS-1:0]                      late_fire;
 
   // Read issue
   logic                   rd_issue_ok;
@@ -224,6 +250,138 @@ module sfr_fabric
   assign shared_room_all = NUM_HEADS_MAX'(shared_room);
   assign cube_room_all   = NUM_HEADS_MAX'(cube_room);
 
+  // Room of each client's offered request, by its pool. A head the build lacks always has room.
+  for (genvar side = 0; side < 2; side++) begin : g_pool_all
+    assign rd_pool_room_all[side]     = NUM_HEADS_MAX'(rd_pool_room[side]);
+    assign shared_pool_room_all[side] = NUM_HEADS_MAX'(shared_pool_room[side]);
+  end
+  assign cube_pool_room_all = NUM_HEADS_MAX'(cube_pool_room[0]);
+
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      logic [HEAD_W-1:0] head;
+      head = client_fabric_req[client].tag.head;
+      case (client)
+        int'(CLIENT_CUBE):    port_room[client] = cube_pool_room_all[head];
+        int'(CLIENT_DOPPLER): port_room[client] = client_fabric_req_write[client]
+                                                ? shared_pool_room_all[0][head]
+                                                : rd_pool_room_all[0][head];
+        int'(CLIENT_ANGLE):   port_room[client] = rd_pool_room_all[1][head];
+        default:              port_room[client] = shared_pool_room_all[1][head];
+      endcase
+      if (32'(head) >= 32'(NUM_HEADS)) begin
+        port_room[client] = 1'b1;
+      end
+      port_wait[client] = client_fabric_req_valid[client] && port_room[client] && !port_ready[client];
+    end
+  end
+
+  assign fabric_doppler_rd_room = rd_pool_room[0];
+  assign fabric_doppler_wr_room = shared_pool_room[0];
+
+  sfr_fabric_room #(
+    .NUM_HEADS  (NUM_HEADS),
+    .NUM_TAKERS (2),
+    .CAP        (HEAD_READ_CAP)
+  ) u_rd_room (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .head_stopped (stopped_q),
+    .take_valid   ({client_accept[CLIENT_ANGLE],
+                    client_accept[CLIENT_DOPPLER] && !client_fabric_req_write[CLIENT_DOPPLER]}),
+    .take_head    ({client_fabric_req[CLIENT_ANGLE].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .wait_valid   ({port_wait[CLIENT_ANGLE],
+                    port_wait[CLIENT_DOPPLER] && !client_fabric_req_write[CLIENT_DOPPLER]}),
+    .wait_head    ({client_fabric_req[CLIENT_ANGLE].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .refuse_valid (rd_grant_valid && !rd_grant_pass),
+    .refuse_head  (rd_grant_req.tag.head),
+    .retire_valid (rd_retire),
+    .retire_head  (rd_retire_id[HEAD_W-1:0]),
+    .room         (rd_pool_room),
+    .held         (rd_held)
+  );
+
+  sfr_fabric_room #(
+    .NUM_HEADS  (NUM_HEADS),
+    .NUM_TAKERS (2),
+    .CAP        (HEAD_SHARED_CAP)
+  ) u_shared_room (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .head_stopped (stopped_q),
+    .take_valid   ({client_accept[CLIENT_OUTPUT],
+                    client_accept[CLIENT_DOPPLER] && client_fabric_req_write[CLIENT_DOPPLER]}),
+    .take_head    ({client_fabric_req[CLIENT_OUTPUT].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .wait_valid   ({port_wait[CLIENT_OUTPUT],
+                    port_wait[CLIENT_DOPPLER] && client_fabric_req_write[CLIENT_DOPPLER]}),
+    .wait_head    ({client_fabric_req[CLIENT_OUTPUT].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .refuse_valid (wr_grant_valid && !wr_grant_pass && (wr_grant_client != CLIENT_CUBE)),
+    .refuse_head  (wr_grant_req.tag.head),
+    .retire_valid (wr_retire_other),
+    .retire_head  (wr_retire_id[HEAD_W-1:0]),
+    .room         (shared_pool_room),
+    .held         (shared_held)
+  );
+
+  sfr_fabric_room #(
+    .NUM_HEADS  (NUM_HEADS),
+    .NUM_TAKERS (1),
+    .CAP        (HEAD_CUBE_CAP)
+  ) u_cube_room (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .head_stopped (stopped_q),
+    .take_valid   (client_accept[CLIENT_CUBE]),
+    .take_head    (client_fabric_req[CLIENT_CUBE].tag.head),
+    .wait_valid   (port_wait[CLIENT_CUBE]),
+    .wait_head    (client_fabric_req[CLIENT_CUBE].tag.head),
+    .refuse_valid (wr_grant_valid && !wr_grant_pass && (wr_grant_client == CLIENT_CUBE)),
+    .refuse_head  (wr_grant_req.tag.head),
+    .retire_valid (wr_retire_cube),
+    .retire_head  (wr_retire_id[HEAD_W-1:0]),
+    .room         (cube_pool_room),
+    .held         (cube_held)
+  );
+
+  // Port hold budget: a head whose requests wait for room at the other clients' ports for more
+  // than one cycle in 32 over time is stopped like a late head
+  always_comb begin
+    for (int head = 0; head < NUM_HEADS; head++) begin
+      hold_wait[head] = 1'b0;
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        if ((client != int'(CLIENT_DOPPLER)) && client_fabric_req_valid[client] && !port_room[client]
+            && (client_fabric_req[client].tag.head == HEAD_W'(head))) begin
+          hold_wait[head] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_level_q <= '0;
+      hold_fire_q  <= '0;
+    end else begin
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        hold_fire_q[head] <= 1'b0;
+        if (resp_limit_q == '0) begin
+          hold_level_q[head] <= '0;
+        end else if (hold_wait[head]) begin
+          if (32'(hold_level_q[head]) + PORT_HOLD_RISE >= PORT_HOLD_LIMIT) begin
+            hold_level_q[head] <= '0;
+            hold_fire_q[head]  <= 1'b1;
+          end else begin
+            hold_level_q[head] <= hold_level_q[head] + PORT_HOLD_W'(PORT_HOLD_RISE);
+          end
+        end else if (hold_level_q[head] != '0) begin
+          hold_level_q[head] <= hold_level_q[head] - 1'b1;
+        end
+      end
+    end
+  end
+
+  assign late_fire = resp_late | hold_fire_q;
+
   // Client request ports
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
     sfr_fabric_port #(
@@ -234,8 +392,8 @@ module sfr_fabric
       .port_active           (active_q),
       .window_base           (window_base),
       .window_end            (window_end_q),
-      .client_port_req_valid (client_fabric_req_valid[client]),
-      .client_port_req_ready (client_fabric_req_ready[client]),
+      .client_port_req_valid (client_fabric_req_valid[client] && port_room[client]),
+      .client_port_req_ready (port_ready[client]),
       .client_port_req_write (client_fabric_req_write[client]),
       .client_port_req       (client_fabric_req[client]),
       .port_arb_valid_s3     (port_valid_s3[client]),
@@ -246,6 +404,7 @@ module sfr_fabric
       .arb_port_pop          (arb_port_pop[client])
     );
 
+    assign client_fabric_req_ready[client] = port_ready[client] && port_room[client];
     assign port_len_s3[client]   = port_req_s3[client].len;
     assign port_head_s3[client]  = port_req_s3[client].tag.head;
 
@@ -450,7 +609,7 @@ module sfr_fabric
     end else begin
       resp_limit_q <= ctrl_sup.resp_limit;
       for (int head = 0; head < NUM_HEADS; head++) begin
-        if (resp_late[head]) begin
+        if (late_fire[head]) begin
           stopped_q[head] <= 1'b1;
         end else if (!head_busy[head]) begin
           stopped_q[head] <= 1'b0;
@@ -590,7 +749,7 @@ module sfr_fabric
     for (int head = 0; head < NUM_HEADS; head++) begin
       evt_next[head] = '0;
       evt_next[head].bus_error = bus_error[head];
-      evt_next[head].resp_late = resp_late[head];
+      evt_next[head].resp_late = late_fire[head];
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (port_firewall_s3[client] && (port_req_s3[client].tag.head == HEAD_W'(head))) begin
           evt_next[head].firewall = 1'b1;
@@ -618,6 +777,6 @@ module sfr_fabric
                        ctrl_sup.job_bucket_enable, client_wr_room, drop_take, drop_last, w_take,
                        w_last, wr_order_front_client, r1_valid_q, r1_last_q, r1_known, b1_valid_q,
                        b1_known, rd_cap_count, shared_cap_count, cube_cap_count, rd_id_count,
-                       wr_id_count, rd_retire_id};
+                       wr_id_count, rd_retire_id, rd_held, shared_held, cube_held};
 
 endmodule
