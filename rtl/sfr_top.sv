@@ -198,6 +198,8 @@ module sfr_top
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]           fabric_sched_busy;
   sfr_head_evt_t [NUM_HEADS-1:0]                 fabric_ctrl_evt;
   logic [NUM_HEADS-1:0]                          fabric_cube_stream_open;
+  logic [NUM_HEADS-1:0]                          fabric_doppler_rd_room;
+  logic [NUM_HEADS-1:0]                          fabric_doppler_wr_room;
   logic [NUM_HEADS-1:0]                          cube_fabric_stream_take;
   logic [NUM_HEADS-1:0][3:0]                     cube_fabric_stream_len;
 
@@ -487,6 +489,8 @@ module sfr_top
     .fabric_doppler_rdat        (fabric_client_rdat),
     .fabric_doppler_bresp_valid (fabric_client_bresp_valid[CLIENT_DOPPLER]),
     .fabric_doppler_bresp       (fabric_client_bresp),
+    .fabric_doppler_rd_room     (fabric_doppler_rd_room),
+    .fabric_doppler_wr_room     (fabric_doppler_wr_room),
     .ctrl_doppler_ecc           (ctrl_ram_ecc),
     .doppler_ctrl_ecc           (ram_ctrl_ecc[ECC_RAM_DOPPLER_RING:ECC_RAM_DOPPLER_TILE]),
     .doppler_ctrl_fft_ecc       (ram_ctrl_ecc[ECC_PORT_DOPPLER_FFT])
@@ -611,6 +615,8 @@ module sfr_top
     .cube_fabric_stream_take   (cube_fabric_stream_take),
     .cube_fabric_stream_len    (cube_fabric_stream_len),
     .fabric_cube_stream_open   (fabric_cube_stream_open),
+    .fabric_doppler_rd_room    (fabric_doppler_rd_room),
+    .fabric_doppler_wr_room    (fabric_doppler_wr_room),
     .m_axi_awid                (m_axi_awid),
     .m_axi_awaddr              (m_axi_awaddr),
     .m_axi_awlen               (m_axi_awlen),

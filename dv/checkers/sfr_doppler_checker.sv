@@ -28,6 +28,8 @@ module sfr_doppler_checker
   input sfr_mem_wdat_t                       doppler_fabric_wdat,
   input logic                                fabric_doppler_rdat_valid,
   input logic                                fabric_doppler_bresp_valid,
+  input logic [NUM_HEADS-1:0]                fabric_doppler_rd_room,
+  input logic [NUM_HEADS-1:0]                fabric_doppler_wr_room,
 
   // Internal state
   input logic [3:0]                          ctx_valid,
@@ -157,6 +159,19 @@ module sfr_doppler_checker
   a_vc_banks_distinct : assert property (@(posedge clk) disable iff (!rst_n)
     !vc_bank_clash);
 
+  // A request is offered only for a head with room in its pool, so it never waits at a cap
+  logic [NUM_HEADS_MAX-1:0] rd_room_all;
+  logic [NUM_HEADS_MAX-1:0] wr_room_all;
+  logic                     offered_room;
+
+  assign rd_room_all  = NUM_HEADS_MAX'(fabric_doppler_rd_room);
+  assign wr_room_all  = NUM_HEADS_MAX'(fabric_doppler_wr_room);
+  assign offered_room = doppler_fabric_req_write ? wr_room_all[doppler_fabric_req.tag.head]
+                                                 : rd_room_all[doppler_fabric_req.tag.head];
+
+  a_req_room : assert property (@(posedge clk) disable iff (!rst_n)
+    doppler_fabric_req_valid |-> offered_room);
+
   c_vc_eight_lanes : cover property (@(posedge clk) disable iff (!rst_n)
     vc_read_valid == '1);
 
@@ -192,6 +207,8 @@ bind sfr_doppler sfr_doppler_checker #(
   .doppler_fabric_wdat        (doppler_fabric_wdat),
   .fabric_doppler_rdat_valid  (fabric_doppler_rdat_valid),
   .fabric_doppler_bresp_valid (fabric_doppler_bresp_valid),
+  .fabric_doppler_rd_room     (fabric_doppler_rd_room),
+  .fabric_doppler_wr_room     (fabric_doppler_wr_room),
   .ctx_valid                  (ctx_valid),
   .xring_used                 (u_feed.xring_used_q),
   .pring_used                 (u_feed.pring_used_q),

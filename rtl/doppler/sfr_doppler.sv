@@ -39,6 +39,8 @@ module sfr_doppler
   input  sfr_mem_rdat_t                                        fabric_doppler_rdat,
   input  logic                                                 fabric_doppler_bresp_valid,
   input  sfr_mem_bresp_t                                       fabric_doppler_bresp,
+  input  logic            [NUM_HEADS-1:0]                      fabric_doppler_rd_room,
+  input  logic            [NUM_HEADS-1:0]                      fabric_doppler_wr_room,
   input  sfr_ecc_ctl_t                                         ctrl_doppler_ecc,
   output sfr_ecc_evt_t [4:0]                                   doppler_ctrl_ecc,
   output sfr_ecc_evt_t                                         doppler_ctrl_fft_ecc
@@ -110,6 +112,12 @@ module sfr_doppler
   logic                         grant_q;
   logic                         lock_q;
   logic                         last_write_q;
+  logic [NUM_HEADS_MAX-1:0]     rd_room_all;
+  logic [NUM_HEADS_MAX-1:0]     wr_room_all;
+  logic                         reader_offer;
+  logic                         writer_offer;
+  logic                         reader_req_offered;
+  logic                         writer_req_offered;
 
   // Internal paths
   logic                         reader_buf_valid;
@@ -295,15 +303,24 @@ module sfr_doppler
     end
   end
 
+  // Offer a request only while its head has room in its pool, so no head at its cap holds the
+  // port. The fabric keeps the room of an offered request, so a locked offer never loses it.
+  assign rd_room_all  = NUM_HEADS_MAX'(fabric_doppler_rd_room);
+  assign wr_room_all  = NUM_HEADS_MAX'(fabric_doppler_wr_room);
+  assign reader_offer = reader_req_valid && (rd_room_all[reader_req.tag.head] || (lock_q && !grant_q));
+  assign writer_offer = writer_req_valid && (wr_room_all[writer_req.tag.head] || (lock_q && grant_q));
+
   // Share the request port, holding a grant until its request is taken
   assign grant_write = lock_q ? grant_q
-                     : (writer_req_valid && (!reader_req_valid || !last_write_q));
+                     : (writer_offer && (!reader_offer || !last_write_q));
 
-  assign doppler_fabric_req_valid = grant_write ? writer_req_valid : reader_req_valid;
+  assign doppler_fabric_req_valid = grant_write ? writer_offer : reader_offer;
   assign doppler_fabric_req_write = grant_write;
   assign doppler_fabric_req       = grant_write ? writer_req : reader_req;
-  assign reader_req_ready         = doppler_fabric_req_ready && !grant_write;
-  assign writer_req_ready         = doppler_fabric_req_ready && grant_write;
+  assign reader_req_offered       = reader_offer && !grant_write;
+  assign writer_req_offered       = writer_offer && grant_write;
+  assign reader_req_ready         = doppler_fabric_req_ready && reader_req_offered;
+  assign writer_req_ready         = doppler_fabric_req_ready && writer_req_offered;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,6 +351,7 @@ module sfr_doppler
     .reader_err_valid          (reader_err_valid),
     .reader_err_ctx            (reader_err_ctx),
     .reader_req_valid          (reader_req_valid),
+    .reader_req_offered        (reader_req_offered),
     .reader_req_ready          (reader_req_ready),
     .reader_req                (reader_req),
     .fabric_doppler_rdat_valid (fabric_doppler_rdat_valid),
@@ -554,6 +572,7 @@ module sfr_doppler
     .vcgen_beat                 (vcgen_beat),
     .wfifo_count                (wfifo_count),
     .writer_req_valid           (writer_req_valid),
+    .writer_req_offered         (writer_req_offered),
     .writer_req_ready           (writer_req_ready),
     .writer_req                 (writer_req),
     .doppler_fabric_wdat_valid  (doppler_fabric_wdat_valid),

@@ -22,6 +22,7 @@ module sfr_doppler_reader
 
   // Fabric read client
   output logic                                reader_req_valid,
+  input  logic                                reader_req_offered,
   input  logic                                reader_req_ready,
   output sfr_mem_req_t                        reader_req,
   input  logic                                fabric_doppler_rdat_valid,
@@ -121,7 +122,7 @@ module sfr_doppler_reader
       received_q <= '0;
       hold_q     <= 1'b0;
     end else begin
-      hold_q <= reader_req_valid && !reader_req_ready;
+      hold_q <= reader_req_offered && !reader_req_ready;
       if (start) begin
         active_q   <= 1'b1;
         issued_q   <= '0;

@@ -28,6 +28,7 @@ module sfr_doppler_writer
 
   // Fabric write client
   output logic                                writer_req_valid,
+  input  logic                                writer_req_offered,
   input  logic                                writer_req_ready,
   output sfr_mem_req_t                        writer_req,
   output logic                                doppler_fabric_wdat_valid,
@@ -114,7 +115,7 @@ module sfr_doppler_writer
       requested_q <= '0;
       hold_q      <= 1'b0;
     end else begin
-      hold_q <= writer_req_valid && !writer_req_ready;
+      hold_q <= writer_req_offered && !writer_req_ready;
       if (write_done_valid) begin
         ctx_q       <= ctx_q + 1'b1;
         requested_q <= '0;
