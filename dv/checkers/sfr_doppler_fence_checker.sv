@@ -157,14 +157,14 @@ module sfr_doppler_fence_checker
     doppler_sched_fence_valid && waiting != '0
       && !waiting[doppler_sched_fence.tag.head]);
 
-  // Two tiles of one head whose write-back has left wait for their responses
+  // Two tiles of one head whose write-back has left wait for their responses. The front entry
+  // is not complete, so the entry behind it, whose last burst is later, is not complete either.
   logic two_waiting;
 
   always_comb begin
     two_waiting = 1'b0;
     for (int head = 0; head < NUM_HEADS; head++) begin
-      if (fabric_doppler_bresp_valid && int'(fabric_doppler_bresp.head) == head
-          && 32'(queue_count[head]) >= 2) begin
+      if (waiting[head] && 32'(queue_count[head]) >= 2) begin
         two_waiting = 1'b1;
       end
     end
