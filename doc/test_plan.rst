@@ -1774,8 +1774,14 @@ its reason in ``dv/coverage/exclusions.txt``.
      - A frame that starts while neither cube buffer of its head is free
    * - ``c_two_contexts_waiting``
      - ``sfr_doppler_fence_checker``
-     - A write response while two finished tiles of one head wait in its
-       fence queue for their responses
+     - Two finished tiles of one head in its fence queue, the front one still
+       waiting for its responses. A head's write responses return in order
+       and at most 4 of its shared writes are outstanding, so the later
+       tile's last burst can be taken before the earlier tile's last
+       response only when the later tile has about 4 bursts or fewer. That
+       takes frames of one small tile each (for example ``N = 64``,
+       ``N_c = 32``, 1 RX and 1 TX in 16 bands, one burst per tile) written
+       back while the previous frame's response is still delayed
    * - ``c_pipe_switch``
      - ``sfr_top_range_checker``
      - A head's channel-chirp entering the other range pipeline while its
