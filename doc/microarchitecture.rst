@@ -835,8 +835,8 @@ every read has room for its data. Read data is written at the rate it
 arrives, up to one beat per cycle. The reader issues a tile's bursts as
 fast as the fabric takes them, while ``fabric_doppler_rd_room`` of the tile's
 head is set, and the fabric's per-head cap of 16 reads limits how many of them
-are outstanding. The reader raises a request only while the head's room bit
-is set, so a request that it raises is always taken.
+are outstanding. The engine's port offers a read only while the head's room
+bit is set, so a read that it offers is always taken.
 
 The reader tells the tiles' read data apart by the head in ``rdat.head``.
 Each head has a read discard count of 12 bits, zero after reset. When the
@@ -1038,13 +1038,13 @@ because the configurations whose extraction exactly matches the transform
 waits for a credit, and a queue of two bursts filled while the memory held
 back write data.
 
-The reader, the writer and the park share the request port. Each raises a
-request only while the fabric's room bit of the request's head and pool is
-set (``fabric_doppler_rd_room`` or ``fabric_doppler_wr_room``). The port
-serves the raised requests in round robin, and the request that it offers is
-held until the fabric takes it. A raised request that the port does not offer
-in a cycle is withdrawn when its room bit clears and raised again when it is
-set. The fabric keeps the room of an offered request, so the port never
+The reader, the writer and the park share the request port. The port offers
+a raised request only while the fabric's room bit of the request's head and
+pool is set (``fabric_doppler_rd_room`` or ``fabric_doppler_wr_room``). It
+serves the raised requests that have room in round robin, and the request
+that it offers is held until the fabric takes it. A raised request that the
+port does not offer in a cycle waits, and the reader or writer may withdraw
+it (an abandoned tile) because the fabric has not seen it. The fabric keeps the room of an offered request, so the port never
 offers a request of a head without room.
 
 The writer works on one tile at a time in ring order. It is done with a tile
