@@ -1937,10 +1937,14 @@ next cycle are:
    * - In ``W``
      - Set
    * - Not in ``W``, with ``f = CAP - n - |W|`` free units
-     - Set when ``f >= 2``, or when ``f = 1`` and the pool's token for ``h``
-       names ``c``. Clear when ``f <= 0``
+     - Set when ``f >= 2``. When ``f = 1``, set for the pool's second client
+       if it offers a request of ``h`` in the cycle with its bit clear, and
+       for the Doppler engine otherwise. Clear when ``f <= 0``
 
-The token of each two-client pool and head toggles in every cycle. The read
+The rule has no state of its own, so the room does not depend on the cycle's
+number. The Doppler engine's raised requests that the port does not offer
+are not visible to the fabric, so the second client, whose waiting request
+is, takes the last unit first. The read
 pool's clients are the Doppler and angle engines, the shared-write pool's the
 Doppler engine and point output, and the cube-write pool's the cube writer
 alone, which gets room whenever ``f >= 1``. Because the bits of the clients in
@@ -1949,8 +1953,7 @@ exceeds the cap. A request offered while its bit is clear (the cube writer,
 the angle engine and point output do that) is not in ``W`` and is taken once
 its bit is set and the port has room.
 
-After reset every held count is zero, every token names the Doppler engine
-(or the cube writer), and every room bit is set. While a head is stopped by
+After reset every held count is zero and every room bit is set. While a head is stopped by
 its response limit its room bits are forced high, so that its requests are
 taken and refused at once, and its held counts may then exceed the cap by
 the requests in the ports.
@@ -1987,16 +1990,6 @@ head's request at a port's third stage is treated like a firewall failure
 without the event (``port_issue_s3`` low). Control takes ``resp_late`` as a
 fatal event beside ``bus_error`` and ``firewall`` and sets ``STATUS`` bit 15
 for it.
-
-Each head also has a port hold level of 16 bits, zero after reset, in
-``sfr_fabric``. In a cycle in which a request of the head is offered at the
-cube writer's, the angle engine's or point output's port and not taken
-because its room bit is clear, the level rises by 31, and in every other
-cycle it falls by 1 down to zero. One rise is made per head and cycle,
-however many ports wait. When the level reaches 32,768 it is cleared and the
-head's ``resp_late`` bit is set as for a late response, so the head is
-stopped and aborted. While ``ctrl_sup.resp_limit`` is zero the level is held
-at zero.
 
 Each ID also counts its answered entries, the entries at the front of its
 queue that the fabric has already answered to the client. An R beat or B

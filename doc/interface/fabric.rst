@@ -303,8 +303,9 @@ holds the engine's port. A request that the engine offers with room is taken
 as soon as the port's pipeline can take it, whatever the other clients do,
 because the fabric keeps the room of a request that has been offered with
 room until the request is taken. When a head has exactly one unit left in a
-pool and neither client of the pool is offering a request of that head, the
-two clients of the pool are given the unit in alternate cycles.
+pool that nobody's offered request holds, the unit goes to the pool's other
+client (the angle engine or point output) while that client is offering a
+request of the head, and to the Doppler engine otherwise.
 
 The cube writer, the angle engine and point output do not look at the room.
 A request of theirs whose head has no room waits at their port, and their
@@ -470,28 +471,21 @@ What such a head costs the other heads beyond that depends on the client.
      - The gather of the head's cell, and the later cells behind it in the
        engine
      - Up to ``RESP_LIMIT`` cycles per gather. Not contained
-   * - Cube writer, angle engine and point output, requests at their port
+   * - Cube writer, angle engine and point output
      - The client's port, for a request of the head beyond its cap
-     - Bounded by the port hold budget below
+     - Up to ``RESP_LIMIT`` cycles per request of the head beyond its cap.
+       Not contained
 
-A request that waits at the cube writer's, the angle engine's or point
-output's port for its head's room holds that port. The fabric keeps a port
-hold level per head, which rises by 31 in each cycle in which a request of
-the head waits at one of these ports for room, falls by 1 in every other
-cycle down to zero, and is zero after reset. When it reaches 32,768 the
-head's response limit fires (``fabric_ctrl_evt[h].resp_late``, with the
-same outcome as a late response), and the head's waiting requests are taken
-and refused within four cycles. A head whose requests wait continuously
-reaches it after 1,058 cycles. A head whose requests wait in less than one
-cycle in 32 over time never reaches it, so another head loses at most 1 /
-32 of those ports' cycles, plus 1,062 cycles once before the head is
-stopped. Four heads at the peak input still fit in the remaining 31 / 32 of
-the cube writer's four fifths of the write channel (24.8 against 24.1
-bytes per cycle). The level is held at zero while ``RESP_LIMIT`` is zero.
+A request of the cube writer, the angle engine or point output that waits at
+its port for its head's room holds that port, and the client's later
+requests of other heads wait behind it. Stopping a head whose requests wait
+there too often is not a remedy, because a head's ring writes also wait for
+the shared units that its own slow write-back holds, which costs no other
+head anything when the head runs alone.
 
-The containment of use case 3 therefore holds for a slow Doppler write-back
-and for requests that wait at a port, and for tile reads and gather data
-only for responses that are late beyond ``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your memory
+The containment of use case 3 therefore holds for a slow Doppler write-back,
+and for the other clients and for tile reads only for responses that are
+late beyond ``RESP_LIMIT``. Set ``RESP_LIMIT`` to the response time that your memory
 system guarantees to a healthy transaction, counted from its grant and
 including the time that its address and write data wait behind other
 transactions. The park contains one slow head at a time. A second head whose

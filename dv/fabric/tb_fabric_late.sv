@@ -836,36 +836,6 @@ module tb_fabric_late;
     wait_idle("limit_off", 500);
     expect_events("front_timer_events", 0, 1'b0);
 
-    // Port hold budget: point output's ring writes of head 1 wait at its port for room while each
-    // response stays within the limit, so the head is stopped by its hold level instead
-    $display("cycle %0d: head 1's ring writes wait at point output's port for room", cycle);
-    clear_events();
-    ctrl_sup.resp_limit = 20'(RESET_LIMIT);
-    b_allow[id_of(CLIENT_OUTPUT, 1)] = 0;
-    for (int index = 0; index < 6; index++) offer(CLIENT_OUTPUT, 1'b1, 1, 0, ERR_SET);
-    for (int index = 0; index < 4; index++) offer(CLIENT_OUTPUT, 1'b1, 2, 0, ERR_NONE);
-    begin
-      longint unsigned start;
-      start = cycle;
-      wait_cycles(1200);
-      check("hold_budget_event", (late_events[1] == 1) && (late_cycle[1] >= start + 1058)
-            && (late_cycle[1] <= start + 1080),
-            $sformatf("%0d events of head 1, at %0d cycles after its writes were offered",
-                      late_events[1], late_cycle[1] - start));
-      $display("cycle %0d: hold budget of head 1 fired %0d cycles after its writes were offered",
-               cycle, late_cycle[1] - start);
-    end
-    check("hold_budget_port_free", (offer_q[CLIENT_OUTPUT].size() == 0) && !req_valid[CLIENT_OUTPUT]
-          && (done_count[CLIENT_OUTPUT][1] == 6) && (err_count[CLIENT_OUTPUT][1] == 6)
-          && (done_count[CLIENT_OUTPUT][2] == 4) && (err_count[CLIENT_OUTPUT][2] == 0),
-          $sformatf("head 1: %0d of 6 writes answered (%0d err), head 2: %0d of 4 completed",
-                    done_count[CLIENT_OUTPUT][1], err_count[CLIENT_OUTPUT][1],
-                    done_count[CLIENT_OUTPUT][2]));
-    b_allow[id_of(CLIENT_OUTPUT, 1)] = -1;
-    wait_idle("hold_budget_drained", 2000);
-    expect_events("hold_budget_events", 1, 1'b1);
-    clear_events();
-
     // Core reset with a late transaction, then a request in the first cycle after it
     $display("cycle %0d: core and memory reset while head 1 is stopped", cycle);
     ctrl_sup.resp_limit = 20'(LIMIT);

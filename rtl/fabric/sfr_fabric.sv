@@ -74,9 +74,6 @@ module sfr_fabric
   localparam int READ_HELD_W = $clog2(HEAD_READ_CAP + 7);
   localparam int SHARED_HELD_W = $clog2(HEAD_SHARED_CAP + 7);
   localparam int CUBE_HELD_W = $clog2(HEAD_CUBE_CAP + 4);
-  localparam int PORT_HOLD_W = 16;
-  localparam int PORT_HOLD_RISE = 31;
-  localparam int PORT_HOLD_LIMIT = 32768;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]   id;
@@ -123,7 +120,7 @@ module sfr_fabric
   logic [NUM_HEADS_MAX-1:0]                  shared_room_all;
   logic [NUM_HEADS_MAX-1:0]                  cube_room_all;
 
-  // Room from the ports' takes, and the port hold budget
+  // Room from the ports' takes
   logic [NUM_CLIENTS-1:0]                    port_ready;
   logic [NUM_CLIENTS-1:0]                    port_room;
   logic [NUM_CLIENTS-1:0]                    port_wait;
@@ -136,10 +133,6 @@ module sfr_fabric
   logic [NUM_HEADS-1:0][READ_HELD_W-1:0]     rd_held;
   logic [NUM_HEADS-1:0][SHARED_HELD_W-1:0]   shared_held;
   logic [NUM_HEADS-1:0][CUBE_HELD_W-1:0]     cube_held;
-  logic [NUM_HEADS-1:0]                      hold_wait;
-  logic [NUM_HEADS-1:0][PORT_HOLD_W-1:0]          hold_level_q;
-  logic [NUM_HEADS-1:0]                      hold_fire_q;
-  logic [NUM_HEADS-1:0]                      late_fire;
 
   // Read issue
   logic                   rd_issue_ok;
@@ -293,6 +286,8 @@ module sfr_fabric
     .wait_valid   ({port_wait[CLIENT_ANGLE],
                     port_wait[CLIENT_DOPPLER] && !client_fabric_req_write[CLIENT_DOPPLER]}),
     .wait_head    ({client_fabric_req[CLIENT_ANGLE].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .want_valid   (client_fabric_req_valid[CLIENT_ANGLE] && !port_room[CLIENT_ANGLE]),
+    .want_head    (client_fabric_req[CLIENT_ANGLE].tag.head),
     .refuse_valid (rd_grant_valid && !rd_grant_pass),
     .refuse_head  (rd_grant_req.tag.head),
     .retire_valid (rd_retire),
@@ -315,6 +310,8 @@ module sfr_fabric
     .wait_valid   ({port_wait[CLIENT_OUTPUT],
                     port_wait[CLIENT_DOPPLER] && client_fabric_req_write[CLIENT_DOPPLER]}),
     .wait_head    ({client_fabric_req[CLIENT_OUTPUT].tag.head, client_fabric_req[CLIENT_DOPPLER].tag.head}),
+    .want_valid   (client_fabric_req_valid[CLIENT_OUTPUT] && !port_room[CLIENT_OUTPUT]),
+    .want_head    (client_fabric_req[CLIENT_OUTPUT].tag.head),
     .refuse_valid (wr_grant_valid && !wr_grant_pass && (wr_grant_client != CLIENT_CUBE)),
     .refuse_head  (wr_grant_req.tag.head),
     .retire_valid (wr_retire_other),
@@ -335,6 +332,8 @@ module sfr_fabric
     .take_head    (client_fabric_req[CLIENT_CUBE].tag.head),
     .wait_valid   (port_wait[CLIENT_CUBE]),
     .wait_head    (client_fabric_req[CLIENT_CUBE].tag.head),
+    .want_valid   (1'b0),
+    .want_head    ('0),
     .refuse_valid (wr_grant_valid && !wr_grant_pass && (wr_grant_client == CLIENT_CUBE)),
     .refuse_head  (wr_grant_req.tag.head),
     .retire_valid (wr_retire_cube),
@@ -342,45 +341,6 @@ module sfr_fabric
     .room         (cube_pool_room),
     .held         (cube_held)
   );
-
-  // Port hold budget: a head whose requests wait for room at the other clients' ports for more
-  // than one cycle in 32 over time is stopped like a late head
-  always_comb begin
-    for (int head = 0; head < NUM_HEADS; head++) begin
-      hold_wait[head] = 1'b0;
-      for (int client = 0; client < NUM_CLIENTS; client++) begin
-        if ((client != int'(CLIENT_DOPPLER)) && client_fabric_req_valid[client] && !port_room[client]
-            && (client_fabric_req[client].tag.head == HEAD_W'(head))) begin
-          hold_wait[head] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_level_q <= '0;
-      hold_fire_q  <= '0;
-    end else begin
-      for (int head = 0; head < NUM_HEADS; head++) begin
-        hold_fire_q[head] <= 1'b0;
-        if (resp_limit_q == '0) begin
-          hold_level_q[head] <= '0;
-        end else if (hold_wait[head]) begin
-          if (32'(hold_level_q[head]) + PORT_HOLD_RISE >= PORT_HOLD_LIMIT) begin
-            hold_level_q[head] <= '0;
-            hold_fire_q[head]  <= 1'b1;
-          end else begin
-            hold_level_q[head] <= hold_level_q[head] + PORT_HOLD_W'(PORT_HOLD_RISE);
-          end
-        end else if (hold_level_q[head] != '0) begin
-          hold_level_q[head] <= hold_level_q[head] - 1'b1;
-        end
-      end
-    end
-  end
-
-  assign late_fire = resp_late | hold_fire_q;
 
   // Client request ports
   for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_port
@@ -609,7 +569,7 @@ module sfr_fabric
     end else begin
       resp_limit_q <= ctrl_sup.resp_limit;
       for (int head = 0; head < NUM_HEADS; head++) begin
-        if (late_fire[head]) begin
+        if (resp_late[head]) begin
           stopped_q[head] <= 1'b1;
         end else if (!head_busy[head]) begin
           stopped_q[head] <= 1'b0;
@@ -749,7 +709,7 @@ module sfr_fabric
     for (int head = 0; head < NUM_HEADS; head++) begin
       evt_next[head] = '0;
       evt_next[head].bus_error = bus_error[head];
-      evt_next[head].resp_late = late_fire[head];
+      evt_next[head].resp_late = resp_late[head];
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         if (port_firewall_s3[client] && (port_req_s3[client].tag.head == HEAD_W'(head))) begin
           evt_next[head].firewall = 1'b1;

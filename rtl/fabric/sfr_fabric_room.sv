@@ -16,6 +16,8 @@ module sfr_fabric_room
   input  logic [NUM_TAKERS-1:0][HEAD_W-1:0]     take_head,
   input  logic [NUM_TAKERS-1:0]                 wait_valid,
   input  logic [NUM_TAKERS-1:0][HEAD_W-1:0]     wait_head,
+  input  logic                                  want_valid,
+  input  logic [HEAD_W-1:0]                     want_head,
   input  logic                                  refuse_valid,
   input  logic [HEAD_W-1:0]                     refuse_head,
   input  logic                                  retire_valid,
@@ -29,7 +31,7 @@ module sfr_fabric_room
   logic [NUM_TAKERS-1:0][NUM_HEADS-1:0] room_q;
   logic [NUM_TAKERS-1:0][NUM_HEADS-1:0] room_next;
   logic [NUM_TAKERS-1:0][NUM_HEADS-1:0] waiting;
-  logic                                 token_q;
+  logic [NUM_HEADS-1:0]                 wanted;
 
   // Held count after this cycle's takes, refusals and retirements
   always_comb begin
@@ -41,10 +43,12 @@ module sfr_fabric_room
         held_next[head] = held_next[head] + HELD_W'(take_valid[taker] && (take_head[taker] == HEAD_W'(head)));
         waiting[taker][head] = wait_valid[taker] && (wait_head[taker] == HEAD_W'(head));
       end
+      wanted[head] = want_valid && (want_head == HEAD_W'(head));
     end
   end
 
-  // Keep the room of a waiting request, hand the free units to the others, the last one by token
+  // Keep the room of a waiting request and hand the free units to the others. The last unit goes
+  // to the second taker while it offers a request of the head without room, else to the first.
   always_comb begin
     for (int head = 0; head < NUM_HEADS; head++) begin
       logic signed [FREE_W-1:0] free;
@@ -54,20 +58,18 @@ module sfr_fabric_room
       end
       for (int taker = 0; taker < NUM_TAKERS; taker++) begin
         room_next[taker][head] = waiting[taker][head] || (free >= FREE_W'(2))
-                              || ((free == FREE_W'(1)) && ((NUM_TAKERS == 1) || (token_q == 1'(taker))));
+                              || ((free == FREE_W'(1)) && ((NUM_TAKERS == 1) || (wanted[head] == (taker == 1))));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q  <= '0;
-      room_q  <= '1;
-      token_q <= 1'b0;
+      held_q <= '0;
+      room_q <= '1;
     end else begin
-      held_q  <= held_next;
-      room_q  <= room_next;
-      token_q <= !token_q;
+      held_q <= held_next;
+      room_q <= room_next;
     end
   end
 
