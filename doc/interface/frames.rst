@@ -75,9 +75,12 @@ are tagged with the head's older FILLING slot until that slot has received all
 Doppler tiles of a slot are dispatched in order 0 to ``N / R_t - 1``, each
 exactly once. A head's newer frame gets no tile while its older frame still
 has tiles to dispatch (older frame FILLING, WRITTEN, or TRANSFORMING with tiles
-left). A tile is admitted only when the Doppler engine is ready, the head's
-detection line buffer has room and the head's job bucket covers the tile (see
-`Token buckets`_).
+left). A tile is admitted only when the Doppler engine is ready, the engine
+has room for the head (``doppler_sched_room``: the head's tiles in the engine
+leave room for one more tile in the engine's write-back park, and the head
+does not own the park), the head's detection
+line buffer has room and the head's job bucket covers the tile (see `Token
+buckets`_).
 
 Detected cells of a head are taken in queue order. A cell is admitted only
 when the tile holding it (range bin ``>> log2 R_t``) is fenced, the head's
@@ -548,7 +551,8 @@ the scheduler's queue of charges instead (see `Turns`_).
        fed. A context is taken at acceptance and freed when its tile retires:
        its reads are finished or handed to its head's discard count, its
        columns are fed or skipped, its NCI is taken, its extraction is done
-       and its write-back beats have left the engine or been dropped. The
+       and its write-back beats have left the engine, moved into the
+       write-back park or been dropped. The
        tile's fence then waits in its head's fence queue, outside the
        contexts
      - The time until the older of the two tiles in the tile buffers has
