@@ -1056,6 +1056,16 @@ next context in the cycle after. Write responses never reach the writer.
 Write-back park
 ~~~~~~~~~~~~~~~
 
+.. note::
+
+   The write-back park and the room flag ``doppler_sched_room`` are not in
+   the RTL of this release. Until they are built, the write-back of a slow
+   head waits for its write room with the tile's beats in the beat queue, and
+   the engine waits with it for every head, up to ``(b / 4) x RESP_LIMIT``
+   cycles for a tile of ``b`` bursts. The room that the fabric reserves for a
+   taken request is built, so a request of a head at its cap does not hold
+   the engine's request port.
+
 The park (``sfr_doppler_park``) takes the write-back of a head whose write
 responses are slow, so that the engine never waits for them. It holds
 ``PARK_BEATS`` = ``3 x TILE_SIZE / 8`` beats (6,144 beats or 192 KB in the

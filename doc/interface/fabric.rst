@@ -442,6 +442,16 @@ A head whose responses are late costs another head at most the following:
 Slow heads
 ^^^^^^^^^^
 
+.. note::
+
+   The write-back park and the room flag ``doppler_sched_room`` are not in
+   the RTL of this release. Until they are built, the write-back of a slow
+   head waits for its write room with the tile's beats in the beat queue, and
+   the engine waits with it for every head, up to ``(b / 4) x RESP_LIMIT``
+   cycles for a tile of ``b`` bursts. The room that the fabric reserves for a
+   taken request is built, so a request of a head at its cap does not hold
+   the engine's request port.
+
 A head whose responses are slow but each arrive within ``RESP_LIMIT`` never
 fires the limit, and it stays in RUN. Its requests never hold the Doppler
 engine's port, because the engine offers only requests of heads with room.

@@ -82,6 +82,10 @@ does not own the park), the head's detection
 line buffer has room and the head's job bucket covers the tile (see `Token
 buckets`_).
 
+The room flag ``doppler_sched_room`` belongs to the write-back park, which is
+not in the RTL of this release (memory fabric, Slow heads), so the scheduler
+admits a tile without it.
+
 Detected cells of a head are taken in queue order. A cell is admitted only
 when the tile holding it (range bin ``>> log2 R_t``) is fenced, the head's
 record staging has room, the head's job bucket covers the cell and the angle
