@@ -16,7 +16,10 @@ added the V rows below up to V9, and the turn tests of the merged design
 showed V10. The specification of the V10 charge was reviewed the same way
 after its RTL, which added V11 to V17. The containment rules that close V2,
 V7 and V11 to V17 were written into the specification and reviewed from it
-before their RTL was written, which added W1 to W12. This table keeps each
+before their RTL was written, which added W1 to W12. The scheduler changes made after that
+review, the backlog of the engine-time counters, the Doppler engine's per-head room and a
+write-back park, and a rule of fixed wall-clock turns were reviewed the same way, which
+added X1 to X33. This table keeps each
 finding, the fix carried in the design, and the test in ``make test`` or the
 run that covers it, or says that none exists yet.
 
@@ -814,11 +817,12 @@ run that covers it, or says that none exists yet.
        takes about 96,000 cycles, and the Doppler engine waits meanwhile for
        every head.
      - serious
-     - Not fixed. The specification states what a head whose responses each
-       arrive within the limit can cost the others per tile and per cell, and
-       that software sets RESP_LIMIT to the memory system's response time.
-       Listed in the README's known issues.
-     - None
+     - In part, as X8. A request at its head's cap no longer holds the
+       Doppler engine's request port, but a slow head's write-back still holds
+       the engine. The specification states what such a head can cost the
+       others per tile and per cell. Listed in the README's known issues.
+     - top_isolation4_slow_within_limit,
+       top_isolation4_slow_gather_within_limit (listed failures)
    * - W5
      - The interface's Engine ready table still freed a context only after its
        write-back was answered and its fence sent.
@@ -885,4 +889,226 @@ run that covers it, or says that none exists yet.
        was not given, and a limit of zero relied on an unstated hold at zero.
      - minor
      - A completion in that cycle is on time, and the timer holds at zero, so a limit of zero never fires.
+     - None
+   * - X1
+     - A small wall-clock shift caused by another head can cost a head a whole
+       round, because a Doppler job admitted past the grace window must fit the
+       rest of its turn. At weight 1 a tile admitted 1,100 counted cycles in
+       waits 32,784 cycles for the next turn.
+     - serious
+     - Open. The listed turn and flood failures show it.
+     - top_turn_short_tiles, top_turn_join_debt, top_flood_no_bucket,
+       top_flood_stream_bucket (listed failures)
+   * - X2
+     - A debt smaller than one charge is never given back, because a second tile
+       needs only a positive budget, and the debt is dropped at the head's first
+       turn without a tile. The overdraw stays as a lag of every later tile of
+       every head.
+     - serious
+     - Open.
+     - top_turn_first_tile_4097 (listed failure)
+   * - X3
+     - Tiles that do not fill TILE_SIZE move the other heads' turns in wall-
+       clock time with this head's load, because each overdraw is engine work
+       done after the turn.
+     - serious
+     - Open.
+     - top_turn_short_tiles (listed failure)
+   * - X4
+     - The grace window does not give the bound that Bounds states. A fence that
+       a flood delays falls late in an angle turn, and the cells that miss the
+       turn wait a round, not the delay.
+     - serious
+     - Open.
+     - top_flood_no_bucket, top_flood_stream_bucket (listed failures)
+   * - X5
+     - The share guarantee and its counters used a backlog (a queued item) that
+       includes work the engine cannot be given, such as cells waiting for their
+       tile's fence, so a head's idle reserved turn counted as backlogged.
+     - serious
+     - A head is backlogged on an engine when its next job meets every admission
+       condition but the engine's ready (Engine ready). The counters take the
+       round robins' own admission signals, and the test uses the same
+       definition.
+     - top_angle_shares_short, top_angle_shares, unit_sched
+   * - X6
+     - The use case 2 latency bound is not shown for the weight-1 head. With the
+       32-cycle angle charge floor it leaves 1,872 cycles for the memory time of
+       the last chirp, tile and records.
+     - serious
+     - Open. The bound is as before and the acceptance test measures the
+       latency.
+     - top_uc2_four_heads
+   * - X7
+     - The 32-cycle angle charge floor matches the engine's item rate only at a
+       128-cycle gather, and a turn's count starts one cycle after the last
+       earlier item is reported, so up to one item's hold of another head is
+       counted in the new turn.
+     - minor
+     - Open.
+     - None
+   * - X8
+     - A head whose responses are each slow but within RESP_LIMIT (W4) holds the
+       Doppler engine for every head, about 96,000 cycles per tile at
+       4,000-cycle write responses, and waits at the cube writer's and point
+       output's ports for the other heads.
+     - serious
+     - In part. The fabric reserves a head's room when a port takes a request,
+       and the Doppler engine offers only requests of heads with room, so a
+       request at its cap no longer holds the engine's port. The write-back park
+       that removes the tile's beats from the engine is specified and not built.
+     - top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit
+       (listed failures), unit_fabric
+   * - X9
+     - Bounds lists the cells dispatched before their slot's first report as a
+       hold not charged, while Engine time charged as used charges their overrun
+       through the debt.
+     - minor
+     - Open.
+     - None
+   * - X10
+     - The worked case of 3,072-cycle tiles gives wrong budgets, and the
+       weight-2 case leaves out an admission at exactly 4,098 counted cycles.
+     - minor
+     - Open.
+     - None
+   * - X11
+     - Engine ready said that neither ready signal waits for write responses,
+       although a tile whose write-back waits for its head's room keeps its
+       buffer.
+     - minor
+     - The doppler_sched_ready row says that write responses can hold it, as
+       Cost of a late head states.
+     - None
+   * - X12
+     - The fit test never applies to an angle turn of weight 1 to 5, because the
+       grace window is longer than its quantum.
+     - minor
+     - Open.
+     - None
+   * - X13
+     - Turns and Bounds give different bounds for the work that a late job
+       leaves after its turn.
+     - minor
+     - Open.
+     - None
+   * - X14
+     - With RESP_LIMIT at zero one unanswered read keeps an angle item
+       unreported, and no later angle turn of any head starts to count.
+     - minor
+     - Open.
+     - None
+   * - X15
+     - The backlog gate of the engine-time counters was taken in the report
+       cycle, so a window edge can take a whole turn out of one head's count.
+     - serious
+     - The counters count whole rounds in which every enabled head was
+       backlogged, sorted by their decision cycle.
+     - top_angle_shares_short, unit_sched, sfr_sched_stats_checker
+   * - X16
+     - The test plan measured shares on the old backlog.
+     - minor
+     - The test plan and the test use the Engine ready definition.
+     - top_angle_shares_short, top_angle_shares
+   * - X17
+     - The backlog table required staging room and a bucket for a frame-end
+       marker, while Dispatch order named them for cells only.
+     - minor
+     - Dispatch order says that a marker needs them too, as the RTL does.
+     - None
+   * - X18
+     - The Doppler backlog row must follow every admission condition, including
+       the write-back park's room flag.
+     - minor
+     - The row follows Dispatch order. The room flag is not built, so it is not
+       an admission condition yet.
+     - None
+   * - X19
+     - The share's target was not stated.
+     - minor
+     - The target is the head's weight over the sum of the enabled heads'
+       weights.
+     - None
+   * - X20
+     - The park's entry rule did not say whether its wait count restarts at each
+       burst, and a head with responses of 129 to 300 cycles would never park.
+     - serious
+     - The specified park is entered after 32 cycles with the beat queue full
+       and no room. Not built.
+     - None
+   * - X21
+     - W4 stays open for the cube writer's and point output's ports.
+     - serious
+     - Open. A per-head hold budget at the ports stopped a lone slow head on its
+       own ring writes and was removed.
+     - top_writeback_order
+   * - X22
+     - The interface was not updated for the two-context limit and the park in
+       Worked cases, Engine ready and Bounds.
+     - minor
+     - The park's room counts the VC regions with a three-region park, and
+       Engine ready was updated. Not built.
+     - None
+   * - X23
+     - Reset values of the room bits, counts and park state were not given.
+     - minor
+     - Stated in the microarchitecture.
+     - None
+   * - X24
+     - The park's RAM is in the shared class although it holds one head's beats.
+     - minor
+     - The reason is stated in the register table. Not built.
+     - None
+   * - X25
+     - (Fixed-window turn rule) A late-work charge falls on the heads that
+       waited behind the late job, and the lost time is not given back.
+     - serious
+     - The fixed-window rule is not in this release.
+     - None
+   * - X26
+     - (Fixed-window turn rule) A head whose tiles do not fill TILE_SIZE gets
+       75% of its weight's engine time.
+     - serious
+     - The fixed-window rule is not in this release.
+     - None
+   * - X27
+     - (Fixed-window turn rule) A delay that another head causes still costs a
+       whole round.
+     - serious
+     - The fixed-window rule is not in this release.
+     - None
+   * - X28
+     - (Fixed-window turn rule) The use case 2 bound leaves out the latency from
+       the last tile's feed to its fence.
+     - serious
+     - The fixed-window rule is not in this release.
+     - None
+   * - X29
+     - (Fixed-window turn rule) Engine ready contradicts the fixed turns.
+     - minor
+     - The fixed-window rule is not in this release.
+     - None
+   * - X30
+     - (Fixed-window turn rule) The projection assumes read and gather times
+       that the fabric does not guarantee.
+     - minor
+     - The fixed-window rule is not in this release.
+     - None
+   * - X31
+     - (Fixed-window turn rule) The turns after a join are sized with a quantum
+       that a weight change can alter.
+     - minor
+     - The fixed-window rule is not in this release.
+     - None
+   * - X32
+     - (Fixed-window turn rule) Reset values of the projection registers are not
+       given.
+     - minor
+     - The fixed-window rule is not in this release.
+     - None
+   * - X33
+     - (Fixed-window turn rule and park) The projection does not model the two-
+       context limit.
+     - minor
+     - Neither rule is in this release.
      - None
