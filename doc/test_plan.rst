@@ -1432,6 +1432,20 @@ interrupt lines high, and no open transaction or request of the head.
        head 1's cube writer 30,000 cycles late (``+mem_b_extra_cube_h1``)
      - As ``top_isolation4_late_angle_read``
      - Use case 3, late responses of a head's cube writes
+   * - ``top_isolation4_slow_within_limit``
+     - The four-head scene, with every Doppler write response of head 1 3,920
+       cycles late (``doppler_b_extra_h1``), within the reset ``RESP_LIMIT``
+       of 4,096, against a baseline that differs only in that delay
+     - The other heads' records bit-identical and their latency within 5% in
+       every frame. Head 1 in RUN with no fatal, late, drain or drop bit,
+       three frames done and its records equal to the model's, and its
+       longest response below 4,096 and at least 3,920 cycles
+     - Use case 3, a head whose responses are slow but within the limit
+   * - ``top_isolation4_slow_gather_within_limit``
+     - As ``top_isolation4_slow_within_limit``, with head 1's gather read
+       data 3,920 cycles late (``angle_r_extra_h1``)
+     - As ``top_isolation4_slow_within_limit``
+     - Use case 3, slow gathers within the limit
 
 Turn rules and the write credit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
