@@ -290,32 +290,39 @@ Features and runs not finished:
   `top_uc2_four_heads`, and its coverage step on `c_two_contexts_waiting`.
   The turn, join, marker-fence and coverage misses are now listed, and
   `top_uc2_four_heads` was not run again.
-- `.ci/run` does not finish within 75 minutes on 2 cores. On a clean clone of
-  `b550e61` under `taskset -c 0,1`, with the other six cores loaded, it was
-  stopped after 80 minutes in its test step with 24 of its tests and builds
-  done (8,824 s of CPU time). Coverage about doubles the simulation time, so
-  `top_uc2_four_heads`, the baseline runs and the mutants now run on a full
-  build without coverage, but that build costs about 1,000 s of CPU time of
-  its own. The long tests that add no coverage point now run without coverage
-  too, which should take about 7,400 s off the 30,293 s of CPU time that the
-  test step used in the loaded `.ci/run` of `fb1b801` (an estimate from that
-  run's per-test figures and the ratio of 1.9 measured on two of them, see CI
-  time). Two-core time has not been measured since. Reaching 75 minutes needs a
-  decision on coverage or the test list.
-- The mutant table holds 27 rows, not 30. M25, M27 and M30 left it because
-  their lines in the Doppler writer are gone (the write-back's response
-  counts moved into the fence queues), and no rows were drawn to replace
-  them. M07 still rebuilds the whole testbench, and four top-level mutants
-  (M06 to M09) end only on their test's cycle watchdog.
+- `.ci/run` does not finish within 75 minutes on 2 cores, a miss listed
+  after its second attempt. On a clean clone of `0f2385b` with an empty HOME
+  under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
+  of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
+  them), and it was stopped at 81 minutes with 38 done. The first attempt, at
+  `b550e61`, was stopped at 80 minutes with 24 done. Running the long tests
+  that add no coverage point on the build without coverage took about a
+  quarter off the test step's CPU time, but the simulations are the RTL model
+  itself (about 85% of a profiled run), so 75 minutes needs a decision on the
+  CI test list or on coverage from fewer tests.
+- The mutant table holds 30 rows: M25, M27 and M30 left it when their lines
+  in the Doppler writer went away, and M39 to M41 were drawn to replace them
+  (seed 20261221). Four top-level mutants (M06 to M09) end only on their
+  test's cycle watchdog.
 - `make formal` proves at small sizes only (test plan, section Formal proofs)
   and does not prove the range round robin or the scheduler's ready wiring.
   The fabric proof's base case is 2 cycles deep, so a fault would show as an
   undecided proof (which fails) and not as a trace.
 - The containment rules (design review V2, V7, V11 to V17) were specified
   and reviewed from the specification before their RTL, which added W1 to
-  W12. W4 is not fixed: a head whose responses are each slow but within
-  `RESP_LIMIT` (for example 4,000 cycles per write response) can hold the
-  Doppler engine for every head for many times the limit. V8 is open.
+  W12, and the later scheduler, backlog and write-back rules added X1 to X33.
+  W4 (X8) is fixed in part: a request of a head at its cap no longer holds
+  the Doppler engine's request port, but a head whose write responses are
+  each slow within `RESP_LIMIT` still holds the Doppler engine for every head
+  while its write-back waits, and its gathers, cube writes and record writes
+  still wait at their shared ports (X21). The write-back park that would take
+  a slow head's write-back out of the engine is specified (microarchitecture,
+  Write-back park) and not built. The open scheduler findings X1 to X4, X6,
+  X7, X9, X10 and X12 to X14 are listed in the review table. A rule of fixed
+  wall-clock turns with projected windows, which passed
+  `top_turn_first_tile_4097` in a trial, is not in this release, because its
+  own review found X25 to X33 and its trial run hung `top_turn_halted`'s
+  baseline. V8 is open.
 - `sfr_top.sv` is past the 600-line guideline (649 lines), because synthesis
   and the top's checkers need every unit directly under it. Its logic is in
   `sfr_top_glue.sv`.
