@@ -320,9 +320,11 @@ Features and runs not finished:
   Write-back park) and not built. The open scheduler findings X1 to X4, X6,
   X7, X9, X10 and X12 to X14 are listed in the review table. A rule of fixed
   wall-clock turns with projected windows, which passed
-  `top_turn_first_tile_4097` in a trial, is not in this release, because its
-  own review found X25 to X33 and its trial run hung `top_turn_halted`'s
-  baseline. V8 is open.
+  `top_turn_first_tile_4097` and `top_turn_join_debt` in a trial, is not in
+  this release. Its own review found X25 to X33, and in the trial it left
+  idle the reserved turns of heads without work, so `top_turn_halted`'s
+  baseline dropped frames of its busiest head and `top_uc2_four_heads`
+  missed its Doppler shares (heads 2 and 3 at -9.4%). V8 is open.
 - `sfr_top.sv` is past the 600-line guideline (649 lines), because synthesis
   and the top's checkers need every unit directly under it. Its logic is in
   `sfr_top_glue.sv`.
