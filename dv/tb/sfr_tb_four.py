@@ -1316,7 +1316,7 @@ def compare_with_baseline(base, fault):
         return errors + run_turn_checks(base, fault)
     base.log(f"  worst latency growth of the other heads: {worst:+.1f} % "
              f"(limit +{GROWTH_LIMIT:.0f} %)")
-    if base.spec["fault"] in SLOW_KINDS:
+    if base.spec.get("fault") in SLOW_KINDS:
         errors += check_slow_within_limit(fault)
         slow_head = [hs for hs in base.heads if hs.head == faulty_head]
         slow_frames = base.spec.get("faulty_frames", 1)
