@@ -232,17 +232,18 @@ figures in full.
 | Engine-time counters against the cycles the scheduler testbench's engines worked | equal | equal in every cycle | `make test` (unit_sched) | `74a4a82` |
 | Other heads' mean latency with 160 firewall violations of one head (fabric alone) | at most +5% | +0.1% (seed 1), +0.1% to +2.2% over 4 seeds | `make test` (unit_fabric) | `74a4a82` |
 | Stream and job buckets, bytes taken over 40,000 cycles against the rate | within depth plus one burst or job | within 0.24% (stream) and 0.18% (job) on seed 1 | `make test` (unit_fabric) | `74a4a82` |
-| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 149,494 cycles | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.4954, 0.2495, 0.1275, 0.1275 over 71 rounds; angle 0.4999, 0.2500, 0.1250, 0.1250 over 1,442 rounds | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 over 10 rounds | `make test` (top_uc2_four_heads) | `9ea7518` |
+| Use case 2, last chirp to summary, worst of 10 frames of 4 heads (CI scene on head 0) | 600,000 cycles | 150,021 cycles on head 0, 154,344 at worst over the four heads | `make test` (top_uc2_four_heads) | `4055e8c` |
+| Use case 2, shares of turn time over the whole rounds of the 10 frames, weights 4:2:1:1 | ±5% of weight | Doppler 0.5000, 0.2500, 0.1250, 0.1250 over 70 rounds; angle 0.5000, 0.2500, 0.1250, 0.1250 over 1,434 rounds | `make test` (top_uc2_four_heads) | `4055e8c` |
+| Use case 2, Doppler shares of engine time over the whole rounds with every head backlogged | ±5% of weight | 0.5000, 0.2500, 0.1250, 0.1250 over 12 rounds | `make test` (top_uc2_four_heads) | `4055e8c` |
 | Use case 2, angle shares of engine time over whole rounds with every head backlogged | ±5% of weight | not measured, the CI scene has no such round (see `top_angle_shares`) | `make test` (top_uc2_four_heads) | `74a4a82` |
-| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5040, 0.2486, 0.1226, 0.1249 over 35 rounds | `make test` (top_angle_shares) | `9ea7518` |
-| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4992, 0.2511, 0.1248, 0.1248 over 13 rounds | `make test` (top_angle_shares_short) | `9ea7518` |
-| Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers, stall, DECERR, DECERR on the ring, firewall and starved bucket +0.0%, flood +1.5%, overrun +0.2%, SLVERR +0.0% | `make test` (top_isolation4_*) | `74a4a82` |
-| Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) in the unfinished `.ci/run` | `fb1b801` |
-| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.0%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) in the unfinished `.ci/run` | `fb1b801` |
-| Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) | `74a4a82` |
-| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.0% | `make test` (top_ecc_double_ingest) | `74a4a82` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 128 to 256 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.5040, 0.2486, 0.1226, 0.1249 over 35 rounds | `make test` (top_angle_shares) | `4055e8c` |
+| Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4993, 0.2511, 0.1255, 0.1241 over 14 rounds, where a head is backlogged while its next job is admissible (Engine ready) | `make test` (top_angle_shares_short) | `4055e8c` |
+| Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers +0.5%, stall +0.2%, DECERR +0.0%, DECERR on the ring +0.0%, firewall +0.0%, starved bucket +0.3%, flood +4.8%, overrun +1.3%, SLVERR +0.0% | `make test` (top_isolation4_*) | `4055e8c` |
+| Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) | `4055e8c` |
+| Use case 3 with one head's responses slow but within `RESP_LIMIT` (each 3,920 cycles late, limit 4,096): Doppler write responses, gather data, four heads | at most +5%, records bit-identical, the slow head not reported | records bit-identical, the slow head clean, but +130.1% (write responses) and +21.2% (gathers), listed failures | `make test` (top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit) | `4055e8c` |
+| Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.2%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) | `4055e8c` |
+| Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) | `4055e8c` |
+| Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.1% (its comparison crashed in the `.ci/run` of `4055e8c` on a testbench fault, fixed at `cffd72e`, and this figure is from that commit's script on the same testbench build) | `make test` (top_ecc_double_ingest) | `cffd72e` |
 | The same with the error in the chirp buffers and in the record staging | at most +5% | chirp buffers +0.0%, record staging +0.0% | `make regress` (top_ecc_double_chirp, top_ecc_double_stage) | `e91eb79` |
 | A request that a fabric port lets pass lies inside its head's window (2 heads) | proved | proved by k-induction, unbounded | `make formal` | `74a4a82` |
 | No AXI burst of the fabric leaves its head's window (4 heads) | proved | proved by k-induction (depth 2), unbounded | `make formal` | `74a4a82` |
@@ -340,48 +341,36 @@ Features and runs not finished:
   reads per word, and range OS is slower than one cell per cycle for D' of 2
   or 4.
 
-Failing tests, with their traces in `dv/tests/known_failures.txt`:
+Failing tests, with their traces in `dv/tests/known_failures.txt`, each
+figure from the `.ci/run` of `4055e8c`:
 
-- `top_flood_no_bucket` and `top_flood_stream_bucket`: head 0 is now within
-  limits, but head 2's third frame grows by +7.4% and +6.9% (in the unfinished `.ci/run`
-  of this tree), because its
-  tile's fence comes 141 and 42 cycles later under the flood and its cells
-  miss part of an angle turn (traced, second of the two attempts).
-- `top_turn_first_tile_4097` (V11) and `top_turn_short_tiles` (V12): every
-  turn lasts its load in counted cycles, but the other heads' Doppler turns
-  start up to 2,968 and 3,800 cycles away from the baseline's, and their
-  frames grow by up to +67.6% and +313.9% (not traced).
-
-- `top_marker_fence` fails on its memory model's summary check, which
-  counts every open Doppler write of the head. Traced: the three open writes
-  belong to the head's next frame, which now overlaps the summary because
-  the per-head cap halves the write-back rate at 3,000-cycle responses, and
-  the frame's own last write response comes before its summary. The check
-  must count the summary's own frame only, and was not changed.
+- `top_flood_no_bucket` and `top_flood_stream_bucket`: head 2's third frame
+  grows by +7.4% and +6.9%, because its tile's fence comes 141 and 42 cycles
+  later under the flood and its cells miss part of an angle turn (traced,
+  second of the two attempts).
+- `top_turn_first_tile_4097` (V11), `top_turn_short_tiles` (V12) and
+  `top_turn_join_debt` (V13): every turn lasts its load in counted cycles, but
+  the other heads' Doppler turns start up to 2,968, 3,800 and 3,135 cycles
+  away from the baseline's, and their frames grow by up to +67.6%, +313.4%
+  and +42.5%. This is the second of two attempts. The fixed-window rule of the
+  trial (see above) is not in this release.
+- `top_isolation4_slow_within_limit` and
+  `top_isolation4_slow_gather_within_limit` (W4, X8): the other heads' records
+  are bit-identical and the slow head finishes its frames without an error,
+  but the other heads' frames grow by up to +130.1% and +21.2%, because the
+  slow head's write-back holds the Doppler engine and its gathers hold angle
+  gather slots.
 - `make coverage` misses the cover point `c_two_contexts_waiting` (two tiles
-  of one head waiting in its fence queue), listed as a coverage miss. Line
-  and branch coverage in the `.ci/run` of this tree were 97.8% and 97.5%.
-- In that `.ci/run`, on the loaded machine, `top_uc2_four_heads` was stopped
-  by the runner's one-hour wall-clock limit while still simulating, and the
-  test step used 30,293 s of CPU time, so the run of this tree did not pass.
-  `top_uc2_four_heads` now keeps the normal priority while every other test
-  runs at nice 5, and has not run since in a loaded `.ci/run`. Run alone on
-  the build without coverage, itself at nice 5 on six cores at a load of about
-  20, it used 1,063 s of CPU time in its hour and was stopped by the same
-  limit with its five aligned frames done and about half of its staggered
-  frames streamed. Its time is the RTL model's, so it ends within the limit on
-  a loaded machine only if it gets about 40% of a core or more.
-
+  of one head in its fence queue, the front one waiting for its responses),
+  listed as a coverage miss. With the per-head cap of 4 shared writes the
+  state needs tiles of about 4 bursts or fewer, and no test has such a scene
+  (reasoned, not run).
 - `unit_sched`'s overrun check (other heads +5.9% while one head's tiles
   take three times their estimate) fails on the full-quantum turn rule and
   is listed in `dv/sched/run_sched.py`, because the overrunning head pays
-  its debt in turns that no other head may use. This entry was added to
-  that list without a separate review of the change.
-- Three scheduler changes came after the review of the specification and
-  were not reviewed: the angle count from the oldest unreported item, a
-  lone member's dispatches free of its budget, and the 1,024-cycle grace.
-- `top_isolation4_flood` moved from +1.3% to +4.7% on the new turn rule,
-  close to its 5% limit.
+  its debt in turns that no other head may use.
+- `top_isolation4_flood` passes at +4.8%, close to its 5% limit (+1.3% before
+  the full-quantum turn rule).
 
 Known weaknesses of the design:
 
