@@ -104,6 +104,26 @@ The machine was shared with other builds (a load average of 20 to 25 on its
      - +827.4 / +12.3 ps
      - 0, 0
      - ``make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue``
+   * - ``sfr_range`` ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
+     - 13,185
+     - 57.7%
+     - +570.0 / +96.1 ps
+     - +1,031.0 / +26.4 ps
+     - 0, 0
+     - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
+
+The range block was routed whole with ``make pnr`` on the RTL of
+``e0e05a5``, in about 48 minutes, and the range unit's sources have not
+changed since. Its identical instance in ``g_pipe[1]`` is not routed again.
+
+Three smaller range blocks stopped in clock tree synthesis, where the hold
+repair reached its buffer limit (RSZ-0060) before every endpoint met the
+60 ps margin: ``u_cross`` (5,013 instances, 2,838 hold buffers, worst hold
+-12.1 ps with placement parasitics), ``g_stage[3].u_sdf`` (6,282 instances,
+3,496 buffers, -10.7 ps) and ``g_stage[5].u_sdf`` (7,657 instances, 4,344
+buffers, +5.8 ps). Their worst endpoints are output and side ports, so their
+hold is set by the ports' minimum delays, and a block with few cells behind
+many ports needs more hold buffers than half its instances.
 
 The hold repair of ``sfr_output`` added 4,227 buffers after clock tree
 synthesis and 1,421 after global route, and that of ``u_wqueue`` 4,333 after

@@ -27,7 +27,7 @@ and a head's faults are contained to that head.
 
 ## Release
 
-Release 1.0 is not cut, because only two blocks pass `make pnr` yet, the whole
+Release 1.0 is not cut, because only three blocks pass `make pnr` yet, the whole
 reduced netlist has not run at gate level, `make synth` has not run on this
 RTL, `.ci/run` does not fit two cores, and the failing tests and open design
 review items of the known issues remain.
@@ -259,7 +259,7 @@ figures in full.
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s, 13,666 s of CPU time | `.ci/run` | `74a4a82` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | The same for the reduced build | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
-| Place and route of the reduced build, block by block: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every block | 2 blocks pass: `sfr_output` (25,443 cells, BC hold +11.3 ps, WC setup +76.3 ps) and `sfr_cube_writer`'s `u_wqueue` (22,082 cells, BC hold +12.3 ps, WC setup +388.7 ps), 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). `sfr_output` failed BC hold by 34.5 ps at 20 ps at `d0d8565`. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue` | `0d5f8ce` (`sfr_output` without the two constant `resp_late` output bits of the current RTL) |
+| Place and route of the reduced build, block by block: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every block | 3 blocks pass: `sfr_output` (25,443 cells, BC hold +11.3 ps, WC setup +76.3 ps), `sfr_cube_writer`'s `u_wqueue` (22,082 cells, BC hold +12.3 ps, WC setup +388.7 ps) and `sfr_range`'s `g_stage[7].u_sdf` (13,185 cells, BC hold +26.4 ps, WC setup +570.0 ps, at `e0e05a5`), 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). `sfr_output` failed BC hold by 34.5 ps at 20 ps at `d0d8565`. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue` | `0d5f8ce` (`sfr_output` without the two constant `resp_late` output bits of the current RTL) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 7 of the 10 units, each alone | `make gate-reset` | `d0d8565` (`sfr_output`), `c9dc3b1` |
 
@@ -267,9 +267,12 @@ figures in full.
 
 Features and runs not finished:
 
-- Only `sfr_output` and the cube writer's `u_wqueue` pass `make pnr`, both
-  on the RTL of `0d5f8ce` (place-and-route blocks document, Routed blocks).
-  The other blocks of the reduced build are not routed. Two detection leaves
+- Only `sfr_output`, the cube writer's `u_wqueue` (both on the RTL of
+  `0d5f8ce`) and one range FFT stage pass `make pnr` (place-and-route blocks
+  document, Routed blocks). Three small range blocks stopped in clock tree
+  synthesis at the hold repair's buffer limit, because their port hold needs
+  more buffers than half their instances (first attempt each). The other
+  blocks of the reduced build are not routed. Two detection leaves
   (`u_seq.u_rank`, 103,085 cells, and `u_cfar`, 47,687) are past the
   40,000-cell limit and have no children to split into, and a split unit's
   glue cannot be routed yet.
