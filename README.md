@@ -201,10 +201,10 @@ Only what runs in `make test` or `make model` is listed here.
 ## Measured results
 
 Each figure comes from the make target and the commit of its row. The RTL
-of this landing changes the scheduler, the memory fabric, control and the
-Doppler engine (the containment fixes), so a row of an earlier commit gives
-that commit's figure, not this RTL's. The `.ci/run` of this landing's tree
-had not finished when it landed (see the known issues). A figure of
+of this landing changes the memory fabric and the scheduler's counters, so a
+row of an earlier commit gives that commit's figure, not this RTL's. The
+`.ci/run` of `4055e8c` has this landing's RTL (see the known issues for its
+one unlisted failure, a testbench fault fixed at `cffd72e`). A figure of
 `make test`, `make coverage`, `make formal` or `make mutants` is from the
 `.ci/run` of that commit on a clean clone, unless the row names another run.
 Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same RTL. The
@@ -254,7 +254,7 @@ figures in full.
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `74a4a82` |
 | `make mutants` after `make test`, 8 cores |  | 9 min 43 s, 2,804 s of CPU time (M07 703 s, M27 265 s) | `make mutants` (in `.ci/run`) | `cb6cefc` |
-| Line and branch coverage of the RTL from every unit and top-level test | 90% | 97.8% of 1,601 line points and 97.4% of 2,072 branch points, every one of the test plan's 17 cover points hit (the tests that stop on a listed failure leave no data) | `make coverage` (in `.ci/run`) | `74a4a82` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,666 line points and 97.6% of 2,124 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `4055e8c` |
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 34 min 47 s (lint 0:50, test 21:13, elab 0:40, coverage 0:09, formal 2:11, mutants 9:43), 12,942 s of CPU time | `.ci/run` | `cb6cefc` |
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s, 13,666 s of CPU time | `.ci/run` | `74a4a82` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
