@@ -102,34 +102,13 @@ known issues).
 Nearly all of the test step's time is spent in the Verilator model of the RTL.
 A profile of `top_both_slots` puts about 85% of its simulation in the units'
 logic, 9% in the sampled values of the bound checkers' assertions and under
-5% in the testbench, and the Python checks take a few seconds per test.
-Coverage makes a simulation about twice as long, so the long tests that add
-no coverage run on the build without it. The figures below were all taken on
-the RTL and testbench of `e0e05a5` (unchanged since `fb1b801`) on six cores of
-a shared 8-core machine at a load of about 20, so a quiet machine needs less.
-The tests ran through `dv/tb/sfr_tb_case.py` and the 60,000 cycles on the
-testbench binary, several at a time under `/usr/bin/time`, and each build ran
-the command of `dv/run_tests.py` with two jobs and without ccache (the `-O1` reduced build through `dv/run_tests.py --only
-top_reduced_build`, with a cold ccache).
-
-| Run | With coverage | Without coverage |
-| --- | --- | --- |
-| `top_soft_reset` | 462 s of CPU time | 245 s |
-| `top_peak_rate` | 495 s | 258 s |
-| First 60,000 cycles of `top_both_slots` | 54.0 s | 30.3 to 31.5 s |
-
-The figures of both tests are the same on either build. The coverage that
-`make coverage` reports without the moved tests, recomputed from each test's
-own data in the `.ci/run` of `fb1b801`, is unchanged at 1,609 of 1,645 lines
-and 2,054 of 2,106 branches, with the same cover points hit.
-
-The full testbench without coverage takes 667 s of CPU time to build with
-the model code at `-Os` and 415 s at `-O1`, but simulates 44% slower at `-O1`
-(43.7 s against 30.3 s for the 60,000 cycles above), so the full builds keep
-`-Os`. The reduced build, which only `top_reduced_build` runs on, is compiled
-at `-O1` (and so is the 4,096-sample tile build of `make regress`). With
-coverage it took 551 s of CPU time to build at `-O1` against 733 s at `-Os`,
-and its test 302 s against 296 s (at different loads), with the same figures.
+5% in the testbench. Coverage makes a simulation about twice as long
+(`top_soft_reset` 462 s of CPU time against 245 s, `top_peak_rate` 495 s
+against 258 s, with the same figures), so the long tests that add no coverage
+point (`COVERED_BY_SHORTER` in `dv/run_tests.py`) run on the build without
+it, and `make coverage` still checks its figures without them. The full
+builds keep the model code at `-Os`, which simulated 44% faster than `-O1`,
+and the reduced build, used by one test, is compiled at `-O1`.
 
 ## Features
 
