@@ -231,11 +231,11 @@ figures in full.
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` | `74a4a82` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by Yosys's equivalence passes (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Seven top-level mutants (M06 to M09, M25, M27, M30) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `74a4a82` |
-| `make mutants` after `make test`, 8 cores |  | 9 min 43 s, 2,804 s of CPU time (M07 703 s, M27 265 s) | `make mutants` (in `.ci/run`) | `cb6cefc` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `4055e8c` |
+| `make mutants` after `make test`, 8 cores |  | 14 min 45 s, 3,772 s of CPU time (M35's eqy proof 337 s, M07 304 s) | `make mutants` (in `.ci/run`) | `4055e8c` |
 | Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,666 line points and 97.6% of 2,124 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `4055e8c` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 34 min 47 s (lint 0:50, test 21:13, elab 0:40, coverage 0:09, formal 2:11, mutants 9:43), 12,942 s of CPU time | `.ci/run` | `cb6cefc` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 42 min 3 s, 13,666 s of CPU time | `.ci/run` | `74a4a82` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with other builds | about 45 minutes | `make ci` 78 min 30 s (lint 1:11, test 56:51, elab 0:56, coverage 0:09, formal 4:38, mutants 14:45), 22,464 s of CPU time (test 18,253 s), failed on one test (see the known issues) | `.ci/run` | `4055e8c` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 53 min 41 s, passed | `.ci/run` (the landing's CI) | `e0e05a5` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | The same for the reduced build | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
 | Place and route of the reduced build, block by block: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every block | 3 blocks pass: `sfr_output` (25,443 cells, BC hold +11.3 ps, WC setup +76.3 ps), `sfr_cube_writer`'s `u_wqueue` (22,082 cells, BC hold +12.3 ps, WC setup +388.7 ps) and `sfr_range`'s `g_stage[7].u_sdf` (13,185 cells, BC hold +26.4 ps, WC setup +570.0 ps, at `e0e05a5`), 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). `sfr_output` failed BC hold by 34.5 ps at 20 ps at `d0d8565`. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue` | `0d5f8ce` (`sfr_output` without the two constant `resp_late` output bits of the current RTL) |
@@ -266,13 +266,13 @@ Features and runs not finished:
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
-- The `.ci/run` of this tree (commit `fb1b801` with the mutant table of
-  `d19e744`), on 8 cores of a loaded machine, failed its test step (101 min)
-  on the turn cases, the join case, `top_marker_fence` (a check that
-  counts the next frame's writes) and the stopped
-  `top_uc2_four_heads`, and its coverage step on `c_two_contexts_waiting`.
-  The turn, join, marker-fence and coverage misses are now listed, and
-  `top_uc2_four_heads` was not run again.
+- The `.ci/run` of `4055e8c` failed on one test outside the list:
+  `top_ecc_double_ingest`'s comparison crashed on a case without a fault kind
+  (a testbench line of the new slow-within-limit cases), and so did the
+  listed `top_turn_join_debt` before its check. The fix (`cffd72e`) was run on
+  that run's testbench build: `top_ecc_double_ingest` passes (+0.1%), and
+  `top_turn_join_debt` fails on its listed cause. No `.ci/run` of the landing
+  commit itself was run. Every other target passed.
 - `.ci/run` does not finish within 75 minutes on 2 cores, a miss listed
   after its second attempt. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
