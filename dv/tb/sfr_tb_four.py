@@ -386,17 +386,24 @@ def pair_reports(label, dispatches, reports):
     return list(zip(dispatches, reports))
 
 
+def split_rounds(pairs):
+    """Dispatch and report pairs split into rounds. The round visits the heads in order 0 to 3,
+    so a dispatch of a lower head than the one before starts a round."""
+    rounds = []
+    for d, r in pairs:
+        if not rounds or d[1] < rounds[-1][-1][0][1]:
+            rounds.append([])
+        rounds[-1].append((d, r))
+    return rounds
+
+
 def round_shares(case, label, engine, pairs, backlog, floor, required=True):
     """Engine time per head over whole rounds in which every head was backlogged. The round
     visits the heads in order 0 to 3, so a dispatch of a lower head than the one before starts
     a round, and the dispatches before the first such one belong to no whole round. A round
     counts when every head had work waiting from its first dispatch up to the first dispatch of
     the next round, so that no turn in it ended for want of work."""
-    rounds = []
-    for d, r in pairs:
-        if not rounds or d[1] < rounds[-1][-1][0][1]:
-            rounds.append([])
-        rounds[-1].append((d, r))
+    rounds = split_rounds(pairs)
     measured = {hs.head: 0 for hs in case.heads}
     counted = 0
     for i in range(1, len(rounds) - 1):
@@ -423,11 +430,7 @@ def gated_sum(case, engine, pairs, backlog):
     cycles at both ends, the high sum when it held over it narrowed by as much. A round runs
     from its first decision, the cycle before its first dispatch, to the next round's first
     decision. The jobs before the first round and the last round are never added."""
-    rounds = []
-    for d, r in pairs:
-        if not rounds or d[1] < rounds[-1][-1][0][1]:
-            rounds.append([])
-        rounds[-1].append((d, r))
+    rounds = split_rounds(pairs)
     low = {hs.head: 0 for hs in case.heads}
     high = dict(low)
     for i in range(1, len(rounds) - 1):

@@ -1,13 +1,12 @@
 """Top-level flow of the response limit register."""
 
 from sfr_tb_flows import Batch
-from sfr_tb_four import STATUS_ECC, STATUS_LATE, on, start_all
+from sfr_tb_four import RESP_LIMIT_RESET, STATUS_ECC, STATUS_LATE, on, start_all
 from sfr_tb_isolation import (HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL, safety_bits)
 
-# RESP_LIMIT field and reset value (interface specification, Supervisor page)
+# RESP_LIMIT field (interface specification, Supervisor page)
 LIMIT_FIELD = 0xFFFFF
-LIMIT_RESET = 0x1000
 
 
 def memory_extra(case, head):
@@ -39,7 +38,7 @@ def flow_response_limit(case):
     s.ops = []
     address = s.sup("RESP_LIMIT")
     s.add("print RESP_LIMIT after reset, written and read back",
-          f"apb_r {address:x} {LIMIT_RESET:x} ffffffff",
+          f"apb_r {address:x} {RESP_LIMIT_RESET:x} ffffffff",
           f"apb_w {address:x} ffffffff", f"apb_r {address:x} {LIMIT_FIELD:x} {LIMIT_FIELD:x}",
           f"apb_w {address:x} 0", f"apb_r {address:x} 0 {LIMIT_FIELD:x}",
           f"apb_w {address:x} 5a5a5", f"apb_r {address:x} 5a5a5 {LIMIT_FIELD:x}")
