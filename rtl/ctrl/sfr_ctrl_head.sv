@@ -138,6 +138,7 @@ module sfr_ctrl_head
   logic                                  take_q;
   logic                                  refuse_q;
   logic                                  frame_taken;
+  logic                                  idle_refused;
   logic                                  config_error;
 
   // Head state
@@ -390,8 +391,13 @@ module sfr_ctrl_head
     end
   end
 
+  // A head in IDLE or HALTED takes no frame start, so it refuses a failing commit as soon as the
+  // check completes. Otherwise the commit would lock the pending set until a core reset.
+  assign idle_refused = idle_like && commit_armed && !pending_ok;
+
   assign frame_taken  = ingest_frame_start && ingest_frame_accept && take_q && commit_q;
-  assign config_error = ingest_frame_start && ingest_frame_accept && refuse_q && commit_q;
+  assign config_error = (ingest_frame_start && ingest_frame_accept && refuse_q && commit_q)
+                     || idle_refused;
 
   // Active set
   always_ff @(posedge clk or negedge rst_n) begin
