@@ -8,9 +8,10 @@ module sfr_cube_head
   parameter int  RX_NUM         = RX_MAX,
   parameter int  HEAD           = 0,
   localparam int BUFFER_ROWS    = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS,
-  localparam int ROW_W          = $clog2(BUFFER_ROWS),
-  localparam int BANK_DEPTH     = 2 * BUFFER_ROWS,
-  localparam int BANK_ADDR_W    = ROW_W + 1
+  localparam int SLOT_ROW_W     = $clog2(BUFFER_ROWS / 2),
+  localparam int ROW_W          = SLOT_ROW_W + 1,
+  localparam int BANK_DEPTH     = CUBE_SLOTS << SLOT_ROW_W,
+  localparam int BANK_ADDR_W    = CUBE_SLOT_W + SLOT_ROW_W
 ) (
   input  logic                                      clk,
   input  logic                                      rst_n,
@@ -252,12 +253,14 @@ module sfr_cube_head
     end
   end
 
+  // Start every slot on a power of two of rows, so that a wide chirp fits in two slots even when
+  // RX_NUM is not a power of two
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < CUBE_BANKS; bank++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (valid_q[5]
             && (3'(address_s5[lane][2:0] + 3'({lane[0], lane[1], 1'b0})) == 3'(bank))) begin
-          bank_wr_addr_s6[bank] <= (BANK_ADDR_W'(ctl_q[5].buffer) << (ROW_W - 1))
+          bank_wr_addr_s6[bank] <= (BANK_ADDR_W'(ctl_q[5].buffer) << SLOT_ROW_W)
                                  + BANK_ADDR_W'(ROW_W'(address_s5[lane] >> 3));
           bank_wr_data_s6[bank] <= data_q[5][lane];
         end

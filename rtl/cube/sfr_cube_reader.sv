@@ -35,7 +35,8 @@ module sfr_cube_reader
   output sfr_cube_req_t                                         req
 );
 
-  localparam int ROW_W = BANK_ADDR_W - 1;
+  localparam int SLOT_ROW_W = BANK_ADDR_W - CUBE_SLOT_W;
+  localparam int ROW_W = SLOT_ROW_W + 1;
   localparam int BLOCK_W = CUBE_OFFSET_W - 3;
   localparam int INFLIGHT_W = 4;
 
@@ -194,8 +195,9 @@ module sfr_cube_reader
     end
   end
 
-  // A slot is half a chirp-sized region, so a wide chirp starts on an even slot
-  assign rd_addr = (BANK_ADDR_W'(cur_q.buffer) << (ROW_W - 1)) + BANK_ADDR_W'(ROW_W'(block));
+  // A slot is half a chirp-sized region rounded up to a power of two of rows, and a wide chirp
+  // starts on an even slot
+  assign rd_addr = (BANK_ADDR_W'(cur_q.buffer) << SLOT_ROW_W) + BANK_ADDR_W'(ROW_W'(block));
 
   // Control alongside the two-cycle read
   always_ff @(posedge clk or negedge rst_n) begin

@@ -38,7 +38,7 @@ module sfr_cube_writer
 );
 
   localparam int BUFFER_ROWS = RANGE_FFT_SIZE * RX_NUM / CUBE_BANKS;
-  localparam int BANK_ADDR_W = $clog2(BUFFER_ROWS) + 1;
+  localparam int BANK_ADDR_W = CUBE_SLOT_W + $clog2(BUFFER_ROWS / 2);
   localparam int QUEUE_DEPTH = 64;
   localparam int REQ_DEPTH = 16;
   localparam int OUTST_W = $clog2(AXI_OUTSTANDING + 1);
