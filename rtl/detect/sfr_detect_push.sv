@@ -92,7 +92,7 @@ module sfr_detect_push
           resv = resv - 1'b1;
         end
 
-        // Detections up to the point limit, the rest counted as excess
+        // Detections up to the point limit, the rest counted as saturating excess
         if (mine) begin
           if (frame_first) begin
             reported = '0;
@@ -104,7 +104,7 @@ module sfr_detect_push
               det_push = 1'b1;
               reported = reported + 1'b1;
             end else begin
-              excess = excess + 1'b1;
+              excess = (excess == '1) ? excess : excess + 1'b1;
               push_ctrl_point_excess[h] <= 1'b1;
             end
           end
