@@ -45,6 +45,7 @@ module sfr_apb_bridge
   } core_state_e;
 
   // APB-side state
+  logic                  apb_rst_n;
   apb_state_e            apb_state_q;
   logic                  req_tgl_p_q;
   logic                  apb_ready_p_q;
@@ -56,14 +57,17 @@ module sfr_apb_bridge
   logic [2:0]            settle_count_q;
   logic                  pslverr_q;
   logic [APB_DATA_W-1:0] prdata_q;
+  logic                  core_alive_p;
   logic                  core_ready_p;
-  logic                  core_out_of_reset_p;
   logic                  ack_tgl_p;
+  logic                  core_seen_ready;
+  logic                  request_issue;
 
   // Core-side state
   core_state_e           core_state_q;
   logic [$clog2(INIT_CYCLES+1)-1:0] init_count_q;
   logic                  ack_tgl_c_q;
+  logic                  core_alive_c_q;
   logic                  core_ready_c_q;
   logic                  req_tgl_c;
   logic                  apb_ready_c;
@@ -74,36 +78,46 @@ module sfr_apb_bridge
   logic [3:0]            core_strb_q;
   logic [APB_DATA_W-1:0] rsp_rdata_c_q;
   logic                  rsp_err_c_q;
+  logic                  response_load;
 
-  // Reset levels cross with immediate assertion; the request toggle takes two
-  // more stages than the APB reset level so a toggle changed by an APB reset
-  // is never seen before the reset itself.
+  // Release the APB reset
+  sfr_reset_sync u_apb_reset_sync (
+    .clk       (pclk),
+    .rst_n_in  (presetn),
+    .rst_n_out (apb_rst_n)
+  );
+
+  // Each side reads the other's reset level from a flop of the other side that its reset
+  // clears, through a synchronizer that its own reset clears. The request toggle takes two
+  // stages more than the APB reset level, and the acknowledge toggle one more than the core's
+  // level, which APB_WAIT checks first. A toggle that a reset changed is then never acted on
+  // before the reset itself.
+  sfr_sync #(
+    .WIDTH  (1),
+    .STAGES (2)
+  ) u_core_alive_to_apb (
+    .clk   (pclk),
+    .rst_n (apb_rst_n),
+    .d     (core_alive_c_q),
+    .q     (core_alive_p)
+  );
+
   sfr_sync #(
     .WIDTH  (1),
     .STAGES (4)
   ) u_core_ready_to_apb (
     .clk   (pclk),
-    .rst_n (rst_n),
+    .rst_n (apb_rst_n),
     .d     (core_ready_c_q),
     .q     (core_ready_p)
   );
 
   sfr_sync #(
     .WIDTH  (1),
-    .STAGES (2)
-  ) u_core_reset_to_apb (
-    .clk   (pclk),
-    .rst_n (rst_n),
-    .d     (1'b1),
-    .q     (core_out_of_reset_p)
-  );
-
-  sfr_sync #(
-    .WIDTH  (1),
-    .STAGES (2)
+    .STAGES (3)
   ) u_ack_to_apb (
     .clk   (pclk),
-    .rst_n (presetn),
+    .rst_n (apb_rst_n),
     .d     (ack_tgl_c_q),
     .q     (ack_tgl_p)
   );
@@ -113,7 +127,7 @@ module sfr_apb_bridge
     .STAGES (2)
   ) u_apb_ready_to_core (
     .clk   (clk),
-    .rst_n (presetn),
+    .rst_n (rst_n),
     .d     (apb_ready_p_q),
     .q     (apb_ready_c)
   );
@@ -128,38 +142,35 @@ module sfr_apb_bridge
     .q     (req_tgl_c)
   );
 
+  // Issue a request once the core is seen ready with no request of its own open
+  assign core_seen_ready = core_alive_p && core_ready_p && (ack_tgl_p == req_tgl_p_q);
+  assign request_issue   = psel && core_seen_ready
+                         && ((apb_state_q == APB_IDLE) || (apb_state_q == APB_SETTLE));
+
   // APB side: one access at a time, answered from the core's response bundle
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      apb_state_q     <= APB_IDLE;
-      req_tgl_p_q     <= 1'b0;
-      apb_ready_p_q   <= 1'b0;
-      payload_write_q <= 1'b0;
-      payload_addr_q  <= '0;
-      payload_wdata_q <= '0;
-      payload_strb_q  <= '0;
-      pready_q        <= 1'b0;
-      settle_count_q  <= '0;
-      pslverr_q       <= 1'b0;
-      prdata_q        <= '0;
+  always_ff @(posedge pclk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      apb_state_q    <= APB_IDLE;
+      req_tgl_p_q    <= 1'b0;
+      apb_ready_p_q  <= 1'b0;
+      pready_q       <= 1'b0;
+      settle_count_q <= '0;
+      pslverr_q      <= 1'b0;
+      prdata_q       <= '0;
     end else begin
       apb_ready_p_q <= 1'b1;
       pready_q      <= 1'b0;
       pslverr_q     <= 1'b0;
+      if (request_issue) begin
+        req_tgl_p_q <= !req_tgl_p_q;
+      end
       unique case (apb_state_q)
+        // An access phase counts as a start too, because the setup phase can fall in the
+        // cycles in which the APB reset release is still being synchronized
         APB_IDLE: begin
-          if (psel && !penable) begin
-            payload_write_q <= pwrite;
-            payload_addr_q  <= paddr;
-            payload_wdata_q <= pwdata;
-            payload_strb_q  <= pstrb;
-            settle_count_q  <= '0;
-            if (!core_out_of_reset_p || !core_ready_p || (ack_tgl_p != req_tgl_p_q)) begin
-              apb_state_q <= APB_SETTLE;
-            end else begin
-              req_tgl_p_q <= !req_tgl_p_q;
-              apb_state_q <= APB_WAIT;
-            end
+          if (psel) begin
+            settle_count_q <= '0;
+            apb_state_q    <= request_issue ? APB_WAIT : APB_SETTLE;
           end
         end
 
@@ -167,7 +178,7 @@ module sfr_apb_bridge
         // reset release reaches this side a few cycles late, so an access is
         // refused only when the core is still seen in reset after six cycles.
         APB_SETTLE: begin
-          if (!core_out_of_reset_p) begin
+          if (!core_alive_p) begin
             if (settle_count_q == 3'd5) begin
               pready_q    <= 1'b1;
               pslverr_q   <= 1'b1;
@@ -176,14 +187,15 @@ module sfr_apb_bridge
             end else begin
               settle_count_q <= settle_count_q + 1'b1;
             end
-          end else if (core_ready_p && (ack_tgl_p == req_tgl_p_q)) begin
-            req_tgl_p_q <= !req_tgl_p_q;
+          end else if (request_issue) begin
             apb_state_q <= APB_WAIT;
           end
         end
 
+        // The core's reset level is checked first, because a core reset also clears the
+        // acknowledge toggle
         APB_WAIT: begin
-          if (!core_out_of_reset_p || !core_ready_p) begin
+          if (!core_alive_p || !core_ready_p) begin
             pready_q    <= 1'b1;
             pslverr_q   <= 1'b1;
             prdata_q    <= '0;
@@ -205,9 +217,24 @@ module sfr_apb_bridge
     end
   end
 
+  // Hold the payload from the request until the next one. It has no reset, so that an APB
+  // reset cannot change it while the core may be taking it.
+  always_ff @(posedge pclk) begin
+    if (request_issue) begin
+      payload_write_q <= pwrite;
+      payload_addr_q  <= paddr;
+      payload_wdata_q <= pwdata;
+      payload_strb_q  <= pstrb;
+    end
+  end
+
   assign pready  = pready_q;
   assign pslverr = pslverr_q;
   assign prdata  = prdata_q;
+
+  // PSEL alone starts an access, so the phase bit is not needed
+  logic unused_ok;
+  assign unused_ok = penable;
 
   // Core side: take the reference from the request toggle after reset, follow
   // it while the APB side is in reset, and serve a change otherwise
@@ -216,16 +243,16 @@ module sfr_apb_bridge
       core_state_q   <= CORE_INIT;
       init_count_q   <= '0;
       ack_tgl_c_q    <= 1'b0;
+      core_alive_c_q <= 1'b0;
       core_ready_c_q <= 1'b0;
       req_c_q        <= 1'b0;
       core_write_q   <= 1'b0;
       core_addr_q    <= '0;
       core_wdata_q   <= '0;
       core_strb_q    <= '0;
-      rsp_rdata_c_q  <= '0;
-      rsp_err_c_q    <= 1'b0;
     end else begin
-      req_c_q <= 1'b0;
+      core_alive_c_q <= 1'b1;
+      req_c_q        <= 1'b0;
       unique case (core_state_q)
         CORE_INIT: begin
           ack_tgl_c_q <= req_tgl_c;
@@ -252,10 +279,8 @@ module sfr_apb_bridge
 
         CORE_BUSY: begin
           if (regs_bridge_done) begin
-            rsp_rdata_c_q <= regs_bridge_rdata;
-            rsp_err_c_q   <= regs_bridge_err;
-            ack_tgl_c_q   <= req_tgl_c;
-            core_state_q  <= CORE_RUN;
+            ack_tgl_c_q  <= req_tgl_c;
+            core_state_q <= CORE_RUN;
           end
         end
 
@@ -264,8 +289,19 @@ module sfr_apb_bridge
     end
   end
 
+  // Hold the response until the next one. It has no reset, so that a core reset cannot
+  // change it while the APB side may be taking it.
+  assign response_load = (core_state_q == CORE_BUSY) && regs_bridge_done;
+
+  always_ff @(posedge clk) begin
+    if (response_load) begin
+      rsp_rdata_c_q <= regs_bridge_rdata;
+      rsp_err_c_q   <= regs_bridge_err;
+    end
+  end
+
   // The payload is captured once the toggle is seen; it has been stable since
-  // before the toggle changed, so it is sampled without further synchronizers
+  // the toggle changed, so it is sampled without further synchronizers
   assign bridge_regs_req   = req_c_q;
   assign bridge_regs_write = core_write_q;
   assign bridge_regs_addr  = core_addr_q;
