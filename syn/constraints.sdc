@@ -24,8 +24,19 @@ if {$has_pclk} {
   create_clock -name pclk_port -period $apb_period
   set_clock_latency -source $clock_tree_latency [get_clocks pclk_port]
 
-  # The domains meet only through the synchronizer wrappers
-  set_clock_groups -asynchronous -group {clk clk_port} -group {pclk pclk_port}
+  # The domains meet only in the APB bridge, through its synchronizers and
+  # the bundled payload and response that they qualify. Every crossing is
+  # bounded to one period of the receiving clock, counted without clock
+  # latency, because the bundle is sampled two to four receiving cycles
+  # after it changes. Hold has no meaning between the two clocks.
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $core_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $apb_period
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+
+  # The port clocks of one domain never launch or capture in the other
+  set_false_path -from [get_clocks clk_port] -to [get_clocks {pclk pclk_port}]
+  set_false_path -from [get_clocks pclk_port] -to [get_clocks {clk clk_port}]
 }
 
 # Port delays in ps, as {max min} per class of port.
@@ -68,12 +79,12 @@ proc port_class {name apb_ports axi_prefix} {
 
 foreach port [all_inputs] {
   set name [get_full_name $port]
-  if {[lsearch -exact [concat clk pclk $reset_ports] $name] >= 0} {
+  if {[lsearch -exact {clk pclk} $name] >= 0} {
     continue
   }
   set class [port_class $name $apb_ports $axi_prefix]
   lassign [dict get $port_delays $class] in_max in_min
-  set clock [expr {$class eq "apb" && $has_pclk ? "pclk_port" : "clk_port"}]
+  set clock [expr {($class eq "apb" || $name eq "presetn") && $has_pclk ? "pclk_port" : "clk_port"}]
   set_input_delay -max $in_max -clock $clock $port
   set_input_delay -min $in_min -clock $clock $port
 }
@@ -90,6 +101,20 @@ foreach port [all_outputs] {
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]
 set_load 3.898 [all_outputs]
 
-# Resets are released by synchronizers inside the block and are unbuffered
-# before placement, so only data pins are timed here
-set_false_path -from [get_ports -quiet $reset_ports]
+# Resets take the unit class above, because inside the block every reset pin
+# is driven from the last stage of a reset synchronizer on its own clock, so
+# recovery and removal are timed like data. Only the raw release at a
+# synchronizer's own flip-flops is asynchronous, so the false path from a
+# reset port ends there. A unit without a synchronizer on a reset port gets
+# that port from the top's synchronizer and times it in full.
+set reset_sync_cells {}
+foreach cell [get_cells -quiet -hierarchical *reset_sync*] {
+  if {[get_property $cell is_hierarchical]} {
+    set reset_sync_cells [concat $reset_sync_cells [get_cells -quiet [get_full_name $cell]/*]]
+  } else {
+    lappend reset_sync_cells $cell
+  }
+}
+if {[llength $reset_sync_cells] > 0} {
+  set_false_path -from [get_ports -quiet $reset_ports] -to $reset_sync_cells
+}

@@ -14,8 +14,8 @@ link_design $top
 
 source $::env(SFR_SYN_SDC)
 
-# Async reset pins are left to the layout flow, which buffers the reset tree
-set sta_recovery_removal_checks_enabled 0
+# Time reset release like data, including recovery and removal at every flip-flop
+set sta_recovery_removal_checks_enabled 1
 
 # Write the summary first so a later failure still leaves the figures
 set worst [sta::worst_slack -max]
@@ -25,6 +25,11 @@ puts $report "worst_slack_ps [format %.1f $worst]"
 puts $report "total_negative_slack_ps [format %.1f $total]"
 puts $report "instances [llength [get_cells -hierarchical *]]"
 close $report
+
+# Give the worst slack of each path group, so that reset release (asynchronous) reads apart
+# from the data paths
+report_checks -path_delay max -format slack_only > $out_dir/group_slack.txt
+report_checks -path_delay min -format slack_only >> $out_dir/group_slack.txt
 
 # List the worst endpoints, one line each, and every failing endpoint
 set summary [open $out_dir/worst_paths.txt w]

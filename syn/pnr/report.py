@@ -61,7 +61,7 @@ def corner_report(work, unit, block, stage):
             kind += 1
             if kind > 1:
                 raise ValueError(f"corner {corner} has more than a setup and a hold report")
-        elif corner and kind >= 0 and re.match(r"^\S+\s+-?\d+(\.\d+)?$", text):
+        elif corner and kind >= 0 and re.match(r"^\S.*\s+-?\d+(\.\d+)?$", text):
             name = ("setup", "hold")[kind]
             value = float(text.split()[-1])
             old = corners[corner][name]
