@@ -93,8 +93,9 @@ PRIORITY = {"top_uc2_four_heads"}
 LOWER_PRIORITY = ["nice", "-n", "5"]
 
 # cases that run on a build other than the full one
-CASE_BUILDS = {"reduced_build": "tb_reduced", "tile_size_4k": "tb_tile4k"}
-SINGLE_TEST_BUILDS = set(CASE_BUILDS.values())
+CASE_BUILDS = {"reduced_build": "tb_reduced", "reduced_window_banks": "tb_reduced",
+               "tile_size_4k": "tb_tile4k"}
+FEW_TEST_BUILDS = set(CASE_BUILDS.values())
 
 
 def cores():
@@ -120,14 +121,14 @@ def tb_build_command(build, name="tb", coverage=False):
     # spreads over every job and ccache keeps the pieces that a mutant leaves alone; functions are
     # split too, because one sequential block function of 34,000 lines took GCC most of an hour.
     # The model code keeps Verilator's -Os, which simulated faster than -O2 and built as fast.
-    # A build that only one test runs on compiles it at -O1 instead, which saves more compile
-    # time than its one test loses in simulation.
+    # A build that only one or two short tests run on compiles it at -O1 instead, which saves
+    # more compile time than those tests lose in simulation.
     return ["verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
             "--timescale", "1ps/1ps", "-O2", "-j", tb_build_jobs(name), "--output-groups", "0",
             "--output-split-cfuncs", "2000",
             "--Mdir", str(build / name / "obj"), "-f", "dv/tb/tb.f",
             "--top-module", "sfr_tb_top", "-o", "sfr_tb"] \
-        + (["-MAKEFLAGS", "OPT_FAST=-O1"] if name in SINGLE_TEST_BUILDS else []) \
+        + (["-MAKEFLAGS", "OPT_FAST=-O1"] if name in FEW_TEST_BUILDS else []) \
         + (COVERAGE_FLAGS if coverage and name != "tb_plain" else []) + TB_BUILDS[name] \
         + os.environ.get("SFR_VERILATOR_FLAGS", "").split()
 
@@ -183,13 +184,14 @@ def test_list(build):
                                        "test", f"BUILD={build / unit}"], 900))
     for name in ("smallest_sizes", "full_rate_n64", "uc1_long_range", "range_sqnr_1024",
                  "angle_accuracy", "ring_full", "core_reset", "apb_reset", "backpressure",
-                 "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "soft_reset", "registers",
+                 "commit_lock", "table_swap", "reconfig", "apb_reset_odd", "apb_reset_first_cycle",
+                 "soft_reset", "registers",
                  "isolation_markers", "isolation_stall", "isolation_slverr", "isolation_decerr",
                  "isolation_flood", "writeback_order",
                  "slow_memory", "interference", "interference_boundary", "doppler_rate_1rx",
                  "doppler_rate_2rx", "doppler_rate_3rx", "doppler_rate_3rx_pairs", "doppler_rate_16rx",
                  "fast_chirps", "marker_fence", "second_frame", "both_slots", "max_channels",
-                 "doppler_512", "range_1024", "points_limit",
+                 "doppler_512", "range_1024", "points_limit", "points_dropped_saturate",
                  "cube_partial_strobes"):
         tests.append((f"top_{name}", case_command(build, name), 900))
     for name, tb in CASE_BUILDS.items():
@@ -215,7 +217,7 @@ def test_list(build):
                         ("flood_no_bucket", 900),
                         ("flood_stream_bucket", 900), ("reconfig_fields", 1200)):
         tests.append((f"top_{name}", case_command(build, name), limit))
-    for name, limit in (("deadline", 600), ("config_refused", 600),
+    for name, limit in (("deadline", 600), ("config_refused", 600), ("commit_refused_idle", 600),
                         ("isolation4_slow_writeback", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("isolation4_late_doppler_read", 900), ("isolation4_late_angle_read", 900),

@@ -27,6 +27,7 @@ dv/checkers/sfr_ingest_head_checker.sv
 dv/checkers/sfr_ingest_meta_checker.sv
 dv/checkers/sfr_ingest_accum_checker.sv
 dv/checkers/sfr_ingest_pipe_checker.sv
+dv/checkers/sfr_ingest_window_checker.sv
 dv/checkers/sfr_output_checker.sv
 dv/checkers/sfr_range_pipe_checker.sv
 dv/checkers/sfr_sched_checker.sv
@@ -37,3 +38,5 @@ dv/checkers/sfr_ram_checker.sv
 dv/checkers/sfr_fabric_share_checker.sv
 dv/checkers/sfr_sched_trace_checker.sv
 dv/checkers/sfr_ram_ecc_tap_checker.sv
+dv/checkers/sfr_ctrl_head_checker.sv
+dv/checkers/sfr_apb_bridge_checker.sv

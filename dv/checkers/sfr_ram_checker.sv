@@ -63,6 +63,10 @@ module sfr_ram_checker
     end
   end
 
+  // Every access stays inside the array, whose depth need not be a power of two
+  a_write_in_range: assert property (wr_en |-> (int'(wr_addr) < DEPTH));
+  a_read_in_range: assert property (rd_en |-> (int'(rd_addr) < DEPTH));
+
   // Flags come only with a requested read, and never both
   a_flag_on_read: assert property ((ecc_corrected || ecc_uncorrected) |-> read_q[READ_LATENCY-1]);
   a_flags_exclusive: assert property (!(ecc_corrected && ecc_uncorrected));

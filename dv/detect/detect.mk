@@ -27,7 +27,8 @@ TESTS := full:full:1:+pop_pct=60+gap_pct=10 \
          slow_pops:queue:2:+pop_pct=3+gap_pct=0 \
          free:queue:3:+pop_pct=100+gap_pct=0 \
          purge:purge:4:+pop_pct=60+gap_pct=10 \
-         rate:rate:5:+pop_pct=100+gap_pct=0+rate_pct=110
+         rate:rate:5:+pop_pct=100+gap_pct=0+rate_pct=110 \
+         excess:excess:6:+pop_pct=100+gap_pct=0
 
 .PHONY: test cases clean
 
@@ -56,6 +57,7 @@ cases:
 	@$(PYTHON) dv/detect/gen_detect_case.py queue $(BUILD)/queue --seed 2
 	@$(PYTHON) dv/detect/gen_detect_case.py purge $(BUILD)/purge --seed 4
 	@$(PYTHON) dv/detect/gen_detect_case.py rate $(BUILD)/rate --seed 5
+	@$(PYTHON) dv/detect/gen_detect_case.py excess $(BUILD)/excess --seed 6
 
 $(TB_BIN): syn/lint.vlt dv/detect/tb.vlt $(DETECT_FILES) $(CHECKERS) dv/detect/sfr_detect_tb.sv
 	@mkdir -p $(BUILD)
@@ -64,4 +66,4 @@ $(TB_BIN): syn/lint.vlt dv/detect/tb.vlt $(DETECT_FILES) $(CHECKERS) dv/detect/s
 	  -o sfr_detect_tb
 
 clean:
-	rm -rf $(BUILD)/obj_detect $(BUILD)/full $(BUILD)/queue $(BUILD)/purge $(BUILD)/*.log $(BUILD)/*.observed.txt
+	rm -rf $(BUILD)/obj_detect $(BUILD)/full $(BUILD)/queue $(BUILD)/purge $(BUILD)/excess $(BUILD)/*.log $(BUILD)/*.observed.txt

@@ -18,6 +18,10 @@ SLOTS = 2
 LINE_CELLS = 8192
 NCI_MAX = (1 << 32) - 1
 
+# The frame-end marker's excess count holds at its all-ones value, as the summary's
+# points_dropped does
+EXCESS_MAX = (1 << 13) - 1
+
 
 def range_settings():
     """Every range window size with CA, and every window size and rank with OS."""
@@ -127,11 +131,30 @@ def rate_config(rng, range_setting):
                       range_log2=7, num_rx=4, num_tx=1, tx_band=[0], point_limit=4096)
 
 
+def excess_frames(rng):
+    """Frames in which every cell is detected (both alphas 0, no zero NCI), with more excess
+    detections than the marker's count holds: 8,192 (the first count that wraps), 16,381,
+    exactly 8,191, 16,384, and a later frame of the first head with 4,096."""
+    plan = [(0, 7, 7, 0), (1, 8, 7, 3), (2, 7, 7, 1), (3, 7, 8, 0), (0, 7, 7, 4096)]
+    frames = []
+    for head, range_log2, chirp_log2, point_limit in plan:
+        cfg = HeadConfig(cfar_dims=0, range_guard=1, range_train_log2=1, doppler_guard=1,
+                         doppler_train_log2=1, range_alpha=0, doppler_alpha=0, band_log2=1,
+                         chirp_log2=chirp_log2, range_log2=range_log2, num_rx=4, num_tx=1,
+                         tx_band=[0], point_limit=point_limit)
+        if not fits(cfg):
+            raise ValueError(f"excess frame of head {head} does not fit the line buffer")
+        nci = rng.integers(1, 1000, size=(cfg.n, cfg.dprime)).astype(np.int64)
+        shift = rng.integers(0, cfg.bands, size=(cfg.n, cfg.dprime))
+        frames.append((head, cfg, nci, shift))
+    return frames
+
+
 def write_case(case, path, seed):
     rng = np.random.default_rng(seed)
-    plan = plan_frames(rng, case)
+    plan = [] if case == "excess" else plan_frames(rng, case)
     epochs = rng.integers(0, 16, size=(HEADS, SLOTS))
-    frames = []
+    frames = excess_frames(rng) if case == "excess" else []
     for i, (dims, r_set, d_set) in enumerate(plan):
         if case == "rate":
             cfg = rate_config(rng, r_set)
@@ -195,7 +218,7 @@ def write_case(case, path, seed):
                             f"{int(nci[r, d]):x} {int(noise[r, d]):x} 0")
         excess = max(0, len(found) - cfg.point_limit)
         if not cut:
-            expected.append(f"{head} {slot} {epoch} 1 - - - - - {excess}")
+            expected.append(f"{head} {slot} {epoch} 1 - - - - - {min(excess, EXCESS_MAX)} {excess}")
     with open(os.path.join(path, "stimulus.txt"), "w") as f:
         f.write("\n".join(stimulus) + "\nend\n")
     with open(os.path.join(path, "expected.txt"), "w") as f:
@@ -228,6 +251,7 @@ def check_case(path, observed_path):
     cut by a purge or turned stale, any prefix of its cells may appear."""
     want = {h: [] for h in range(HEADS)}
     cut = {h: [] for h in range(HEADS)}
+    excess = {h: 0 for h in range(HEADS)}
     with open(os.path.join(path, "expected.txt")) as f:
         for line in f:
             if line.startswith("cut "):
@@ -236,6 +260,9 @@ def check_case(path, observed_path):
             elif line.strip():
                 head, item = parse_item(line)
                 want[head].append(item)
+                # a marker line ends with the frame's true excess, which the events count
+                if item[0] == "end":
+                    excess[head] += int(line.split()[10])
     got = {h: [] for h in range(HEADS)}
     events = {}
     with open(observed_path) as f:
@@ -268,19 +295,19 @@ def check_case(path, observed_path):
                 if shown < 5:
                     print(f"detect check: head {h} item {i}: got {g}, expected {w}")
                     shown += 1
-        excess = sum(item[3] for item in want[h] if item[0] == "end")
-        if events.get(h) != excess:
-            print(f"detect check: head {h}: {events.get(h)} point_excess events, expected {excess}")
+        if events.get(h) != excess[h]:
+            print(f"detect check: head {h}: {events.get(h)} point_excess events, expected "
+                  f"{excess[h]}")
             errors += 1
         print(f"detect check: head {h}: {len(got[h])} items popped, {len(want[h])} expected, "
-              f"{excess} excess")
+              f"{excess[h]} excess")
     print(f"detect check: {'PASS' if errors == 0 else 'FAIL'} ({errors} mismatches)")
     return 1 if errors else 0
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("mode", choices=("full", "queue", "purge", "rate", "check"))
+    parser.add_argument("mode", choices=("full", "queue", "purge", "rate", "excess", "check"))
     parser.add_argument("path")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--observed")

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
-"""Run directed interference cases through ingest and compare every range beat.
+"""Run directed interference and window cases through ingest and compare every range beat.
 
 The expected samples are computed here from the interface specification
-("DC removal" and "Interference zeroing"), not from the design.
+("DC removal", "Interference zeroing" and "Range window table"), not from the design.
 """
 
 import argparse
@@ -25,6 +25,13 @@ CASES = [
     ("threshold_saturated", 7, 6, 5, 2, 1, 0, 1, 65535, 3, 2, 128, 0, False),
     ("mitigation_off", 5, 6, 5, 3, 1, 1, 0, 768, 5, 3, 64, 1, False),
 ]
+
+# Window bank cases, run on the full build and at RANGE_FFT_SIZE 256. Frame 0 reads bank 1 and
+# frame 1 reads bank 0, which is written with all 1,024 entries while frame 0 is streamed.
+WINDOW_CASES = [
+    ("window_banks", 8, 8, 5, 1, 2, 0, 0, 768, 0, 0, 0, 0, False),
+]
+SLOT_BANKS = (1, 0)
 
 
 def sat16(v):
@@ -176,32 +183,62 @@ def expected(frames, n, num_rx, dc_enable, intf, threshold, guard, k, wide):
     return beats, wide_total, wide_last_frame, cover
 
 
-def run_case(sim, build, case):
+def window_writes(rng):
+    """Table writes as software loads 1,024 entries: bank 1 of head 0 (and of head 1, which is
+    never streamed) before the stream, then bank 0 of head 0 beside the first frame."""
+    writes = [(0, 0, 1, e, rng.randrange(0x10000)) for e in range(1024)]
+    writes += [(0, 1, 1, e, rng.randrange(0x10000)) for e in range(256)]
+    writes += [(1, 0, 0, e, rng.randrange(0x10000)) for e in range(1024)]
+    return writes
+
+
+def expected_windows(writes, range_size, n, frames):
+    """Coefficients of every beat of each frame: the last write of each entry of the bank that
+    the frame's slot names, where entries at and above the build's range size are not held."""
+    table = {}
+    for _, head, bank, entry, value in writes:
+        if head == 0 and entry < range_size:
+            table[(bank, entry)] = value
+    out = []
+    for f in range(frames):
+        bank = SLOT_BANKS[f % 2]
+        out.append([[table[(bank, 4 * b + lane)] for lane in range(4)] for b in range(n // 4)])
+    return out
+
+
+def run_case(sim, build, case, range_size=1024, window=False):
     (name, seed, log2n, chirp_log2, num_rx, nframes, dc, intf, thr, guard, k, wide, gap,
      must_cover) = case
     n = 1 << log2n
     chirps = 1 << chirp_log2
     rng = random.Random(seed)
     frames = make_frames(rng, n, chirps, num_rx, nframes)
-    beat_path = build / f"{name}_beats.txt"
-    out_path = build / f"{name}_out.txt"
+    label = name if range_size == 1024 else f"{name}_n{range_size}"
+    beat_path = build / f"{label}_beats.txt"
+    out_path = build / f"{label}_out.txt"
     lines = beat_lines(frames, n, num_rx, rng, gap)
     beat_path.write_text("\n".join(lines) + "\n")
     cmd = [str(sim), f"+range_log2={log2n}", f"+chirp_log2={chirp_log2}", f"+num_rx={num_rx}",
            f"+dc_enable={dc}", f"+intf_enable={intf}", f"+threshold={thr}", f"+guard={guard}",
            f"+taper_log2={k}", f"+wide={wide}", f"+beats={beat_path}", f"+out={out_path}",
            "+cycles=2000000", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if window:
+        writes = window_writes(rng)
+        table_path = build / f"{label}_tables.txt"
+        table_path.write_text("".join(f"{p} {h} {b} {e} {v:04x}\n" for p, h, b, e, v in writes))
+        cmd += [f"+tables={table_path}", f"+bank_slot0={SLOT_BANKS[0]}",
+                f"+bank_slot1={SLOT_BANKS[1]}"]
     # coverage data of each run, when the testbench is built with coverage
     if os.environ.get("SFR_COVERAGE_DIR"):
-        cmd.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/unit_ingest_{name}.dat")
-    print(f"ingest: running {name}", flush=True)
+        cmd.append(f"+verilator+coverage+file+{os.environ['SFR_COVERAGE_DIR']}/unit_ingest_{label}.dat")
+    print(f"ingest: running {label} at RANGE_FFT_SIZE {range_size}", flush=True)
     # the limit only stops a hung simulator; +cycles ends every run
     try:
         result = subprocess.run(cmd, capture_output=True, text=True, timeout=3600)
         output = result.stdout + result.stderr
     except subprocess.TimeoutExpired:
         output = "no result after 3600 s, simulator stopped\n"
-    (build / f"{name}.log").write_text(output)
+    (build / f"{label}.log").write_text(output)
     errors = 0
     if "error" in output or "Assertion failed" in output or "watchdog" in output:
         for line in output.splitlines():
@@ -211,14 +248,17 @@ def run_case(sim, build, case):
     match = re.search(r"result beats (\d+) wide_events (\d+) slot_wide (\d+) (\d+) accepts (\d+)",
                       output)
     if match is None:
-        print(f"ingest: {name} FAIL (no result line)")
+        print(f"ingest: {label} FAIL (no result line)")
         return False
     want_beats, want_wide, want_last, cover = expected(frames, n, num_rx, dc, intf, thr, guard,
                                                        k, wide)
     got = []
+    got_windows = []
     for line in out_path.read_text().splitlines():
         fields = line.split()
         bits = int(fields[3], 16)
+        window_bits = int(fields[4], 16)
+        got_windows.append([(window_bits >> (16 * lane)) & 0xFFFF for lane in range(4)])
         lanes = []
         for lane in range(4):
             word = (bits >> (32 * lane)) & 0xFFFFFFFF
@@ -240,6 +280,27 @@ def run_case(sim, build, case):
     if mismatches:
         print(f"  {mismatches} beats differ")
         errors += 1
+    if window:
+        # beats come out frame by frame, chirp by chirp and channel by channel
+        want_windows = []
+        for frame in expected_windows(writes, range_size, n, nframes):
+            want_windows += frame * (chirps * num_rx)
+        if len(got_windows) != len(want_windows):
+            print(f"  {len(got_windows)} window beats, expected {len(want_windows)}")
+            errors += 1
+        window_mismatches = 0
+        per_frame = len(want_windows) // nframes
+        for index, (g, w) in enumerate(zip(got_windows, want_windows)):
+            if g != w:
+                if window_mismatches < 5:
+                    print(f"  beat {index} (frame {index // per_frame}, bank "
+                          f"{SLOT_BANKS[(index // per_frame) % 2]}): window {g}, expected {w}")
+                window_mismatches += 1
+        if window_mismatches:
+            print(f"  {window_mismatches} beats carry the wrong window coefficients")
+            errors += 1
+        print(f"  {len(want_windows)} beats with window coefficients of banks "
+              f"{', '.join(str(SLOT_BANKS[f % 2]) for f in range(nframes))}")
     slot_wide = int(match.group(3)) + int(match.group(4))
     accepts = int(match.group(5))
     last_slot_wide = int(match.group(3)) if accepts % 2 == 1 else int(match.group(4))
@@ -258,20 +319,25 @@ def run_case(sim, build, case):
         print("  the case does not reach every span kind")
         errors += 1
     ok = errors == 0
-    print(f"ingest: {name} {'PASS' if ok else 'FAIL'}")
+    print(f"ingest: {label} {'PASS' if ok else 'FAIL'}")
     return ok
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True)
+    parser.add_argument("--sim-reduced", required=True,
+                        help="testbench built with RANGE_FFT_SIZE 256")
     parser.add_argument("--build", required=True)
     args = parser.parse_args()
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
+    runs = [(Path(args.sim), case, 1024, False) for case in CASES]
+    runs += [(Path(args.sim), case, 1024, True) for case in WINDOW_CASES]
+    runs += [(Path(args.sim_reduced), case, 256, True) for case in WINDOW_CASES]
     passed = failed = 0
-    for case in CASES:
-        if run_case(Path(args.sim), build, case):
+    for sim, case, range_size, window in runs:
+        if run_case(sim, build, case, range_size, window):
             passed += 1
         else:
             failed += 1

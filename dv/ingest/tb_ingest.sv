@@ -1,8 +1,11 @@
 // Ingest interference testbench
 
-module tb_ingest;
+module tb_ingest
   import sfr_pkg::*;
   import sfr_ingest_pkg::*;
+#(
+  parameter int RANGE_FFT_SIZE = RANGE_FFT_MAX
+);
 
   localparam int NH = 2;
   localparam int NS = NUM_SLOTS;
@@ -40,12 +43,13 @@ module tb_ingest;
   sfr_head_evt_t [NH-1:0]                      ingest_ctrl_evt;
   logic          [NH-1:0][NS-1:0][INTF_WIDE_W-1:0] ingest_slot_wide;
 
-  // Reports are not checked, because the window table is never loaded and reads of it may report
+  // Reports are not checked, because most cases never load the window table and reads of it may
+  // report
   sfr_ecc_evt_t [1:0] ingest_ecc;
 
   sfr_ingest #(
     .NUM_HEADS      (NH),
-    .RANGE_FFT_SIZE (RANGE_FFT_MAX)
+    .RANGE_FFT_SIZE (RANGE_FFT_SIZE)
   ) u_dut (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -114,7 +118,9 @@ module tb_ingest;
   int       guard;
   int       taper_log2;
   int       wide;
+  int       slot_bank [NS];
   string    beat_path;
+  string    table_path;
   string    out_path;
 
   initial begin
@@ -130,6 +136,9 @@ module tb_ingest;
     if (!$value$plusargs("cycles=%d", cycles_max)) cycles_max = 200000;
     if (!$value$plusargs("beats=%s", beat_path)) beat_path = "beats.txt";
     if (!$value$plusargs("out=%s", out_path)) out_path = "out.txt";
+    if (!$value$plusargs("tables=%s", table_path)) table_path = "";
+    if (!$value$plusargs("bank_slot0=%d", slot_bank[0])) slot_bank[0] = 0;
+    if (!$value$plusargs("bank_slot1=%d", slot_bank[1])) slot_bank[1] = 0;
     cfg                 = '0;
     cfg.range_log2      = 4'(range_log2);
     cfg.chirp_log2      = 4'(chirp_log2);
@@ -147,13 +156,12 @@ module tb_ingest;
     for (int head = 0; head < NH; head++) begin
       ctrl_cfg_next[head] = cfg;
       for (int slot = 0; slot < NS; slot++) begin
-        sched_snap[head][slot] = cfg;
+        sched_snap[head][slot]                = cfg;
+        sched_snap[head][slot].bank_range_win = 1'(slot_bank[slot]);
       end
     end
   end
 
-  assign ctrl_tbl_wr_valid      = 1'b0;
-  assign ctrl_tbl_wr            = '0;
   assign sched_slot_epoch       = '0;
   assign sched_head_purge       = '0;
   assign sched_ingest_slot_free = '1;
@@ -205,6 +213,7 @@ module tb_ingest;
   // Range beats and wide-span events
   int           out_fd;
   logic [127:0] sample_bits;
+  logic [63:0]  window_bits;
   int beats_out;
   int wide_events;
   int accepts;
@@ -216,8 +225,9 @@ module tb_ingest;
       accepts     <= 0;
     end else if (ingest_range_valid[0]) begin
       sample_bits = ingest_range_beat[0].sample;
-      $fwrite(out_fd, "o %0d %0d %032h\n", ingest_range_beat[0].hdr.chirp,
-              ingest_range_beat[0].hdr.rx, sample_bits);
+      window_bits = ingest_range_beat[0].window;
+      $fwrite(out_fd, "o %0d %0d %032h %016h\n", ingest_range_beat[0].hdr.chirp,
+              ingest_range_beat[0].hdr.rx, sample_bits, window_bits);
       beats_out <= beats_out + 1;
     end
     if (rst_n && ingest_range_valid[1]) begin
@@ -280,6 +290,30 @@ module tb_ingest;
     end
   end
 
+  // Window table writes from the file: phase (0 before the stream, 1 beside it), head, bank,
+  // entry and coefficient
+  int          table_phase [$];
+  int          table_head [$];
+  int          table_bank [$];
+  int          table_entry [$];
+  int          table_data [$];
+
+  task automatic write_tables(input int phase);
+    for (int i = 0; i < table_phase.size(); i++) begin
+      if (table_phase[i] == phase) begin
+        @(posedge clk);
+        ctrl_tbl_wr_valid    <= 1'b1;
+        ctrl_tbl_wr.head     <= HEAD_W'(table_head[i]);
+        ctrl_tbl_wr.table_id <= TBL_RANGE_WIN;
+        ctrl_tbl_wr.bank     <= 1'(table_bank[i]);
+        ctrl_tbl_wr.addr     <= TBL_ADDR_W'(table_entry[i]);
+        ctrl_tbl_wr.data     <= 32'(table_data[i]);
+      end
+    end
+    @(posedge clk);
+    ctrl_tbl_wr_valid <= 1'b0;
+  endtask
+
   assign s_axis_tvalid = {1'b0, drive_valid};
   assign s_axis_tuser  = {4'd0, drive_user};
   assign s_axis_tlast  = {1'b0, drive_last};
@@ -293,9 +327,11 @@ module tb_ingest;
     int           gap;
     logic [127:0] data;
 
-    rst_n         = 1'b0;
-    ctrl_head_run = '0;
-    stream_on     = 1'b0;
+    rst_n             = 1'b0;
+    ctrl_head_run     = '0;
+    stream_on         = 1'b0;
+    ctrl_tbl_wr_valid = 1'b0;
+    ctrl_tbl_wr       = '0;
     out_fd = $fopen(out_path, "w");
     beat_fd = $fopen(beat_path, "r");
     if (beat_fd == 0) begin
@@ -316,14 +352,48 @@ module tb_ingest;
     $fclose(beat_fd);
     beat_count = beat_user.size();
 
+    // Read the table writes, if the case has any
+    if (table_path != "") begin
+      int table_fd;
+      int phase;
+      int head;
+      int bank;
+      int entry;
+      int value;
+      table_fd = $fopen(table_path, "r");
+      if (table_fd == 0) begin
+        $display("error: no table file %s", table_path);
+        $display("0 passed, 1 failed");
+        $finish;
+      end
+      while (!$feof(table_fd)) begin
+        code = $fscanf(table_fd, "%d %d %d %d %h\n", phase, head, bank, entry, value);
+        if (code != 5) begin
+          break;
+        end
+        table_phase.push_back(phase);
+        table_head.push_back(head);
+        table_bank.push_back(bank);
+        table_entry.push_back(entry);
+        table_data.push_back(value);
+      end
+      $fclose(table_fd);
+    end
+
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (20) @(posedge clk);
+
+    // Load the tables that the stream starts with
+    $display("tb_ingest: %0d table writes from %s", table_phase.size(), table_path);
+    write_tables(0);
     ctrl_head_run[0] <= 1'b1;
     repeat (5) @(posedge clk);
 
+    // Stream, with the remaining table writes beside the first frame
     $display("tb_ingest: streaming %0d beats from %s", beat_count, beat_path);
     stream_on <= 1'b1;
+    write_tables(1);
     while (current_q < beat_count) begin
       @(posedge clk);
     end

@@ -22,6 +22,7 @@ module sfr_tb_apb_host
   int unsigned error_count;
   int unsigned access_count;
   int unsigned aborted_count;
+  int unsigned wait_states;
   bit          start_now;
   semaphore    bus_lock;
 
@@ -36,6 +37,7 @@ module sfr_tb_apb_host
     error_count  = 0;
     access_count = 0;
     aborted_count = 0;
+    wait_states  = 0;
     start_now    = 1'b0;
     bus_lock     = new(1);
   end
@@ -71,6 +73,7 @@ module sfr_tb_apb_host
         break;
       end
     end while (!pready);
+    wait_states = waited - 1;
     rdata   = prdata;
     slverr  = pslverr;
     psel    <= 1'b0;
@@ -135,6 +138,39 @@ module sfr_tb_apb_host
       error_count++;
       $display("%t APB ERROR: read %h gave %h, expected %h under mask %h", $time, addr, data,
                expected, mask);
+    end
+  endtask
+
+  // Run one access and check its response, its read data under mask and its wait states
+  task automatic access_check(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                              input logic [31:0] data, input logic [31:0] mask,
+                              input logic expect_error, input int unsigned max_wait);
+    logic [31:0] rdata;
+    logic        slverr;
+    logic        timed_out;
+    access(write, addr, write ? data : '0, rdata, slverr, timed_out);
+    if (timed_out) begin
+      error_count++;
+      $display("%t APB ERROR: %s %h timed out waiting for PREADY", $time,
+               write ? "write" : "read", addr);
+      return;
+    end
+    $display("%t APB: %s %h ended after %0d wait states with PSLVERR=%b data %h", $time,
+             write ? "write" : "read", addr, wait_states, slverr, write ? data : rdata);
+    if (slverr !== expect_error) begin
+      error_count++;
+      $display("%t APB ERROR: %s %h PSLVERR=%b, expected %b", $time, write ? "write" : "read",
+               addr, slverr, expect_error);
+    end
+    if (wait_states > max_wait) begin
+      error_count++;
+      $display("%t APB ERROR: %s %h took %0d wait states, at most %0d allowed", $time,
+               write ? "write" : "read", addr, wait_states, max_wait);
+    end
+    if (!write && !expect_error && (rdata & mask) !== (data & mask)) begin
+      error_count++;
+      $display("%t APB ERROR: read %h gave %h, expected %h under mask %h", $time, addr, rdata,
+               data, mask);
     end
   endtask
 

@@ -3,7 +3,7 @@
 import copy
 from dataclasses import dataclass, field
 
-from sfr_model.chain import process_frame
+from sfr_model.chain import process_frame, range_stage
 from sfr_model.records import describe
 
 STATE_COMMIT_PENDING = 0x100
@@ -387,6 +387,20 @@ def check_overlap(case, head):
     return 0
 
 
+def expect_one_write_counted(s, position):
+    """After a reset in mid-access: the TBL_DATA writes so far counted once each, nothing was
+    invented, and the next write counts once. Returns the next table position."""
+    s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
+    s.expect_sup("HEAD_STATE", 1, 0xFF)
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    s.expect("COMMIT", 0, COMMIT_MASK)
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+    s.write("TBL_DATA", 0x40000000 + position)
+    position += 1
+    s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
+    return position
+
+
 def flow_apb_reset_odd(case):
     """APB reset alone right after a TBL_DATA write, with both toggle parities."""
     hs = case.heads[0]
@@ -411,14 +425,7 @@ def flow_apb_reset_odd(case):
         s.write("TBL_DATA", 0x40000000 + position)
         position += 1
         s.add(f"apb_reset_first {cycles}")
-        s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
-        s.expect_sup("HEAD_STATE", 1, 0xFF)
-        s.expect("STATE", 0, STATE_COMMIT_PENDING)
-        s.expect("COMMIT", 0, COMMIT_MASK)
-        s.expect("STATUS", 0, STATUS_UNEXPECTED)
-        s.write("TBL_DATA", 0x40000000 + position)
-        position += 1
-        s.expect("TBL_SEL", 2 | (position << 4), TBL_SEL_MASK)
+        position = expect_one_write_counted(s, position)
         s.add("apb_unlock", f"wait {case.spec.get('round_gap', 4000)}")
     s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
     s.expect("STATUS", 0, STATUS_UNEXPECTED)
@@ -426,6 +433,230 @@ def flow_apb_reset_odd(case):
     case.plan = [Batch(hs.head, "b0", frames, hs.cfg, "ring_h0_all.txt", 0)]
     case.frames_started = {hs.head: frames}
     case.frames_done = {hs.head: frames}
+    return s.ops
+
+
+def flow_window_banks(case):
+    """Range window banks of a reduced build: bank 0 written while bank 1 is active changes no
+    frame until a commit with the range window's swap bit brings it in. Entries at and above
+    the build's RANGE_FFT_SIZE are written too. The specification gives the table 1,024
+    entries and says that entries at and above N are never read, and it refuses a TBL_DATA
+    write only to a busy bank or while COMMIT is pending, so these writes complete normally,
+    advance the entry address and must change no frame."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    n = set_a.n
+    spare = case.spec["spare_entries"]
+    ring = "ring_all.txt"
+    if set_a.range_window == set_b.range_window:
+        raise ValueError("coefficients B must differ from coefficients A")
+
+    # set A in bank 1 of every table, every swap bit
+    s.add("print programming set A into bank 1 of every table and committing every swap",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.expect("TBL_STATE", 0x0F00, 0xFF0F)
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring(ring, 3)
+    s.add(f"cube_log {case.out / 'cube_b0.txt'}")
+    s.stream("b0", 1, set_a)
+    s.poll("FRAMES_STARTED", 1)
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+    s.add(f"stream_wait {hs.head}")
+    s.poll("FRAMES_DONE", 1)
+
+    # coefficients B into the free bank 0 of the range window
+    s.add(f"print writing {n} range window coefficients B into bank 0 while bank 1 is active")
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+    s.write("TBL_SEL", 0)
+    for word in set_b.range_window:
+        s.write("TBL_DATA", word & 0xFFFF)
+    s.expect("TBL_SEL", n << 4, TBL_SEL_MASK)
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+    s.expect("COMMIT", 0, COMMIT_MASK)
+
+    # a frame with no commit keeps coefficients A
+    s.add("print streaming a frame with no commit")
+    s.add(f"cube_log {case.out / 'cube_b1.txt'}")
+    s.stream("b1", 1, set_a)
+    s.poll("FRAMES_STARTED", 2)
+    s.expect("TBL_STATE", 0xF00F, 0xFF0F)
+    s.add(f"stream_wait {hs.head}")
+    s.poll("FRAMES_DONE", 2)
+
+    # entries that the build does not hold, then the swap of the range window alone
+    s.add("print writing bank 0 entries at and above the build's range FFT size")
+    for group, first in enumerate(spare):
+        s.write("TBL_SEL", first << 4)
+        for k in range(4):
+            s.write("TBL_DATA", (0x8000, 0x0000, 0xC000, 0x0001)[(group + k) % 4])
+        if first + 4 < 1024:
+            s.expect("TBL_SEL", (first + 4) << 4, TBL_SEL_MASK)
+    s.add("print committing with the range window swap bit alone")
+    s.write("COMMIT", 0x11)
+    s.expect("COMMIT", 0x11, COMMIT_MASK)
+    s.add(f"cube_log {case.out / 'cube_b2.txt'}")
+    s.stream("b2", 1, set_b)
+    s.poll("FRAMES_STARTED", 3)
+    s.expect("STATE", 0, STATE_COMMIT_PENDING)
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}", "wait 2000")
+    s.expect("TBL_STATE", 0xE10E, 0xFF0F)
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+
+    case.plan = [
+        Batch(hs.head, "b0", 1, set_a, ring, 0, alternatives=[("coefficients B", set_b)]),
+        Batch(hs.head, "b1", 1, set_a, ring, 1, alternatives=[("coefficients B", set_b)]),
+        Batch(hs.head, "b2", 1, set_b, ring, 2, alternatives=[("coefficients A", set_a)]),
+    ]
+    case.frames_started = {hs.head: 3}
+    case.frames_done = {hs.head: 3}
+    for batch in case.plan:
+        case.plan_checks.append(lambda batch=batch: check_cube_range(case, hs, batch))
+    return s.ops
+
+
+def read_cube_words(path):
+    """Cube words written by the cube writer, by byte address, the last write of each."""
+    words = {}
+    with open(path) as f:
+        for line in f:
+            addr, strb, data = line.split()
+            addr, strb, data = int(addr, 16), int(strb, 16), int(data, 16)
+            for w in range(8):
+                if (strb >> (4 * w)) & 0xF:
+                    words[addr + 4 * w] = (data >> (32 * w)) & 0xFFFFFFFF
+    return words
+
+
+def range_words(cfg, re, im, base):
+    """Range data of one frame as the specification's memory layout places it."""
+    x_re, x_im, _ = range_stage(re, im, cfg)
+    rows = cfg.tile_rows
+    tile_bytes = rows * cfg.n_chirps * cfg.num_rx * 4
+    words = {}
+    for c in range(cfg.n_chirps):
+        for rx in range(cfg.num_rx):
+            for r in range(cfg.n):
+                addr = base + (r // rows) * tile_bytes + ((c * rows + r % rows) * cfg.num_rx + rx) * 4
+                words[addr] = (int(x_re[c, rx, r]) & 0xFFFF) | ((int(x_im[c, rx, r]) & 0xFFFF) << 16)
+    return words
+
+
+def check_cube_range(case, hs, batch):
+    """Every range sample of the batch's frame in the cube against the model, in the buffer
+    that the frame wrote, and the alternative's coefficients must give other samples."""
+    beats_to_frames, read_beats = case.helpers[:2]
+    label = f"head {hs.head} {batch.name} cube"
+    path = case.out / f"cube_{batch.name}.txt"
+    if not path.exists():
+        case.log(f"  {label}: no cube write log")
+        return 1
+    got = read_cube_words(path)
+    frames, _ = beats_to_frames(read_beats(case.out / f"beats_h{hs.head}_{batch.name}.txt"),
+                                batch.cfg)
+    if len(frames) != 1:
+        case.log(f"  {label}: {len(frames)} frames logged, expected 1")
+        return 1
+    re, im = frames[0]
+    span = hs.cube_span
+    used = [sum(1 for a in got if base <= a < base + span) for base in hs.cube_base]
+    base = hs.cube_base[used.index(max(used))]
+    want = range_words(batch.cfg, re, im, base)
+    missing = sum(1 for a in want if a not in got)
+    differ = [a for a in want if a in got and got[a] != want[a]]
+    errors = 0
+    if missing or differ:
+        case.log(f"  {label}: {len(differ)} of {len(want)} range samples differ from the model "
+                 f"and {missing} were not written (buffer {base:#x})")
+        for a in differ[:4]:
+            case.log(f"    address {a:#x}: got {got[a]:08x}, expected {want[a]:08x}")
+        errors += 1
+    else:
+        case.log(f"  {label}: all {len(want)} range samples match the model (buffer {base:#x})")
+    for name, alt in batch.alternatives:
+        other = range_words(alt, re, im, base)
+        unlike = sum(1 for a in want if other[a] != want[a])
+        alike = sum(1 for a in other if got.get(a) == other[a])
+        case.log(f"  {label}: {name} gives {unlike} other range samples, and {alike} written "
+                 f"samples are those of {name}")
+        if unlike == 0:
+            case.log(f"  {label}: {name} gives the same cube, so the case cannot tell them apart")
+            errors += 1
+    return errors
+
+
+def flow_apb_reset_first_cycle(case):
+    """APB reset released at offsets inside the pclk cycle whose edge put the setup phase of a
+    write or a read on the bus, while the head runs. Then core resets asserted while a write
+    waits, each released inside the cycle of the next setup phase."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    frames = case.spec.get("frames", 3)
+    hold = case.spec.get("reset_cycles", 4)
+    max_wait = case.spec["first_access_max_wait"]
+    core_wait = case.spec["core_reset_max_wait"]
+    table_data = s.addr("TBL_DATA")
+    table_sel = s.addr("TBL_SEL")
+    geometry = s.addr("GEOMETRY")
+    sup_id = s.sup("ID")
+
+    s.add("print programming", f"apb_r {sup_id:x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.enable(1 << hs.head)
+    s.poll_head_state(1, 20000)
+    s.ring("ring_h0_all.txt", frames)
+    s.stream("b0", frames, hs.cfg)
+    s.poll("FRAMES_STARTED", 1)
+
+    # calibration bank 0 is free once the first frame has taken bank 1
+    s.write("TBL_SEL", 2)
+    position = 0
+    for index, offset in enumerate(case.spec["release_offsets_ps"]):
+        for kind in ("write", "read"):
+            parity = (index + (kind == "read")) % 2
+            s.add(f"print APB reset with the setup phase of a {kind} in the release cycle, "
+                  f"request toggle {parity}", "apb_lock", f"apb_parity {parity}")
+            if kind == "write":
+                s.add(f"reset_access apb {hold} {offset} 1 {table_data:x} "
+                      f"{0x40000000 + position:x} 0 {max_wait}")
+                position += 1
+            else:
+                s.add(f"reset_access apb {hold} {offset} 0 {table_sel:x} "
+                      f"{2 | (position << 4):x} {TBL_SEL_MASK:x} {max_wait}")
+
+            position = expect_one_write_counted(s, position)
+            s.add("apb_unlock", f"wait {case.spec.get('round_gap', 1500)}")
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+    s.expect("FRAMES_STARTED", frames)
+    s.expect("FRAMES_DONE", frames)
+    for cause in range(7):
+        s.add(f"apb_r {s.addr('DROP_COUNT', cause):x} 0 ffffffff")
+
+    # core resets while a write waits, each access in reset ending in PSLVERR within the bound
+    for index, (delay, offset) in enumerate(case.spec["core_resets_ps"]):
+        value = 0x12345 + index
+        selected = 2 | (1 << 2) | ((16 * index) << 4)
+        s.add(f"core_reset_in_access {delay} 1 {geometry:x} {value:x} {core_wait}",
+              f"apb_access 0 {sup_id:x} 0 0 1 {core_wait}",
+              f"apb_access 1 {geometry:x} {value + 1:x} 0 1 {core_wait}")
+
+        # the first access after the release: bank 1 is free after a core reset
+        s.add(f"reset_access core {hold} {offset} 1 {table_sel:x} {selected:x} 0 {max_wait}")
+        s.expect("TBL_SEL", selected, TBL_SEL_MASK)
+        s.expect_sup("ID", 0x53465201)
+        s.expect("GEOMETRY", 0)
+        s.expect_sup("HEAD_STATE", 0, 0xFF)
+        s.write("TBL_DATA", 0x40000000)
+        s.expect("TBL_SEL", selected + (1 << 4), TBL_SEL_MASK)
+
+    case.plan = [Batch(hs.head, "b0", frames, hs.cfg, "ring_h0_all.txt", 0)]
+    case.frames_started = {hs.head: frames}
+    case.frames_done = {hs.head: frames}
+    # the core resets clear the counters that the final dump reads, so they are read above
+    case.unchecked_heads = {hs.head}
     return s.ops
 
 
@@ -839,6 +1070,8 @@ FLOWS = {
     "table_swap": flow_table_swap,
     "reconfig": flow_reconfig,
     "apb_reset_odd": flow_apb_reset_odd,
+    "apb_reset_first_cycle": flow_apb_reset_first_cycle,
+    "window_banks": flow_window_banks,
     "soft_reset": flow_soft_reset,
     "registers": flow_registers,
 }

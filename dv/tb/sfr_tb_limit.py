@@ -1,12 +1,22 @@
-"""Top-level flow of the response limit register."""
+"""Top-level flows of the response limit register and the point limit."""
 
-from sfr_tb_flows import Batch
+from sfr_model.chain import process_frame
+from sfr_model.records import describe, unpack
+
+from sfr_tb_flows import Batch, Script, read_probes
 from sfr_tb_four import RESP_LIMIT_RESET, STATUS_ECC, STATUS_LATE, on, start_all
 from sfr_tb_isolation import (HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL, safety_bits)
 
 # RESP_LIMIT field (interface specification, Supervisor page)
 LIMIT_FIELD = 0xFFFFF
+
+# summary's points_dropped field (interface specification, Records)
+POINTS_DROPPED_MAX = 8191
+
+# STATUS bits of the ring and the point limit
+STATUS_RING_DROP = 1 << 7
+STATUS_EXCESS = 1 << 8
 
 
 def memory_extra(case, head):
@@ -112,6 +122,87 @@ def flow_response_limit(case):
     return s.ops
 
 
+def flow_points_dropped_saturate(case):
+    """One frame with more detections than points_dropped can hold and a point limit of 0.
+    POINT_EXCESS is read before the enable and after the frame's summary."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    ring = f"ring_h{hs.head}_all.txt"
+    s.add("print programming the head with point limit 0 and both thresholds 0",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*hs.program(case.regs))
+    s.probe("excess_before", "POINT_EXCESS")
+    s.enable(1 << hs.head)
+    s.poll_head_state(HEAD_RUN, 20000)
+
+    s.add("print one noise frame, every cell detected")
+    s.ring(ring, 1)
+    s.stream("b0", 1, hs.cfg)
+    s.add(f"stream_wait {hs.head}", f"ring_wait {hs.head}")
+    s.probe("excess_after", "POINT_EXCESS")
+    s.expect("STATUS", STATUS_EXCESS, STATUS_EXCESS | STATUS_RING_DROP | STATUS_DROPPED)
+
+    case.plan = [Batch(hs.head, "b0", 1, hs.cfg, ring, 0)]
+    case.frames_started = {hs.head: 1}
+    case.frames_done = {hs.head: 1}
+    case.plan_checks.append(lambda: check_points_dropped_saturate(case, hs, ring))
+    return s.ops
+
+
+def check_points_dropped_saturate(case, hs, ring):
+    """The model must detect every cell, the summary must carry the saturated count and the
+    truncated flag as the specification gives them, and POINT_EXCESS the whole excess."""
+    beats_to_frames, read_beats, read_ring = case.helpers[:3]
+    cfg = hs.cfg
+    cells = cfg.n * cfg.dprime
+    errors = 0
+
+    # require the model to detect every cell of the frame
+    frames, _ = beats_to_frames(read_beats(case.out / f"beats_h{hs.head}_b0.txt"), cfg)
+    if len(frames) != 1:
+        case.log(f"  saturation: {len(frames)} frames logged, expected 1")
+        return 1
+    res = process_frame(frames[0][0], frames[0][1], cfg, head=hs.head, frame=0)
+    detected = len(res.cells) + res.excess
+    case.log(f"  model: {detected} of {cells} cells detected, {len(res.cells)} reported, "
+             f"excess {res.excess}")
+    if detected != cells or res.excess != cells or cells <= POINTS_DROPPED_MAX:
+        case.log("  saturation: the frame must detect more cells than points_dropped holds, "
+                 "all of them beyond the point limit")
+        errors += 1
+
+    # check the summary's fields by the specification's rule rather than the model
+    got = read_ring(case.out / ring)
+    summary_words = [w for w in got if w & 3 == 2]
+    points = [w for w in got if w & 3 == 1]
+    want = {"points_written": 0, "points_dropped": min(cells, POINTS_DROPPED_MAX),
+            "truncated": 1, "ring_drop": 0}
+    if len(summary_words) != 1 or points:
+        case.log(f"  saturation: {len(summary_words)} summaries and {len(points)} records in the "
+                 f"ring, expected one summary and no record")
+        errors += 1
+    for word in summary_words:
+        summary = unpack(word)
+        case.log(f"  summary: {describe(word)}")
+        for name, value in want.items():
+            if summary[name] != value:
+                case.log(f"  saturation: summary {name} is {summary[name]}, expected {value}")
+                errors += 1
+
+    # check that POINT_EXCESS advances by the whole excess
+    probes = read_probes(case)["reg"]
+    before, after = probes.get("excess_before"), probes.get("excess_after")
+    if before is None or after is None:
+        case.log("  saturation: no POINT_EXCESS probe")
+        return errors + 1
+    advance = (after - before) & 0xFFFFFFFF
+    case.log(f"  POINT_EXCESS advanced by {advance} ({before} to {after}), expected {cells}")
+    if advance != cells:
+        errors += 1
+    return errors
+
+
 LIMIT_FLOWS = {
     "response_limit": flow_response_limit,
+    "points_dropped_saturate": flow_points_dropped_saturate,
 }

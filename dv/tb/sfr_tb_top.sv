@@ -682,6 +682,83 @@ module sfr_tb_top
           repeat (int'(a)) @(posedge pclk);
           presetn = 1'b1;
         end
+        "apb_access": begin
+          logic [31:0] mask;
+          int unsigned expect_error;
+          int unsigned max_wait;
+          code = $fscanf(fd, "%d %h %h %h %d %d", a, b, c, mask, expect_error, max_wait);
+          script_bus_get();
+          u_apb.access_check(a != 0, 15'(b), 32'(c), mask, expect_error != 0, max_wait);
+          script_bus_put();
+        end
+        "reset_access": begin
+          int unsigned offset;
+          int unsigned write;
+          logic [31:0] mask;
+          int unsigned max_wait;
+          bit          core_domain;
+          code = $fscanf(fd, "%s %d %d %d %h %h %h %d", text, a, offset, write, b, c, mask,
+                         max_wait);
+          core_domain = (text == "core");
+          $display("%t TB: %s reset for %0d pclk cycles, released %0d ps after the edge that drives a setup phase",
+                   $time, text, a, offset);
+          script_bus_get();
+
+          // Stop every ring host before a core reset, since it clears the pointers they follow
+          if (core_domain) begin
+            foreach (ring_active[h]) begin
+              ring_active[h] = 1'b0;
+              ring_generation[h]++;
+            end
+          end
+          #(211);
+          if (core_domain) rst_n = 1'b0;
+          else presetn = 1'b0;
+          repeat (int'(a)) @(posedge pclk);
+
+          // Release the reset inside the cycle whose edge put the setup phase on the bus. The
+          // offsets of the scripts are never zero.
+          /* verilator lint_off ZERODLY */
+          fork
+            begin
+              #(offset);
+              if (core_domain) rst_n = 1'b1;
+              else presetn = 1'b1;
+            end
+          join_none
+          /* verilator lint_on ZERODLY */
+          if (!core_domain) apb_reset_base = u_apb.access_count;
+          u_apb.start_now = 1'b1;
+          u_apb.access_check(write != 0, 15'(b), 32'(c), mask, 1'b0, max_wait);
+          script_bus_put();
+        end
+        "core_reset_in_access": begin
+          int unsigned delay;
+          int unsigned write;
+          int unsigned max_wait;
+          code = $fscanf(fd, "%d %d %h %h %d", delay, write, a, b, max_wait);
+          $display("%t TB: core reset %0d ps after the edge that drives a setup phase", $time,
+                   delay);
+          script_bus_get();
+          foreach (ring_active[h]) begin
+            ring_active[h] = 1'b0;
+            ring_generation[h]++;
+          end
+          @(posedge pclk);
+
+          // Assert the reset while the access started at this edge waits
+          /* verilator lint_off ZERODLY */
+          fork
+            begin
+              #(delay);
+              rst_n = 1'b0;
+            end
+          join_none
+          /* verilator lint_on ZERODLY */
+          u_apb.start_now = 1'b1;
+          u_apb.access_check(write != 0, 15'(a), 32'(b), '0, 1'b1, max_wait);
+          script_bus_put();
+        end
         "apb_dump": begin
           code = $fscanf(fd, "%h", a);
           script_bus_get();
