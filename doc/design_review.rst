@@ -192,10 +192,10 @@ run that covers it, or says that none exists yet.
      - An APB reset clears the request toggle. The core can see the toggle
        change before it sees the reset and executes the last access again.
      - serious
-     - The reset level crosses with immediate assertion, and the request
-       toggle takes two more synchronizer stages than the reset level. After
-       a core reset the core side reports itself ready only after it has
-       taken its reference.
+     - The reset level crosses as data through a synchronizer of the
+       receiving clock, and each toggle takes more synchronizer stages than
+       the reset level beside it, which is checked first. After a core reset the core side
+       reports itself ready only after it has taken its reference.
      - ``top_apb_reset_odd`` (APB reset with the request toggle at 1 and at
        0, access in the release cycle). Simulation gives both synchronizers
        equal delay, so the ordering of the two paths is shown by their stage

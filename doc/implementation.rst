@@ -62,6 +62,12 @@ ten buffered unit netlists, so paths across unit boundaries are timed in
 full. A unit timed alone has 705 ps port budgets on its inputs and outputs.
 Cells are counted after synthesis, before buffering.
 
+Every synthesis figure in this guide was measured under the earlier
+constraints, in which the reset ports were a false path, recovery and removal
+were not checked and the paths between ``clk`` and ``pclk`` were cut. The
+current SDC times all three (microarchitecture, synthesis settings), and
+``make synth`` and ``make synth-reduced`` have not run under it.
+
 The last ``make synth`` ran at commit ``d0d8565``, and every unit and the
 linked top met 2,350 ps. Five units changed after that commit: the
 scheduler (the Doppler charge of a shared round), the control unit (its
@@ -177,8 +183,22 @@ The check was not run again on the RTL of ``e91eb79``.
 Reduced build
 -------------
 
-The reduced build was last measured by ``make synth-reduced`` on the RTL of
-commit ``8233eff``. It was synthesized at commit ``c8a3731`` and buffered and
+``make synth-reduced`` ran on the RTL of ``a9da5cb`` under the current SDC,
+and ``run_synth.py --config reduced --sta-only`` then gave the worst slack of
+each path group. The data paths of every unit alone meet 2,350 ps, the
+closest being detection at +64.8 ps and then ingest at
++113.2 ps. The linked top misses by 67.8 ps on a path from the
+Doppler engine's ``stage_done_ctx`` to the fabric's ``fabric_sched_busy``
+and busy count, and the bounded APB crossing has +2,183.0 ps. Reset recovery
+misses in eight units alone (``sfr_ctrl`` -16,052 ps, ``sfr_sched``
+-7,188 ps, ``sfr_angle`` -6,725 ps) and by 122,354 ps in the linked top,
+because the pre-placement repair leaves each reset a net of thousands of
+pins with no tree. Removal meets everywhere (+24.6 ps at worst). The routed
+blocks meet recovery and removal once the flow has buffered the reset
+(place-and-route blocks document, Routed blocks).
+
+Before that, the reduced build was measured by ``make synth-reduced`` on the
+RTL of commit ``8233eff``, under the earlier constraints. It was synthesized at commit ``c8a3731`` and buffered and
 timed by the scripts of ``564db36``. Its linked top met the clock with
 +221 ps, and detection alone missed on its input budget. The reduced build
 was not synthesized again on the RTL of ``e91eb79``.
@@ -271,7 +291,7 @@ Point output run
 ``d0d8565`` with ``make pnr UNIT=sfr_output JOBS=3``, which took 106 minutes
 on the shared machine. It is routed to the end with no unrouted net and no
 router DRC violation. It meets setup at both corners and hold at WC, but it
-fails hold at BC by 34.5 ps, so no unit passes ``make pnr`` yet.
+fails hold at BC by 34.5 ps, so this run does not pass ``make pnr``.
 
 .. list-table:: ``make pnr UNIT=sfr_output`` at ``d0d8565``, after the final stage
    :header-rows: 1
@@ -324,13 +344,15 @@ The worst path runs from the flop of ``output_sched_summary[2]`` through a
 hold buffer to the port and arrives at 215.5 ps against the required 250 ps.
 After global route the BC hold slack was +20.1 ps with placement parasitics,
 so the failure appeared only with the parasitics extracted after detailed
-routing. A second run was not started, because one run takes about
-106 minutes, and the constraints were left as they are.
+routing. The constraints were left as they are. The place-and-route blocks
+document, section Hold at the fast corner, gives the hold margin of the
+later routes.
 
 Other units
 ~~~~~~~~~~~
 
-No other unit was routed to the end.
+The units below were not routed whole. Blocks of some of them were routed
+one at a time (place-and-route blocks document, section Routed blocks).
 
 .. list-table::
    :header-rows: 1
@@ -486,13 +508,11 @@ Open items
 
 The README's known issues give these items in short and point here.
 
-* No unit passes ``make pnr``. ``sfr_output`` failed hold at BC by 34.5 ps on
-  its output ports against the virtual port clock at a hold margin of
-  20 ps. Its route at a margin of 60 ps and the route of the cube writer's
-  ``u_wqueue`` reached detailed routing and were not finished (see the
-  place-and-route blocks document, section Routes on the RTL of
-  ``0d5f8ce``). No other block was routed to the end. The mapped RAM arrays rest on the assumed behaviour of
-  the register file model (see RAM macros).
+* Not every block of the reduced build passes ``make pnr``. The README,
+  section Measured results, gives the blocks that pass, and the
+  place-and-route blocks document, section Routed blocks, gives their runs.
+  The mapped RAM arrays rest on the assumed behaviour of the register file
+  model (see RAM macros).
 * The gate-level checks cover seven of the ten units of the reduced build,
   each alone. Only ``top_reduced_build`` has run on a netlist, with
   ``sfr_output`` in place of its RTL, and it passed once the flip-flops were

@@ -70,7 +70,7 @@ Ports
    * - ``pclk``
      - in
      - 1
-     - APB clock, asynchronous to ``clk``
+     - APB clock, asynchronous to ``clk``, at most 100 MHz
    * - ``presetn``
      - in
      - 1
@@ -576,15 +576,29 @@ Configuration sets
 A head's functional settings are written into pending registers and take
 effect as one set. Software writes the pending registers and the inactive
 table banks, then sets commit. The pending set is checked in the four cycles
-after the write that sets commit, and the head's next accepted frame start
-takes the result. A valid set is copied into the frame's slot snapshot and
-becomes the active set, and the tables whose swap bit was set in the commit
-change bank. An invalid set refuses the commit, reports a configuration
+after the write that sets commit, and the head's first accepted frame start
+after the check takes the result (see `Where requests meet`_). A valid set is
+copied into the frame's slot snapshot and becomes the active set, and the
+tables whose swap bit was set in the commit change bank. An invalid set refuses the commit, reports a configuration
 error, and the frame runs with the active set. From the write that sets commit
-until the frame start that takes or refuses it, writes to the pending
-registers and to the table banks are refused with PSLVERR, so a frame never
-takes a half-written set. Every stage of a frame reads its settings from the
-frame's snapshot.
+until the commit is taken or refused, writes to the pending registers and to
+the table banks are refused with PSLVERR, so a frame never takes a
+half-written set. Every stage of a frame reads its settings from the frame's
+snapshot.
+
+A head in IDLE or HALTED accepts no frame start, so it refuses an invalid set
+as soon as the check completes, and a head that is DRAINING refuses it as
+soon as it reaches IDLE or HALTED. ``COMMIT`` bit 0 clears, ``CONFIG_ERRORS``
+advances and ``STATUS`` bit 2 is set, with the head interrupt where enabled,
+as for a refusal at a frame start. The head keeps its active set and its
+table banks. While the commit is pending, the check is repeated with the
+head's window, ring and job bucket registers as they are, so a write to one
+of them that makes the set invalid also refuses the commit of a head in IDLE
+or HALTED. In those two states the refusal takes effect within six core
+clock cycles of the write that sets commit or that makes the set invalid.
+You can then write a new pending set, commit it and enable the head without
+a core reset. A valid set stays pending until the next accepted frame start,
+in every head state, and in RUN every commit is decided by a frame start.
 
 The check refuses a set unless all of these hold:
 

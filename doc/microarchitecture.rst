@@ -132,8 +132,10 @@ pipelines. A head is split into these modules:
    * - ``sfr_ingest_meta``
      - Channel-chirp metadata FIFO in ``sfr_ram_1r1w`` with a head register
    * - ``sfr_ingest_window``
-     - Range window table, one ``sfr_ram_1r1w`` per lane, with its table
-       write register
+     - Range window table, one ``sfr_ram_1r1w`` per lane of
+       ``RANGE_FFT_SIZE / 2`` words with the bank in the top address bit, and
+       its table write register, which ignores entries at and above
+       ``RANGE_FFT_SIZE``
 
 Beats are registered twice before the checks. The second stage holds the
 beat's sums and the magnitude ``|I| + |Q|`` of each lane, and a beat that
@@ -184,8 +186,9 @@ Ingest's own bench ``dv/ingest`` (``unit_ingest``) drives one head of
 scheduler's input lock does, and logs every range beat. The script computes
 the expected samples from the specification alone. Bound checkers
 (``dv/checkers/sfr_ingest_*_checker.sv``) cover the metadata head register,
-the threshold's readiness at beat 5, the span order, the carry bound and the
-weight bound.
+the threshold's readiness at beat 5, the span order, the carry bound, the
+weight bound and the window table's banks. The bench is built twice, at
+``RANGE_FFT_SIZE`` 1,024 and 256, and its window case runs on both.
 
 Hold reports
 ~~~~~~~~~~~~
@@ -635,14 +638,15 @@ specification describes.
 Chirp buffer slots
 ~~~~~~~~~~~~~~~~~~
 
-Each head has eight RAMs of ``RANGE_FFT_SIZE x RX_NUM / 4`` words, room for
-two of the largest chirps. The memory is cut into four slots of a quarter
-each. A chirp that fits in one slot (``N x N_rx <= RANGE_FFT_SIZE x RX_NUM /
-2``) uses slot ``c mod 4``. A larger chirp is wide and uses slots
-``2 (c mod 2)`` and ``2 (c mod 2) + 1``. Because ``N_c`` is a multiple of 4,
-the slot sequence runs on across frame boundaries. A new frame after a dropped
-one restarts at slot 0, and the dropped frame's buffers are stale and are
-freed first.
+Each head has eight RAMs, room for two of the largest chirps. Each RAM is
+cut into four slots of ``RANGE_FFT_SIZE x RX_NUM / 16`` words, rounded up to
+a power of two so that a slot starts at a fixed address bit and a wide chirp
+runs on into the next slot for any ``RX_NUM``. A chirp that fits in one slot
+(``N x N_rx <= RANGE_FFT_SIZE x RX_NUM / 2``) uses slot ``c mod 4``. A
+larger chirp is wide and uses slots ``2 (c mod 2)`` and ``2 (c mod 2) + 1``.
+Because ``N_c`` is a multiple of 4, the slot sequence runs on across frame
+boundaries. A new frame after a dropped one restarts at slot 0, and the
+dropped frame's buffers are stale and are freed first.
 
 The head counts the slots reserved by chirps whose first channel-chirp has
 been dispatched but has not yet reached the cube writer. It learns the chirp
@@ -1618,7 +1622,10 @@ detections are queued in detection order. Later detections are counted and
 each pulses ``point_excess``. After the frame's last cell has passed, a
 frame-end marker carrying the tag and the excess count is queued as soon as
 the queue has a free entry, and the head's next frame is not tested before
-that.
+that. The 13-bit count holds at 8,191, because a frame can have up to
+``N x D'`` detections. Point output adds the ring drops to it with the same
+saturation, so ``points_dropped`` and ``truncated`` are right for any count,
+while ``POINT_EXCESS`` counts every pulse.
 
 The queue head is prefetched into a four-entry flop FIFO and then into a
 register. ``detect_sched_cell_valid[h]`` and ``detect_sched_cell[h]`` come
@@ -1701,6 +1708,74 @@ Limits
 * The room rule assumes that a head's frames reach the Doppler engine in the
   order of their slots' frame starts.
 * Range OS holds its training window to 16 cells, eight per side.
+
+APB bridge
+----------
+
+The bridge (``sfr_apb_bridge`` in ``sfr_ctrl``) turns each APB access into one
+register request of the core domain. Its APB side runs on ``pclk`` and is reset
+by ``presetn`` through the reset synchronizer ``u_apb_reset_sync``, and its
+core side runs on ``clk`` with the core reset. ``presetn`` goes nowhere else.
+
+The APB side flips the request toggle and loads the payload (address, data,
+strobes, write) in the same cycle, then waits for the acknowledge toggle to
+match and answers from the core's response. The core side sees the toggle
+through four stages, captures the payload, runs the register access and
+loads its response in the cycle in which it flips the acknowledge toggle.
+Neither bundle has a reset, so that a reset of the sending side cannot change
+it while the receiving side samples it. Every other flop of the bridge is
+reset by its own domain's reset, and ``make elab`` checks that of both
+domains.
+
+.. list-table:: Bridge synchronizers
+   :header-rows: 1
+
+   * - Instance
+     - Clock
+     - Stages
+     - Carries
+   * - ``u_core_alive_to_apb``
+     - ``pclk``
+     - 2
+     - ``core_alive_c_q``, low in core reset and high from the first cycle
+       after it
+   * - ``u_core_ready_to_apb``
+     - ``pclk``
+     - 4
+     - ``core_ready_c_q``, high once the core side has taken its toggle
+       reference
+   * - ``u_ack_to_apb``
+     - ``pclk``
+     - 3
+     - Acknowledge toggle
+   * - ``u_apb_ready_to_core``
+     - ``clk``
+     - 2
+     - ``apb_ready_p_q``, low in APB reset and high from the first cycle
+       after it
+   * - ``u_req_to_core``
+     - ``clk``
+     - 4
+     - Request toggle
+
+A reset clears a toggle together with the level beside it, and the toggle's
+extra stages make the level arrive first or in the same cycle. The core side
+checks ``apb_ready_c`` before the request toggle, and APB_WAIT checks the
+core's level before the acknowledge toggle and answers PSLVERR when the core
+has gone into reset. The acknowledge toggle has one extra stage rather than
+two, because each stage adds a ``pclk`` cycle to every access. In APB_SETTLE it refuses an access only
+after six cycles in which the core is still seen in reset, because the
+release of a core reset reaches ``pclk`` a few cycles late.
+
+An access starts on ``PSEL`` alone. The APB side leaves reset two ``pclk``
+edges after ``presetn`` rises, so an access whose setup phase was on the bus in
+the release cycle is found in its access phase and is carried out from there.
+
+After an APB reset the core side follows the request toggle, without serving
+it, until it sees the APB side leave reset. A request that the core captured
+just before it saw the reset ends three ``clk`` cycles later, well before the
+APB side can send the next one, because ``presetn`` is held for at least four
+cycles of both clocks and its release takes two more ``pclk`` cycles.
 
 Scheduler
 ---------
@@ -2349,8 +2424,8 @@ a core reset is still valid after it. The bound checker
 ``sfr_ram_ecc_tap_checker`` keeps a written bit per word from the start of
 the simulation and asserts this in every top-level test and in the unit testbenches of
 the FFT, detection and the angle engine. The ingest testbench leaves it out,
-because it never loads the range window table, which ingest reads for every
-beat.
+because most of its cases never load the range window table, which ingest
+reads for every beat.
 
 Verification
 ~~~~~~~~~~~~
@@ -2388,8 +2463,9 @@ two-bit read-side flip in shared state is reported once.
 The bound checker ``sfr_ram_checker`` runs in every top-level test. It keeps
 the injection state of every word and asserts that a written word reports
 exactly the error that was injected into it (or by a read-side flip on a
-clean word), that flags come only with a read
-and that the two flags are never high together. It is not bound in the unit
+clean word), that flags come only with a read,
+that the two flags are never high together, and that every read and write
+address is below the RAM's depth, which need not be a power of two. It is not bound in the unit
 testbench, whose back-door flips break its rule on purpose.
 
 Synthesis
@@ -2435,13 +2511,19 @@ session, so every path that crosses a unit boundary is timed in full.
      - ``dfflibmap``, then ``abc`` with the mapper's default delay script at
        2,350 ps less its SAT sweep ``&fraig -x``
    * - Clocks
-     - ``clk`` 2,350 ps, ``pclk`` 10,000 ps, asynchronous to each other
+     - ``clk`` 2,350 ps, ``pclk`` 10,000 ps, asynchronous to each other. Every
+       path between them, which exists only in the APB bridge, has a maximum
+       delay of one period of the receiving clock without clock latency, and
+       no hold check
    * - Ports
      - Separate minimum and maximum input and output delays per class of
        port, listed below, ``BUFx2`` drive, 3.898 fF load
    * - Resets
-     - ``rst_n`` and ``presetn`` are false paths and recovery and removal
-       checks are off, because the reset tree is buffered only in layout
+     - ``rst_n`` and ``presetn`` take the delays of a unit port (``presetn``
+       on ``pclk``), and recovery and removal are checked at every
+       flip-flop, in synthesis, in the linked top and in layout. The only
+       false paths end at the flip-flops of the reset synchronizers
+       (``sfr_reset_sync``), whose release is asynchronous by design
    * - Buffering
      - ``repair_design -pre_placement`` on each unit netlist, with the
        platform's LEF files and a LEF abstract per RAM macro

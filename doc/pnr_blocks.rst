@@ -69,21 +69,22 @@ route. No constraint, port delay or path was changed.
 Routed blocks
 -------------
 
-Two blocks pass ``make pnr``: every net routed, no router DRC violation, and
-positive setup and hold slack at WC and BC at 2,350 ps. Both were
-synthesized, placed and globally routed with ``make pnr`` on the RTL of
-``0d5f8ce`` with ``JOBS=2``. Detailed routing, fill and the final report then
-ran in the same work folders from the global route's database, with the
-flow's own ``do-5_2_route``, ``do-5_3_fillcell``, ``do-5_route``,
-``do-5_route.sdc`` and ``do-finish`` steps and the same ``config.mk`` and
-SDC, and the figures are from ``syn/pnr/report.py`` after the finish stage.
-The machine was shared with other builds (a load average of 20 to 25 on its
-8 cores), and detailed routing took 69 and 65 minutes.
+The table gives the blocks routed to the end at 2,350 ps and their figures.
+The README, section Measured results, states which blocks pass ``make pnr``
+(every net routed, no router DRC violation, and positive setup and hold slack
+at WC and BC). Each block ran whole through ``make pnr`` with the commit of
+its row, and the figures are from ``syn/pnr/report.py`` after the finish
+stage. The slack of each corner is the worst over the clock, port and
+asynchronous path groups, so it includes the recovery and removal checks of
+every flip-flop's reset pin and, in ``sfr_ctrl``, the bounded paths between
+``clk`` and ``pclk``. The machine was shared with other builds and tests, at
+a load average of 6 to 14 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
+     - Commit
      - Cells
      - Utilization
      - WC setup / hold
@@ -91,52 +92,90 @@ The machine was shared with other builds (a load average of 20 to 25 on its
      - Unrouted nets, DRC
      - Make target
    * - ``sfr_output``
-     - 25,443
-     - 56.3%
-     - +76.3 / +110.2 ps
-     - +717.0 / +11.3 ps
+     - ``2f5fe0f``
+     - 25,594
+     - 56.4%
+     - +75.4 / +111.2 ps
+     - +659.3 / +15.6 ps
      - 0, 0
      - ``make pnr UNIT=sfr_output``
    * - ``sfr_cube_writer`` ``u_wqueue`` (5 macros)
-     - 22,082
+     - ``65f75c3``
+     - 22,107
      - 56.7%
-     - +388.7 / +105.1 ps
-     - +827.4 / +12.3 ps
+     - +294.5 / +108.7 ps
+     - +829.4 / +13.7 ps
      - 0, 0
      - ``make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue``
    * - ``sfr_range`` ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
-     - 13,185
-     - 57.7%
-     - +570.0 / +96.1 ps
-     - +1,031.0 / +26.4 ps
+     - ``2f5fe0f``
+     - 13,192
+     - 57.8%
+     - +562.2 / +93.9 ps
+     - +1,026.7 / +28.4 ps
      - 0, 0
      - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
+   * - ``sfr_ctrl``
+     - ``8494e79``
+     - 53,124
+     - 65.8%
+     - +139.5 / +103.2 ps
+     - +910.1 / +13.3 ps
+     - 0, 0
+     - ``make pnr UNIT=sfr_ctrl``
 
-The range block was routed whole with ``make pnr`` on the RTL of
-``e0e05a5``, in about 48 minutes, and the range unit's sources have not
-changed since. Its identical instance in ``g_pipe[1]`` is not routed again.
+The sources of these blocks are the same at the landing commit as at the
+commit of their row. The range block's identical instance in ``g_pipe[1]``
+is not routed again.
 
-Three smaller range blocks stopped in clock tree synthesis, where the hold
-repair reached its buffer limit (RSZ-0060) before every endpoint met the
-60 ps margin: ``u_cross`` (5,013 instances, 2,838 hold buffers, worst hold
--12.1 ps with placement parasitics), ``g_stage[3].u_sdf`` (6,282 instances,
-3,496 buffers, -10.7 ps) and ``g_stage[5].u_sdf`` (7,657 instances, 4,344
-buffers, +5.8 ps). Their worst endpoints are output and side ports, so their
-hold is set by the ports' minimum delays, and a block with few cells behind
-many ports needs more hold buffers than half its instances.
+.. list-table:: Reset and crossing paths of the routed blocks (ps)
+   :header-rows: 1
 
-The hold repair of ``sfr_output`` added 4,227 buffers after clock tree
-synthesis and 1,421 after global route, and that of ``u_wqueue`` 4,333 after
-clock tree synthesis. Detailed routing took about 48 ps of the 60 ps margin
-at BC (+59.1 to +11.3 ps for ``sfr_output``, +59.8 to +12.3 ps for
-``u_wqueue``), so the margin covers the routed parasitics of these two blocks
-with about 11 ps to spare.
+   * - Block
+     - WC recovery / removal
+     - BC recovery / removal
+   * - ``sfr_output``
+     - +1,096.0 / +134.7
+     - +1,274.7 / +202.9
+   * - ``u_wqueue``
+     - +1,392.9 / +142.4
+     - +1,392.9 / +215.8
+   * - ``g_stage[7].u_sdf``
+     - +1,407.2 / +118.5
+     - +1,416.8 / +200.3
+   * - ``sfr_ctrl``
+     - +941.4 / +123.5
+     - +1,171.1 / +83.1
 
-The source files of ``u_wqueue`` are unchanged since ``0d5f8ce``, and it uses
-no type of the package that changed since. ``sfr_output``'s logic is
-unchanged too, but its ``output_ctrl_evt`` port has gained one bit per head
-(``resp_late`` of ``sfr_head_evt_t``), which it ties to zero, so the routed
-block has two fewer constant output ports than the unit of the current RTL.
+In ``sfr_ctrl`` the paths between ``clk`` and ``pclk``, each bounded to one
+period of the receiving clock, have +2,164.8 ps of slack at WC and +2,266.7 ps
+at BC, and the ``pclk`` flip-flops +6,451.7 ps setup and +60.9 ps hold at
+their worst corner.
+
+The hold repair added 4,415 buffers after clock tree synthesis and 1,250
+after global route to ``sfr_output``, 4,305 and 529 to ``u_wqueue``, 3,799
+and 48 to the range block, and 11,814 and 1,416 to ``sfr_ctrl``. Detailed
+routing took 43, 24, 23 and 32 minutes, and the whole flow of ``sfr_ctrl``
+67 minutes. ``sfr_ctrl`` has 32,666 instances after synthesis, and the hold
+buffers take it past the 40,000-cell guideline after layout.
+The tightest figure is BC hold on output ports (``clk_port``), where the
+60 ps margin left +13.7 to +28.4 ps after routing.
+
+Three smaller range blocks stopped in clock tree synthesis at ``e0e05a5``,
+where the hold repair reached its buffer limit (RSZ-0060) before every
+endpoint met the 60 ps margin: ``u_cross`` (5,013 instances, 2,838 hold
+buffers, worst hold -12.1 ps with placement parasitics), ``g_stage[3].u_sdf``
+(6,282 instances, 3,496 buffers, -10.7 ps) and ``g_stage[5].u_sdf`` (7,657
+instances, 4,344 buffers, +5.8 ps). Their worst endpoints are output and side
+ports, so their hold is set by the ports' minimum delays, and a block with few
+cells behind many ports needs more hold buffers than half its instances.
+
+Detection's ``u_push`` (2,381 instances, 1,839 ports) is in the same case at
+``a9da5cb``. At the config's 50% utilization its die has too short a
+perimeter for its ports (PPL-0024), and with ``CORE_UTILIZATION=15`` given on
+the command line it stopped in clock tree synthesis at RSZ-0060 after 1,742
+hold buffers, with 451 endpoints to repair and the worst hold 29.5 ps short of
+the 60 ps margin with placement parasitics, all on output ports.
 
 Blocks of the reduced build
 ---------------------------

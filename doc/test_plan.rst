@@ -172,6 +172,31 @@ cycle, first dispatch, member or passed, skipped) and one line per dispatch
 with the timer and budget in its decision cycle, so that a test can check the
 turn rules of "Shares" in the interface specification in wall-clock cycles.
 
+A fifth, ``sfr_apb_bridge_checker``, is bound to the APB bridge.
+
+.. list-table:: Bridge checker properties
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_ready_in_access``, ``a_ready_one_cycle``
+     - PREADY is high for one cycle, in an access phase
+   * - ``a_request_once``, ``a_request_in_access``
+     - The core gets at most one request per APB access and none without
+       one, except in the four ``clk`` cycles after an APB reset cut an
+       access
+   * - ``a_okay_from_core``, ``a_error_from_core``
+     - An OKAY answer carries the core's response to the same access, and a
+       core error is answered with PSLVERR
+   * - ``a_error_in_core_reset``, ``a_error_bound_in_core_reset``
+     - An access with the core in reset throughout ends with PSLVERR, with at
+       most six wait states once the reset has been seen for three cycles
+
+Simulation releases every flop of a domain on the same edge, so it cannot show
+two flops leaving a reset on different edges. ``make elab`` therefore fails
+when a raw reset port reaches anything but its reset synchronizer, or when a
+flop of one clock takes the other domain's reset.
+
 Test flow
 ---------
 
@@ -239,13 +264,20 @@ result.
        with foreign-chirp bursts, inside a chirp, across a chirp boundary,
        ending exactly on it and wider than a third of the chirp, at N = 64 to
        1,024 with 1 to 4 RX, beats back to back or paced, taper lengths 1 to
-       64, guards 0 to 255, a saturated threshold, and mitigation off
+       64, guards 0 to 255, a saturated threshold, and mitigation off. A
+       window case, at ``RANGE_FFT_SIZE`` 1,024 and 256, loads all 1,024
+       entries of bank 1, then writes all 1,024 entries of bank 0 while the
+       first frame reads bank 1, and reads bank 0 in the second frame
      - Every range beat equals the sample computed in the test script from
        "DC removal" and "Interference zeroing", and the wide-span events and
        the last frame's summary count equal the script's. A case with
        mitigation on and a taper fails if it reaches no carry-in, carry-only
-       span, clipped span or tapered sample
-     - Interference zeroing, the burst across a chirp boundary
+       span, clipped span or tapered sample. In the window case every beat
+       carries the coefficients of its frame's bank, where entries at and
+       above ``RANGE_FFT_SIZE`` are not held, and the bound checker asserts
+       that every window write and read stays in its own bank
+     - Interference zeroing, the burst across a chirp boundary, the range
+       window banks
    * - ``unit_sched`` (turn cases)
      - ``sfr_sched_dwrr`` alone for the Doppler and angle engines, four
        heads, with an engine model in the testbench that works each job for
@@ -470,6 +502,16 @@ reduced build that place and route uses (``NUM_HEADS = 2``, ``RANGE_FFT_SIZE =
      - The model detects more than 4,096 cells (checked), exactly 4,096
        records and the summary's dropped count exact
      - Point limit
+   * - ``top_points_dropped_saturate``
+     - 8,192 cells of noise (N = 128, N_c = 128, 4 RX, B = 2, 1 TX), both
+       CFAR dimensions with guard 1, training log2 1 and alpha 0, point limit
+       0, 1 frame at the beat rate of 16 RX at 40 Msps
+     - The model detects every cell (checked). The ring holds one summary and
+       no record, with ``points_written`` 0, ``points_dropped`` 8,191 and
+       ``truncated`` 1, checked against the specification's rule and against
+       the model. ``POINT_EXCESS`` advances by exactly 8,192 and ``STATUS``
+       bit 8 is set
+     - Saturation of the summary's dropped count
    * - ``top_cube_partial_strobes``
      - N = 64, N_c = 256 and 9 RX, so ``R_t = 4`` and every segment is 144
        bytes. Odd chirps start their segments and even chirps end them in
@@ -547,6 +589,24 @@ and every ``DROP_COUNT`` to be zero.
        The second frame matches the new settings with the bank 1 tables, the
        third the bank 0 calibration with the bank 1 windows and geometry
      - Per-table swap
+   * - ``top_reduced_window_banks``
+     - Reduced build (two heads, ``RANGE_FFT_SIZE`` = 256), head 0 at N = 256,
+       32 chirps, 4 RX. Set A with a Hann range window in bank 1 of every table
+       and a commit with every swap bit, one frame. Then a rectangular range
+       window (coefficients B) into all 256 entries of bank 0, one frame with
+       no commit. Then ``TBL_DATA`` writes to bank 0 entries 256 to 259, 512
+       to 515 and 1020 to 1023, a commit with the range window swap bit alone,
+       one frame
+     - ``TBL_STATE`` reads ``0xF00F`` from the first frame start to the commit
+       (bank 0 free) and ``0xE10E`` after the last frame. Every ``TBL_DATA``
+       write ends without PSLVERR, and ``TBL_SEL`` has advanced by the writes
+       after each group but the last, which ends at entry 1,023. The first two
+       frames match coefficients A and the third coefficients B, in their ring
+       entries and in every range sample that the cube writer writes, and the
+       other coefficients give other entries and other samples. The
+       specification gives the table 1,024 entries and reads none at or above
+       N, so the writes above 255 must change no frame
+     - Range window banks of a build whose ``RANGE_FFT_SIZE`` is below 1,024
    * - ``top_reconfig``
      - Use case 4. Head 0 runs two frames at N = 64, and during the second one
        a new set is committed (N = 128, ``nci_shift``, both thresholds, range
@@ -611,6 +671,24 @@ and every ``DROP_COUNT`` to be zero.
        other ring entries. Head 1 matches exactly
      - Invalid configuration at commit, a misconfigured head beside a
        running one
+   * - ``top_commit_refused_idle``
+     - After core reset head 1 starts and streams 6 frames throughout. Heads 0
+       and 2 in turn get their window, ring registers and every table in bank
+       1, a set that is valid except for ``stall_timeout`` 0, ``COMMIT``
+       0xF1 and the enable. Head 2 then gets a soft reset. Each head then
+       writes a valid set into the sixteen pending registers, commits it with
+       every swap bit, is enabled and runs 2 frames
+     - The enable is refused (``SAFETY_STATUS`` bit 8+h, head IDLE). Without
+       a frame start, ``COMMIT[0]`` clears within 1,000 cycles of polling,
+       ``STATE[8]`` is clear, ``CONFIG_ERRORS`` reads 1, ``STATUS`` bit 2 is
+       set and ``TBL_STATE`` still shows bank 0 active. The soft reset keeps
+       all of this. Every pending write of the valid set completes without
+       PSLVERR and reads back, the enable is taken, and the first frame start
+       clears the commit and makes bank 1 active. Records of all three heads
+       exact, head 1 inside its scene when each head starts and when their
+       streams end, ``CONFIG_ERRORS`` 1, 0 and 1 at the end
+     - Refused commit of an IDLE head, a misconfigured head freed without a
+       core reset while another runs
 
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out
@@ -622,6 +700,29 @@ and every ``DROP_COUNT`` to be zero.
        pending, no drop, configuration error or drain in ``STATUS``. One more
        ``TBL_DATA`` write advances it once. Every frame matches
      - R5, APB reset alone with an access in the first cycle
+   * - ``top_apb_reset_first_cycle``
+     - Three frames of the ``top_apb_reset_odd`` scene. During them the APB
+       domain alone is reset 12 times for 4 pclk cycles. Each time the host
+       puts the setup phase of an access on the bus at a pclk edge and
+       ``presetn`` rises 1, 1,176, 2,900, 4,987, 7,300 or 9,973 ps later
+       (pclk period 9,974 ps), once for a ``TBL_DATA`` write and once for a
+       read of ``TBL_SEL`` at each offset, with the request toggle at both
+       values. After the frames the core is reset three times, a period and
+       300 ps, a period and a half, and two periods less 300 ps after the
+       edge of a ``GEOMETRY`` write's setup phase, so the write is in its
+       access phase. A read and a write follow in reset, and the reset is
+       released 1, 4,987 or 9,973 ps after the edge of a ``TBL_SEL`` write's
+       setup phase
+     - The access in the release cycle ends without PSLVERR after at most 16
+       wait states, a figure of this test because the specification gives
+       none, and the read returns ``TBL_SEL``. ``TBL_SEL`` advances exactly
+       once per ``TBL_DATA`` write, the head stays in RUN with no commit
+       pending and no drop, refused commit or drain, and every frame matches.
+       Each access during a core reset ends with PSLVERR after at most six
+       wait states. After each core reset the access in the release cycle
+       ends normally, ``TBL_SEL`` reads it back and advances once on a
+       ``TBL_DATA`` write, and ``GEOMETRY`` reads zero
+     - R5, either reset released in the cycle of a setup phase
    * - ``top_registers``
      - Every register of the register map, typed into the case file from the
        specification's tables: the reset value on every page, then the
@@ -903,10 +1004,13 @@ range-bin then ``d'`` order, with tag, shift, power and noise, up to the point
 limit, then the frame-end marker with the excess count. The ``point_excess``
 events of each head must add up to the excess, ``doppler_detect_ready`` must
 stay high, no other event may be driven, and after the last frame no busy bit
-and no queue item may be left. The unit's bound checkers run throughout. Among
-them, ``sfr_detect_push_checker`` asserts that every cell leaving the CFAR
-datapath finds its row's queue reservation, which is made one cycle after the
-row is picked.
+and no queue item may be left. A marker's excess count is expected to hold at
+8,191, while the events must add up to the true excess. The unit's bound
+checkers run throughout. Among them, ``sfr_detect_push_checker`` asserts that
+every cell leaving the CFAR datapath finds its row's queue reservation, which
+is made one cycle after the row is picked, and that a head's excess count
+never returns to zero before a frame start, the frame's marker or a purge
+clears it.
 
 .. list-table::
    :header-rows: 1
@@ -958,6 +1062,18 @@ row is picked.
        model engine's 16 to 79 cycles between a dispatch and its first cell
      - Range OS at its largest window keeping up with one NCI cell per
        cycle
+   * - ``excess``
+     - Five frames in which every cell is detected (both alphas 0, CA in
+       both dimensions with guard 1 and T = 2, no zero NCI), 4 RX and two
+       bands, popped whenever a head has an item, with no idle input cycles.
+       Head 0 gets N = 128 and D' = 64 with a point limit of 0 (8,192
+       excess), then the same frame with a limit of 4,096. Head 1 gets N = 256
+       with a limit of 3 (16,381 excess), head 2 N = 128 with a limit of 1
+       (8,191 excess), and head 3 N = 128 and D' = 128 with a limit of 0
+       (16,384 excess)
+     - Excess counts at and beyond the marker's 13 bits, which must hold at
+       8,191, and a count that starts again from zero in the frame after a
+       held one
 
 Point output testbench
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1781,6 +1897,9 @@ its reason in ``dv/coverage/exclusions.txt``.
    * - ``c_detect_doppler_bin0``
      - ``sfr_detect_cfar_checker``
      - A detection at ``d' = 0``, where the Doppler training window wraps
+   * - ``c_excess_saturated``
+     - ``sfr_detect_push_checker``
+     - A head's excess count held at 8,191
    * - ``c_carry_into_next_chirp``
      - ``sfr_ingest_accum_checker``
      - A zeroed interference span that runs on into the next channel-chirp

@@ -18,13 +18,19 @@ it. The register section gives the counter and interrupt register fields.
        other slot continues
      - Drop counter of the first cause, head interrupt where enabled. No
        summary is written
-   * - No free slot at frame start, or a frame start while the head drains
+   * - No free slot at frame start
      - Frame
      - The frame is dropped whole and takes no slot
      - Drop cause 6, frame counter still advances
+   * - Frame start of a head that is not in RUN, a draining head included
+     - Frame
+     - The frame is discarded uncounted and takes no slot
+     - Not counted, no event
    * - Invalid configuration at commit
      - Head
-     - The commit is refused and the frame runs with the active set
+     - The commit is refused and the frame runs with the active set. A head
+       in IDLE or HALTED refuses it without a frame, see
+       `Configuration sets`_
      - Configuration error status
    * - SLVERR or DECERR on any transaction of the head (cube writes, tile
        reads, VC write-back, gathers, ring writes), firewall violation,

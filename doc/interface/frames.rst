@@ -46,12 +46,13 @@ Admission of a frame
 ~~~~~~~~~~~~~~~~~~~~
 
 A frame start takes the lower-numbered free slot of its head. The frame is
-refused (and dropped with cause 6) when no slot is free, and also while the
-head is draining after an abort. In the cycle of an accepted frame start the
+refused (and dropped with cause 6) when no slot is free. Frame starts of a
+head that is not in RUN, a draining head included, are discarded uncounted
+(see `Stream ready`_). In the cycle of an accepted frame start the
 slot snapshots the committed settings of the head and takes the head's frame
 counter as its frame number. Its saturation and deadline flags are cleared.
-The frame counter counts every frame start of the head, accepted or not, and
-restarts from zero when the head is started.
+The frame counter counts every frame start of the head in RUN, accepted or
+not, and restarts from zero when the head is started.
 
 A frame start accepted in the same cycle as a head abort is aborted with the
 head. A frame start that arrives one cycle after another sees the first one's

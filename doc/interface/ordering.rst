@@ -8,15 +8,23 @@ port). The register block adds the following.
 
    * - Requests that meet
      - Outcome
-   * - A write that sets ``COMMIT`` and the head's frame start in the same
-       cycle
+   * - A frame start of the head in the cycle of the write that sets
+       ``COMMIT``, or before the set's check has finished
      - The frame runs with the active set. The commit stays pending and is
-       decided at the next frame start. The set is checked during the four
-       cycles after the commit is written, and only a checked set can be
+       decided at the next frame start, because only a checked set can be
        taken
    * - A write to a pending register or ``TBL_DATA`` while ``COMMIT`` is
        pending
      - Refused with PSLVERR, no effect
+   * - A write to a pending register, ``TBL_DATA`` or ``COMMIT``, or a
+       write of ``HEAD_ENABLE`` that starts the head, in the cycle in which a
+       head in IDLE or HALTED refuses its commit
+     - The write finds the commit pending and its check failed. A write to a
+       pending register or ``TBL_DATA`` is refused with PSLVERR, and a write
+       that sets ``COMMIT`` has no effect. The enable counts no passing
+       commit, so it starts the head only with its active set and is refused
+       when the head has none. A frame start never meets this refusal,
+       because a head accepts frame starts only in RUN
    * - A ``TBL_DATA`` write and a frame start that makes the written bank
        busy
      - The write is checked against the bank state before the frame start

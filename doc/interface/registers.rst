@@ -24,8 +24,8 @@ and should be written as zero.
 
 Each access crosses into the core clock domain and takes a few cycles of both
 clocks, so ``PREADY`` is low for several cycles. While the core domain is in
-reset every access completes with PSLVERR within six ``pclk`` cycles and has
-no effect.
+reset every access completes with PSLVERR after at most six wait states and
+has no effect.
 
 Supervisor page
 ~~~~~~~~~~~~~~~
@@ -179,9 +179,13 @@ loaded before a frame uses it.
 The RAM index names a RAM group in the table below. A group holds one RAM
 or several copies of one RAM (lanes, banks or one per head). An uncorrectable
 error in a head RAM is a fatal error of the head that owns the word: the head
-aborts, drains and halts, and its ``STATUS`` bits 10 and 14 are set. A head
-that is not in RUN only reports the error. An uncorrectable error in shared
-state sets ``SAFETY_STATUS`` bit 12 and leaves every head running. Shared state holds the work of any head, one job at a
+aborts, drains and halts, and its ``STATUS`` bits 10 and 14 are set. Records
+written from the failing word before the head stops may be wrong, and their
+frame writes no summary. The exception is an error in the record staging on
+a frame-end marker or on one of the two entries before it, where the summary
+can still be written. A head that is not in RUN only reports the error. An
+uncorrectable error in shared state sets ``SAFETY_STATUS`` bit 12 and leaves
+every head running. Shared state holds the work of any head, one job at a
 time, and the RAM cannot tell whose word it read, so the error is raised on
 the safety line for the system to act on. The records of the job that read
 the word may be wrong.
@@ -529,7 +533,8 @@ complete with PSLVERR while ``COMMIT`` is pending.
      - ``TBL_STATE``
      - RO
      - [3:0] active bank of each table, [11:8] bank 0 busy, [15:12] bank 1
-       busy, one bit per table
+       busy, one bit per table. Reset value ``0x00000F00``, so bank 0 of
+       every table is active and busy after core reset
 
 Counters are 32 bits, wrap, and clear only on core reset, except the five
 engine-time counters ``RANGE_TIME`` to ``ANGLE_BACKLOG_TIME``, which are also
@@ -592,10 +597,10 @@ back. Each has two banks per head.
      - Entries
      - Entry format
    * - Range window
-     - 1024, by sample index
+     - ``RANGE_FFT_SIZE`` (1024), by sample index
      - [15:0] Q1.15
    * - Doppler window
-     - 512, by chirp index
+     - ``DOPPLER_FFT_SIZE`` (512), by chirp index
      - [15:0] Q1.15
    * - Calibration
      - 192, by virtual channel ``v = tx N_rx + rx``
@@ -610,6 +615,12 @@ it. A write to ``TBL_DATA`` that selects a busy bank, or that arrives while
 therefore writes the inactive bank and commits with the table's swap bit. A
 commit without a table's swap bit keeps that table's bank, so a change of
 registers alone never brings in an old or unwritten table.
+
+The entry address counts up to 1023 in every build, but a table holds only
+the entries in the list above. A write to ``TBL_DATA`` that selects an entry
+the table does not hold (for example entry 256 of the range window when
+``RANGE_FFT_SIZE`` is 256) is checked and answered as any other write, and
+changes no entry of either bank.
 
 Head states
 ~~~~~~~~~~~
@@ -647,3 +658,10 @@ the head IDLE and sets its bit in ``SAFETY_STATUS``. Starting a head resets
 its frame number to zero. The pending set, the active set and the tables are
 kept through every state. After core reset no head has an active set, so the
 first frame of a head always takes a committed, checked set.
+
+A head in IDLE or HALTED refuses a commit whose check fails as soon as the
+check completes, and a head that drains refuses it when it reaches IDLE or
+HALTED, as `Configuration sets`_ describes. A head whose first set was
+refused therefore stays IDLE with no set and with its pending registers
+writable. You start it by writing a valid set, setting ``COMMIT`` and writing
+its ``HEAD_ENABLE`` bit again.

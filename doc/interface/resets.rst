@@ -11,8 +11,12 @@ cycles of both clocks.
      - Behaviour
    * - Core reset alone
      - TREADY of every stream is low, the AXI master issues nothing, and
-       every APB access completes with PSLVERR and no effect within six
-       ``pclk`` cycles. An access that starts while the release is still
+       every APB access completes with PSLVERR and no effect after at most
+       six wait states (``PREADY`` in the eighth ``pclk`` cycle from
+       ``PSEL``) once the reset has been asserted for three ``pclk``
+       cycles. An access that the core had already carried out when the
+       reset was asserted may still complete with its own response. An
+       access that starts while the release is still
        crossing into the APB domain waits and is carried out normally. All
        registers, tables, slots and counters return to their reset values.
        The AXI interconnect behind the master must be reset together with
@@ -22,15 +26,24 @@ cycles of both clocks.
        already reached the core completes there and its response is
        discarded. No access is repeated or invented
    * - First APB access after either reset
-     - Is carried out normally. ``PREADY`` may stay low for a few cycles
-       while the bridge's two sides agree again
+     - Is carried out normally, also when its setup phase is on the bus in
+       the cycle in which ``presetn`` is released. ``PREADY`` may stay low
+       for a few cycles while the bridge's two sides agree again
 
 The bridge carries one access at a time by a toggle handshake. Each side
-ignores the other while it sees the other in reset. The reset level of each
-side reaches the other through a synchronizer that asserts at once and
-releases after two cycles, and the request toggle passes through four
-synchronizer stages, two more than the reset level, so a toggle that changed
-because of a reset is never seen before the reset itself. After a core reset
-the core side takes its reference from the synchronized request toggle before
-it reports itself ready. After an APB reset the core side takes its reference
-again when it sees the APB side leave reset.
+ignores the other while it sees the other in reset, and it sees the other's
+reset only as data. A flip-flop of the other side that the other reset clears
+reaches it through a two-stage synchronizer of its own clock that its own
+reset clears, so the other side's reset is seen two or three cycles after it
+is asserted, and only on the receiving clock's edges. The request toggle
+passes through four synchronizer stages, two more than the APB reset level.
+The acknowledge toggle passes through three, one more than the core reset
+level, which the APB side checks first. A toggle that changed because of a
+reset is therefore never taken before the reset itself. The payload of a
+request and the core's response to it have no reset and hold their value
+while the other side may sample them. After a
+core reset the core side takes its reference from the synchronized request
+toggle before it reports itself ready. After an APB reset the core side takes
+its reference again when it sees the APB side leave reset, and the APB side
+takes an access whose setup phase fell in the two cycles of the release from
+its access phase.

@@ -113,9 +113,11 @@ channel-chirp is read out towards the range pipeline.
 Range window table
 ~~~~~~~~~~~~~~~~~~
 
-Each head has a range window table of two banks of 1,024 entries, written by
-sample index through ``TBL_SEL`` and ``TBL_DATA``. A channel-chirp reads the
-bank named in its frame's snapshot. Entries at and above ``N`` are not read.
+Each head has a range window table of two banks of ``RANGE_FFT_SIZE``
+entries (1,024 in the full build), written by sample index through
+``TBL_SEL`` and ``TBL_DATA``. A write to one bank never changes the other. A
+channel-chirp reads the bank named in its frame's snapshot. Entries at and
+above ``N`` are not read.
 
 Range data in the cube
 ~~~~~~~~~~~~~~~~~~~~~~

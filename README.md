@@ -27,10 +27,10 @@ and a head's faults are contained to that head.
 
 ## Release
 
-Release 1.0 is not cut, because only three blocks pass `make pnr` yet, the whole
-reduced netlist has not run at gate level, `make synth` has not run on this
-RTL, `.ci/run` does not fit two cores, and the failing tests and open design
-review items of the known issues remain.
+Release 1.0 is not cut, because not every block passes `make pnr` yet (see
+Measured results), the whole reduced netlist has not run at gate level,
+`make synth` has not run on this RTL, `.ci/run` does not fit two cores, and
+the failing tests and open design review items of the known issues remain.
 
 ## Documents
 
@@ -59,7 +59,7 @@ the proofs.
 | `make test` | Unit and top-level testbenches, `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. The top-level tests run on the coverage build, except `top_uc2_four_heads`, the baseline run of every paired case and the long tests that hit no line, branch or cover point beyond the others (`UNINSTRUMENTED` in `dv/run_tests.py`, taken from each test's own coverage data in a full run). Those run on a second full build without coverage, which is built first, because coverage about doubles the simulation time. Every test except `top_uc2_four_heads` runs at nice 5, so that on a loaded machine the longest simulation keeps a core. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
 | `make regress` | The stress variants kept out of CI (see below) |
 | `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
-| `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets |
+| `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets, and on a flip-flop reset by another clock domain's reset or by a raw reset port other than its reset synchronizer |
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test (a top-level test on the full build without coverage), one mutant per core with one build job each, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
@@ -108,7 +108,7 @@ against 258 s, with the same figures), so the long tests that add no coverage
 point (`COVERED_BY_SHORTER` in `dv/run_tests.py`) run on the build without
 it, and `make coverage` still checks its figures without them. The full
 builds keep the model code at `-Os`, which simulated 44% faster than `-O1`,
-and the reduced build, used by one test, is compiled at `-O1`.
+and the reduced build, used by two short tests, is compiled at `-O1`.
 
 ## Features
 
@@ -180,15 +180,16 @@ Only what runs in `make test` or `make model` is listed here.
 ## Measured results
 
 Each figure comes from the make target and the commit of its row. The RTL
-of this landing changes the memory fabric and the scheduler's counters, so a
-row of an earlier commit gives that commit's figure, not this RTL's. The
-`.ci/run` of `4055e8c` has this landing's RTL (see the known issues for its
-one unlisted failure, a testbench fault fixed at `cffd72e`). A figure of
-`make test`, `make coverage`, `make formal` or `make mutants` is from the
-`.ci/run` of that commit on a clean clone, unless the row names another run.
-Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same RTL. The
-implementation guide gives the synthesis, place and route and gate-level
-figures in full.
+of this landing changes the APB bridge, the commit rule of a stopped head,
+the range window's addresses, the cube writer's slot addresses (no change in
+the shipped builds) and detection's excess count, so a row of an earlier
+commit gives that commit's figure, not this RTL's. Every test of such a row
+passed (or failed as listed) in the `.ci/run` of `a9da5cb`, which has this
+landing's RTL. A figure of `make test`, `make coverage`, `make formal` or
+`make mutants` is from the `.ci/run` of the row's commit on a clean clone,
+unless the row names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc`
+have the same RTL. The implementation guide gives the synthesis, place and
+route and gate-level figures in full.
 
 | Quantity | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -231,14 +232,16 @@ figures in full.
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` | `74a4a82` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `4055e8c` |
-| `make mutants` after `make test`, 8 cores |  | 14 min 45 s, 3,772 s of CPU time (M35's eqy proof 337 s, M07 304 s) | `make mutants` (in `.ci/run`) | `4055e8c` |
-| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,666 line points and 97.6% of 2,124 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `4055e8c` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with other builds | about 45 minutes | `make ci` 78 min 30 s (lint 1:11, test 56:51, elab 0:56, coverage 0:09, formal 4:38, mutants 14:45), 22,464 s of CPU time (test 18,253 s), failed on one test (see the known issues) | `.ci/run` | `4055e8c` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | 53 min 41 s, passed | `.ci/run` (the landing's CI) | `e0e05a5` |
-| Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
-| The same for the reduced build | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
-| Place and route of the reduced build, block by block: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | every block | 3 blocks pass: `sfr_output` (25,443 cells, BC hold +11.3 ps, WC setup +76.3 ps), `sfr_cube_writer`'s `u_wqueue` (22,082 cells, BC hold +12.3 ps, WC setup +388.7 ps) and `sfr_range`'s `g_stage[7].u_sdf` (13,185 cells, BC hold +26.4 ps, WC setup +570.0 ps, at `e0e05a5`), 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). `sfr_output` failed BC hold by 34.5 ps at 20 ps at `d0d8565`. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue` | `0d5f8ce` (`sfr_output` without the two constant `resp_late` output bits of the current RTL) |
+| Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `a9da5cb` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `a9da5cb` |
+| `make mutants` after `make test`, 8 cores |  | 7 min 22 s, 1,795 s of CPU time | `make mutants` (in `.ci/run`) | `a9da5cb` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,668 line points and 97.6% of 2,132 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `a9da5cb` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | `make ci` 29 min 1 s (lint 0:37, test 19:07, elab 0:35, coverage 0:04, formal 2:01, mutants 6:37), 10,727 s of CPU time (test 8,672 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `636d2f7` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with two place-and-route runs (load average 4 to 12) | about 45 minutes | `make ci` 33 min 19 s (lint 0:43, test 22:17, elab 0:41, coverage 0:06, formal 2:10, mutants 7:22), 11,022 s of CPU time (test 8,991 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `a9da5cb` |
+| Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
+| Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | -67.8 ps for the linked top, +64.8 ps at worst for a unit alone (`sfr_detect`); reset recovery without a reset tree -122,354 ps for the linked top (see the known issues) | `make synth-reduced`, then `run_synth.py --sta-only` for the groups | `a9da5cb` |
+| The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
+| Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (53,124 cells, BC hold +13.3 ps, WC setup +139.5 ps, the crossing +2,164.8 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2f5fe0f`, `65f75c3`, `8494e79` (sources of each block unchanged since) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 7 of the 10 units, each alone | `make gate-reset` | `d0d8565` (`sfr_output`), `c9dc3b1` |
 
@@ -246,8 +249,8 @@ figures in full.
 
 Features and runs not finished:
 
-- Only `sfr_output`, the cube writer's `u_wqueue` (both on the RTL of
-  `0d5f8ce`) and one range FFT stage pass `make pnr` (place-and-route blocks
+- Not every block of the reduced build passes `make pnr` (see Measured
+  results for the blocks that pass, and the place-and-route blocks
   document, Routed blocks). Three small range blocks stopped in clock tree
   synthesis at the hold repair's buffer limit, because their port hold needs
   more buffers than half their instances (first attempt each). The other
@@ -260,21 +263,33 @@ Features and runs not finished:
 - The whole reduced netlist has not run at gate level, because the range,
   Doppler and angle units were not synthesized for it (implementation guide,
   section Open items).
-- The current RTL was timed in two synthesis runs, and the reduced build
-  last at `8233eff`, where `sfr_detect` alone missed by 93 ps
-  (implementation guide, section Synthesis and timing).
+- The full build was last timed by `make synth` at `d0d8565` and `e91eb79`,
+  not on this landing's RTL, and under the earlier constraints, with the
+  reset ports a false path, recovery and removal unchecked and the APB
+  crossing unbounded (implementation guide, section Synthesis and timing).
+- `make synth-reduced` under the current SDC (`a9da5cb`) misses. The data
+  paths of every unit alone meet 2,350 ps (detection +64.8 ps), but the
+  linked top misses by 67.8 ps from the Doppler engine's `stage_done_ctx`
+  to the fabric's busy count, a path between units that this landing did
+  not change (not mended). Reset recovery misses in 8 of the 10 units alone
+  (worst -16,052 ps in `sfr_ctrl`) and by 122,354 ps in the linked top,
+  because pre-placement timing has no reset tree. The routed blocks,
+  `sfr_ctrl` among them, meet recovery and removal (place-and-route blocks
+  document, Routed blocks). `make synth` has not run under the current
+  SDC.
+- Detection's `u_push` does not pass `make pnr` (second attempt): at the
+  config's 50% utilization its 1,839 ports do not fit the die's perimeter,
+  and at `CORE_UTILIZATION=15` the hold repair stopped at its buffer limit
+  with the worst output port 29.5 ps short of the 60 ps margin. The address
+  logic of the ingest head's range window is glue of `u_window`, which
+  `make pnr` cannot route, so that change has no new layout.
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
-- The `.ci/run` of `4055e8c` failed on one test outside the list:
-  `top_ecc_double_ingest`'s comparison crashed on a case without a fault kind
-  (a testbench line of the new slow-within-limit cases), and so did the
-  listed `top_turn_join_debt` before its check. The fix (`cffd72e`) was run on
-  that run's testbench build: `top_ecc_double_ingest` passes (+0.1%), and
-  `top_turn_join_debt` fails on its listed cause. No `.ci/run` of the landing
-  commit itself was run. Every other target passed.
-- `.ci/run` does not finish within 75 minutes on 2 cores, a miss listed
-  after its second attempt. On a clean clone of `0f2385b` with an empty HOME
+- `.ci/run` does not fit 75 minutes on 2 cores, a miss listed after its
+  second attempt. The `.ci/run` of `636d2f7` used 10,727 s of CPU time, more
+  than the 9,000 s that two cores give in 75 minutes, and it was not run on
+  two cores. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
   of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
   them), and it was stopped at 81 minutes with 38 done. The first attempt, at
@@ -283,6 +298,24 @@ Features and runs not finished:
   quarter off the test step's CPU time, but the simulations are the RTL model
   itself (about 85% of a profiled run), so 75 minutes needs a decision on the
   CI test list or on coverage from fewer tests.
+- The new cover points of a commit refused in HALTED, after a drain and in
+  the cycle of an enable (`c_refused_halted`, `c_refused_after_drain`,
+  `c_enable_meets_refusal`) are not hit by any test. Only the refusal in
+  IDLE runs in CI (`top_commit_refused_idle`); the other three ran in
+  uncommitted probes on the design branch.
+- A zero-delay simulation cannot show the APB bridge's reset races, so the
+  synchronized APB reset and the reset of each domain rest on `make elab`'s
+  check of the structure. That check works on whole nets, so a flip-flop
+  reset from a synchronizer's first stage would pass it. After an APB reset
+  the bridge relies on `presetn` held for four cycles of both clocks and on a
+  register access of at least three `clk` cycles (microarchitecture, APB
+  bridge), which no assertion checks.
+- `top_apb_reset_first_cycle` bounds the first access after an APB reset by
+  16 wait states, its own figure, because the specification says only that
+  `PREADY` may stay low for a few cycles.
+- The cube writer's slot addresses were mended for an `RX_NUM` that is not a
+  power of two, which no shipped build has. The change is reasoned and linted
+  at `RX_NUM=12`, and no test runs such a build.
 - The mutant table holds 30 rows: M25, M27 and M30 left it when their lines
   in the Doppler writer went away, and M39 to M41 were drawn to replace them
   (seed 20261221). Four top-level mutants (M06 to M09) end only on their
@@ -356,6 +389,14 @@ figure from the `.ci/run` of `4055e8c`:
 
 Known weaknesses of the design:
 
+- A head in RUN without an active set runs frames with the reset settings:
+  when a set is committed and the head enabled, and a window or job bucket
+  write then makes the pending set fail before the first frame start, that
+  frame start refuses the commit and each frame is dropped on its stall
+  timeout with no cube write (seen in a probe, not in a committed test).
+  Writing a valid set and committing it recovers the head.
+- A valid commit that a stopped head has not yet taken cannot be replaced
+  without a frame, because a passing set stays pending until a frame start.
 - Latency is quantized by reserved turns, so a small delay can move a frame
   by a whole round (1,414 cycles, about 12%, on the isolation scene's angle
   engine).
@@ -399,6 +440,10 @@ Known weaknesses of the design:
   armed until software disarms it.
 - Neither write-data queue keeps its strobes in RAM, and no test flips a
   strobe bit.
+- The head's purge reaches point output about eight cycles after an
+  uncorrectable error in the record staging, so when the error is on a
+  frame-end marker or on one of the two entries before it, the aborted
+  frame's summary can still be written (reasoned from the RTL, not tested).
 - RAMs are not cleared at reset, so an unloaded table reports errors when
   read, and the ECC report paths were timed only inside each unit.
 - Interference detection takes its threshold from the previous
