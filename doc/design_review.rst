@@ -104,7 +104,7 @@ run that covers it, or says that none exists yet.
        write beats while it waits. The other clients hold at most 8 of the
        32 write slots. Revised after the first build: the wait also covers
        granted cube bursts whose data is still queued, and range dispatch
-       may use either pipeline, so that three heads no longer share one.
+       may use either pipeline, so that three heads do not share one.
      - ``unit_fabric`` (81.6% of write beats while backlogged). The share
        rule of the arbiter is proved by ``make formal`` and asserted by its
        bound checker in every test. ``top_peak_rate`` (four heads at 16 RX
@@ -418,7 +418,7 @@ run that covers it, or says that none exists yet.
      - The overdraw at the end of a turn was written as a remainder added to
        the debt, which reads as lowering it.
      - minor
-     - The text now adds the overdraw. The budget's width is not stated.
+     - The specification adds the overdraw. The budget's width is not stated.
      - Specification text only
    * - T6
      - A turn cut short when its head enters IDLE is not an exception of the
@@ -817,7 +817,7 @@ run that covers it, or says that none exists yet.
        takes about 96,000 cycles, and the Doppler engine waits meanwhile for
        every head.
      - serious
-     - In part, as X8. A request at its head's cap no longer holds the
+     - In part, as X8. A request at its head's cap does not hold the
        Doppler engine's request port, but a slow head's write-back still holds
        the engine. The specification states what such a head can cost the
        others per tile and per cell. Listed in the README's known issues.
@@ -849,7 +849,7 @@ run that covers it, or says that none exists yet.
        dispatch go without the fit test, with its overdraw taken into the debt.
        The angle round's quantization remains (see the flood tests).
      - top_flood_no_bucket and top_flood_stream_bucket (listed failures: head 0
-       now within limits, head 2's third frame +7.5% and +6.9% with its fence
+       within limits, head 2's third frame +7.5% and +6.9% with its fence
        141 and 42 cycles later under the flood, one angle round), unit_sched
    * - W8
      - The local completion queues are served in order, so a late head's
@@ -857,7 +857,7 @@ run that covers it, or says that none exists yet.
        heads.
      - minor
      - A stopped head's outstanding transactions are answered by the fabric at
-       once, so a front entry of that head no longer waits for its late
+       once, so a front entry of that head does not wait for its late
        responses.
      - None (no test has two faulty heads at once)
    * - W9
@@ -955,7 +955,7 @@ run that covers it, or says that none exists yet.
      - serious
      - In part. The fabric reserves a head's room when a port takes a request,
        and the Doppler engine offers only requests of heads with room, so a
-       request at its cap no longer holds the engine's port. The write-back park
+       request at its cap does not hold the engine's port. The write-back park
        that removes the tile's beats from the engine is specified and not built.
      - top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit
        (listed failures), unit_fabric

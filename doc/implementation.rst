@@ -62,11 +62,13 @@ ten buffered unit netlists, so paths across unit boundaries are timed in
 full. A unit timed alone has 705 ps port budgets on its inputs and outputs.
 Cells are counted after synthesis, before buffering.
 
-Every synthesis figure in this guide was measured under the earlier
-constraints, in which the reset ports were a false path, recovery and removal
-were not checked and the paths between ``clk`` and ``pclk`` were cut. The
-current SDC times all three (microarchitecture, synthesis settings), and
-``make synth`` and ``make synth-reduced`` have not run under it.
+The figures of the full build below, and the reduced-build table of
+``8233eff``, were measured under the earlier constraints, in which the reset
+ports were a false path, recovery and removal were not checked and the paths
+between ``clk`` and ``pclk`` were cut. The current SDC times all three
+(microarchitecture, synthesis settings). ``make synth`` has not run under
+it, and section Reduced build gives the run of ``make synth-reduced`` under
+it.
 
 The last ``make synth`` ran at commit ``d0d8565``, and every unit and the
 linked top met 2,350 ps. Five units changed after that commit: the
@@ -147,11 +149,11 @@ below is therefore of the RTL of ``e91eb79``, though not from one run.
      - The detection path above, through the linked unit netlists
      - ``run_synth.py --units`` at ``e91eb79``
 
-Every unit timed alone and the linked top meet 2,350 ps. The cube writer's
-input-to-output path, which missed by 216 ps at ``33be870``, now has +94 ps,
-and the scheduler's job bucket rate path is registered. The largest twiddle
+Every unit timed alone and the linked top meet 2,350 ps. The closest unit
+is the cube writer, whose input-to-output path has +94 ps, and the
+scheduler's job bucket rate path is registered. The largest twiddle
 table that ``sfr_range`` leaves as flip-flops is 64 x 33 bits (2,112 bits),
-and no flip-flop array over 4,096 bits remains.
+and no flip-flop array is over 4,096 bits.
 
 Pipeline rules
 --------------
@@ -159,8 +161,7 @@ Pipeline rules
 ``make pipeline`` checks the whole design for multiplies without two
 pipeline stages, for paths from a RAM's read data through arithmetic into a
 RAM input within one cycle, and for flip-flop arrays over 4,096 bits. The
-rules, and what the check found before the fixes, are in the microarchitecture
-document, section Pipeline rules.
+rules are in the microarchitecture document, section Pipeline rules.
 
 .. list-table:: ``make pipeline`` at ``33be870``
    :header-rows: 1
@@ -352,7 +353,8 @@ Other units
 ~~~~~~~~~~~
 
 The units below were not routed whole. Blocks of some of them were routed
-one at a time (place-and-route blocks document, section Routed blocks).
+one at a time, and ``sfr_ctrl`` was routed whole (place-and-route blocks
+document, section Routed blocks).
 
 .. list-table::
    :header-rows: 1
@@ -372,7 +374,7 @@ one at a time (place-and-route blocks document, section Routed blocks).
    * - ``sfr_fabric``
      - ``c9dc3b1``
      - Synthesis only (32,310 cells)
-   * - ``sfr_ctrl``, ``sfr_cube_writer``, ``sfr_ingest``, ``sfr_detect``
+   * - ``sfr_cube_writer``, ``sfr_ingest``, ``sfr_detect``
      - ``c9dc3b1``
      - Not started
    * - ``sfr_range``, ``sfr_doppler``, ``sfr_angle``
@@ -515,11 +517,11 @@ The README's known issues give these items in short and point here.
   model (see RAM macros).
 * The gate-level checks cover seven of the ten units of the reduced build,
   each alone. Only ``top_reduced_build`` has run on a netlist, with
-  ``sfr_output`` in place of its RTL, and it passed once the flip-flops were
+  ``sfr_output`` in place of its RTL, and it passes with the flip-flops
   simulated on ``dv/gate/sfr_gate_flops.v``.
 * The earlier top-level failure was not run again on the platform's flip-flop
   models. That their ordering under Verilator caused it rests on the unit
-  testbench, which failed on them and passes on the new models.
+  testbench, which fails on them and passes on ``dv/gate/sfr_gate_flops.v``.
 * The range, Doppler and angle units (about 240,000 to 280,000 cells each)
   were not synthesized for the gate-level checks. The whole reduced netlist
   was therefore neither run in the top-level test nor started from X in

@@ -550,9 +550,9 @@ Records are 128 bits, little-endian, field bit positions as below.
      - Zero
 
 A frame's point records appear in detection order, followed by its summary.
-The frame number counts every frame start marker of the head, accepted or
-not, from zero after the head is started. Frames that are dropped or aborted
-write no summary.
+The frame number is the one that the frame takes at its frame start (see
+`Admission of a frame`_). Frames that are dropped or aborted write no
+summary, except after the record staging errors that `SECDED`_ describes.
 
 A summary counts only the records of its own frame. Point output keeps the
 ``points_written`` and ``points_dropped`` counts per frame slot, and clears a
@@ -577,14 +577,15 @@ A head's functional settings are written into pending registers and take
 effect as one set. Software writes the pending registers and the inactive
 table banks, then sets commit. The pending set is checked in the four cycles
 after the write that sets commit, and the head's first accepted frame start
-after the check takes the result (see `Where requests meet`_). A valid set is
+after the check takes the result (see `Where requests meet`_), unless the
+head is stopped and refuses the set as described below. A valid set is
 copied into the frame's slot snapshot and becomes the active set, and the
-tables whose swap bit was set in the commit change bank. An invalid set refuses the commit, reports a configuration
-error, and the frame runs with the active set. From the write that sets commit
-until the commit is taken or refused, writes to the pending registers and to
-the table banks are refused with PSLVERR, so a frame never takes a
-half-written set. Every stage of a frame reads its settings from the frame's
-snapshot.
+tables whose swap bit was set in the commit change bank. An invalid set
+refuses the commit, reports a configuration error, and the frame runs with
+the active set. From the write that sets commit until the commit is taken or
+refused, writes to the pending registers and to the table banks are refused
+with PSLVERR, so a frame never takes a half-written set. Every stage of a
+frame reads its settings from the frame's snapshot.
 
 A head in IDLE or HALTED accepts no frame start, so it refuses an invalid set
 as soon as the check completes, and a head that is DRAINING refuses it as

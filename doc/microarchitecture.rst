@@ -150,8 +150,8 @@ register, which is what the scheduler is offered and what a dispatch reads. A
 push into an empty FIFO is written through into the head register. After a
 pop that leaves entries behind, the next entry is read from the RAM and the
 head is invalid for two cycles, during which ``cc_ready`` is low. A rollback
-or purge that leaves the FIFO empty cancels the read. The rollback and purge
-rules themselves are unchanged, and an offered head is never removed.
+or purge that leaves the FIFO empty cancels the read, and an offered head is
+never removed.
 
 Interference detection
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -175,8 +175,8 @@ The egress pipe turns the span into a weight per lane alongside the buffer
 read: the signed distances to the own span and the carry span in the issue
 cycle, the clamp at zero next, the nearer span and its table address after
 that, and the registered ROM ``sfr_ingest_taper_rom`` in the stage where the
-DC-free sample is ready. The weight multiplies the sample in the two multiply
-stages that were already there.
+DC-free sample is ready. The weight multiplies the sample in the egress
+pipe's two multiply stages.
 
 Verification
 ~~~~~~~~~~~~
@@ -2237,7 +2237,8 @@ Pipeline
 The write data is encoded in the write cycle, so the encoder's XOR trees sit
 in front of the array's data pins. The array's own read register is stage 0.
 The syndrome, the correction and the flags are computed from stage 0 and
-registered at stage 1, so ``READ_LATENCY`` and the ports stay as they were.
+registered at stage 1, so the wrapper keeps its ``READ_LATENCY`` and its
+ports.
 For a 64-bit code word a syndrome bit is an XOR of about 36 bits and the
 overall parity one of 72 bits (seven levels of two-input XOR), followed by a
 7-bit compare and one XOR per data bit. This depth is an estimate. It has not
@@ -2485,8 +2486,8 @@ The run measures the committed ``HEAD``. It unpacks ``git archive HEAD rtl``
 into ``build/synth/<build>/src`` so that edits in your work tree are not
 picked up, and it records the commit in ``commit.txt`` beside it.
 
-The design is synthesized by hierarchy, because a flat full-size top was
-still in synthesis after 30 minutes. Every run elaborates the whole
+The design is synthesized by hierarchy, because a flat full-size top does
+not finish synthesis in 30 minutes. Every run elaborates the whole
 ``sfr_top`` with ``read_slang`` at the build's parameters, so each unit sees
 exactly the parameters that the top passes it. A unit run then keeps one
 unit instance (``u_range`` becomes module ``sfr_range``) and flattens
@@ -2530,12 +2531,11 @@ session, so every path that crosses a unit boundary is timed in full.
    * - Wires
      - No wire load and no placement, with ideal clocks
 
-The SAT sweep is left out because it is why detection never finished. With
-it, ``sfr_detect`` was still in synthesis when a run's 40-minute limit ended.
-``sfr_detect_cfar`` alone did not finish the sweep in 5 minutes, but it did
-in seconds once either the Kogge-Stone carry map or its two Booth threshold
-multipliers (16 x 37 bits) were taken out. Without the sweep the whole of
-``sfr_detect`` maps in under a minute. The layout flow maps with its own
+The SAT sweep is left out because ``sfr_detect`` does not finish synthesis
+with it within 40 minutes. ``sfr_detect_cfar`` alone does not finish the
+sweep in 5 minutes, but it does in seconds without either the Kogge-Stone
+carry map or its two Booth threshold multipliers (16 x 37 bits). Without
+the sweep the whole of ``sfr_detect`` maps in under a minute. The layout flow maps with its own
 script, which does not run this step.
 
 .. list-table:: Port delays (``syn/constraints.sdc``)
@@ -2689,14 +2689,11 @@ no multiply or RAM to check, and it writes the violations to
 ``build/pipeline/report.txt``. It takes about ten minutes and is not part of
 CI.
 
-Run on commit ``f083cba``, after the twiddle tables had been folded, the
-check found the angle gather's tile offset product (one operand a shift of
-two registers), ingest's interference threshold product (saturated after one
-register) and the detection sequencer's training-sum update (line RAM read
-data through the adder into the sum RAM in one cycle). The full tables of
-the last 1,024-point and 512-point FFT stages (9,216 bits per lane) were
-listed by ``make synth`` at commit ``c162df1`` in its ``memories.txt``. Each
-was fixed in the RTL. The tile offset operand is now registered in the cycle before the
-product, ingest holds five early beats instead of four so that its threshold
-can take a second product register, and the sequencer registers the sum
-write and keeps the job's word busy one cycle longer.
+Three places meet the rules only through an extra register. The angle
+gather registers its tile offset operand in the cycle before the product.
+Ingest holds five early beats, so that its interference threshold product
+has a second register. The detection sequencer registers the training-sum
+write and keeps the job's word busy one cycle longer, so that no line RAM
+read data passes through the adder into the sum RAM in one cycle. The
+twiddle tables are folded, so the last 1,024-point and 512-point FFT stages
+hold no full table of 9,216 bits per lane.

@@ -604,8 +604,9 @@ and every ``DROP_COUNT`` to be zero.
        frames match coefficients A and the third coefficients B, in their ring
        entries and in every range sample that the cube writer writes, and the
        other coefficients give other entries and other samples. The
-       specification gives the table 1,024 entries and reads none at or above
-       N, so the writes above 255 must change no frame
+       specification gives the table ``RANGE_FFT_SIZE`` entries, reads none
+       at or above N and lets a write to an entry that the table does not
+       hold change no entry, so the writes above 255 must change no frame
      - Range window banks of a build whose ``RANGE_FFT_SIZE`` is below 1,024
    * - ``top_reconfig``
      - Use case 4. Head 0 runs two frames at N = 64, and during the second one
@@ -950,11 +951,9 @@ compared with the model.
        the band every 279 samples (sweep 1/40, amplitude 6,000). Heads 0 and
        2 have mitigation on (threshold 4.0, guard 6, ``k`` = 3, wide 45/256),
        head 1 has it off and is otherwise the same. The memory is ready 90%
-       of cycles with 10 to 60 cycles of latency. That was chosen when the
-       rate checker measured fence spacing, which failed at 70% with three
-       heads streaming. Every head has weight 1, so every pair of Doppler
-       tiles is split by another head's turn and the rate checker measures
-       no tile
+       of cycles with 10 to 60 cycles of latency. Every head has weight 1,
+       so every pair of Doppler tiles is split by another head's turn and the
+       rate checker measures no tile
      - Records and summaries of all three heads exact, every range sample in
        the cube equal to the model's, ``STATUS`` bit 13 and ``INTF_WIDE`` as
        modelled. Heads 1 and 2 got identical samples and head 0 differs from
@@ -1173,9 +1172,7 @@ may be set and every room flag must be high.
 ``unit_output`` also runs ``ring_full_slow``, which is ``ring_full`` with
 responses after 150 to 200 cycles, so that a summary is dropped while the
 head's previous burst waits for its response, and ``backpressure`` with
-seeds 17, 19 and 30. These stopped on the bound checker's response
-assertion until it was changed to look at the front of the head's
-completion queue.
+seeds 17, 19 and 30.
 
 The testbench does not check the exact cycle of a room flag, the pop to
 message latency, or which cycle a written summary's report comes in. It
@@ -1267,10 +1264,8 @@ hashes of the cycle and of each ID's own transaction count
 requests do. Latency is counted from a frame's end beat to the write of its
 summary record, which follows its last point record. The Doppler tile-rate
 check is switched off in these tests (``+tile_rate_unchecked``), and the
-checker only prints its figures. The switch dates from the fence-spacing
-measure, which four heads sharing a memory with random ready made a memory
-figure, and it was not revisited when the checker moved to the engine's
-ports.
+checker only prints its figures. These tests have not been run with the
+check on, which measures at the engine's ports.
 
 Share measurement
 ^^^^^^^^^^^^^^^^^
@@ -1303,8 +1298,9 @@ the bytes taken to stay within the write credit rate and depth (6.25 bytes
 per cycle plus 64 KB and one burst), the regulator to hold head 0 in some
 cycles, and the other clients to receive at least 40 % of the write beats
 granted from cycle 10,000 of the phase, when the depth is spent. The 40 %
-bound was derived for the former arbiter, in which bursts above the rate
-took the other clients' turns, and is kept. The write arbiter's bound checker
+bound also holds for an arbiter in which bursts above the rate take the
+other clients' turns, so it is looser than the write arbiter needs. The
+write arbiter's bound checker
 asserts in every run that the cube writer is never granted through the other
 clients' round robin. In the bucket phases the model takes bursts on the
 stream bucket's own open bit, so that the buckets' rates are measured without

@@ -28,7 +28,7 @@ BUILD_LIMIT_S = 4 * 3600
 # Line, branch and cover-point data of every RTL block and bound checker
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
-# Stress variants that run in make regress and not in CI, each with the reason it moved
+# Stress variants that run in make regress and not in CI, each with the reason
 REGRESS = {
     "top_isolation_markers": "two-head form of top_isolation4_markers",
     "top_isolation_stall": "two-head form of top_isolation4_stall",

@@ -21,7 +21,8 @@ it. The register section gives the counter and interrupt register fields.
    * - No free slot at frame start
      - Frame
      - The frame is dropped whole and takes no slot
-     - Drop cause 6, frame counter still advances
+     - Drop cause 6, head interrupt where enabled. The frame start takes a
+       frame number (see `Admission of a frame`_)
    * - Frame start of a head that is not in RUN, a draining head included
      - Frame
      - The frame is discarded uncounted and takes no slot
@@ -29,8 +30,8 @@ it. The register section gives the counter and interrupt register fields.
    * - Invalid configuration at commit
      - Head
      - The commit is refused and the frame runs with the active set. A head
-       in IDLE or HALTED refuses it without a frame, see
-       `Configuration sets`_
+       in IDLE or HALTED, or a draining head once it reaches either, refuses
+       it without a frame (see `Configuration sets`_)
      - Configuration error status
    * - SLVERR or DECERR on any transaction of the head (cube writes, tile
        reads, VC write-back, gathers, ring writes), firewall violation,

@@ -324,9 +324,8 @@ The caps set the latency at which a healthy head keeps its rate:
 * The Doppler engine writes back one tile at a time at up to four samples
   (16 bytes) per cycle, one 16-beat burst every 32 cycles. A head's 4 shared
   write slots carry that rate only while each write's response returns within
-  128 cycles of its grant. Before the cap a lone head had all 8 slots and
-  kept the rate up to 256 cycles. Between 128 and 256 cycles the write-back
-  now runs at ``4 x 512 / latency`` bytes per cycle, and the Doppler engine
+  128 cycles of its grant. Between 128 and 256 cycles the write-back runs
+  at ``4 x 512 / latency`` bytes per cycle, and the Doppler engine
   runs at that pace for every head. The Doppler rate of four samples per
   cycle and the use case 2 bound are therefore given for write responses
   within 128 cycles of their grant.

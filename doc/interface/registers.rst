@@ -24,8 +24,9 @@ and should be written as zero.
 
 Each access crosses into the core clock domain and takes a few cycles of both
 clocks, so ``PREADY`` is low for several cycles. While the core domain is in
-reset every access completes with PSLVERR after at most six wait states and
-has no effect.
+reset every access completes with PSLVERR after at most six wait states
+(eight ``pclk`` cycles from ``PSEL`` to the ``PREADY`` cycle) and has no
+effect (see `Clocks and resets`_).
 
 Supervisor page
 ~~~~~~~~~~~~~~~
@@ -405,7 +406,7 @@ complete with PSLVERR while ``COMMIT`` is pending.
    * - ``0x040``
      - ``COMMIT``
      - W1S
-     - [0] commit the pending set at the next frame start, [4] swap the range
+     - [0] commit the pending set (see `Configuration sets`_), [4] swap the range
        window bank, [5] swap the Doppler window bank, [6] swap the
        calibration bank, [7] swap the geometry bank. Reads [0] as pending
        and [7:4] as the requested swaps

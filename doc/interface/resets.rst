@@ -12,9 +12,9 @@ cycles of both clocks.
    * - Core reset alone
      - TREADY of every stream is low, the AXI master issues nothing, and
        every APB access completes with PSLVERR and no effect after at most
-       six wait states (``PREADY`` in the eighth ``pclk`` cycle from
-       ``PSEL``) once the reset has been asserted for three ``pclk``
-       cycles. An access that the core had already carried out when the
+       six wait states (eight ``pclk`` cycles from ``PSEL`` to the
+       ``PREADY`` cycle) once the reset has been asserted for three
+       ``pclk`` cycles. An access that the core had already carried out when the
        reset was asserted may still complete with its own response. An
        access that starts while the release is still
        crossing into the APB domain waits and is carried out normally. All

@@ -265,7 +265,7 @@ def flow_table_swap(case):
     s.stream("b2", 1, b_calib0)
     s.poll("FRAMES_STARTED", 3)
 
-    # bank 1 calibration is no longer active but still used by the frame before
+    # bank 1 calibration is inactive but still used by the previous frame
     s.add("print bank 1 calibration busy while the previous frame is in flight")
     s.expect("TBL_STATE", 0xF40B, 0xFF0F)
     s.write("TBL_SEL", 2 | (1 << 2))

@@ -264,15 +264,15 @@ Features and runs not finished:
   Doppler and angle units were not synthesized for it (implementation guide,
   section Open items).
 - The full build was last timed by `make synth` at `d0d8565` and `e91eb79`,
-  not on this landing's RTL, and under the earlier constraints, with the
+  not on the current RTL, and under the earlier constraints, with the
   reset ports a false path, recovery and removal unchecked and the APB
   crossing unbounded (implementation guide, section Synthesis and timing).
 - `make synth-reduced` under the current SDC (`a9da5cb`) misses. The data
   paths of every unit alone meet 2,350 ps (detection +64.8 ps), but the
   linked top misses by 67.8 ps from the Doppler engine's `stage_done_ctx`
-  to the fabric's busy count, a path between units that this landing did
-  not change (not mended). Reset recovery misses in 8 of the 10 units alone
-  (worst -16,052 ps in `sfr_ctrl`) and by 122,354 ps in the linked top,
+  to the fabric's busy count, a path between units (not mended). Reset
+  recovery misses in 8 of the 10 units alone (worst -16,052 ps in
+  `sfr_ctrl`) and by 122,354 ps in the linked top,
   because pre-placement timing has no reset tree. The routed blocks,
   `sfr_ctrl` among them, meet recovery and removal (place-and-route blocks
   document, Routed blocks). `make synth` has not run under the current
@@ -282,7 +282,7 @@ Features and runs not finished:
   and at `CORE_UTILIZATION=15` the hold repair stopped at its buffer limit
   with the worst output port 29.5 ps short of the 60 ps margin. The address
   logic of the ingest head's range window is glue of `u_window`, which
-  `make pnr` cannot route, so that change has no new layout.
+  `make pnr` cannot route, so it has no layout.
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
@@ -298,7 +298,7 @@ Features and runs not finished:
   quarter off the test step's CPU time, but the simulations are the RTL model
   itself (about 85% of a profiled run), so 75 minutes needs a decision on the
   CI test list or on coverage from fewer tests.
-- The new cover points of a commit refused in HALTED, after a drain and in
+- The cover points of a commit refused in HALTED, after a drain and in
   the cycle of an enable (`c_refused_halted`, `c_refused_after_drain`,
   `c_enable_meets_refusal`) are not hit by any test. Only the refusal in
   IDLE runs in CI (`top_commit_refused_idle`); the other three ran in
@@ -313,9 +313,9 @@ Features and runs not finished:
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
-- The cube writer's slot addresses were mended for an `RX_NUM` that is not a
-  power of two, which no shipped build has. The change is reasoned and linted
-  at `RX_NUM=12`, and no test runs such a build.
+- The cube writer's slot addressing for an `RX_NUM` that is not a power of
+  two, which no shipped build has, is reasoned and linted at `RX_NUM=12`, and
+  no test runs such a build.
 - The mutant table holds 30 rows: M25, M27 and M30 left it when their lines
   in the Doppler writer went away, and M39 to M41 were drawn to replace them
   (seed 20261221). Four top-level mutants (M06 to M09) end only on their
@@ -327,7 +327,7 @@ Features and runs not finished:
 - The containment rules (design review V2, V7, V11 to V17) were specified
   and reviewed from the specification before their RTL, which added W1 to
   W12, and the later scheduler, backlog and write-back rules added X1 to X33.
-  W4 (X8) is fixed in part: a request of a head at its cap no longer holds
+  W4 (X8) is met in part: a request of a head at its cap does not hold
   the Doppler engine's request port, but a head whose write responses are
   each slow within `RESP_LIMIT` still holds the Doppler engine for every head
   while its write-back waits, and its gathers, cube writes and record writes
@@ -350,7 +350,7 @@ Features and runs not finished:
   exits 0 on a file it cannot parse, so `make lint` fails on any message.
 - The top-level memory model has no head windows, so only
   `sfr_top_window_checker` checks them there.
-- Detection grew from 132,811 to 240,778 cells with range OS, and its rate
+- Range OS brings detection to 240,778 cells (132,811 without it), and its rate
   test (105.1% of 110%) does not tell testbench gaps from loss.
 - Range CA reads one row per cycle, so a frame's first row costs 2T + 2
   reads per word, and range OS is slower than one cell per cycle for D' of 2
@@ -384,8 +384,7 @@ figure from the `.ci/run` of `4055e8c`:
   take three times their estimate) fails on the full-quantum turn rule and
   is listed in `dv/sched/run_sched.py`, because the overrunning head pays
   its debt in turns that no other head may use.
-- `top_isolation4_flood` passes at +4.8%, close to its 5% limit (+1.3% before
-  the full-quantum turn rule).
+- `top_isolation4_flood` passes at +4.8%, close to its 5% limit.
 
 Known weaknesses of the design:
 
@@ -420,7 +419,7 @@ Known weaknesses of the design:
   (about a million Doppler cycles per round at weight 255), and a
   read-modify-write of it drops a soft-reset head from the rounds (V6).
 - Range order per head rests on equal path latencies to the cube writer,
-  which `sfr_top_range_checker` asserts. The purge rule came from the RTL,
+  which `sfr_top_range_checker` asserts. The purge rule is taken from the RTL,
   no test purges a head inside a channel-chirp, and the checker sees a cut
   only when the next channel-chirp starts.
 - Up to 8 writes of other clients (128 beats) can go out ahead of a waiting
