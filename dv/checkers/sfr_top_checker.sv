@@ -211,7 +211,7 @@ module sfr_top_checker
     else $error("APB access completed without PSLVERR during core reset");
   apb_error_bound_in_core_reset: assert property (@(posedge pclk) disable iff (!presetn)
     (&core_reset_p_q) && !rst_n && psel && !penable |-> ##[1:7] (pready || rst_n))
-    else $error("APB access during core reset not completed within six pclk cycles");
+    else $error("APB access during core reset not completed after six wait states");
 
   wire unused_ok = &{1'b0, s_axis_tdata, s_axis_tuser, s_axis_tlast, pstrb, pprot, prdata,
                      m_axi_wdata, m_axi_wstrb, m_axi_bid, m_axi_bresp, m_axi_rid, m_axi_rdata,
