@@ -26,8 +26,8 @@ puts $report "total_negative_slack_ps [format %.1f $total]"
 puts $report "instances [llength [get_cells -hierarchical *]]"
 close $report
 
-# Give the worst slack of each path group, so that reset release (asynchronous) reads apart
-# from the data paths
+# Report each path group's worst slack, so that reset release (the asynchronous group) is
+# read apart from the data paths
 report_checks -path_delay max -format slack_only > $out_dir/group_slack.txt
 report_checks -path_delay min -format slack_only >> $out_dir/group_slack.txt
 

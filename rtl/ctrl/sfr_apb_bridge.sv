@@ -268,6 +268,7 @@ module sfr_apb_bridge
           if (!apb_ready_c) begin
             ack_tgl_c_q <= req_tgl_c;
           end else if (req_tgl_c != ack_tgl_c_q) begin
+            // Capture the payload, which has been stable since the toggle changed
             req_c_q      <= 1'b1;
             core_write_q <= payload_write_q;
             core_addr_q  <= payload_addr_q;
@@ -300,8 +301,7 @@ module sfr_apb_bridge
     end
   end
 
-  // The payload is captured once the toggle is seen; it has been stable since
-  // the toggle changed, so it is sampled without further synchronizers
+  // Register request
   assign bridge_regs_req   = req_c_q;
   assign bridge_regs_write = core_write_q;
   assign bridge_regs_addr  = core_addr_q;

@@ -138,7 +138,7 @@ module sfr_ctrl_head
   logic                                  take_q;
   logic                                  refuse_q;
   logic                                  frame_taken;
-  logic                                  idle_refused;
+  logic                                  stopped_refused;
   logic                                  config_error;
 
   // Head state
@@ -391,13 +391,13 @@ module sfr_ctrl_head
     end
   end
 
-  // A head in IDLE or HALTED takes no frame start, so it refuses a failing commit as soon as the
-  // check completes. Otherwise the commit would lock the pending set until a core reset.
-  assign idle_refused = idle_like && commit_armed && !pending_ok;
+  // Refuse a failing commit of a stopped head when its check completes, because a head in IDLE or
+  // HALTED takes no frame start that could decide it
+  assign stopped_refused = idle_like && commit_armed && !pending_ok;
 
   assign frame_taken  = ingest_frame_start && ingest_frame_accept && take_q && commit_q;
   assign config_error = (ingest_frame_start && ingest_frame_accept && refuse_q && commit_q)
-                     || idle_refused;
+                     || stopped_refused;
 
   // Active set
   always_ff @(posedge clk or negedge rst_n) begin
@@ -425,7 +425,7 @@ module sfr_ctrl_head
       abort_q <= 1'b0;
       unique case (state_q)
         HEAD_IDLE: begin
-          if (sup_start && sup_window_ok && (active_valid_q || (commit_q && pending_ok))) begin
+          if (sup_start && sup_window_ok && (active_valid_q || (commit_armed && pending_ok))) begin
             state_q <= HEAD_RUN;
           end
         end
@@ -459,7 +459,7 @@ module sfr_ctrl_head
   assign head_run            = (state_q == HEAD_RUN);
   assign head_abort          = abort_q;
   assign head_enable_refused = sup_start && (state_q == HEAD_IDLE)
-                            && !(sup_window_ok && (active_valid_q || (commit_q && pending_ok)));
+                            && !(sup_window_ok && (active_valid_q || (commit_armed && pending_ok)));
   assign head_fatal          = fatal_event;
   assign head_drain_timeout  = unit_evt.drain_timeout;
 

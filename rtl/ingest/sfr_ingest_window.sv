@@ -32,7 +32,7 @@ module sfr_ingest_window
   output sfr_ecc_evt_t [LANES-1:0]       head_ctrl_window_ecc
 );
 
-  logic                      win_wr_held;
+  logic                      win_wr_in_range;
   logic                      win_wr_en_q;
   logic                      win_wr_bank_q;
   logic [ENTRY_W-1:0]        win_wr_entry_q;
@@ -44,18 +44,19 @@ module sfr_ingest_window
   logic [LANES-1:0]          win_uncorrected;
 
   // Ignore writes to entries at and above the build's range size
-  assign win_wr_held = tbl_wr_valid && (32'(tbl_wr_addr) < RANGE_FFT_SIZE);
+  assign win_wr_in_range = tbl_wr_valid && (32'(tbl_wr_addr) < RANGE_FFT_SIZE);
 
+  // Register the table write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       win_wr_en_q <= 1'b0;
     end else begin
-      win_wr_en_q <= win_wr_held;
+      win_wr_en_q <= win_wr_in_range;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (win_wr_held) begin
+    if (win_wr_in_range) begin
       win_wr_bank_q  <= tbl_wr_bank;
       win_wr_entry_q <= tbl_wr_addr[ENTRY_W-1:0];
       win_wr_data_q  <= tbl_wr_data;
