@@ -62,7 +62,6 @@ set port_delays {
 }
 set apb_ports   {psel penable pwrite paddr pwdata pstrb pprot pready prdata pslverr}
 set axi_prefix  {s_axis_ m_axi_ irq_}
-set reset_ports {rst_n presetn}
 
 proc port_class {name apb_ports axi_prefix} {
   set base [lindex [split $name {[}] 0]
@@ -103,18 +102,13 @@ set_load 3.898 [all_outputs]
 
 # Resets take the unit class above, because inside the block every reset pin
 # is driven from the last stage of a reset synchronizer on its own clock, so
-# recovery and removal are timed like data. Only the raw release at a
-# synchronizer's own flip-flops is asynchronous, so the false path from a
-# reset port ends there. A unit without a synchronizer on a reset port gets
-# that port from the top's synchronizer and times it in full.
-set reset_sync_cells {}
-foreach cell [get_cells -quiet -hierarchical *reset_sync*] {
-  if {[get_property $cell is_hierarchical]} {
-    set reset_sync_cells [concat $reset_sync_cells [get_cells -quiet [get_full_name $cell]/*]]
-  } else {
-    lappend reset_sync_cells $cell
+# recovery and removal are timed like data. A reset port whose synchronizer
+# is inside the block reaches only that synchronizer (make elab checks it),
+# so its raw release is cut whole. Synthesis renames the last stage after the
+# net it drives, so the synchronizer is found by its first stage. A block
+# without the synchronizer gets the port from it and times the port in full.
+foreach {port sync} {presetn *u_apb_reset_sync* rst_n *u_core_reset_sync*} {
+  if {[llength [get_ports -quiet $port]] && [llength [get_cells -quiet -hierarchical $sync]]} {
+    set_false_path -from [get_ports $port]
   }
-}
-if {[llength $reset_sync_cells] > 0} {
-  set_false_path -from [get_ports -quiet $reset_ports] -to $reset_sync_cells
 }
