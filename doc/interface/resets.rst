@@ -14,8 +14,11 @@ cycles of both clocks.
        every APB access completes with PSLVERR and no effect after at most
        six wait states (eight ``pclk`` cycles from ``PSEL`` to the
        ``PREADY`` cycle) once the reset has been asserted for three
-       ``pclk`` cycles. An access that the core had already carried out when the
-       reset was asserted may still complete with its own response. An
+       ``pclk`` cycles. When ``presetn`` is released during a core reset,
+       an access whose setup phase falls in the first three ``pclk`` cycles
+       after the release may take up to two more wait states. An access that
+       the core had already carried out when the reset was asserted may still
+       complete with its own response. An
        access that starts while the release is still
        crossing into the APB domain waits and is carried out normally. All
        registers, tables, slots and counters return to their reset values.
