@@ -689,6 +689,64 @@ and every ``DROP_COUNT`` to be zero.
        streams end, ``CONFIG_ERRORS`` 1, 0 and 1 at the end
      - Refused commit of an IDLE head, a misconfigured head freed without a
        core reset while another runs
+   * - ``top_commit_refused_halted``
+     - Head 1 streams 6 frames throughout. Head 0 starts with set A and
+       every table in bank 1, and its first frame writes into a cube range
+       that the memory answers with SLVERR. While head 0 is HALTED, set B
+       (another shift, other thresholds, a Hann range window and other
+       calibration) with ``stall_timeout`` 0 is written with its tables into
+       bank 0 and committed with ``COMMIT`` 0xF1. A soft reset follows, then
+       the valid set B with 0xF1, the enable and 2 frames
+     - Without a frame start, the first read after the commit finds the
+       head HALTED with no commit pending in ``STATE``, ``COMMIT[0]`` clear,
+       ``CONFIG_ERRORS`` reads 1, ``STATUS`` bit 2 is set and ``TBL_STATE``
+       still shows bank 1 active. The soft reset keeps all of this. The
+       valid set's writes complete without PSLVERR, the enable is taken, and
+       the first frame start clears the commit and makes bank 0 active. The
+       aborted frame wrote no summary, head 0's frames match set B exactly
+       and neither set A nor set B with the bank 1 tables gives the same
+       entries. Head 1 matches exactly, is inside its scene at the refusal,
+       at the restart and after head 0's frames, and ends with
+       ``CONFIG_ERRORS`` 0
+     - Refused commit of a HALTED head (``c_refused_halted``), restart
+       without a core reset while another head runs
+   * - ``top_commit_refused_after_drain``
+     - The scene of ``top_commit_refused_halted`` without the bus error. The
+       memory holds head 0's tile reads for 500 cycles more. During head 0's
+       first frame, set B with ``stall_timeout`` 0 and its tables in bank 0
+       is committed with 0xF1. Once slot 0 is TRANSFORMING, head 0 is
+       disabled. After the drain the valid set B is committed with 0xF1,
+       head 0 is enabled and runs 2 frames
+     - The commit is pending in RUN until the disable, and two reads of
+       ``STATE`` in the drain show DRAINING with the commit still pending and
+       ``CONFIG_ERRORS`` 0. Once the head is IDLE the commit is clear,
+       ``CONFIG_ERRORS`` reads 1, ``STATUS`` bits 2 and 9 are set, bank 1 is
+       still active and the head has no transaction open. The rest as in
+       ``top_commit_refused_halted``
+     - Refused commit of a draining head on reaching IDLE
+       (``c_refused_after_drain``)
+   * - ``top_commit_refused_enable``
+     - The scene of ``top_commit_refused_after_drain`` with a fixed memory
+       latency of 40 cycles, always ready, and head 0's tile reads held 501
+       cycles more. With the bus held against the ring hosts, head 0 is
+       disabled at the first pclk edge after core cycle 34,303 and enabled
+       again 80 pclk periods later, at the first edge after cycle 34,642.
+       The timing was found by runs in which a 502-cycle hold put the enable
+       one cycle before the refusal, into DRAINING, where it was ignored, and
+       a 500-cycle hold one cycle after it. Head 0 then runs a frame, takes
+       the valid set B with 0xF1 and runs one more
+     - The enable starts the head with its active set A and no
+       ``SAFETY_STATUS`` bit, and the commit is refused (clear,
+       ``CONFIG_ERRORS`` 1, ``STATUS`` bit 2, bank 1 active). The next frame
+       matches set A and differs from set B and from set A with the bank 0
+       tables, and the frame after the valid commit matches set B. On the
+       coverage build the run's own coverage data must show
+       ``c_enable_meets_refusal`` hit, which places the enable in the cycle
+       of the refusal. A run without coverage data fails, because it cannot
+       see the cycle. Head 1 matches exactly and is inside its scene at the
+       restart and after head 0's frames
+     - An enable that starts an IDLE head in the cycle in which it refuses
+       its commit (``c_enable_meets_refusal``)
 
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out
@@ -1909,6 +1967,16 @@ its reason in ``dv/coverage/exclusions.txt``.
    * - ``c_last_stage_sat``
      - ``sfr_fft_checker``
      - Saturation in the last stage of an FFT job
+   * - ``c_refused_halted``
+     - ``sfr_ctrl_head_checker``
+     - A failing commit refused while the head is HALTED
+   * - ``c_refused_after_drain``
+     - ``sfr_ctrl_head_checker``
+     - A failing commit refused in the first cycle after a drain
+   * - ``c_enable_meets_refusal``
+     - ``sfr_ctrl_head_checker``
+     - A write of ``HEAD_ENABLE`` that starts an IDLE head in the cycle in
+       which the head refuses its commit
    * - ``c_start_without_slot``
      - ``sfr_sched_checker``
      - A frame that starts while neither cube buffer of its head is free

@@ -214,6 +214,18 @@ def flow_commit_lock(case):
     return s.ops
 
 
+def start_in_bank1(s, ring, frames):
+    """Program the head's set A with every table in bank 1, commit it with every swap bit,
+    start the head and its ring host."""
+    s.add("print programming set A into bank 1 of every table and committing every swap",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*s.hs.program(s.case.regs))
+    s.expect("TBL_STATE", 0x0F00, 0xFF0F)
+    s.enable(1 << s.h)
+    s.poll_head_state(1, 20000)
+    s.ring(ring, frames)
+
+
 def flow_table_swap(case):
     """Per-table swap: a commit without swap bits keeps every bank, a swap bit moves one table."""
     hs = case.heads[0]
@@ -224,13 +236,7 @@ def flow_table_swap(case):
     b_calib0 = mixed(set_b, bank0, ("calib",))
     ring = "ring_h0_all.txt"
 
-    s.add("print programming set A into bank 1 and committing every swap",
-          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
-    s.add(*hs.program(case.regs))
-    s.expect("TBL_STATE", 0x0F00, 0xFF0F)
-    s.enable(1 << hs.head)
-    s.poll_head_state(1, 20000)
-    s.ring(ring, 3)
+    start_in_bank1(s, ring, 3)
     s.stream("b0", 1, set_a)
     s.poll("FRAMES_STARTED", 1)
 
@@ -453,13 +459,7 @@ def flow_window_banks(case):
         raise ValueError("coefficients B must differ from coefficients A")
 
     # set A in bank 1 of every table, every swap bit
-    s.add("print programming set A into bank 1 of every table and committing every swap",
-          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
-    s.add(*hs.program(case.regs))
-    s.expect("TBL_STATE", 0x0F00, 0xFF0F)
-    s.enable(1 << hs.head)
-    s.poll_head_state(1, 20000)
-    s.ring(ring, 3)
+    start_in_bank1(s, ring, 3)
     s.add(f"cube_log {case.out / 'cube_b0.txt'}")
     s.stream("b0", 1, set_a)
     s.poll("FRAMES_STARTED", 1)

@@ -1,10 +1,22 @@
 """Refused commit of an invalid set while another head runs."""
 
+import os
+import re
+from pathlib import Path
+
 from sfr_tb_flows import (COMMIT_MASK, PENDING_MASK, STATE_COMMIT_PENDING, STATUS_UNEXPECTED,
                           Batch, Script, mixed, read_probes, with_settings)
-from sfr_tb_isolation import HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE
+from sfr_tb_isolation import (HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
+                              STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, safety_bits)
 
 STATUS_CONFIG_ERROR = 1 << 2
+HEAD_DRAINING = 2
+STATE_HEAD = 3
+SLOT0_STATE = 7 << 2
+SLOT_TRANSFORMING = 3
+
+# The script takes the bus this many cycles ahead of a timed write
+BUS_HOLD_CYCLES = 200
 
 # The check takes four cycles, so at most ten reads at 100-cycle spacing are ample
 COMMIT_POLL_CYCLES = 1000
@@ -15,6 +27,10 @@ TBL_STATE_RESET = 0x0F00
 TBL_STATE_MASK = 0xFF0F
 TBL_STATE_BANK1 = 0x000F
 TBL_STATE_ACTIVE = 0x000F
+# bank 1 active and busy, bank 0 free, with no frame in flight
+TBL_STATE_BANK1_IDLE = 0xF00F
+TBL_STATE_BANK0 = 0x0000
+TABLES = ("range_window", "doppler_window", "calib", "geometry")
 
 
 def flow_config_refused(case):
@@ -210,12 +226,14 @@ def flow_commit_refused_idle(case):
     return s.ops
 
 
-def check_steady_throughout(case, steady, refused, steady_frames):
-    """The steady head must be inside its scene when each refused head starts and after the
-    refused heads' frames, or the case does not show it running beside them."""
+def check_steady_throughout(case, steady, refused, steady_frames, earlier=()):
+    """The steady head must be inside its scene at the earlier probes given, when each refused
+    head starts and after the refused heads' frames, or the case does not show it running
+    beside them."""
     probes = read_probes(case)["reg"]
     errors = 0
-    tags = [f"steady_at_start_h{hs.head}" for hs in refused] + ["steady_after_frames"]
+    tags = list(earlier) + [f"steady_at_start_h{hs.head}" for hs in refused] \
+        + ["steady_after_frames"]
     for tag in tags:
         value = probes.get(tag)
         if value is None:
@@ -230,7 +248,344 @@ def check_steady_throughout(case, steady, refused, steady_frames):
     return errors
 
 
+def failing_values(hs, cfg):
+    """The pending registers of a set with stall_timeout 0 in FRONT, which fails the check."""
+    return [(name, value & 0xFFFF if name == "FRONT" else value)
+            for name, value in hs.pending_values(cfg)]
+
+
+def start_pair(case):
+    """Program and start the steady head and the head under test, and stream the steady scene.
+    Returns both scripts on one operation list, the two heads and the enable mask."""
+    heads = {hs.head: hs for hs in case.heads}
+    steady = heads[case.spec["steady_head"]]
+    hs = heads[case.spec["refused_head"]]
+    steady_frames = case.spec.get("steady_frames", 6)
+    s = Script(case, steady)
+    t = Script(case, hs)
+    t.ops = s.ops
+
+    s.add("print programming both heads, set A on the head under test",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    s.add(*steady.program(case.regs))
+    s.add(*hs.program(case.regs))
+    running = (1 << steady.head) | (1 << hs.head)
+    s.enable(running)
+    s.poll_head_state(HEAD_RUN, 20000)
+    t.poll_head_state(HEAD_RUN, 20000)
+    s.add(f"print head {steady.head}: steady scene of {steady_frames} frames")
+    s.ring(f"ring_h{steady.head}_all.txt", steady_frames)
+    s.stream("b0", steady_frames, steady.cfg)
+    return s, t, steady, hs, running
+
+
+def commit_failing(t, case, hs, cfg):
+    """Write a set with stall_timeout 0 and its four tables into bank 0, and commit it with
+    every swap bit."""
+    t.add(f"print head {hs.head}: set B with stall_timeout 0 and its tables in bank 0, "
+          f"COMMIT 0x{COMMIT_MASK:X}")
+    for name, value in failing_values(hs, cfg):
+        t.write(name, value)
+    t.add(*hs.tables(case.regs, 0, cfg))
+    t.write("COMMIT", COMMIT_MASK)
+
+
+def expect_refused(s, t, state):
+    """The commit refused with the head still in the given state: commit clear, one
+    configuration error, STATUS bit 2, bank 1 still active, nothing on the steady head."""
+    t.expect("STATE", state, STATE_COMMIT_PENDING | STATE_HEAD)
+    t.expect("COMMIT", 0, 1)
+    t.expect("CONFIG_ERRORS", 1)
+    t.expect("STATUS", STATUS_CONFIG_ERROR, STATUS_CONFIG_ERROR)
+    t.expect("TBL_STATE", TBL_STATE_BANK1_IDLE, TBL_STATE_MASK)
+    s.expect("CONFIG_ERRORS", 0)
+    s.expect("STATUS", 0, STATUS_CONFIG_ERROR)
+
+
+def release_stopped_head(t, hs, ring):
+    """Clear the injected errors and the cube check of the stopped head's aborted frame, and
+    point its ring host at a new file."""
+    t.add("mem_error_clear",
+          f"cube_forget {hs.cube_base[0]:x} {hs.cube_base[1] + hs.cube_span:x}",
+          f"axi_quiet {hs.head} 0")
+    t.add(f"ring_next {hs.head} {t.case.out / ring}")
+
+
+def commit_valid(t, hs, cfg):
+    """Write the valid set into the sixteen pending registers and commit it with every swap
+    bit, which brings in the bank 0 tables written before the refusal."""
+    t.add(f"print head {hs.head}: the valid set B in the pending registers, COMMIT "
+          f"0x{COMMIT_MASK:X}")
+    for name, value in hs.pending_values(cfg):
+        t.write(name, value)
+    for name, value in hs.pending_values(cfg):
+        t.expect(name, value, PENDING_MASK[name])
+    t.write("COMMIT", COMMIT_MASK)
+    t.expect("COMMIT", COMMIT_MASK, COMMIT_MASK)
+    t.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+
+
+def run_valid_frames(s, t, hs, cfg, frames, started):
+    """Stream the frames under the valid set, the first of which takes it with its tables."""
+    t.add(f"print head {hs.head}: {frames} frames under set B")
+    t.add(f"ring_start {hs.head} {frames}")
+    t.stream("g0", frames, cfg)
+    t.poll("FRAMES_STARTED", started + 1, limit=30000)
+    t.expect("STATE", 0, STATE_COMMIT_PENDING)
+    t.expect("COMMIT", 0, COMMIT_MASK)
+    t.expect("TBL_STATE", TBL_STATE_BANK0, TBL_STATE_ACTIVE)
+    t.add(f"stream_wait {hs.head}")
+    s.probe("steady_after_frames", "FRAMES_STARTED")
+    t.add(f"ring_wait {hs.head}")
+
+
+def finish_pair(case, s, t, steady, hs, plan, started, done, earlier=()):
+    """Let the steady head end, check both heads' final counts and set up the record checks."""
+    steady_frames = case.spec.get("steady_frames", 6)
+    s.add(f"stream_wait {steady.head}", f"ring_wait {steady.head}")
+    s.add("print one refusal on the head under test, none on the steady head")
+    t.expect("CONFIG_ERRORS", 1)
+    t.expect("STATUS", 0, STATUS_UNEXPECTED)
+    t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
+    s.expect("CONFIG_ERRORS", 0)
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
+
+    case.plan = [Batch(steady.head, "b0", steady_frames, steady.cfg,
+                       f"ring_h{steady.head}_all.txt", 0)] + plan
+    case.frames_started = {steady.head: steady_frames, hs.head: started}
+    case.frames_done = {steady.head: steady_frames, hs.head: done}
+    case.plan_checks.append(lambda: check_steady_throughout(case, steady, [hs], steady_frames,
+                                                            earlier))
+
+
+def flow_commit_refused_halted(case):
+    """A failing commit written while the head is HALTED after a bus error must be refused as
+    soon as its check completes, the head staying HALTED with its active set and banks. A soft
+    reset and a valid set then start the head without a core reset."""
+    s, t, steady, hs, running = start_pair(case)
+    h = hs.head
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    frames = case.spec.get("frames", 2)
+    errors = [(address(lo), address(hi), resp) for lo, hi, resp in case.spec["fault_mem_errors"]]
+    for lo, hi, _ in errors:
+        if not hs.cube_base[0] <= lo <= hi < hs.cube_base[0] + hs.cube_span:
+            raise ValueError(f"error range {lo:x}..{hi:x} is not inside head {h}'s cube buffer 0")
+
+    # one frame into the faulty cube halts the head
+    t.add(f"print head {h}: one frame under set A into a cube that answers SLVERR")
+    t.ring(f"ring_h{h}_fault.txt", 1000000)
+    for lo, hi, resp in errors:
+        t.add(f"mem_error {lo:x} {hi:x} {resp}")
+    t.stream("a0", 1, set_a)
+    t.poll_head_state(HEAD_HALTED, 100000)
+    t.add(f"stream_wait {h}", "wait 200", f"axi_quiet {h} 1")
+    t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE,
+             STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_DRAIN_TIMEOUT | STATUS_CONFIG_ERROR)
+    t.expect("STATE", HEAD_HALTED, 0x1FF)
+    t.expect("TBL_STATE", TBL_STATE_BANK1_IDLE, TBL_STATE_MASK)
+    t.expect_sup("SAFETY_STATUS", 1 << h, safety_bits(h) | safety_bits(steady.head))
+
+    # the failing commit is refused in HALTED, with no frame start, before the next access
+    commit_failing(t, case, hs, set_b)
+    t.add(f"print head {h}: the failing commit refused while HALTED")
+    expect_refused(s, t, HEAD_HALTED)
+    t.expect_sup("HEAD_STATE", (HEAD_HALTED << (2 * h)) | (HEAD_RUN << (2 * steady.head)),
+                 (3 << (2 * h)) | (3 << (2 * steady.head)))
+    s.probe(f"steady_at_refusal_h{h}", "FRAMES_STARTED")
+
+    # soft reset to IDLE, which keeps the refusal's outcome
+    t.add(f"print head {h}: soft reset of the halted head")
+    t.write("CONTROL", 1)
+    t.poll_head_state(HEAD_IDLE, 100000)
+    t.add("wait 200")
+    expect_refused(s, t, HEAD_IDLE)
+    t.add(f"apb_w {t.sup('SAFETY_STATUS'):x} {1 << h:x}")
+    t.write("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE | STATUS_CONFIG_ERROR)
+    t.expect("STATUS", 0, STATUS_UNEXPECTED)
+    release_stopped_head(t, hs, f"ring_h{h}_good.txt")
+
+    # the valid set, the enable, and frames under set B
+    commit_valid(t, hs, set_b)
+    t.enable(running)
+    t.poll_head_state(HEAD_RUN, 20000)
+    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
+    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
+    run_valid_frames(s, t, hs, set_b, frames, 1)
+
+    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_fault.txt", 0, aborted=True),
+            Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
+                  alternatives=[("set A", set_a),
+                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
+    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+    return s.ops
+
+
+def timed_write(t, cycle, mask):
+    """Write HEAD_ENABLE at the first pclk edge after the given core cycle, with the bus
+    already held. The ring hosts share the bus, so the script holds it to keep their reads
+    from moving the write."""
+    t.add(f"wait_until {cycle}")
+    t.enable(mask)
+    t.add("apb_unlock")
+
+
+def drain_with_failing_commit(case, s, t, steady, hs, set_a, set_b):
+    """Start a frame under set A, commit the failing set during it, and disable the head
+    while the frame's first Doppler tile is in the engine. The first frame after core reset
+    takes slot 0. The memory holds the head's tile reads, so the drain lasts long enough to
+    read the head's state in it."""
+    h = hs.head
+    t.add(f"print head {h}: one frame under set A")
+    t.ring(f"ring_h{h}_aborted.txt", 1000000)
+    t.stream("a0", 1, set_a)
+    t.poll("FRAMES_STARTED", 1, limit=30000)
+    commit_failing(t, case, hs, set_b)
+    t.expect("COMMIT", COMMIT_MASK, COMMIT_MASK)
+    t.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
+    t.add(f"stream_wait {h}", f"print head {h}: waiting for the frame's Doppler tiles")
+    t.poll("STATE", SLOT_TRANSFORMING << 2, SLOT0_STATE, limit=100000)
+
+    # in RUN only a frame start decides the commit
+    cycle = case.spec.get("disable_cycle")
+    if cycle is not None:
+        t.add(f"wait_until {cycle - BUS_HOLD_CYCLES}", "apb_lock")
+    t.expect("STATE", HEAD_RUN | STATE_COMMIT_PENDING | (SLOT_TRANSFORMING << 2),
+             STATE_COMMIT_PENDING | STATE_HEAD | SLOT0_STATE)
+    t.expect("CONFIG_ERRORS", 0)
+    t.add(f"print head {h}: disabled with the failing commit pending and a Doppler tile in "
+          f"flight")
+    if cycle is None:
+        t.enable(1 << steady.head)
+    else:
+        timed_write(t, cycle, 1 << steady.head)
+
+
+def flow_commit_refused_after_drain(case):
+    """A failing commit pending when a RUN head is disabled must stay pending while the head
+    drains and be refused as soon as it reaches IDLE. A valid set then starts the head
+    without a core reset."""
+    s, t, steady, hs, running = start_pair(case)
+    h = hs.head
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    frames = case.spec.get("frames", 2)
+    drain_with_failing_commit(case, s, t, steady, hs, set_a, set_b)
+
+    # pending through the drain, refused on reaching IDLE
+    t.expect("STATE", HEAD_DRAINING | STATE_COMMIT_PENDING, STATE_COMMIT_PENDING | STATE_HEAD)
+    t.expect("CONFIG_ERRORS", 0)
+    t.expect("STATUS", 0, STATUS_CONFIG_ERROR)
+    t.expect("STATE", HEAD_DRAINING | STATE_COMMIT_PENDING, STATE_COMMIT_PENDING | STATE_HEAD)
+    t.poll_head_state(HEAD_IDLE, 100000)
+    t.add(f"print head {h}: the failing commit refused when the drain ended", f"axi_quiet {h} 1")
+    expect_refused(s, t, HEAD_IDLE)
+    t.expect("STATE", HEAD_IDLE, 0x1FF)
+    t.expect("STATUS", STATUS_DRAIN_DONE, STATUS_DRAIN_DONE | STATUS_FATAL | STATUS_DRAIN_TIMEOUT)
+    s.probe(f"steady_at_refusal_h{h}", "FRAMES_STARTED")
+    t.write("STATUS", STATUS_DRAIN_DONE | STATUS_CONFIG_ERROR)
+    t.expect("STATUS", 0, STATUS_UNEXPECTED)
+    release_stopped_head(t, hs, f"ring_h{h}_good.txt")
+
+    # the valid set, the enable, and frames under set B
+    commit_valid(t, hs, set_b)
+    t.enable(running)
+    t.poll_head_state(HEAD_RUN, 20000)
+    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
+    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
+    run_valid_frames(s, t, hs, set_b, frames, 1)
+
+    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_aborted.txt", 0, aborted=True),
+            Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
+                  alternatives=[("set A", set_a),
+                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
+    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+    return s.ops
+
+
+def flow_commit_refused_enable(case):
+    """An enable written in the cycle in which a drained head refuses its failing commit counts
+    no passing commit, so it starts the head with its active set A. The head then runs a frame
+    under set A, takes a valid set B and runs a frame under it."""
+    s, t, steady, hs, running = start_pair(case)
+    h = hs.head
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    drain_with_failing_commit(case, s, t, steady, hs, set_a, set_b)
+
+    # the enable placed on the cycle in which the drain ends
+    t.add(f"print head {h}: enable aimed at the cycle of the refusal",
+          f"wait_until {case.spec['enable_cycle'] - BUS_HOLD_CYCLES}", "apb_lock")
+    timed_write(t, case.spec["enable_cycle"], running)
+    t.poll_head_state(HEAD_RUN, 20000)
+    t.add(f"axi_quiet {h} 0")
+    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
+    t.expect_sup("HEAD_ENABLE", running, 0xF)
+    expect_refused(s, t, HEAD_RUN)
+    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
+    t.write("STATUS", STATUS_DRAIN_DONE | STATUS_CONFIG_ERROR)
+    t.expect("STATUS", 0, STATUS_UNEXPECTED)
+    t.add(f"cube_forget {hs.cube_base[0]:x} {hs.cube_base[1] + hs.cube_span:x}",
+          f"ring_next {h} {case.out / f'ring_h{h}_good.txt'}")
+
+    # a frame under the active set A and its bank 1 tables
+    t.add(f"print head {h}: a frame under the active set A")
+    t.add(f"ring_start {h} 2")
+    t.stream("b0", 1, set_a)
+    t.poll("FRAMES_STARTED", 2, limit=30000)
+    t.expect("STATE", 0, STATE_COMMIT_PENDING)
+    t.expect("TBL_STATE", TBL_STATE_BANK1, TBL_STATE_ACTIVE)
+    t.add(f"stream_wait {h}")
+
+    # then the valid set B with the bank 0 tables written before the refusal
+    commit_valid(t, hs, set_b)
+    t.stream("g0", 1, set_b)
+    t.poll("FRAMES_STARTED", 3, limit=30000)
+    t.expect("STATE", 0, STATE_COMMIT_PENDING)
+    t.expect("TBL_STATE", TBL_STATE_BANK0, TBL_STATE_ACTIVE)
+    t.add(f"stream_wait {h}")
+    s.probe("steady_after_frames", "FRAMES_STARTED")
+    t.add(f"ring_wait {h}")
+
+    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_aborted.txt", 0, aborted=True),
+            Batch(h, "b0", 1, set_a, f"ring_h{h}_good.txt", 0,
+                  alternatives=[("set B", set_b),
+                                ("set A with the bank 0 tables", mixed(set_a, set_b, TABLES))]),
+            Batch(h, "g0", 1, set_b, f"ring_h{h}_good.txt", 1,
+                  alternatives=[("set A", set_a),
+                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
+    finish_pair(case, s, t, steady, hs, plan, 3, 2)
+    case.plan_checks.append(lambda: check_enable_met_refusal(case, h))
+    return s.ops
+
+
+def check_enable_met_refusal(case, head):
+    """The enable must land in the cycle of the refusal, which only the checker's cover point
+    c_enable_meets_refusal sees. Its count is read from this run's coverage data, so a run
+    without coverage fails. The data folds the heads' checkers into one point, and no other
+    head of the case refuses a commit (its CONFIG_ERRORS is checked)."""
+    folder = os.environ.get("SFR_COVERAGE_DIR")
+    if not folder:
+        case.log("  enable timing: cannot be checked without coverage data (run_tests.py "
+                 "--coverage), so the run fails")
+        return 1
+    path = Path(folder) / f"top_{case.name}.dat"
+    if not path.exists():
+        case.log(f"  enable timing: no coverage data {path}")
+        return 1
+    count = None
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^C '.*\x01o\x02c_enable_meets_refusal\x01.*' (\d+)$", line)
+        if match:
+            count = (count or 0) + int(match.group(1))
+    if count is None:
+        case.log(f"  enable timing: no c_enable_meets_refusal point in {path}")
+        return 1
+    case.log(f"  enable timing: c_enable_meets_refusal of head {head} hit {count} times")
+    return 0 if count > 0 else 1
+
 REFUSED_FLOWS = {
     "config_refused": flow_config_refused,
     "commit_refused_idle": flow_commit_refused_idle,
+    "commit_refused_halted": flow_commit_refused_halted,
+    "commit_refused_after_drain": flow_commit_refused_after_drain,
+    "commit_refused_enable": flow_commit_refused_enable,
 }

@@ -298,11 +298,14 @@ Features and runs not finished:
   quarter off the test step's CPU time, but the simulations are the RTL model
   itself (about 85% of a profiled run), so 75 minutes needs a decision on the
   CI test list or on coverage from fewer tests.
-- The new cover points of a commit refused in HALTED, after a drain and in
-  the cycle of an enable (`c_refused_halted`, `c_refused_after_drain`,
-  `c_enable_meets_refusal`) are not hit by any test. Only the refusal in
-  IDLE runs in CI (`top_commit_refused_idle`); the other three ran in
-  uncommitted probes on the design branch.
+- The cover points of a commit refused in HALTED, after a drain and in the
+  cycle of an enable are hit by `top_commit_refused_halted`,
+  `top_commit_refused_after_drain` and `top_commit_refused_enable`. The last
+  hits `c_enable_meets_refusal` only because its enable is written at a
+  fixed core cycle that was found by runs. A change that moves the drain end
+  or the APB timing by one cycle makes it miss, and the test then fails on
+  the coverage build. A run without coverage data, as on the build that
+  `make mutants` uses, cannot see the cycle and fails.
 - A zero-delay simulation cannot show the APB bridge's reset races, so the
   synchronized APB reset and the reset of each domain rest on `make elab`'s
   check of the structure. That check works on whole nets, so a flip-flop
