@@ -191,11 +191,29 @@ A fifth, ``sfr_apb_bridge_checker``, is bound to the APB bridge.
    * - ``a_error_in_core_reset``, ``a_error_bound_in_core_reset``
      - An access with the core in reset throughout ends with PSLVERR, with at
        most six wait states once the reset has been seen for three cycles
+   * - ``a_apb_reset_pclk_edges``, ``a_apb_reset_clk_edges``
+     - An APB reset spans at least four rising edges of ``pclk`` and four of
+       ``clk``. An edge at the instant of the release counts, an edge at the
+       instant of the fall does not, and a pulse between two edges spans none
+   * - ``a_access_not_short``, ``a_access_not_long``
+     - The register side answers in the third ``clk`` cycle of an access,
+       counting the cycle of ``bridge_regs_req``
+
+Both rules are assumptions of the bridge's reset handling (microarchitecture,
+APB bridge). A request that the core took just before it saw an APB reset must
+end while the core still sees the APB side in reset, so the register access
+must not take longer. The lower bound is not needed by the bridge and guards
+the fixed latency of the register side. Each edge count is judged at the first
+edge of its clock after the release, because the testbench releases
+``presetn`` at the instant of a ``pclk`` edge.
 
 Simulation releases every flop of a domain on the same edge, so it cannot show
 two flops leaving a reset on different edges. ``make elab`` therefore fails
 when a raw reset port reaches anything but its reset synchronizer, or when a
-flop of one clock takes the other domain's reset.
+flop of one clock takes the other domain's reset. It then splits each reset
+synchronizer into its stages and fails when a flop outside it takes its reset
+from anything but the last stage, or when an earlier stage drives anything but
+the next stage.
 
 Test flow
 ---------

@@ -23,6 +23,11 @@ module sfr_apb_bridge_checker
   // request that it saw before it saw the reset
   localparam int LATE_REQUEST_EDGES = 4;
 
+  // Rising edges of each clock that an APB reset must span, and the clk cycles of a register
+  // access counted from its request cycle
+  localparam int APB_RESET_EDGES = 4;
+  localparam int ACCESS_CYCLES = 3;
+
   // The checker's counts start when both domains are in reset together, as at power-on
   logic                  power_on;
 
@@ -47,6 +52,25 @@ module sfr_apb_bridge_checker
   logic                  request_again;
   logic                  request_allowed;
   logic                  response_own;
+  int unsigned           request_cycles_q;
+
+  // APB reset pulses, timed on both clocks. The timing state starts from declared values,
+  // because the testbench randomizes the initial value of every other variable.
+  /* verilator lint_off PROCASSINIT */
+  int unsigned           apb_reset_pulse = 0;
+  realtime               apb_reset_fall_time = 0;
+  realtime               apb_reset_rise_time = 0;
+  int unsigned           pclk_edges = 0;
+  int unsigned           pclk_pulse = 0;
+  int unsigned           pclk_fall_edges = 0;
+  realtime               pclk_fall_time = 0;
+  logic                  pclk_timing = 1'b0;
+  int unsigned           clk_edges = 0;
+  int unsigned           clk_pulse = 0;
+  int unsigned           clk_fall_edges = 0;
+  realtime               clk_fall_time = 0;
+  logic                  clk_timing = 1'b0;
+  /* verilator lint_on PROCASSINIT */
 
   assign power_on     = !presetn && !rst_n;
   assign access_start = psel && !access_open_q;
@@ -82,6 +106,7 @@ module sfr_apb_bridge_checker
       request_any_q       <= 1'b0;
       request_access_q    <= 0;
       request_open_q      <= 1'b0;
+      request_cycles_q    <= 0;
       open_before_reset_q <= 1'b0;
       apb_reset_edges_q   <= '0;
       response_valid_q    <= 1'b0;
@@ -101,14 +126,62 @@ module sfr_apb_bridge_checker
         request_any_q    <= 1'b1;
         request_access_q <= access_count_q;
         request_open_q   <= 1'b1;
+        request_cycles_q <= 1;
       end else if (regs_bridge_done && request_open_q) begin
         request_open_q    <= 1'b0;
         response_valid_q  <= 1'b1;
         response_access_q <= request_access_q;
         response_rdata_q  <= regs_bridge_rdata;
         response_err_q    <= regs_bridge_err;
+      end else if (request_open_q) begin
+        request_cycles_q <= request_cycles_q + 1;
       end
     end
+  end
+
+  // Record each edge of presetn
+  always @(negedge presetn) begin
+    apb_reset_pulse     <= apb_reset_pulse + 1;
+    apb_reset_fall_time <= $realtime;
+  end
+
+  always @(posedge presetn) begin
+    apb_reset_rise_time <= $realtime;
+  end
+
+  // Count the edges of each clock inside an APB reset pulse. An edge at the instant of the
+  // release counts and one at the instant of the fall does not. Each count is judged at the
+  // first edge after the release, so that no event of the release instant is still pending.
+  always @(posedge pclk) begin
+    if (pclk_timing && (apb_reset_rise_time > pclk_fall_time)
+        && ($realtime > apb_reset_rise_time)) begin
+      a_apb_reset_pclk_edges: assert (pclk_edges - pclk_fall_edges >= APB_RESET_EDGES)
+        else $error("APB reset spanned %0d pclk edges", pclk_edges - pclk_fall_edges);
+      pclk_timing <= 1'b0;
+    end
+    if ((pclk_pulse != apb_reset_pulse) && ($realtime > apb_reset_fall_time)) begin
+      pclk_pulse      <= apb_reset_pulse;
+      pclk_fall_edges <= pclk_edges;
+      pclk_fall_time  <= apb_reset_fall_time;
+      pclk_timing     <= 1'b1;
+    end
+    pclk_edges <= pclk_edges + 1;
+  end
+
+  always @(posedge clk) begin
+    if (clk_timing && (apb_reset_rise_time > clk_fall_time)
+        && ($realtime > apb_reset_rise_time)) begin
+      a_apb_reset_clk_edges: assert (clk_edges - clk_fall_edges >= APB_RESET_EDGES)
+        else $error("APB reset spanned %0d clk edges", clk_edges - clk_fall_edges);
+      clk_timing <= 1'b0;
+    end
+    if ((clk_pulse != apb_reset_pulse) && ($realtime > apb_reset_fall_time)) begin
+      clk_pulse      <= apb_reset_pulse;
+      clk_fall_edges <= clk_edges;
+      clk_fall_time  <= apb_reset_fall_time;
+      clk_timing     <= 1'b1;
+    end
+    clk_edges <= clk_edges + 1;
   end
 
   assign request_again   = request_any_q && (request_access_q == access_count_q);
@@ -131,6 +204,18 @@ module sfr_apb_bridge_checker
   a_request_in_access: assert property (@(posedge clk) disable iff (!rst_n)
     bridge_regs_req |-> request_allowed)
     else $error("core request without an APB access");
+
+  // A register access ends in its third cycle, counting the request cycle. A request that
+  // the core took just before it saw an APB reset must end before that reset is over.
+  a_access_not_short: assert property (@(posedge clk) disable iff (!rst_n)
+    (bridge_regs_req || (request_open_q && (request_cycles_q < ACCESS_CYCLES - 1)))
+      |-> !regs_bridge_done)
+    else $error("register response %0d cycles after its request",
+                bridge_regs_req ? 0 : request_cycles_q);
+  a_access_not_long: assert property (@(posedge clk) disable iff (!rst_n)
+    request_open_q && request_cycles_q == ACCESS_CYCLES - 1 |-> regs_bridge_done)
+    else $error("register response later than %0d cycles after its request",
+                ACCESS_CYCLES - 1);
 
   // An OKAY answer carries the response of the core to this access
   a_okay_from_core: assert property (@(posedge pclk) disable iff (!presetn)

@@ -59,7 +59,7 @@ the proofs.
 | `make test` | Unit and top-level testbenches, `JOBS` at a time (`nproc` unless given) and the longest first, ending with `N passed, N failed`. The top-level tests run on the coverage build, except `top_uc2_four_heads`, the baseline run of every paired case and the long tests that hit no line, branch or cover point beyond the others (`UNINSTRUMENTED` in `dv/run_tests.py`, taken from each test's own coverage data in a full run). Those run on a second full build without coverage, which is built first, because coverage about doubles the simulation time. Every test except `top_uc2_four_heads` runs at nice 5, so that on a loaded machine the longest simulation keeps a core. `SFR_BUILD_JOBS` sets the compile jobs of a Verilator build. They default to the core count divided by `JOBS` for a unit testbench and to every core for the full top-level testbench, which every top-level test waits for, while the reduced and 4,096-sample tile builds take a quarter of the cores each. Verilator's output is compiled one file per piece (`--output-groups 0`), through ccache in `build/ccache` when it is installed |
 | `make regress` | The stress variants kept out of CI (see below) |
 | `make coverage` | Line and branch coverage of every RTL file and the test plan's cover points, from the data of the last `make test` on the same sources (it runs the tests first otherwise). Fails below 90% of the RTL's lines or branches, on a missed cover point, on an RTL file with code but no data, and on a test that left no data unless it is a listed failure. A miss of the figures listed as `make_coverage` in `dv/tests/known_failures.txt` is reported without failing. Exclusions and their reasons are in `dv/coverage/exclusions.txt` |
-| `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets, and on a flip-flop reset by another clock domain's reset or by a raw reset port other than its reset synchronizer |
+| `make elab` | Yosys elaboration of the whole design, failing on latches, loops, undriven or multiply driven nets, and on a flip-flop reset by another clock domain's reset, by a raw reset port other than its reset synchronizer, or by any stage of a reset synchronizer but the last |
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test (a top-level test on the full build without coverage), one mutant per core with one build job each, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
@@ -305,11 +305,15 @@ Features and runs not finished:
   uncommitted probes on the design branch.
 - A zero-delay simulation cannot show the APB bridge's reset races, so the
   synchronized APB reset and the reset of each domain rest on `make elab`'s
-  check of the structure. That check works on whole nets, so a flip-flop
-  reset from a synchronizer's first stage would pass it. After an APB reset
-  the bridge relies on `presetn` held for four cycles of both clocks and on a
-  register access of at least three `clk` cycles (microarchitecture, APB
-  bridge), which no assertion checks.
+  check of the structure. The check splits each reset synchronizer into its
+  stages and fails on a flip-flop reset from any but the last stage, but it
+  sees only the structure, not the release timing. The bridge's checker
+  asserts the two assumptions of its reset handling (microarchitecture, APB
+  bridge): `presetn` held across four rising edges of both `pclk` and `clk`,
+  and a register access that ends in its third `clk` cycle. No CI test
+  applies a shorter APB reset or another register latency, so these
+  assertions have failed only in uncommitted probes. The specification's
+  same four-cycle rule for `rst_n` has no assertion.
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
