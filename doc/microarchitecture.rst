@@ -2054,6 +2054,23 @@ Because a head holds at most 16 reads and at most 6 writes of one ID, the
 per-ID order queues of ``sfr_fabric_order`` are 16 entries deep for reads
 and 8 for writes.
 
+Outstanding work per slot
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sfr_fabric`` keeps an 8-bit count of the outstanding transactions of each
+head and slot. A transaction leaves the count when it completes to its client,
+at the time that the interface specification gives for
+``fabric_sched_busy`` ("Outstanding work per slot"). A take enters the count
+one edge late, from a register of each port's take with its head and slot, so
+that no adder lies on the path from a client's request. Each busy bit is
+registered from the count after the edge ORed with the takes of the cycle,
+and is therefore set from the cycle after the take. The Doppler engine's
+request reaches the fabric late in the cycle, through its write-back context
+and request arbiter, and only the head and slot compare of the take and that
+OR follow it into the busy bits. The bound checker keeps its own count of the
+takes at the client ports and of the completions, and asserts that each busy
+bit is set exactly while that count is not zero.
+
 Response timers and stopped heads
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -86,7 +86,14 @@ module sfr_fabric_checker
   input logic          [NUM_CLIENTS-1:0]       arb_port_pop,
   input logic [NUM_HEADS-1:0][READ_HELD_W-1:0]   rd_held,
   input logic [NUM_HEADS-1:0][SHARED_HELD_W-1:0] shared_held,
-  input logic [NUM_HEADS-1:0][CUBE_HELD_W-1:0]   cube_held
+  input logic [NUM_HEADS-1:0][CUBE_HELD_W-1:0]   cube_held,
+  input logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]     fabric_sched_busy,
+  input logic                                  rd_done_valid,
+  input logic [HEAD_W-1:0]                     rd_done_head,
+  input logic                                  rd_done_slot,
+  input logic                                  wr_done_valid,
+  input logic [HEAD_W-1:0]                     wr_done_head,
+  input logic                                  wr_done_slot
 );
 
   // Whole burst inside the window of the head in its ID, within one 4 KB page, from a
@@ -315,6 +322,49 @@ module sfr_fabric_checker
     end
   end
 
+  // Outstanding work per slot: transactions taken at the client ports up to the last edge and
+  // not yet completed to their client
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][8:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      for (int head = 0; head < NUM_HEADS; head++) begin
+        for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+          logic [8:0] count;
+          count = outstanding_q[head][slot];
+          for (int client = 0; client < NUM_CLIENTS; client++) begin
+            if (client_fabric_req_valid[client] && client_fabric_req_ready[client]
+                && (client_fabric_req[client].tag.head == HEAD_W'(head))
+                && (client_fabric_req[client].tag.slot == 1'(slot))) begin
+              count = count + 1'b1;
+            end
+          end
+          if (rd_done_valid && (rd_done_head == HEAD_W'(head)) && (rd_done_slot == 1'(slot))) begin
+            count = count - 1'b1;
+          end
+          if (wr_done_valid && (wr_done_head == HEAD_W'(head)) && (wr_done_slot == 1'(slot))) begin
+            count = count - 1'b1;
+          end
+          outstanding_q[head][slot] <= count;
+        end
+      end
+    end
+  end
+
+  // The scheduler never sees a slot idle while a transaction of it is taken or outstanding, and
+  // sees it busy only then
+  for (genvar head = 0; head < NUM_HEADS; head++) begin : g_busy_head
+    for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_busy_slot
+      a_busy_held:  assert property ((outstanding_q[head][slot] != '0) |-> fabric_sched_busy[head][slot]);
+      a_busy_clear: assert property ((outstanding_q[head][slot] == '0) |-> !fabric_sched_busy[head][slot]);
+
+      // Completions never outnumber takes
+      a_busy_count: assert property (!outstanding_q[head][slot][8]);
+    end
+  end
+
   logic unused_ok;
   assign unused_ok = ^{client_fabric_wdat_valid, client_fabric_wdat_ready, m_axi_rvalid, m_axi_rlast,
                        m_axi_rid, m_axi_bvalid, m_axi_bid};
@@ -396,5 +446,12 @@ bind sfr_fabric sfr_fabric_checker #(
   .arb_port_pop              (arb_port_pop),
   .rd_held                   (rd_held),
   .shared_held               (shared_held),
-  .cube_held                 (cube_held)
+  .cube_held                 (cube_held),
+  .fabric_sched_busy         (fabric_sched_busy),
+  .rd_done_valid             (rd_done_valid),
+  .rd_done_head              (rd_done_head),
+  .rd_done_slot              (rd_done_slot),
+  .wr_done_valid             (wr_done_valid),
+  .wr_done_head              (wr_done_head),
+  .wr_done_slot              (wr_done_slot)
 );

@@ -193,6 +193,10 @@ module sfr_fabric
   logic                    wr_done_valid;
   logic [HEAD_W-1:0]       wr_done_head;
   logic                    wr_done_slot;
+  logic [NUM_CLIENTS-1:0]                          taken_q;
+  logic [NUM_CLIENTS-1:0][HEAD_W-1:0]              taken_head_q;
+  logic [NUM_CLIENTS-1:0]                          taken_slot_q;
+  logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]             take_hit;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][BUSY_W-1:0] busy_count_q;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0][BUSY_W-1:0] busy_count_next;
   logic [NUM_HEADS-1:0][NUM_SLOTS-1:0]             busy_q;
@@ -667,15 +671,39 @@ module sfr_fabric
     .resp_b1_known             (b1_known)
   );
 
-  // Outstanding transactions per head and slot
+  // Outstanding transactions per head and slot. A take enters the count one edge late, from a
+  // register, so that no adder lies on the path from a client's request, and the busy bit adds
+  // the cycle's takes itself to stay set from the cycle after the take.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= client_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (client_accept[client]) begin
+        taken_head_q[client] <= client_fabric_req[client].tag.head;
+        taken_slot_q[client] <= client_fabric_req[client].tag.slot;
+      end
+    end
+  end
+
   always_comb begin
     for (int head = 0; head < NUM_HEADS; head++) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         busy_count_next[head][slot] = busy_count_q[head][slot];
+        take_hit[head][slot]        = 1'b0;
         for (int client = 0; client < NUM_CLIENTS; client++) begin
+          if (taken_q[client] && (taken_head_q[client] == HEAD_W'(head))
+              && (taken_slot_q[client] == 1'(slot))) begin
+            busy_count_next[head][slot] = busy_count_next[head][slot] + 1'b1;
+          end
           if (client_accept[client] && (client_fabric_req[client].tag.head == HEAD_W'(head))
               && (client_fabric_req[client].tag.slot == 1'(slot))) begin
-            busy_count_next[head][slot] = busy_count_next[head][slot] + 1'b1;
+            take_hit[head][slot] = 1'b1;
           end
         end
         if (rd_done_valid && (rd_done_head == HEAD_W'(head)) && (rd_done_slot == 1'(slot))) begin
@@ -696,7 +724,7 @@ module sfr_fabric
       busy_count_q <= busy_count_next;
       for (int head = 0; head < NUM_HEADS; head++) begin
         for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-          busy_q[head][slot] <= (busy_count_next[head][slot] != '0);
+          busy_q[head][slot] <= (busy_count_next[head][slot] != '0) || take_hit[head][slot];
         end
       end
     end
