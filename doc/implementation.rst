@@ -39,7 +39,7 @@ while a layout runs.
        of ``d0d8565``
    * - ``make synth-reduced``
      - Reduced
-     - ``8233eff``
+     - ``2cc0826``, then four runs again at ``52ee7c8``
    * - ``make pipeline``
      - Full, default parameters
      - ``33be870``, about ten minutes
@@ -62,13 +62,12 @@ ten buffered unit netlists, so paths across unit boundaries are timed in
 full. A unit timed alone has 705 ps port budgets on its inputs and outputs.
 Cells are counted after synthesis, before buffering.
 
-The figures of the full build below, and the reduced-build table of
-``8233eff``, were measured under the earlier constraints, in which the reset
-ports were a false path, recovery and removal were not checked and the paths
-between ``clk`` and ``pclk`` were cut. The current SDC times all three
-(microarchitecture, synthesis settings). ``make synth`` has not run under
-it, and section Reduced build gives the run of ``make synth-reduced`` under
-it.
+The figures of the full build below were measured under earlier
+constraints, in which the reset ports were a false path, recovery and
+removal were not checked and the paths between ``clk`` and ``pclk`` were
+cut. The current SDC times all three (microarchitecture, synthesis
+settings). ``make synth`` has not run under it, and section Reduced build
+gives the run of ``make synth-reduced`` under it.
 
 The last ``make synth`` ran at commit ``d0d8565``, and every unit and the
 linked top met 2,350 ps. Five units changed after that commit: the
@@ -184,65 +183,87 @@ The check was not run again on the RTL of ``e91eb79``.
 Reduced build
 -------------
 
-``make synth-reduced`` ran on the RTL of ``a9da5cb`` under the current SDC,
-and ``run_synth.py --config reduced --sta-only`` then gave the worst slack of
-each path group. The data paths of every unit alone meet 2,350 ps, the
-closest being detection at +64.8 ps and then ingest at
-+113.2 ps. The linked top misses by 67.8 ps on a path from the
-Doppler engine's ``stage_done_ctx`` to the fabric's ``fabric_sched_busy``
-and busy count, and the bounded APB crossing has +2,183.0 ps. Reset recovery
-misses in eight units alone (``sfr_ctrl`` -16,052 ps, ``sfr_sched``
--7,188 ps, ``sfr_angle`` -6,725 ps) and by 122,354 ps in the linked top,
-because the pre-placement repair leaves each reset a net of thousands of
-pins with no tree. Removal meets everywhere (+24.6 ps at worst). The routed
-blocks meet recovery and removal once the flow has buffered the reset
-(place-and-route blocks document, Routed blocks).
+``make synth-reduced`` ran on the RTL of ``2cc0826``. The RTL of
+``52ee7c8`` changes only ``sfr_ctrl``, ``sfr_ingest`` and ``sfr_fabric``
+among the units, so those three and the linked top were synthesized and
+timed again there with
+``run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top``
+in a copy of the first run's folder. The table gives the worst slack of each
+kind from each run's ``group_slack.txt``. The data paths are the ``clk``,
+port and crossing groups, and reset recovery is the asynchronous group.
 
-Before that, the reduced build was measured by ``make synth-reduced`` on the
-RTL of commit ``8233eff``, under the earlier constraints. It was synthesized at commit ``c8a3731`` and buffered and
-timed by the scripts of ``564db36``. Its linked top met the clock with
-+221 ps, and detection alone missed on its input budget. The reduced build
-was not synthesized again on the RTL of ``e91eb79``.
+The data paths of every unit alone and of the linked top meet 2,350 ps. The
+closest is detection's rank path at +64.8 ps, alone and in the top, and the
+bounded APB crossing has +2,183.0 ps. Reset recovery misses in eight units
+alone and by 122,378.6 ps in the linked top, because the pre-placement
+repair leaves each reset a net of thousands of pins with no tree. Removal
+meets everywhere (+102.2 ps at worst). The routed blocks meet recovery and
+removal once the flow has buffered the reset (place-and-route blocks
+document, Routed blocks).
 
-.. list-table:: Reduced build at 2,350 ps, ``make synth-reduced`` on the RTL of ``8233eff``
+.. list-table:: Reduced build at 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Worst setup slack
+     - Data paths, setup
+     - Reset recovery
+     - Hold and removal
    * - ``sfr_range``
-     - 239,480
-     - +500 ps
+     - 251,684
+     - +558.2
+     - +266.6
+     - +35.9
    * - ``sfr_doppler``
-     - 281,944
-     - +259 ps
+     - 304,187
+     - +331.6
+     - -4,991.6
+     - +52.3
    * - ``sfr_angle``
-     - 251,312
-     - +536 ps
+     - 264,062
+     - +623.1
+     - -6,725.0
+     - +29.4
    * - ``sfr_detect``
-     - 76,445
-     - −93 ps
+     - 217,425
+     - +64.8
+     - -3,807.7
+     - +35.3
    * - ``sfr_ingest``
-     - 52,400
-     - +217 ps
+     - 70,540
+     - +150.1
+     - -1,907.3
+     - +35.9
    * - ``sfr_cube_writer``
-     - 40,134
-     - +542 ps
+     - 50,394
+     - +489.3
+     - -447.6
+     - +35.9
    * - ``sfr_ctrl``
-     - 26,965
-     - +375 ps
+     - 31,896
+     - +338.4
+     - -16,051.5
+     - +35.3
    * - ``sfr_sched``
-     - 15,402
-     - +395 ps
+     - 31,922
+     - +180.4
+     - -7,188.1
+     - +35.3
    * - ``sfr_fabric``
-     - 18,441
-     - +437 ps
+     - 27,245
+     - +281.9
+     - -1,643.3
+     - +35.3
    * - ``sfr_output``
-     - 11,063
-     - +557 ps
+     - 15,807
+     - +421.2
+     - +46.4
+     - +16.9
    * - ``sfr_top``
-     - 1,013,644
-     - +221 ps
+     - 1,265,224
+     - +64.8
+     - -122,378.6
+     - +52.4
 
 Place and route
 ---------------
@@ -533,10 +554,10 @@ The README's known issues give these items in short and point here.
 * The check that a netlist belongs to the checked-out RTL compares the commit
   of the last synthesis run in the folder, so a unit netlist left there by an
   older run is not told apart.
-* Timing of the RTL of ``e91eb79`` comes from two runs, ``make synth`` at
-  ``d0d8565`` for the six units unchanged since and the five changed units
-  and the linked top synthesized again at ``e91eb79``. Every unit meets
-  2,350 ps alone with its port budgets, and the linked top meets it.
-* The reduced build was last synthesized on the RTL of ``8233eff``, where
-  ``sfr_detect`` timed alone missed by 93 ps on its input budget. It was not
-  synthesized again on the RTL of ``e91eb79``.
+* The full build was last timed on the RTL of ``e91eb79``, in two runs under
+  the earlier constraints (``make synth`` at ``d0d8565`` for the six units
+  unchanged since, and the five changed units and the linked top again at
+  ``e91eb79``). It has not been timed on the current RTL or SDC.
+* Reset recovery is met only after layout. Before placement the reduced
+  build misses it in eight units and in the linked top (section Reduced
+  build).
