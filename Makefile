@@ -16,7 +16,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) syn/lint.vlt -
 FORMAT       := verible-verilog-format --flagfile=syn/verible_format.flags
 FORMAT_FILES := $(sort $(shell find rtl -name '*.sv'))
 
-.PHONY: all ci lint format test regress coverage elab pipeline mutants model formal synth \
+.PHONY: all ci lint format test regress coverage elab pipeline mutants model formal formal-bridge synth \
         synth-reduced pnr gate gate-unit gate-reset clean
 
 all: ci
@@ -150,6 +150,15 @@ formal:
 	$(call formal_run,formal/fabric/fabric.sby,wr_arb,cube writer's share in the write arbiter)
 	$(call formal_run,formal/fabric/fabric.sby,caps,per-head caps of the fabric's slots)
 	@echo "formal: passed"
+
+# The APB bridge under resets of both domains, kept out of make ci for its CPU time (about
+# 15 minutes)
+formal-bridge:
+	@for tool in sby yosys-abc; do \
+	  command -v $$tool > /dev/null || { echo "formal-bridge: $$tool not found"; exit 1; }; done
+	@mkdir -p $(FORMAL_DIR)
+	$(call formal_run,formal/apb/apb.sby,bridge,APB bridge accesses under resets of both domains)
+	@echo "formal-bridge: passed"
 
 synth:
 	@$(PYTHON) syn/run_synth.py --build $(BUILD)/synth --config full --jobs $(JOBS)

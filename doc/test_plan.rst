@@ -2021,6 +2021,17 @@ it is unbounded or the depth it reached.
      - While the cube writer waits, every other client's write grant is
        covered by the cube writer's granted beats
      - Unbounded, by k-induction of depth 4
+   * - ``bridge``
+     - ``sfr_apb_bridge`` with its synchronizers and ``INIT_CYCLES`` 8, on
+       two free clocks and two free resets, an APB host and a register side
+       that answers in three ``clk`` cycles (see `APB bridge proof`_)
+     - Every core request belongs to exactly one APB access and carries its
+       payload. PREADY comes only in an access phase, an OKAY answer only
+       with the core's answer to the same access, and PSLVERR for an access
+       held in core reset, within the specification's six wait states.
+       Every access with both resets high completes within 27 ``pclk``
+       cycles
+     - Unbounded, by IC3 (``abc pdr``), not by k-induction
 
 The round robin's properties are asserted in ``sfr_sched_dwrr_checker`` with
 the same counters, so they run in ``unit_sched`` and in every top-level test.
@@ -2036,6 +2047,112 @@ more. ``U`` is an assumption of the proof, because the specification does not
 bound the memory time in it. The sizes above are the only bound on the
 proofs: more heads, wider estimates and larger quanta are not covered by
 them.
+
+APB bridge proof
+~~~~~~~~~~~~~~~~
+
+The ``bridge`` task of ``formal/apb/apb.sby`` proves the bridge at its ports
+with ``multiclock on``. Every flip-flop steps on the global clock, and
+``pclk``, ``clk``, ``presetn`` and ``rst_n`` are free inputs, so each clock
+can rise at any step and each reset can fall or rise at any step, with no
+phase relation between them. The reset synchronizer and the bridge's own
+synchronizers make the releases synchronous. The model has no metastability:
+a flip-flop takes the value its input had before the edge, also when both
+clocks rise at the same step, and a reset released at an edge holds its
+flip-flop through that edge.
+
+.. list-table:: Assumptions of the bridge proof
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - Both resets are low at the first step
+     - Power-on
+   * - Each reset, once low, stays low for at least four rising edges of
+       ``pclk`` and four of ``clk``
+     - Microarchitecture, APB bridge
+   * - Every ``pclk`` cycle holds at least one rising edge of ``clk``
+     - The interface gives 425 MHz for ``clk`` and at most 100 MHz for
+       ``pclk``. Without it the proof fails (``free_clocks`` below)
+   * - The host drives a setup phase and then an access phase until PREADY,
+       holds its payload throughout, and is reset by ``presetn``
+     - APB4. A host leaving reset can start a setup phase at the first
+       ``pclk`` edge after the release, which the bridge cannot tell from a
+       setup phase in the release cycle, because its APB side ignores the
+       bus until its reset synchronizer has released it
+   * - The register side raises its answer two cycles after the request, so
+       that the bridge takes it on the third ``clk`` edge, with free read data
+       and error, and is reset by ``rst_n``
+     - The register file's response timing. A longer answer fails
+       (``slow_register`` below)
+
+The harness keeps a ledger of the open access and of the access that the last
+APB reset discarded. A core request belongs to the open access if that access
+has had no request yet, or to the discarded access within the first two
+``clk`` edges after ``presetn`` fell, when its toggle was already in the core's
+synchronizer. Any other request is an invented or repeated access.
+
+.. list-table:: Properties of the bridge proof
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - ``a_request_known``
+     - Every core request belongs to exactly one APB access, as above
+   * - ``a_request_payload``, ``a_request_late_payload``
+     - The request's write bit, address, data and strobes equal those of
+       its access
+   * - ``a_request_idle``
+     - No request while the register side is still answering the previous
+       one
+   * - ``a_ready_in_access``
+     - PREADY is high only in an access phase (PSEL and PENABLE high) of an
+       open access
+   * - ``a_okay_from_core``
+     - PREADY with PSLVERR low only after the core request of the same access
+       and the register side's answer to it without error, and on a read
+       with PRDATA equal to the answer's data
+   * - ``a_error_from_core``
+     - An answer with error ends the access with PSLVERR
+   * - ``a_error_in_core_reset``
+     - An access whose setup phase is in a core reset and that ends before
+       ``rst_n`` rises ends with PSLVERR
+   * - ``a_refusal_bound``
+     - Such an access that starts after ``rst_n`` has been low and ``presetn``
+       high for three ``pclk`` edges gets PREADY in the eighth ``pclk`` cycle
+       from PSEL at the latest (six wait states)
+   * - ``a_access_bound``
+     - An access with both resets high from its setup phase to its end
+       completes within 27 ``pclk`` cycles, a figure of this proof
+       because the specification gives none. It includes the wait for a core
+       reset or an APB reset that ended just before the setup phase. A bound
+       of 24 has a counterexample, in which the access waits for the core
+       side to leave its reset and report itself ready
+
+Two more tasks of the same harness fail and are not run by ``make formal``,
+because it has no list of known failures (see the known issues of the
+README). ``free_clocks`` drops the clock assumption. Its counterexample
+discards an access by an APB reset while the request toggle is in the core's
+synchronizer. The core sees the toggle while it sees the APB side in reset
+and follows it, so the acknowledge toggle pulses for one ``clk`` cycle. With
+``pclk`` faster than ``clk`` the pulse is still there after the APB side has
+left reset, ``u_ack_to_apb`` takes it just after the next access has been
+issued, and ``APB_WAIT`` answers that access OKAY with the old response,
+although the core never received it. ``slow_register`` lets the register side
+answer after three or more ``clk`` cycles. The core captures the discarded
+access just before it sees the APB reset and is still busy when the next
+access arrives. ``CORE_BUSY`` then loads the acknowledge toggle from the new
+request toggle, so the next access is answered OKAY with the old response and
+never reaches the registers.
+
+The proof can fail. On a copy of the bridge whose payload registers are
+reset with its APB side, ``bridge`` ends with a counterexample of
+``a_request_late_payload``, in which the core takes a discarded access whose
+payload the APB reset has cleared.
+
+The bridge checker ``sfr_apb_bridge_checker`` holds the PREADY, request and
+PSLVERR rules of this proof as concurrent assertions in simulation, but not
+the payload rule, the ledger's exact attribution or the access bound.
 
 Mutants
 -------

@@ -47,8 +47,8 @@ the failing tests and open design review items of the known issues remain.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible's
 formatter, Python 3 with NumPy and SciPy (`model/requirements.txt`), rumur
-for the protocol model, and SymbiYosys with the yices and bitwuzla solvers for
-the proofs.
+for the protocol model, and SymbiYosys with the yices and bitwuzla solvers and
+Yosys's ABC for the proofs.
 
 | Command | What it does |
 | --- | --- |
@@ -63,7 +63,7 @@ the proofs.
 | `make pipeline` | Yosys check of the whole design for multiplies without two pipeline stages, RAM-to-RAM paths through arithmetic within one cycle and flip-flop arrays over 4,096 bits (not in CI) |
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test (a top-level test on the full build without coverage), one mutant per core with one build job each, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
-| `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall and the write arbiter's share, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
+| `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall, the write arbiter's share and the APB bridge under resets of both domains, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 | `make pnr UNIT=<unit> [BLOCK=<instance>]` | The OpenROAD flow on ASAP7 for one unit of the reduced build, or for one child instance of it at the parameters that the unit passes it, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
@@ -231,6 +231,8 @@ route and gate-level figures in full.
 | Round robin, 2 and 3 heads, quanta of 4 to 12 cycles: a member's next turn starts within the other members' quanta `W_h` counted cycles, and within `W_h` plus `U` per other head in wall-clock cycles when the engine is never without ready for more than `U = 3` cycles | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` | `74a4a82` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
+| APB bridge on free clocks with a `clk` edge in every `pclk` cycle, `presetn` and `rst_n` asserted and released at any step and held for four cycles of both clocks, register answer in three `clk` cycles: every core request belongs to exactly one APB access and carries its payload, PREADY only in an access phase, OKAY only with the core's answer to that access, PSLVERR within six wait states for an access in core reset, every access with both resets high within 27 `pclk` cycles | proved | proved by IC3 (`abc pdr`), unbounded, 991 s of CPU time | `make formal` | pending |
+| The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | pending |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
 | Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `a9da5cb` |
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `a9da5cb` |
@@ -303,13 +305,31 @@ Features and runs not finished:
   `c_enable_meets_refusal`) are not hit by any test. Only the refusal in
   IDLE runs in CI (`top_commit_refused_idle`); the other three ran in
   uncommitted probes on the design branch.
-- A zero-delay simulation cannot show the APB bridge's reset races, so the
-  synchronized APB reset and the reset of each domain rest on `make elab`'s
-  check of the structure. That check works on whole nets, so a flip-flop
-  reset from a synchronizer's first stage would pass it. After an APB reset
-  the bridge relies on `presetn` held for four cycles of both clocks and on a
-  register access of at least three `clk` cycles (microarchitecture, APB
-  bridge), which no assertion checks.
+- The APB bridge's reset races are proved by `make formal` only with a `clk`
+  edge in every `pclk` cycle and a register answer in exactly three `clk`
+  cycles (test plan, section APB bridge proof). With `pclk` faster than `clk`
+  (`free_clocks`) or a longer register access (`slow_register`), an access
+  that follows an APB reset can be answered OKAY with the previous access's
+  response without reaching the registers. Neither occurs at the specified
+  clocks with the present register file, but the microarchitecture names the
+  reset length and the three-cycle register access as conditions, not the
+  clock ratio. Both tasks fail and are left out of `make formal`, which has
+  no list of known failures. The proof models no metastability, and the
+  reset length of four cycles of both clocks is its assumption, which no
+  assertion checks in simulation. `make elab`'s structural check of the
+  resets still works on whole nets.
+- The bridge proof's payload rule, its exact attribution of requests to
+  accesses and its access bound have no concurrent assertion in
+  `sfr_apb_bridge_checker`, so they do not run in Verilator. A copy of the
+  bridge with `presetn` taken raw into the APB state register was neither
+  proved nor refuted in 20 minutes of IC3, so the proof is not shown to
+  catch that fault. A copy with reset payload registers fails it.
+- The bridge proof takes 991 s of CPU time, more than the two minutes
+  that a CI proof is meant to take. In trials of the harness with `clk`
+  toggling at every step, bounded checks were slower: `smtbmc` with yices
+  reached 45 steps in a minute and `abc bmc3` 68 steps in ten, short of the
+  72 steps of the `free_clocks` counterexample, and k-induction would need
+  invariants of every synchronizer that the harness does not have.
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
