@@ -70,7 +70,8 @@ Ports
    * - ``pclk``
      - in
      - 1
-     - APB clock, asynchronous to ``clk``, at most 100 MHz
+     - APB clock, asynchronous to ``clk``, at most 100 MHz and never faster
+       than ``clk``
    * - ``presetn``
      - in
      - 1

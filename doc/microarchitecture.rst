@@ -1776,6 +1776,10 @@ it, until it sees the APB side leave reset. A request that the core captured
 just before it saw the reset ends three ``clk`` cycles later, well before the
 APB side can send the next one, because ``presetn`` is held for at least four
 cycles of both clocks and its release takes two more ``pclk`` cycles.
+The same reasoning needs ``clk`` to be no slower than ``pclk``. With a
+slower ``clk``, the acknowledge toggle that the core side follows while it
+sees the APB side in reset can reach the APB side after it has left reset and
+issued its next access, which would then be answered with the old response.
 
 Scheduler
 ---------

@@ -47,8 +47,8 @@ the failing tests and open design review items of the known issues remain.
 
 The tools are Verilator 5, slang, Yosys with `read_slang`, Verible's
 formatter, Python 3 with NumPy and SciPy (`model/requirements.txt`), rumur
-for the protocol model, and SymbiYosys with the yices and bitwuzla solvers for
-the proofs.
+for the protocol model, and SymbiYosys with the yices and bitwuzla solvers and
+Yosys's ABC for the proofs.
 
 | Command | What it does |
 | --- | --- |
@@ -64,6 +64,7 @@ the proofs.
 | `make mutants` | Applies each mutant of `dv/mutants/mutants.tsv` to a copy of the repository and runs its test (a top-level test on the full build without coverage), one mutant per core with one build job each, and prints each mutant's wall-clock and CPU time and the totals. Run after `make test`, as in `make ci`, ccache then supplies every compiled object that the mutant leaves unchanged, so a top-level mutant recompiles only the one or two generated files that hold its line (M07 is the exception, see the known issues). A test run by `make mutants` ends at its first failure, because `SFR_STOP_AT_FIRST_ERROR` makes a top-level simulation stop at the first error that its testbench counts and the scheduler test stop at its first failing run. A row of `dv/mutants/equivalent.txt` that its test does not kill is proved equivalent with Yosys's equivalence passes instead. A mutant that does not build counts as not run. A top-level mutant is built by its test, and a unit mutant is linted as its own module (as the whole design for a package) before its unit testbench builds it |
 | `make model` | Murphi model of frame-slot ownership (not in CI) |
 | `make formal` | SymbiYosys proofs of the round robin's progress bound, the fabric's firewall and the write arbiter's share, each printing whether it is unbounded or its depth, and failing on a counterexample or an undecided proof |
+| `make formal-bridge` | SymbiYosys proof of the APB bridge under resets of both domains, in the same way (not in CI, about 15 minutes of CPU time) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
 | `make pnr UNIT=<unit> [BLOCK=<instance>]` | The OpenROAD flow on ASAP7 for one unit of the reduced build, or for one child instance of it at the parameters that the unit passes it, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
@@ -231,6 +232,8 @@ route and gate-level figures in full.
 | Round robin, 2 and 3 heads, quanta of 4 to 12 cycles: a member's next turn starts within the other members' quanta `W_h` counted cycles, and within `W_h` plus `U` per other head in wall-clock cycles when the engine is never without ready for more than `U = 3` cycles | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` | `74a4a82` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
+| APB bridge on free clocks with a `clk` edge in every `pclk` cycle, `presetn` and `rst_n` asserted and released at any step and held for four cycles of both clocks, register answer in three `clk` cycles: every core request belongs to exactly one APB access and carries its payload, PREADY only in an access phase, OKAY only with the core's answer to that access, PSLVERR within six wait states for an access in core reset, every access with both resets high within 27 `pclk` cycles | proved | proved by IC3 (`abc pdr`), unbounded, 991 s of CPU time | `make formal-bridge` | `2cc0826` (with the harness; the bridge's later changes are in comments only) |
+| The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | `2cc0826` (with the harness) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
 | Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `a9da5cb` |
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `a9da5cb` |
@@ -306,17 +309,32 @@ Features and runs not finished:
   or the APB timing by one cycle makes it miss, and the test then fails on
   the coverage build. A run without coverage data, as on the build that
   `make mutants` uses, cannot see the cycle and fails.
-- A zero-delay simulation cannot show the APB bridge's reset races, so the
-  synchronized APB reset and the reset of each domain rest on `make elab`'s
-  check of the structure. The check splits each reset synchronizer into its
-  stages and fails on a flip-flop reset from any but the last stage, but it
-  sees only the structure, not the release timing. The bridge's checker
-  asserts the two assumptions of its reset handling (microarchitecture, APB
-  bridge): `presetn` held across four rising edges of both `pclk` and `clk`,
-  and a register access that ends in its third `clk` cycle. No CI test
-  applies a shorter APB reset or another register latency, so these
-  assertions have failed only in uncommitted probes. The specification's
-  same four-cycle rule for `rst_n` has no assertion.
+- The APB bridge's reset handling is proved by `make formal-bridge` only
+  with a `clk` edge in every `pclk` cycle and a register answer in exactly
+  three `clk` cycles (test plan, section APB bridge proof), which the
+  specified clocks and the register file give. With `pclk` faster than `clk`
+  (`free_clocks`) or a longer register access (`slow_register`), an access
+  that follows an APB reset can be answered OKAY with the previous access's
+  response without reaching the registers. Both tasks fail and stay in
+  `formal/apb/apb.sby` outside every make target. The proof models no
+  metastability. It takes 991 s of CPU time, so it is not in `make ci`, and
+  bounded checks of the harness were slower (`smtbmc` with yices reached 45
+  steps in a minute, `abc bmc3` 68 in ten).
+- The bridge proof's payload rule, its attribution of requests to accesses
+  and its access bound have no concurrent assertion in
+  `sfr_apb_bridge_checker`, so they do not run in Verilator. A copy of the
+  bridge with `presetn` taken raw into the APB state register was neither
+  proved nor refuted in 20 minutes of IC3, so the proof is not shown to
+  catch that fault. A copy with reset payload registers fails it.
+- `make elab` splits each reset synchronizer into its stages and fails on a
+  flip-flop reset from any but the last stage, but it sees only the
+  structure, not the release timing. The bridge's checker asserts the two
+  assumptions of its reset handling (microarchitecture, APB bridge):
+  `presetn` held across four rising edges of both `pclk` and `clk`, and a
+  register access that ends in its third `clk` cycle. No CI test applies a
+  shorter APB reset or another register latency, so these assertions have
+  failed only in uncommitted probes. The specification's same four-cycle
+  rule for `rst_n` has no assertion.
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
