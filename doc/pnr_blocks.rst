@@ -169,8 +169,8 @@ instances, 4,344 buffers, +5.8 ps). Their worst endpoints are output and side
 ports, so their hold is set by the ports' minimum delays, and a block with few
 cells behind many ports needs more hold buffers than half its instances.
 
-Detection's ``u_push`` (2,381 instances, 1,839 ports) is in the same case at
-``a9da5cb``. At the config's 50% utilization its die has too short a
+Detection's ``u_push`` (2,381 instances, 1,839 ports) is in the same case on
+the detection RTL of ``fbb32f3``, which is unchanged since. At the config's 50% utilization its die has too short a
 perimeter for its ports (PPL-0024), and with ``CORE_UTILIZATION=15`` given on
 the command line it stopped in clock tree synthesis at RSZ-0060 after 1,742
 hold buffers, with 451 endpoints to repair and the worst hold 29.5 ps short of

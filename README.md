@@ -242,7 +242,7 @@ route and gate-level figures in full.
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | `make ci` 29 min 1 s (lint 0:37, test 19:07, elab 0:35, coverage 0:04, formal 2:01, mutants 6:37), 10,727 s of CPU time (test 8,672 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `636d2f7` |
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with two place-and-route runs (load average 4 to 12) | about 45 minutes | `make ci` 33 min 19 s (lint 0:43, test 22:17, elab 0:41, coverage 0:06, formal 2:10, mutants 7:22), 11,022 s of CPU time (test 8,991 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `a9da5cb` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
-| Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | -67.8 ps for the linked top, +64.8 ps at worst for a unit alone (`sfr_detect`); reset recovery without a reset tree -122,354 ps for the linked top (see the known issues) | `make synth-reduced`, then `run_synth.py --sta-only` for the groups | `a9da5cb` |
+| Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` for the units whose RTL changed | `2cc0826`, `52ee7c8` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
 | Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (53,124 cells, BC hold +13.3 ps, WC setup +139.5 ps, the crossing +2,164.8 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2f5fe0f`, `65f75c3`, `8494e79` (sources of each block unchanged since) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
@@ -270,16 +270,13 @@ Features and runs not finished:
   not on the current RTL, and under the earlier constraints, with the
   reset ports a false path, recovery and removal unchecked and the APB
   crossing unbounded (implementation guide, section Synthesis and timing).
-- `make synth-reduced` under the current SDC (`a9da5cb`) misses. The data
-  paths of every unit alone meet 2,350 ps (detection +64.8 ps), but the
-  linked top misses by 67.8 ps from the Doppler engine's `stage_done_ctx`
-  to the fabric's busy count, a path between units (not mended). Reset
-  recovery misses in 8 of the 10 units alone (worst -16,052 ps in
-  `sfr_ctrl`) and by 122,354 ps in the linked top,
-  because pre-placement timing has no reset tree. The routed blocks,
-  `sfr_ctrl` among them, meet recovery and removal (place-and-route blocks
-  document, Routed blocks). `make synth` has not run under the current
-  SDC.
+- Reset recovery of the reduced build misses before layout, in 8 of the 10
+  units alone (worst -16,052 ps in `sfr_ctrl`) and by 122,378.6 ps in the
+  linked top, because pre-placement timing has no reset tree. The data
+  paths meet (implementation guide, section Reduced build). The routed
+  blocks, `sfr_ctrl` among them, meet recovery and removal (place-and-route
+  blocks document, Routed blocks). `make synth` has not run under the
+  current SDC.
 - Detection's `u_push` does not pass `make pnr` (second attempt): at the
   config's 50% utilization its 1,839 ports do not fit the die's perimeter,
   and at `CORE_UTILIZATION=15` the hold repair stopped at its buffer limit
