@@ -180,17 +180,16 @@ Only what runs in `make test` or `make model` is listed here.
 
 ## Measured results
 
-Each figure comes from the make target and the commit of its row. The RTL
-of this landing changes the APB bridge, the commit rule of a stopped head,
-the range window's addresses, the cube writer's slot addresses (no change in
-the shipped builds) and detection's excess count, so a row of an earlier
-commit gives that commit's figure, not this RTL's. Every test of such a row
-passed (or failed as listed) in the `.ci/run` of `a9da5cb`, which has this
-landing's RTL. A figure of `make test`, `make coverage`, `make formal` or
-`make mutants` is from the `.ci/run` of the row's commit on a clean clone,
-unless the row names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc`
-have the same RTL. The implementation guide gives the synthesis, place and
-route and gate-level figures in full.
+Each figure comes from the make target and the commit of its row. A row of
+an earlier commit gives that commit's figure, not the current RTL's, but
+every test of such a row passed (or failed as listed) in the `.ci/run` of
+`39b7949`, which has the current RTL and testbench. The commits after it
+change only documents and add the bridge proof's files and its make target.
+A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
+from the `.ci/run` of the row's commit on a clean clone, unless the row
+names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
+RTL. The implementation guide gives the synthesis, place and route and
+gate-level figures in full.
 
 | Quantity | Target | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -232,15 +231,14 @@ route and gate-level figures in full.
 | Round robin, 2 and 3 heads, quanta of 4 to 12 cycles: a member's next turn starts within the other members' quanta `W_h` counted cycles, and within `W_h` plus `U` per other head in wall-clock cycles when the engine is never without ready for more than `U = 3` cycles | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
 | Round robin, the same sizes with estimates of 0 to 7 cycles: a dispatch takes `max(e, 2)` from the turn's budget, or `e + 2` in a shared round of the Doppler variant, and the budget never exceeds the timer | proved | proved by k-induction (depth 4), unbounded, with two and with three heads, for both variants | `make formal` | `74a4a82` |
 | Round robin, the same sizes: a member in RUN with a job ready dispatches in the first counted cycle of a turn loaded with two cycles or more, within `W_h + 1` counted cycles of its previous turn | proved | proved by k-induction (depth 4), unbounded | `make formal` | `74a4a82` |
-| APB bridge on free clocks with a `clk` edge in every `pclk` cycle, `presetn` and `rst_n` asserted and released at any step and held for four cycles of both clocks, register answer in three `clk` cycles: every core request belongs to exactly one APB access and carries its payload, PREADY only in an access phase, OKAY only with the core's answer to that access, PSLVERR within six wait states for an access in core reset, every access with both resets high within 27 `pclk` cycles | proved | proved by IC3 (`abc pdr`), unbounded, 991 s of CPU time | `make formal-bridge` | `2cc0826` (with the harness; the bridge's later changes are in comments only) |
+| APB bridge on free clocks with a `clk` edge in every `pclk` cycle, `presetn` and `rst_n` asserted and released at any step and held for four cycles of both clocks, register answer in three `clk` cycles: every core request belongs to exactly one APB access and carries its payload, PREADY only in an access phase, OKAY only with the core's answer to that access, PSLVERR within six wait states for an access in core reset, every access with both resets high within 27 `pclk` cycles | proved | proved by IC3 (`abc pdr`), unbounded, 878 s of CPU time (28 min 22 s wall-clock on a loaded machine) | `make formal-bridge` | `0a4ba8d` |
 | The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | `2cc0826` (with the harness) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
-| Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `a9da5cb` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `a9da5cb` |
-| `make mutants` after `make test`, 8 cores |  | 7 min 22 s, 1,795 s of CPU time | `make mutants` (in `.ci/run`) | `a9da5cb` |
-| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,668 line points and 97.6% of 2,132 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `a9da5cb` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | `make ci` 29 min 1 s (lint 0:37, test 19:07, elab 0:35, coverage 0:04, formal 2:01, mutants 6:37), 10,727 s of CPU time (test 8,672 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `636d2f7` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with two place-and-route runs (load average 4 to 12) | about 45 minutes | `make ci` 33 min 19 s (lint 0:43, test 22:17, elab 0:41, coverage 0:06, formal 2:10, mutants 7:22), 11,022 s of CPU time (test 8,991 s), passed: 85 tests passed and the 7 listed failures failed | `.ci/run` | `a9da5cb` |
+| Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `39b7949` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `39b7949` |
+| `make mutants` after `make test`, 8 cores shared with two place-and-route runs |  | 10 min 3 s, 2,550 s of CPU time | `make mutants` (in `.ci/run`) | `39b7949` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,671 line points and 97.6% of 2,138 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `39b7949` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with two place-and-route runs and a proof (load average 7 to 15) | about 45 minutes | `make ci` 41 min 24 s (lint 0:46, test 26:38, elab 1:06, coverage 0:06, formal 2:45, mutants 10:03), 13,262 s of CPU time (test 10,404 s), passed: 88 tests passed and the 7 listed failures failed | `.ci/run` | `39b7949` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` for the units whose RTL changed | `2cc0826`, `52ee7c8` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
@@ -287,9 +285,9 @@ Features and runs not finished:
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
 - `.ci/run` does not fit 75 minutes on 2 cores, a miss listed after its
-  second attempt. The `.ci/run` of `636d2f7` used 10,727 s of CPU time, more
-  than the 9,000 s that two cores give in 75 minutes, and it was not run on
-  two cores. On a clean clone of `0f2385b` with an empty HOME
+  second attempt. The `.ci/run` of `39b7949` used 13,262 s of CPU time on a
+  loaded machine, more than the 9,000 s that two cores give in 75 minutes,
+  and it was not run on two cores. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
   of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
   them), and it was stopped at 81 minutes with 38 done. The first attempt, at
@@ -314,7 +312,7 @@ Features and runs not finished:
   that follows an APB reset can be answered OKAY with the previous access's
   response without reaching the registers. Both tasks fail and stay in
   `formal/apb/apb.sby` outside every make target. The proof models no
-  metastability. It takes 991 s of CPU time, so it is not in `make ci`, and
+  metastability. It takes about 900 s of CPU time, so it is not in `make ci`, and
   bounded checks of the harness were slower (`smtbmc` with yices reached 45
   steps in a minute, `abc bmc3` 68 in ten).
 - The bridge proof's payload rule, its attribution of requests to accesses
