@@ -220,7 +220,7 @@ gate-level figures in full.
 | Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4993, 0.2511, 0.1255, 0.1241 over 14 rounds, where a head is backlogged while its next job is admissible (Engine ready) | `make test` (top_angle_shares_short) | `4055e8c` |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers +0.5%, stall +0.2%, DECERR +0.0%, DECERR on the ring +0.0%, firewall +0.0%, starved bucket +0.3%, flood +4.8%, overrun +1.3%, SLVERR +0.0% | `make test` (top_isolation4_*) | `4055e8c` |
 | Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) | `4055e8c` |
-| Use case 3 with one head's responses slow but within `RESP_LIMIT` (each 3,920 cycles late, limit 4,096): Doppler write responses, gather data, four heads | at most +5%, records bit-identical, the slow head not reported | records bit-identical, the slow head clean, but +130.1% (write responses) and +21.2% (gathers), listed failures | `make test` (top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit) | `4055e8c` |
+| Use case 3 with one head's responses slow but within `RESP_LIMIT` (each 3,920 cycles late, limit 4,096): Doppler write responses, gather data, four heads | at most +5%, records bit-identical, the slow head not reported | records bit-identical, the slow head clean, but +130.7% (write responses) and +21.3% (gathers), listed failures | `make test` (top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit) | `39b7949` |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.2%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) | `4055e8c` |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) | `4055e8c` |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.1% (its comparison crashed in the `.ci/run` of `4055e8c` on a testbench fault, fixed at `cffd72e`, and this figure is from that commit's script on the same testbench build) | `make test` (top_ecc_double_ingest) | `cffd72e` |
@@ -377,22 +377,24 @@ Features and runs not finished:
   or 4.
 
 Failing tests, with their traces in `dv/tests/known_failures.txt`, each
-figure from the `.ci/run` of `4055e8c`:
+figure from the `.ci/run` of `39b7949`. The traces in that file quote the
+figures of the runs that traced them, which differ from these by a few
+cycles.
 
-- `top_flood_no_bucket` and `top_flood_stream_bucket`: head 2's third frame
-  grows by +7.4% and +6.9%, because its tile's fence comes 141 and 42 cycles
-  later under the flood and its cells miss part of an angle turn (traced,
-  second of the two attempts).
+- `top_flood_no_bucket` and `top_flood_stream_bucket`: head 2's frames grow
+  by up to +8.4% and +7.1% (its first and third frames), because its tile's
+  fence comes later under the flood and its cells miss part of an angle turn
+  (traced, second of the two attempts).
 - `top_turn_first_tile_4097` (V11), `top_turn_short_tiles` (V12) and
   `top_turn_join_debt` (V13): every turn lasts its load in counted cycles, but
-  the other heads' Doppler turns start up to 2,968, 3,800 and 3,135 cycles
-  away from the baseline's, and their frames grow by up to +67.6%, +313.4%
-  and +42.5%. This is the second of two attempts. The fixed-window rule of the
-  trial (see above) is not in this release.
+  the other heads' Doppler turns start thousands of cycles away from the
+  baseline's, and their frames grow by up to +69.6%, +314.2% and +43.0%.
+  This is the second of two attempts. The fixed-window rule of the trial
+  (see above) is not in this release.
 - `top_isolation4_slow_within_limit` and
   `top_isolation4_slow_gather_within_limit` (W4, X8): the other heads' records
   are bit-identical and the slow head finishes its frames without an error,
-  but the other heads' frames grow by up to +130.1% and +21.2%, because the
+  but the other heads' frames grow by up to +130.7% and +21.3%, because the
   slow head's write-back holds the Doppler engine and its gathers hold angle
   gather slots.
 - `make coverage` misses the cover point `c_two_contexts_waiting` (two tiles
