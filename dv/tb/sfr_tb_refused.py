@@ -359,6 +359,25 @@ def finish_pair(case, s, t, steady, hs, plan, started, done, earlier=()):
                                                             earlier))
 
 
+def restart_with_set_b(case, s, t, steady, hs, running, frames, first_ring):
+    """Commit the valid set B to the stopped head, enable it, run its frames and check both
+    heads, the first frame under set A kept in the ring file named by first_ring."""
+    h = hs.head
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    commit_valid(t, hs, set_b)
+    t.enable(running)
+    t.poll_head_state(HEAD_RUN, 20000)
+    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
+    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
+    run_valid_frames(s, t, hs, set_b, frames, 1)
+
+    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_{first_ring}.txt", 0, aborted=True),
+            Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
+                  alternatives=[("set A", set_a),
+                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
+    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+
+
 def flow_commit_refused_halted(case):
     """A failing commit written while the head is HALTED after a bus error must be refused as
     soon as its check completes, the head staying HALTED with its active set and banks. A soft
@@ -405,19 +424,8 @@ def flow_commit_refused_halted(case):
     t.expect("STATUS", 0, STATUS_UNEXPECTED)
     release_stopped_head(t, hs, f"ring_h{h}_good.txt")
 
-    # the valid set, the enable, and frames under set B
-    commit_valid(t, hs, set_b)
-    t.enable(running)
-    t.poll_head_state(HEAD_RUN, 20000)
-    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
-    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
-    run_valid_frames(s, t, hs, set_b, frames, 1)
-
-    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_fault.txt", 0, aborted=True),
-            Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
-                  alternatives=[("set A", set_a),
-                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
-    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+    # restart under the valid set B
+    restart_with_set_b(case, s, t, steady, hs, running, frames, "fault")
     return s.ops
 
 
@@ -486,19 +494,8 @@ def flow_commit_refused_after_drain(case):
     t.expect("STATUS", 0, STATUS_UNEXPECTED)
     release_stopped_head(t, hs, f"ring_h{h}_good.txt")
 
-    # the valid set, the enable, and frames under set B
-    commit_valid(t, hs, set_b)
-    t.enable(running)
-    t.poll_head_state(HEAD_RUN, 20000)
-    t.expect_sup("SAFETY_STATUS", 0, safety_bits(h) | (1 << (8 + h)))
-    s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
-    run_valid_frames(s, t, hs, set_b, frames, 1)
-
-    plan = [Batch(h, "a0", 1, set_a, f"ring_h{h}_aborted.txt", 0, aborted=True),
-            Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
-                  alternatives=[("set A", set_a),
-                                ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
-    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+    # restart under the valid set B
+    restart_with_set_b(case, s, t, steady, hs, running, frames, "aborted")
     return s.ops
 
 
