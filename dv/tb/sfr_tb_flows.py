@@ -407,11 +407,9 @@ def expect_one_write_counted(s, position):
     return position
 
 
-def flow_apb_reset_odd(case):
-    """APB reset alone right after a TBL_DATA write, with both toggle parities."""
-    hs = case.heads[0]
-    s = Script(case, hs)
-    frames = case.spec.get("frames", 3)
+def start_frames(s, case, hs, frames):
+    """Program the head, enable it and stream its frames into one ring, until the first has
+    started."""
     s.add("print programming", f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
     s.add(*hs.program(case.regs))
     s.enable(1 << hs.head)
@@ -419,6 +417,14 @@ def flow_apb_reset_odd(case):
     s.ring("ring_h0_all.txt", frames)
     s.stream("b0", frames, hs.cfg)
     s.poll("FRAMES_STARTED", 1)
+
+
+def flow_apb_reset_odd(case):
+    """APB reset alone right after a TBL_DATA write, with both toggle parities."""
+    hs = case.heads[0]
+    s = Script(case, hs)
+    frames = case.spec.get("frames", 3)
+    start_frames(s, case, hs, frames)
 
     # each round ends on a table write, then resets the APB domain with the bus held
     position = 0
@@ -602,13 +608,7 @@ def flow_apb_reset_first_cycle(case):
     geometry = s.addr("GEOMETRY")
     sup_id = s.sup("ID")
 
-    s.add("print programming", f"apb_r {sup_id:x} 53465201 ffffffff")
-    s.add(*hs.program(case.regs))
-    s.enable(1 << hs.head)
-    s.poll_head_state(1, 20000)
-    s.ring("ring_h0_all.txt", frames)
-    s.stream("b0", frames, hs.cfg)
-    s.poll("FRAMES_STARTED", 1)
+    start_frames(s, case, hs, frames)
 
     # calibration bank 0 is free once the first frame has taken bank 1
     s.write("TBL_SEL", 2)
