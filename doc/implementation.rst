@@ -45,7 +45,8 @@ while a layout runs.
      - ``33be870``, about ten minutes
    * - ``make pnr UNIT=<unit> JOBS=3``
      - Reduced, one unit
-     - 106 min for ``sfr_output`` at ``d0d8565``
+     - 70 min for ``sfr_output`` at ``2cc0826`` and 116 min for ``sfr_ctrl``
+       at ``88a1330``, two layouts at a time
    * - ``make gate``, ``make gate-unit``, ``make gate-reset``
      - Reduced, unit netlists
      - ``d0d8565`` for ``sfr_output``, ``c9dc3b1`` for the other units

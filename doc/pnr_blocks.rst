@@ -72,13 +72,13 @@ Routed blocks
 The table gives the blocks routed to the end at 2,350 ps and their figures.
 The README, section Measured results, states which blocks pass ``make pnr``
 (every net routed, no router DRC violation, and positive setup and hold slack
-at WC and BC). Each block ran whole through ``make pnr`` with the commit of
-its row, and the figures are from ``syn/pnr/report.py`` after the finish
-stage. The slack of each corner is the worst over the clock, port and
+at WC and BC). Each block ran whole through ``make pnr JOBS=3`` with the
+commit of its row, and the figures are from ``syn/pnr/report.py`` after the
+finish stage. The slack of each corner is the worst over the clock, port and
 asynchronous path groups, so it includes the recovery and removal checks of
 every flip-flop's reset pin and, in ``sfr_ctrl``, the bounded paths between
-``clk`` and ``pclk``. The machine was shared with other builds and tests, at
-a load average of 6 to 14 on its 8 cores.
+``clk`` and ``pclk``. The machine ran two layouts at a time beside other
+builds and tests, at a load average of 7 to 15 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -92,7 +92,7 @@ a load average of 6 to 14 on its 8 cores.
      - Unrouted nets, DRC
      - Make target
    * - ``sfr_output``
-     - ``2f5fe0f``
+     - ``2cc0826``
      - 25,594
      - 56.4%
      - +75.4 / +111.2 ps
@@ -100,7 +100,7 @@ a load average of 6 to 14 on its 8 cores.
      - 0, 0
      - ``make pnr UNIT=sfr_output``
    * - ``sfr_cube_writer`` ``u_wqueue`` (5 macros)
-     - ``65f75c3``
+     - ``0dc4595``
      - 22,107
      - 56.7%
      - +294.5 / +108.7 ps
@@ -108,7 +108,7 @@ a load average of 6 to 14 on its 8 cores.
      - 0, 0
      - ``make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue``
    * - ``sfr_range`` ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
-     - ``2f5fe0f``
+     - ``0dc4595``
      - 13,192
      - 57.8%
      - +562.2 / +93.9 ps
@@ -116,16 +116,19 @@ a load average of 6 to 14 on its 8 cores.
      - 0, 0
      - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
    * - ``sfr_ctrl``
-     - ``8494e79``
-     - 53,124
-     - 65.8%
-     - +139.5 / +103.2 ps
-     - +910.1 / +13.3 ps
+     - ``88a1330``
+     - 53,161
+     - 65.5%
+     - +250.6 / +113.9 ps
+     - +906.6 / +16.4 ps
      - 0, 0
      - ``make pnr UNIT=sfr_ctrl``
 
-The sources of these blocks are unchanged since the commit of their row.
-The range block's identical instance in ``g_pipe[1]`` is not routed again.
+The sources and the constraints that apply to each block are the same at the
+landing commit as at the commit of its row. The SDC's reset false path,
+changed after ``2cc0826``, finds no reset synchronizer in ``sfr_output``, so
+that block's constraints are the same. The range block's identical instance
+in ``g_pipe[1]`` is not routed again.
 
 .. list-table:: Reset and crossing paths of the routed blocks (ps)
    :header-rows: 1
@@ -143,22 +146,22 @@ The range block's identical instance in ``g_pipe[1]`` is not routed again.
      - +1,407.2 / +118.5
      - +1,416.8 / +200.3
    * - ``sfr_ctrl``
-     - +941.4 / +123.5
-     - +1,171.1 / +83.1
+     - +956.2 / +120.6
+     - +1,174.7 / +75.7
 
 In ``sfr_ctrl`` the paths between ``clk`` and ``pclk``, each bounded to one
-period of the receiving clock, have +2,164.8 ps of slack at WC and +2,266.7 ps
-at BC, and the ``pclk`` flip-flops +6,451.7 ps setup and +60.9 ps hold at
+period of the receiving clock, have +2,167.4 ps of slack at WC and +2,266.6 ps
+at BC, and the ``pclk`` flip-flops +6,399.3 ps setup and +59.4 ps hold at
 their worst corner.
 
 The hold repair added 4,415 buffers after clock tree synthesis and 1,250
 after global route to ``sfr_output``, 4,305 and 529 to ``u_wqueue``, 3,799
-and 48 to the range block, and 11,814 and 1,416 to ``sfr_ctrl``. Detailed
-routing took 43, 24, 23 and 32 minutes, and the whole flow of ``sfr_ctrl``
-67 minutes. ``sfr_ctrl`` has 32,666 instances after synthesis, and the hold
-buffers take it past the 40,000-cell guideline after layout.
-The tightest figure is BC hold on output ports (``clk_port``), where the
-60 ps margin left +13.7 to +28.4 ps after routing.
+and 48 to the range block, and 10,095 and 346 to ``sfr_ctrl``. Detailed
+routing took 43, 32, 15 and 68 minutes, and the whole flow 70, 53, 25 and
+116 minutes. ``sfr_ctrl`` has 32,915 cells after synthesis, and the hold
+buffers take it past the 40,000-cell guideline after layout. The tightest
+figure is BC hold on output ports (``clk_port``), where the 60 ps margin
+left +13.7 to +28.4 ps after routing.
 
 Three smaller range blocks stopped in clock tree synthesis at ``e0e05a5``,
 where the hold repair reached its buffer limit (RSZ-0060) before every
