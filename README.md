@@ -333,6 +333,10 @@ Features and runs not finished:
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
+- The top-level testbench runs `pclk` at a period of 9,974 ps (100.26 MHz),
+  just above the specified 100 MHz. Moving it changes the timing of every
+  top-level test and the cycle that `top_commit_refused_enable` aims at, so
+  it was left for a change that sweeps that test again.
 - The cube writer's slot addressing for an `RX_NUM` that is not a power of
   two, which no shipped build has, is reasoned and linted at `RX_NUM=12`, and
   no test runs such a build.
