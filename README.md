@@ -183,8 +183,9 @@ Only what runs in `make test` or `make model` is listed here.
 Each figure comes from the make target and the commit of its row. A row of
 an earlier commit gives that commit's figure, not the current RTL's, but
 every test of such a row passed (or failed as listed) in the `.ci/run` of
-`39b7949`, which has the current RTL and testbench. The commits after it
-change only documents and add the bridge proof's files and its make target.
+`35c880e`, which has the current RTL. The commits after it change only
+documents and two helpers of the refusal and APB reset flows, whose test
+scripts are the same byte for byte.
 A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
 from the `.ci/run` of the row's commit on a clean clone, unless the row
 names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
@@ -220,7 +221,7 @@ gate-level figures in full.
 | Angle shares over whole rounds with every head backlogged, angle weights 4:2:1:1, cells of 4 to 24 cycles, one frame per head (not the CI scene) | ±5% of weight | 0.4993, 0.2511, 0.1255, 0.1241 over 14 rounds, where a head is backlogged while its next job is admissible (Engine ready) | `make test` (top_angle_shares_short) | `4055e8c` |
 | Use case 3, other heads' latency growth per frame under one head's fault, four heads, against the same scene with that head running normal frames | at most +5%, records bit-identical | markers +0.5%, stall +0.2%, DECERR +0.0%, DECERR on the ring +0.0%, firewall +0.0%, starved bucket +0.3%, flood +4.8%, overrun +1.3%, SLVERR +0.0% | `make test` (top_isolation4_*) | `4055e8c` |
 | Use case 3 with one head's memory late by 30,000 cycles (`RESP_LIMIT` 400): Doppler write responses, Doppler tile reads, angle gathers, cube writes, four heads, against the same scene with the normal memory | at most +5%, records bit-identical, the late head reported and drained | write-back +0.0%, Doppler reads +0.0%, gathers +2.1%, cube writes +0.0% | `make test` (top_isolation4_slow_writeback, top_isolation4_late_doppler_read, _late_angle_read, _late_cube_write) | `4055e8c` |
-| Use case 3 with one head's responses slow but within `RESP_LIMIT` (each 3,920 cycles late, limit 4,096): Doppler write responses, gather data, four heads | at most +5%, records bit-identical, the slow head not reported | records bit-identical, the slow head clean, but +130.7% (write responses) and +21.3% (gathers), listed failures | `make test` (top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit) | `39b7949` |
+| Use case 3 with one head's responses slow but within `RESP_LIMIT` (each 3,920 cycles late, limit 4,096): Doppler write responses, gather data, four heads | at most +5%, records bit-identical, the slow head not reported | records bit-identical, the slow head clean, but +130.7% (write responses) and +21.3% (gathers), listed failures | `make test` (top_isolation4_slow_within_limit, top_isolation4_slow_gather_within_limit) | `35c880e` |
 | Other heads' latency growth per frame with one head's job bucket refilling about once a round, a head halted, a flood without and with a stream bucket (memory ready in half the cycles), and `HEAD_ENABLE` written 0 while a head is halted | at most +5%, records bit-identical | late admission +0.0%, halted +0.2%, flood without a bucket +7.4%, flood with a bucket +6.9%, `HEAD_ENABLE` 0 while halted +0.0% (the floods missed, see the known failures) | `make test` (top_turn_late_admission, top_turn_halted, top_flood_no_bucket, top_flood_stream_bucket, top_turn_disable_halted) | `4055e8c` |
 | Other heads' latency growth per frame while one head is soft-reset in mid-frame and started again three times, four heads | at most +5%, records bit-identical | +0.0% | `make test` (top_turn_idle) | `4055e8c` |
 | Other heads' latency growth per frame after a two-bit ECC error halts one head, four heads, against the same scene with `ECC_INJECT` written without a flip bit | at most +5% | ingest buffer +0.1% (its comparison crashed in the `.ci/run` of `4055e8c` on a testbench fault, fixed at `cffd72e`, and this figure is from that commit's script on the same testbench build) | `make test` (top_ecc_double_ingest) | `cffd72e` |
@@ -234,11 +235,11 @@ gate-level figures in full.
 | APB bridge on free clocks with a `clk` edge in every `pclk` cycle, `presetn` and `rst_n` asserted and released at any step and held for four cycles of both clocks, register answer in three `clk` cycles: every core request belongs to exactly one APB access and carries its payload, PREADY only in an access phase, OKAY only with the core's answer to that access, PSLVERR within six wait states for an access in core reset, every access with both resets high within 27 `pclk` cycles | proved | proved by IC3 (`abc pdr`), unbounded, 878 s of CPU time (28 min 22 s wall-clock on a loaded machine) | `make formal-bridge` | `0a4ba8d` |
 | The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | `2cc0826` (with the harness) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
-| Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `39b7949` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `39b7949` |
-| `make mutants` after `make test`, 8 cores shared with two place-and-route runs |  | 10 min 3 s, 2,550 s of CPU time | `make mutants` (in `.ci/run`) | `39b7949` |
-| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,671 line points and 97.6% of 2,138 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `39b7949` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores shared with two place-and-route runs and a proof (load average 7 to 15) | about 45 minutes | `make ci` 41 min 24 s (lint 0:46, test 26:38, elab 1:06, coverage 0:06, formal 2:45, mutants 10:03), 13,262 s of CPU time (test 10,404 s), passed: 88 tests passed and the 7 listed failures failed | `.ci/run` | `39b7949` |
+| Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `35c880e` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `35c880e` |
+| `make mutants` after `make test`, 8 cores |  | 7 min 32 s, 1,972 s of CPU time | `make mutants` (in `.ci/run`) | `35c880e` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,671 line points and 97.6% of 2,138 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `35c880e` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores (a layout run ended in its first three minutes) | about 45 minutes | `make ci` 33 min 45 s (lint 0:44, test 22:06, elab 0:54, coverage 0:04, formal 2:25, mutants 7:32), 12,173 s of CPU time (test 9,922 s), passed: 88 tests passed and the 7 listed failures failed | `.ci/run` | `35c880e` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` for the units whose RTL changed | `2cc0826`, `52ee7c8` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
@@ -285,9 +286,9 @@ Features and runs not finished:
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
 - `.ci/run` does not fit 75 minutes on 2 cores, a miss listed after its
-  second attempt. The `.ci/run` of `39b7949` used 13,262 s of CPU time on a
-  loaded machine, more than the 9,000 s that two cores give in 75 minutes,
-  and it was not run on two cores. On a clean clone of `0f2385b` with an empty HOME
+  second attempt. The `.ci/run` of `35c880e` used 12,173 s of CPU time, more
+  than the 9,000 s that two cores give in 75 minutes, and it was not run on
+  two cores. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
   of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
   them), and it was stopped at 81 minutes with 38 done. The first attempt, at
@@ -381,7 +382,7 @@ Features and runs not finished:
   or 4.
 
 Failing tests, with their traces in `dv/tests/known_failures.txt`, each
-figure from the `.ci/run` of `39b7949`. The traces in that file quote the
+figure from the `.ci/run` of `35c880e`. The traces in that file quote the
 figures of the runs that traced them, which differ from these by a few
 cycles.
 
