@@ -204,15 +204,7 @@ def flow_commit_refused_idle(case):
     s.add(*[f"ring_wait {hs.head}" for hs in refused])
     s.add(f"stream_wait {steady.head}", f"ring_wait {steady.head}")
     s.add("print refusals counted once per refused head, none for the steady head")
-    for hs in refused:
-        t = Script(case, hs)
-        t.ops = s.ops
-        t.expect("CONFIG_ERRORS", 1)
-        t.expect("STATUS", 0, STATUS_UNEXPECTED)
-        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
-    s.expect("CONFIG_ERRORS", 0)
-    s.expect("STATUS", 0, STATUS_UNEXPECTED)
-    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
+    expect_refusal_counts(case, s, refused)
 
     case.plan = [Batch(steady.head, "b0", steady_frames, steady.cfg,
                        f"ring_h{steady.head}_all.txt", 0)]
@@ -224,6 +216,19 @@ def flow_commit_refused_idle(case):
     case.plan_checks.append(lambda: check_steady_throughout(case, steady, refused,
                                                             steady_frames))
     return s.ops
+
+
+def expect_refusal_counts(case, s, refused):
+    """Expect one refusal on each refused head, running again, and none on the steady head of s."""
+    for hs in refused:
+        t = Script(case, hs)
+        t.ops = s.ops
+        t.expect("CONFIG_ERRORS", 1)
+        t.expect("STATUS", 0, STATUS_UNEXPECTED)
+        t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
+    s.expect("CONFIG_ERRORS", 0)
+    s.expect("STATUS", 0, STATUS_UNEXPECTED)
+    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
 
 
 def check_steady_throughout(case, steady, refused, steady_frames, earlier=()):
@@ -339,17 +344,12 @@ def run_valid_frames(s, t, hs, cfg, frames, started):
     t.add(f"ring_wait {hs.head}")
 
 
-def finish_pair(case, s, t, steady, hs, plan, started, done, earlier=()):
+def finish_pair(case, s, steady, hs, plan, started, done, earlier=()):
     """Let the steady head end, check both heads' final counts and set up the record checks."""
     steady_frames = case.spec.get("steady_frames", 6)
     s.add(f"stream_wait {steady.head}", f"ring_wait {steady.head}")
     s.add("print one refusal on the head under test, none on the steady head")
-    t.expect("CONFIG_ERRORS", 1)
-    t.expect("STATUS", 0, STATUS_UNEXPECTED)
-    t.expect_sup("HEAD_STATE", HEAD_RUN << (2 * hs.head), 3 << (2 * hs.head))
-    s.expect("CONFIG_ERRORS", 0)
-    s.expect("STATUS", 0, STATUS_UNEXPECTED)
-    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
+    expect_refusal_counts(case, s, [hs])
 
     case.plan = [Batch(steady.head, "b0", steady_frames, steady.cfg,
                        f"ring_h{steady.head}_all.txt", 0)] + plan
@@ -375,7 +375,7 @@ def restart_with_set_b(case, s, t, steady, hs, running, frames, first_ring):
             Batch(h, "g0", frames, set_b, f"ring_h{h}_good.txt", 0,
                   alternatives=[("set A", set_a),
                                 ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
-    finish_pair(case, s, t, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
+    finish_pair(case, s, steady, hs, plan, 1 + frames, frames, [f"steady_at_refusal_h{h}"])
 
 
 def flow_commit_refused_halted(case):
@@ -549,7 +549,7 @@ def flow_commit_refused_enable(case):
             Batch(h, "g0", 1, set_b, f"ring_h{h}_good.txt", 1,
                   alternatives=[("set A", set_a),
                                 ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))])]
-    finish_pair(case, s, t, steady, hs, plan, 3, 2)
+    finish_pair(case, s, steady, hs, plan, 3, 2)
     case.plan_checks.append(lambda: check_enable_met_refusal(case, h))
     return s.ops
 
