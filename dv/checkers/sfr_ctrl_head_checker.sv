@@ -12,6 +12,7 @@ module sfr_ctrl_head_checker
   input logic                   frame_start,
   input logic                   frame_accept,
   input logic                   frame_taken,
+  input logic                   enable_take,
   input logic                   config_error,
   input sfr_cfg_t               active,
   input logic                   active_valid,
@@ -55,7 +56,7 @@ module sfr_ctrl_head_checker
                   || (stopped && commit_failing));
 
   a_commit_clears_on_decision : assert property (@(posedge clk) disable iff (!rst_n)
-    commit ##1 !commit |-> $past(frame_taken || config_error));
+    commit ##1 !commit |-> $past(frame_taken || enable_take || config_error));
 
   // An enable never counts a commit that is refused in the same cycle
   a_enable_meets_refusal : assert property (@(posedge clk) disable iff (!rst_n)
@@ -68,8 +69,16 @@ module sfr_ctrl_head_checker
   a_enable_runs : assert property (@(posedge clk) disable iff (!rst_n)
     sup_start && (state == HEAD_IDLE) && !enable_refused |=> state == HEAD_RUN);
 
+  // A head in RUN always has an active set: one without takes its pending set at the enable
   a_run_has_set : assert property (@(posedge clk) disable iff (!rst_n)
-    (state == HEAD_IDLE) ##1 (state == HEAD_RUN) |-> active_valid || commit);
+    (state == HEAD_RUN) |-> active_valid);
+
+  a_enable_takes_set : assert property (@(posedge clk) disable iff (!rst_n)
+    sup_start && (state == HEAD_IDLE) && !active_valid && !enable_refused
+    |-> enable_take ##1 (active_valid && !commit));
+
+  a_enable_take_passed : assert property (@(posedge clk) disable iff (!rst_n)
+    enable_take |-> commit && (commit_age == 3'd4) && pending_ok && !config_error);
 
   // Refusals of each kind
   c_refused_idle : cover property (@(posedge clk) disable iff (!rst_n)
@@ -83,6 +92,9 @@ module sfr_ctrl_head_checker
 
   c_refused_at_frame_start : cover property (@(posedge clk) disable iff (!rst_n)
     (state == HEAD_RUN) && config_error);
+
+  c_enable_takes_set : cover property (@(posedge clk) disable iff (!rst_n)
+    enable_take);
 
   c_enable_meets_refusal : cover property (@(posedge clk) disable iff (!rst_n)
     sup_start && (state == HEAD_IDLE) && config_error);
@@ -99,6 +111,7 @@ bind sfr_ctrl_head sfr_ctrl_head_checker u_sfr_ctrl_head_checker (
   .frame_start         (ingest_frame_start),
   .frame_accept        (ingest_frame_accept),
   .frame_taken         (frame_taken),
+  .enable_take         (enable_take),
   .config_error        (config_error),
   .active              (active_q),
   .active_valid        (active_valid_q),

@@ -139,6 +139,7 @@ module sfr_ctrl_head
   logic                                  refuse_q;
   logic                                  frame_taken;
   logic                                  stopped_refused;
+  logic                                  enable_take;
   logic                                  config_error;
 
   // Head state
@@ -335,7 +336,7 @@ module sfr_ctrl_head
         commit_age_q <= commit_age_q + 1'b1;
       end
 
-      if (frame_taken || config_error) begin
+      if (frame_taken || enable_take || config_error) begin
         commit_q <= 1'b0;
         swap_q   <= '0;
       end
@@ -395,6 +396,11 @@ module sfr_ctrl_head
   // HALTED takes no frame start that could decide it
   assign stopped_refused = idle_like && commit_armed && !pending_ok;
 
+  // A head without an active set takes its checked pending set when it is enabled, so a head in RUN
+  // always has an active set and no frame start can fall back to the reset settings
+  assign enable_take = (state_q == HEAD_IDLE) && sup_start && sup_window_ok && !active_valid_q
+                    && commit_armed && pending_ok;
+
   assign frame_taken  = ingest_frame_start && ingest_frame_accept && take_q && commit_q;
   assign config_error = (ingest_frame_start && ingest_frame_accept && refuse_q && commit_q)
                      || stopped_refused;
@@ -406,6 +412,9 @@ module sfr_ctrl_head
       active_valid_q <= 1'b0;
     end else if (frame_taken) begin
       active_q       <= cfg_next_q;
+      active_valid_q <= 1'b1;
+    end else if (enable_take) begin
+      active_q       <= pending_cfg;
       active_valid_q <= 1'b1;
     end
   end
