@@ -579,7 +579,8 @@ effect as one set. Software writes the pending registers and the inactive
 table banks, then sets commit. The pending set is checked in the four cycles
 after the write that sets commit, and the head's first accepted frame start
 after the check takes the result (see `Where requests meet`_), unless the
-head is stopped and refuses the set as described below. A valid set is
+head is stopped and refuses the set, or is started without an active set and
+takes it at the enable, as described below. A valid set is
 copied into the frame's slot snapshot and becomes the active set, and the
 tables whose swap bit was set in the commit change bank. An invalid set
 refuses the commit, reports a configuration error, and the frame runs with
@@ -600,7 +601,10 @@ or HALTED. In those two states the refusal takes effect within six core
 clock cycles of the write that sets commit or that makes the set invalid.
 You can then write a new pending set, commit it and enable the head without
 a core reset. A valid set stays pending until the next accepted frame start,
-in every head state, and in RUN every commit is decided by a frame start.
+in every head state, and in RUN every commit is decided by a frame start. The
+one exception is a head without an active set (after core reset): the enable
+that starts it takes the valid pending set (see `Head states`_), so a refusal
+at a frame start always leaves the frame an active set to run on.
 
 The check refuses a set unless all of these hold:
 

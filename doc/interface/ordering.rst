@@ -25,6 +25,11 @@ port). The register block adds the following.
        commit, so it starts the head only with its active set and is refused
        when the head has none. A frame start never meets this refusal,
        because a head accepts frame starts only in RUN
+   * - A write of ``HEAD_ENABLE`` that starts a head without an active set,
+       once its pending set has passed the check
+     - The enable takes the set. ``COMMIT`` bit 0 clears and the set is
+       active from the cycle in which the head enters RUN, so its first frame
+       start finds no commit pending
    * - A ``TBL_DATA`` write and a frame start that makes the written bank
        busy
      - The write is checked against the bank state before the frame start

@@ -657,8 +657,14 @@ the window of another head that is not IDLE, or when the head has neither an
 active set nor a pending commit that passes the check. A refused enable leaves
 the head IDLE and sets its bit in ``SAFETY_STATUS``. Starting a head resets
 its frame number to zero. The pending set, the active set and the tables are
-kept through every state. After core reset no head has an active set, so the
-first frame of a head always takes a committed, checked set.
+kept through every state.
+
+After core reset no head has an active set. The enable that starts a head
+without one takes its pending set, which has passed the check: ``COMMIT`` bit
+0 clears in that cycle, the set becomes the active set and the tables whose
+swap bit was set change bank, as at a frame start. A head in RUN therefore
+always has an active set, and every frame runs on a set that passed the check.
+A later window or job bucket write cannot refuse the set that the enable took.
 
 A head in IDLE or HALTED refuses a commit whose check fails as soon as the
 check completes, and a head that drains refuses it when it reaches IDLE or

@@ -14,6 +14,10 @@ module sfr_angle_gather_checker
   input logic [NUM_HEADS-1:0]                 queue_in_ready,
   input logic [NUM_HEADS-1:0]                 queue_valid,
   input logic [GATHER_SLOTS-1:0]              slot_busy_q,
+  input logic [GATHER_SLOTS-1:0]              slot_issued_q,
+  input logic [GATHER_SLOTS-1:0]              slot_cut_q,
+  input logic                                 burst_cut,
+  input logic [GATHER_SLOT_W-1:0]             slot_q,
   input logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0] slot_expect_q,
   input logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0] slot_count_q,
   input logic [GATHER_SLOTS-1:0]              gather_place_slot_full,
@@ -37,6 +41,21 @@ module sfr_angle_gather_checker
                             && slot_expect_q[slot] <= (SLOT_BEAT_W + 1)'(SLOT_BEATS));
   end
 
+  // A cut item's slot is never handed to placement, and is freed once its beats are in
+  for (genvar slot = 0; slot < GATHER_SLOTS; slot++) begin : g_cut
+    a_cut_not_issued : assert property (@(posedge clk) disable iff (!rst_n)
+      slot_cut_q[slot] |-> slot_busy_q[slot] && !slot_issued_q[slot] && !gather_place_slot_full[slot]);
+
+    a_cut_not_released : assert property (@(posedge clk) disable iff (!rst_n)
+      slot_cut_q[slot] |-> !(place_gather_release_valid && place_gather_release_slot == GATHER_SLOT_W'(slot)));
+  end
+
+  c_cut_before_burst : cover property (@(posedge clk) disable iff (!rst_n)
+    burst_cut && slot_expect_q[slot_q] == '0);
+
+  c_cut_after_burst : cover property (@(posedge clk) disable iff (!rst_n)
+    burst_cut && slot_expect_q[slot_q] != '0);
+
   // Only a complete slot is released
   a_release_full : assert property (@(posedge clk) disable iff (!rst_n)
     place_gather_release_valid |-> gather_place_slot_full[place_gather_release_slot]);
@@ -57,6 +76,10 @@ bind sfr_angle_gather sfr_angle_gather_checker #(
   .queue_in_ready             (queue_in_ready),
   .queue_valid                (queue_valid),
   .slot_busy_q                (slot_busy_q),
+  .slot_issued_q              (slot_issued_q),
+  .slot_cut_q                 (slot_cut_q),
+  .burst_cut                  (burst_cut),
+  .slot_q                     (slot_q),
   .slot_expect_q              (slot_expect_q),
   .slot_count_q               (slot_count_q),
   .gather_place_slot_full     (gather_place_slot_full),

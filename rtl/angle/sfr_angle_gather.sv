@@ -102,6 +102,7 @@ module sfr_angle_gather
   // Gather slots
   logic [GATHER_SLOTS-1:0]                    slot_busy_q;
   logic [GATHER_SLOTS-1:0]                    slot_issued_q;
+  logic [GATHER_SLOTS-1:0]                    slot_cut_q;
   logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0]     slot_expect_q;
   logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0]     slot_count_q;
   logic [GATHER_SLOT_W-1:0]                   slot_q;
@@ -128,6 +129,7 @@ module sfr_angle_gather
   logic [HEAD_W-1:0]          head;
   logic                       slot_sel;
   logic                       burst_done;
+  logic                       burst_cut;
   logic                       epoch_now_ok;
 
   assign head     = cell_q.tag.head;
@@ -174,6 +176,9 @@ module sfr_angle_gather
 
   assign end_addr   = start_addr_q + AXI_ADDR_W'({num_vc_s2, 2'b00}) - AXI_ADDR_W'(1);
   assign burst_done = req_valid_q && angle_fabric_req_ready;
+
+  // The item's epoch ended before all of its bursts were issued
+  assign burst_cut  = (state_q == ISSUE_BURST) && !req_valid_q && (beats_left_q != '0) && !epoch_now_ok;
 
   // Issue sequence
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,6 +275,11 @@ module sfr_angle_gather
       item_q.az_scale   <= sched_snap[head][slot_sel].az_scale;
       item_q.el_scale   <= sched_snap[head][slot_sel].el_scale;
     end
+
+    // Mark a cut item stale, because part of its slot was never written
+    if (burst_cut) begin
+      item_q.stale <= 1'b1;
+    end
   end
 
   // Tile and cell indices, unfolded Doppler bin
@@ -334,26 +344,39 @@ module sfr_angle_gather
     if (!rst_n) begin
       slot_busy_q   <= '0;
       slot_issued_q <= '0;
+      slot_cut_q    <= '0;
       slot_expect_q <= '0;
       slot_count_q  <= '0;
     end else begin
       if ((state_q == ISSUE_RANGE) && free_slot_found) begin
         slot_busy_q[free_slot]   <= 1'b1;
         slot_issued_q[free_slot] <= 1'b0;
+        slot_cut_q[free_slot]    <= 1'b0;
         slot_expect_q[free_slot] <= '0;
         slot_count_q[free_slot]  <= '0;
       end
       if (burst_done) begin
         slot_expect_q[slot_q] <= slot_expect_q[slot_q] + req_beats_q;
       end
-      if ((state_q == ISSUE_PUSH) && desc_in_ready && epoch_ok_q && !item_q.frame_end) begin
+      if ((state_q == ISSUE_PUSH) && desc_in_ready && desc_in.has_data) begin
         slot_issued_q[slot_q] <= 1'b1;
+      end
+      if ((state_q == ISSUE_PUSH) && desc_in_ready && epoch_ok_q && item_q.stale) begin
+        slot_cut_q[slot_q] <= 1'b1;
       end
       if (fabric_angle_rdat_valid) begin
         slot_count_q[rdat_slot] <= slot_count_q[rdat_slot] + 1'b1;
       end
       if (place_gather_release_valid) begin
         slot_busy_q[place_gather_release_slot] <= 1'b0;
+      end
+
+      // Free a cut item's slot once the beats of its issued bursts are in, unread
+      for (int slot = 0; slot < GATHER_SLOTS; slot++) begin
+        if (slot_cut_q[slot] && (slot_count_q[slot] == slot_expect_q[slot])) begin
+          slot_busy_q[slot] <= 1'b0;
+          slot_cut_q[slot]  <= 1'b0;
+        end
       end
     end
   end
@@ -475,7 +498,7 @@ module sfr_angle_gather
   // Descriptor queue towards calibration
   assign desc_push              = (state_q == ISSUE_PUSH);
   assign desc_in.item           = item_q;
-  assign desc_in.has_data       = epoch_ok_q && !item_q.frame_end;
+  assign desc_in.has_data       = !item_q.stale && !item_q.frame_end;
   assign desc_in.slot           = slot_q;
   assign desc_in.word           = start_addr_q[BEAT_SHIFT-1:2];
   assign desc_in.num_vc         = num_vc_s2;
