@@ -18,6 +18,8 @@ module sfr_angle_gather_checker
   input logic [GATHER_SLOTS-1:0]              slot_cut_q,
   input logic                                 burst_cut,
   input logic [GATHER_SLOT_W-1:0]             slot_q,
+  input logic [SLOT_BEAT_W:0]                 beats_left_q,
+  input logic                                 desc_has_data,
   input logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0] slot_expect_q,
   input logic [GATHER_SLOTS-1:0][SLOT_BEAT_W:0] slot_count_q,
   input logic [GATHER_SLOTS-1:0]              gather_place_slot_full,
@@ -48,7 +50,14 @@ module sfr_angle_gather_checker
 
     a_cut_not_released : assert property (@(posedge clk) disable iff (!rst_n)
       slot_cut_q[slot] |-> !(place_gather_release_valid && place_gather_release_slot == GATHER_SLOT_W'(slot)));
+
+    a_cut_freed : assert property (@(posedge clk) disable iff (!rst_n)
+      slot_cut_q[slot] && (slot_count_q[slot] == slot_expect_q[slot]) |=> !slot_busy_q[slot]);
   end
+
+  // An item goes to placement with data only when every burst of its slot was issued
+  a_data_complete : assert property (@(posedge clk) disable iff (!rst_n)
+    desc_push && desc_has_data |-> beats_left_q == '0);
 
   c_cut_before_burst : cover property (@(posedge clk) disable iff (!rst_n)
     burst_cut && slot_expect_q[slot_q] == '0);
@@ -80,6 +89,8 @@ bind sfr_angle_gather sfr_angle_gather_checker #(
   .slot_cut_q                 (slot_cut_q),
   .burst_cut                  (burst_cut),
   .slot_q                     (slot_q),
+  .beats_left_q               (beats_left_q),
+  .desc_has_data              (desc_in.has_data),
   .slot_expect_q              (slot_expect_q),
   .slot_count_q               (slot_count_q),
   .gather_place_slot_full     (gather_place_slot_full),

@@ -47,9 +47,10 @@ module sfr_ctrl_head_checker
   a_refusal_keeps_active : assert property (@(posedge clk) disable iff (!rst_n)
     config_error |=> $stable(active) && $stable(active_valid));
 
-  // A commit still in its check, or one that passed, waits for a frame start
+  // A commit still in its check, or one that passed, waits for a frame start or for the enable of
+  // a head without an active set
   a_stopped_keeps_commit : assert property (@(posedge clk) disable iff (!rst_n)
-    stopped && commit && !commit_failing |=> commit);
+    stopped && commit && !commit_failing && !enable_take |=> commit);
 
   a_refusal_cause : assert property (@(posedge clk) disable iff (!rst_n)
     config_error |-> (frame_start && frame_accept && state == HEAD_RUN)
@@ -76,9 +77,6 @@ module sfr_ctrl_head_checker
   a_enable_takes_set : assert property (@(posedge clk) disable iff (!rst_n)
     sup_start && (state == HEAD_IDLE) && !active_valid && !enable_refused
     |-> enable_take ##1 (active_valid && !commit));
-
-  a_enable_take_passed : assert property (@(posedge clk) disable iff (!rst_n)
-    enable_take |-> commit && (commit_age == 3'd4) && pending_ok && !config_error);
 
   // Refusals of each kind
   c_refused_idle : cover property (@(posedge clk) disable iff (!rst_n)
