@@ -29,7 +29,8 @@ port). The register block adds the following.
        once its pending set has passed the check
      - The enable takes the set. ``COMMIT`` bit 0 clears and the set is
        active from the cycle in which the head enters RUN, so its first frame
-       start finds no commit pending
+       start finds no commit pending. An enable before the check has finished
+       finds no passing commit and is refused
    * - A ``TBL_DATA`` write and a frame start that makes the written bank
        busy
      - The write is checked against the bank state before the frame start
