@@ -441,10 +441,12 @@ the queue is full is an error that the checker reports.
 
 Settings are read from ``sched_snap[head][slot]`` once, when the gather stage
 takes the item, together with ``sched_slot_frame``. An item whose epoch
-differs from ``sched_slot_epoch`` at that moment is stale. Stale items and
-frame-end markers issue no reads and carry no data. They still pass every
-stage in order, and each crosses the azimuth and elevation cores as one
-4-point dummy beat, which costs one cycle per core.
+differs from ``sched_slot_epoch`` at that moment is stale and issues no reads.
+An item that is cut while it issues its bursts (see `Gathers`_) is stale as
+well. Stale items and frame-end markers carry no data, and placement reads
+nothing for them. They still pass every stage in order, and each crosses the
+azimuth and elevation cores as one 4-point dummy beat, which costs one cycle
+per core.
 
 Gathers
 ~~~~~~~
@@ -454,8 +456,18 @@ The byte address of a cell's first channel is
 with both products registered twice. The gather covers every 32-byte beat
 that holds one of the cell's ``N_tx N_rx`` channels, at most 25 beats, split
 into bursts of at most 16 beats that end at the next 4 KB boundary. Each
-burst is issued only if the item's epoch still matches, so an item that turns
-stale stops issuing but still waits for the bursts already issued.
+burst is issued only if the item's epoch still matches.
+
+An item whose epoch changes before its last burst is issued is cut. The gather
+marks it stale and passes it on at once without data, and its slot is never
+marked issued, so placement never finds the slot full, reads it or releases
+it. The slot stays busy until the beats of the bursts already issued have
+arrived, because the head's burst queue still routes them into it, and the
+gather then frees the slot itself. An item whose epoch changes after its last
+burst was issued is not cut. Its slot fills and is read as usual, and point
+output discards the message by its epoch. The gather's bound checker asserts
+that a cut slot is never marked issued or full (``a_cut_not_issued``) and is
+never released by placement (``a_cut_not_released``).
 
 The gather buffer has four slots of 32 beats, one per cell, and a cell is
 issued only when a slot is free, so read data never waits. Even and odd beats
@@ -1780,6 +1792,37 @@ The same reasoning needs ``clk`` to be no slower than ``pclk``. With a
 slower ``clk``, the acknowledge toggle that the core side follows while it
 sees the APB side in reset can reach the APB side after it has left reset and
 issued its next access, which would then be answered with the old response.
+
+Commits and head starts
+-----------------------
+
+Each head's registers, commit and error domain sit in ``sfr_ctrl_head``. The
+pending registers and the commit's swap bits form the pending set, and the
+check (``sfr_ctrl_check``) runs on it in every cycle with the head's window,
+ring and job bucket registers as they are. The pending registers are locked
+while ``COMMIT`` is set, so the check has settled four cycles after the
+commit. From then on the commit is armed, and the decision of each cycle is
+registered together with the set it names (``take_q``, ``refuse_q`` and
+``cfg_next_q``). An accepted frame start in RUN applies the registered
+decision. The slot snapshot takes ``cfg_next_q``, which holds the active set
+unless a take is registered. A take also loads it into the active set, and a
+refusal keeps the active set. A head in IDLE or HALTED refuses an armed
+commit in the first cycle in which it fails the check.
+
+The enable of a head without an active set (``active_valid_q`` low, as after
+core reset) takes an armed, passing pending set in the cycle of the enable
+(``enable_take``). The pending set is loaded into the active set with its
+swapped banks, ``COMMIT`` and the swap bits clear, and the head enters RUN in
+the next cycle. A head in RUN therefore always has an active set, and the
+reset value of the active set is never used by a frame. The enable of a head
+that has an active set leaves its commit to the next frame start.
+
+The bound checker ``sfr_ctrl_head_checker`` asserts that a head in RUN has an
+active set in every cycle (``a_run_has_set``), that an accepted enable of a
+head without one takes the set and leaves no commit pending
+(``a_enable_takes_set``), and that the enable takes only an armed set that
+passes the check and is not refused in the same cycle
+(``a_enable_take_passed``).
 
 Scheduler
 ---------

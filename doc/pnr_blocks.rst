@@ -125,9 +125,12 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
      - ``make pnr UNIT=sfr_ctrl``
 
 The sources and the constraints that apply to each block are the same at the
-landing commit as at the commit of its row. The SDC's reset false path,
-changed after ``2cc0826``, finds no reset synchronizer in ``sfr_output``, so
-that block's constraints are the same. The range block's identical instance
+landing commit as at the commit of its row, except ``sfr_ctrl_head`` in
+``sfr_ctrl``. It changed after ``88a1330`` (the enable of a head without an
+active set takes the pending set), and ``sfr_ctrl`` has not been routed on
+the changed source. The SDC's reset false path, changed after ``2cc0826``,
+finds no reset synchronizer in ``sfr_output``, so that block's constraints
+are the same. The range block's identical instance
 in ``g_pipe[1]`` is not routed again.
 
 .. list-table:: Reset and crossing paths of the routed blocks (ps)

@@ -588,8 +588,9 @@ and every ``DROP_COUNT`` to be zero.
        without a commit. Three frames
      - Each refused write ends with PSLVERR, ``TBL_SEL`` does not advance and
        every pending register reads back the pending set. ``COMMIT`` and
-       ``STATE`` show the commit pending until the frame start and clear after
-       it, when writes are taken again. Frame 0 matches set A and frames 1 and
+       ``STATE`` show set A pending before the enable and set B before the
+       frame start that takes it, and each clear after the next frame start,
+       when writes are taken again. Frame 0 matches set A and frames 1 and
        2 set B (not A, not C)
      - Commit lock
    * - ``top_table_swap``
@@ -702,8 +703,8 @@ and every ``DROP_COUNT`` to be zero.
        ``STATE[8]`` is clear, ``CONFIG_ERRORS`` reads 1, ``STATUS`` bit 2 is
        set and ``TBL_STATE`` still shows bank 0 active. The soft reset keeps
        all of this. Every pending write of the valid set completes without
-       PSLVERR and reads back, the enable is taken, and the first frame start
-       clears the commit and makes bank 1 active. Records of all three heads
+       PSLVERR and reads back, the enable is taken, and after the first frame
+       start the commit is clear and bank 1 active. Records of all three heads
        exact, head 1 inside its scene when each head starts and when their
        streams end, ``CONFIG_ERRORS`` 1, 0 and 1 at the end
      - Refused commit of an IDLE head, a misconfigured head freed without a
@@ -1991,6 +1992,18 @@ its reason in ``dv/coverage/exclusions.txt``.
      - ``sfr_ctrl_head_checker``
      - A write of ``HEAD_ENABLE`` that starts an IDLE head in the cycle in
        which the head refuses its commit
+   * - ``c_enable_takes_set``
+     - ``sfr_ctrl_head_checker``
+     - A write of ``HEAD_ENABLE`` that starts a head without an active set
+       and takes its pending set
+   * - ``c_cut_before_burst``
+     - ``sfr_angle_gather_checker``
+     - A gather item cut by an epoch change before the fabric has taken any
+       of its bursts
+   * - ``c_cut_after_burst``
+     - ``sfr_angle_gather_checker``
+     - A gather item cut by an epoch change after the fabric has taken some
+       but not all of its bursts
    * - ``c_start_without_slot``
      - ``sfr_sched_checker``
      - A frame that starts while neither cube buffer of its head is free

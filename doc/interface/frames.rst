@@ -587,8 +587,8 @@ items of earlier turns that it has not reported (``U_A``). ``U_A`` is made of
 the work of at most 32 items and of their gathers. A gather of a head whose
 response limit has fired is answered by the fabric at once with ``err`` beats
 (see "Response limit"), which the gather stage takes like data beats, so the
-item leaves its gather slot, passes the engine with that data, and its
-message is discarded downstream as stale. A late gather therefore holds the
+item leaves its gather slot and passes the engine, and its message is
+discarded downstream as stale. A late gather therefore holds the
 engine for at most the response limit and the answer beats of the head's
 outstanding reads, never for the late data.
 

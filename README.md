@@ -170,8 +170,8 @@ Only what runs in `make test` or `make model` is listed here.
   RAM group. An uncorrectable error halts the head that owns the RAM, or
   raises the safety interrupt in shared state.
 - Control: APB4 bridge across clock domains that survives a reset of either
-  domain alone, pending sets committed at frame start, head error domains and
-  interrupts.
+  domain alone, pending sets committed whole between frames, head error
+  domains and interrupts.
 - Reference model in NumPy and SciPy, bit-accurate with a floating-point twin,
   a top-level testbench with transceiver models and an AXI memory that checks
   the cube invariant and every gather's fence, and unit testbenches for the
@@ -183,9 +183,11 @@ Only what runs in `make test` or `make model` is listed here.
 Each figure comes from the make target and the commit of its row. A row of
 an earlier commit gives that commit's figure, not the current RTL's, but
 every test of such a row passed (or failed as listed) in the `.ci/run` of
-`35c880e`, which has the current RTL. The commits after it change only
-documents and two helpers of the refusal and APB reset flows, whose test
-scripts are the same byte for byte.
+`35c880e`. The commits after it change documents, two helpers of the refusal
+and APB reset flows, whose test scripts are the same byte for byte, and two
+RTL files (control's enable of a head without an active set and the angle
+gather's items cut by an epoch change). No figure here comes from a run on
+that RTL.
 A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
 from the `.ci/run` of the row's commit on a clean clone, unless the row
 names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
@@ -243,7 +245,7 @@ gate-level figures in full.
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` for the units whose RTL changed | `2cc0826`, `52ee7c8` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
-| Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (53,161 cells, BC hold +16.4 ps, WC setup +250.6 ps, the crossing +2,167.4 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `0dc4595`, `88a1330` (sources and constraints of each block unchanged since) |
+| Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (53,161 cells, BC hold +16.4 ps, WC setup +250.6 ps, the crossing +2,167.4 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `0dc4595`, `88a1330` (sources and constraints of each block unchanged since, except `sfr_ctrl_head` in `sfr_ctrl`, changed at `9dff03d` and not routed since) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 7 of the 10 units, each alone | `make gate-reset` | `d0d8565` (`sfr_output`), `c9dc3b1` |
 
@@ -415,14 +417,10 @@ cycles.
 
 Known weaknesses of the design:
 
-- A head in RUN without an active set runs frames with the reset settings:
-  when a set is committed and the head enabled, and a window or job bucket
-  write then makes the pending set fail before the first frame start, that
-  frame start refuses the commit and each frame is dropped on its stall
-  timeout with no cube write (seen in a probe, not in a committed test).
-  Writing a valid set and committing it recovers the head.
 - A valid commit that a stopped head has not yet taken cannot be replaced
-  without a frame, because a passing set stays pending until a frame start.
+  without a frame, because a passing set stays pending until a frame start
+  takes it. Only a head without an active set takes it earlier, at the
+  enable that starts it.
 - Latency is quantized by reserved turns, so a small delay can move a frame
   by a whole round (1,414 cycles, about 12%, on the isolation scene's angle
   engine).
