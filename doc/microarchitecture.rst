@@ -1820,9 +1820,9 @@ that has an active set leaves its commit to the next frame start.
 The bound checker ``sfr_ctrl_head_checker`` asserts that a head in RUN has an
 active set in every cycle (``a_run_has_set``), that an accepted enable of a
 head without one takes the set and leaves no commit pending
-(``a_enable_takes_set``), and that the enable takes only an armed set that
-passes the check and is not refused in the same cycle
-(``a_enable_take_passed``).
+(``a_enable_takes_set``), and that a stopped head keeps a commit that has not
+failed its check until a frame start or such an enable takes it
+(``a_stopped_keeps_commit``).
 
 Scheduler
 ---------
