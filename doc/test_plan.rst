@@ -1937,6 +1937,29 @@ written once, on the read side.
        the angle gather buffers (12)
      - As ``top_ecc_double_shared``
      - The same for two more shared groups
+   * - ``top_gather_abort_ecc``
+     - Head 1 at 16 RX and 12 TX (192 channels, two bursts per cell) sends
+       one frame with twelve cells in its first tile. Once the head's 96th
+       Doppler write response has arrived, which ends the write-back of
+       tile 0, DECERR is placed over that tile of cube buffer 0, so the
+       head's first gather read after reset fails. Reads return after
+       exactly 16 cycles, a latency at which the abort lands while the third
+       item holds a gather slot that no beat has written, before its first
+       burst. Heads 0, 2 and 3 start two frames each when the error is
+       placed. Only ``SAFETY_STATUS`` bits 12 and 13 drive ``irq_safety``
+     - No bound assertion fails, ``a_report_written`` of the RAM tap checker
+       among them. ``ECC_STATUS``, ``ECC_FIRST`` and ``ECC_COUNT`` read zero
+       after the halt and at the end, ``SAFETY_STATUS`` holds bit 1 alone and
+       ``irq_safety`` is low. Head 1 HALTED with both slots FREE and no open
+       transaction, ``STATUS`` fatal and drain done without bits 0, 11, 14
+       and 15, ``FRAMES_DONE`` zero, no drop count, ``irq_head[1]`` high. The
+       aborted frame writes no summary and at most a prefix of its records.
+       The other heads clean as in the use case 3 tests and their records
+       equal the model's. The AXI trace and read log must show that the first
+       96 Doppler writes carry tile 0's 1,536 beats, that the error is in
+       place before the first gather read, which lies in it, and that no
+       Doppler read of head 1 reaches it afterwards
+     - SECDED, reads of unwritten gather words after a head abort
 
 Coverage
 --------

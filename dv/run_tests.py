@@ -210,7 +210,8 @@ def test_list(build):
     for name, limit in (("ecc_single", 600), ("ecc_single_more", 600), ("ecc_single_read", 900),
                         ("ecc_double_chirp", 900), ("ecc_double_stage", 900),
                         ("ecc_double_ingest", 900), ("ecc_double_shared", 900),
-                        ("ecc_double_shared_more", 900), ("ecc_double_framing", 600)):
+                        ("ecc_double_shared_more", 900), ("ecc_double_framing", 600),
+                        ("gather_abort_ecc", 600)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("turn_late_admission", 900), ("turn_halted", 900), ("turn_idle", 900),
                         ("turn_disable_halted", 900), ("turn_disable_idle", 900),

@@ -2,7 +2,7 @@
 
 from sfr_model.chain import process_frame
 from sfr_tb_flows import Batch, Script, read_probes
-from sfr_tb_four import on, start_all
+from sfr_tb_four import STATUS_LATE, on, read_trace, start_all
 from sfr_tb_isolation import (HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE, STATUS_DRAIN_TIMEOUT,
                               STATUS_DROPPED, STATUS_FATAL, expect_good_head_clean)
 
@@ -512,9 +512,223 @@ def check_framing(case, hs, steps, frames, ring):
     return c.errors
 
 
+
+# bus error on the first gathers after reset
+
+TB_CLOCK_PS = 2352
+TB_FIRST_EDGE_PS = 1176
+CLIENT_DOPPLER = 1
+CLIENT_ANGLE = 2
+AXI_B = 3
+RESP_DECERR = 3
+BEAT_BYTES = 32
+BURST_BEATS = 16
+PAGE_BYTES = 4096
+STATUS_FRAME_DONE = 1 << 0
+
+
+def first_tile(hs):
+    """First and last byte of tile 0 of cube buffer 0."""
+    cfg = hs.cfg
+    first = hs.cube_base[0]
+    return first, first + cfg.tile_rows * cfg.n_chirps * cfg.num_rx * 4 - 1
+
+
+def vc_beats(cfg):
+    """32-byte beats of one tile's VC region."""
+    return -(-cfg.tile_rows * cfg.dprime * cfg.n_vc * 4 // BEAT_BYTES)
+
+
+def flow_ecc_gather_abort(case):
+    """The faulty head's first gathers after reset are answered with DECERR, so the head aborts
+    while its later items may still be issuing bursts into gather slots that no beat has written.
+    No read of such a word may count or report an ECC event: the ECC registers, SAFETY_STATUS
+    bits 12 and 13 and the safety line stay clear. The head drains and halts, and the other
+    heads' records match the model."""
+    faulty = next(hs for hs in case.heads if hs.head == case.spec["faulty_head"])
+    good = [hs for hs in case.heads if hs is not faulty]
+    h = faulty.head
+    good_frames = case.spec["good_frames"]
+    writebacks = vc_beats(faulty.cfg) // BURST_BEATS
+    low, high = first_tile(faulty)
+    s = start_all(case)
+    t = on(case, s, faulty)
+
+    # Enable only the ECC bits on the safety line, so that the head's own fatal bit leaves it low.
+    # Both bits are sticky, so reading them clear at the end shows that the line never rose.
+    s.add(f"apb_w {s.sup('SAFETY_IRQ_ENABLE'):x} {SAFETY_ECC_SHARED | SAFETY_ECC_CORRECTED:x}")
+    probe_ecc(s, "reset")
+    s.add("axi_mark")
+
+    # Place the error once tile 0 is written back, so the head's first gather read meets it
+    t.add(f"print head {h} frame, DECERR on tile 0 after its write-back")
+    t.stream("f", 1, faulty.cfg)
+    t.add(f"axi_wait {h} {CLIENT_DOPPLER} {AXI_B} {writebacks}",
+          f"mem_error {low:x} {high:x} {RESP_DECERR}",
+          f"print DECERR placed over {low:x} to {high:x}")
+
+    # Start the other heads once the fault is armed, so their items never use the fresh slots
+    s.add("print streaming the other heads")
+    for hs in good:
+        g = on(case, s, hs)
+        g.ring(f"ring_h{hs.head}_all.txt", good_frames)
+        g.stream("g", good_frames, hs.cfg)
+
+    # Wait for the faulty head to halt
+    t.poll_head_state(HEAD_HALTED, 200000)
+    t.add(f"stream_wait {h}", "wait 200", f"axi_quiet {h} 1")
+    t.expect_sup("HEAD_STATE", HEAD_HALTED << (2 * h), 3 << (2 * h))
+    t.expect("STATE", HEAD_HALTED, 0xFF)
+    t.expect("STATUS", STATUS_FATAL | STATUS_DRAIN_DONE,
+             STATUS_ERRORS | STATUS_LATE | STATUS_FRAME_DONE)
+    t.expect("FRAMES_DONE", 0)
+    for cause in range(7):
+        t.add(f"apb_r {t.addr('DROP_COUNT', cause):x} 0 ffffffff")
+    t.expect_sup("SAFETY_STATUS", 1 << h, SAFETY_MASK)
+    t.add(f"irq_expect {h} 1", "irq_safety_expect 0")
+    probe_ecc(s, "halted")
+
+    # Collect the aborted frame's records once the head is quiet
+    aborted_ring = f"ring_h{h}_aborted.txt"
+    t.add(f"ring {h} {faulty.ring_base:x} {faulty.ring_log2} {case.out / aborted_ring}",
+          f"ring_start {h} 1", "wait 3000", f"ring_stop {h}")
+
+    # Let the other heads finish
+    s.add(*[f"stream_wait {hs.head}" for hs in good])
+    s.add(*[f"ring_wait {hs.head}" for hs in good])
+    s.add("print checking the other heads and the safety registers")
+    for hs in good:
+        g = on(case, s, hs)
+        expect_good_head_clean(g, hs)
+        g.expect("STATUS", 0, STATUS_ECC_FATAL)
+        s.add(f"irq_expect {hs.head} 0")
+    t.expect_sup("SAFETY_STATUS", 1 << h, SAFETY_MASK)
+    s.add("irq_safety_expect 0")
+    probe_ecc(s, "end")
+
+    case.plan = [Batch(hs.head, "g", good_frames, hs.cfg, f"ring_h{hs.head}_all.txt", 0)
+                 for hs in good]
+    case.plan.append(Batch(h, "f", 1, faulty.cfg, aborted_ring, 0, aborted=True))
+    case.frames_started = {hs.head: good_frames for hs in good}
+    case.frames_done = dict(case.frames_started)
+    case.unchecked_heads = {h}
+    case.plan_checks.append(lambda: check_gather_abort(case, faulty, writebacks, low, high))
+    return s.ops
+
+
+def placement_cycle(case):
+    """Cycle of the clock edge at which the script placed the error, from its print."""
+    path = case.out / "sim.log"
+    for line in path.read_text().splitlines() if path.exists() else []:
+        if "TB: DECERR placed" in line:
+            return (int(line.split()[0]) - TB_FIRST_EDGE_PS) // TB_CLOCK_PS
+    return None
+
+
+def read_requests(case):
+    """Every AR of the run with its cycle, ID, address and length, from the AXI trace and the
+    memory's read log, which list the same requests in the same order."""
+    path = case.out / "ar.txt"
+    events = read_trace(case)
+    if events is None or not path.exists():
+        raise ValueError("no AXI trace or read log")
+    trace = [e for e in events if e[0] == "ar"]
+    logged = [line.split() for line in path.read_text().splitlines() if line.strip()]
+    if len(trace) != len(logged):
+        raise ValueError(f"{len(trace)} reads in the trace and {len(logged)} in the read log")
+    reads = []
+    for (_, cycle, ident, length), fields in zip(trace, logged):
+        client, head, addr, logged_length = int(fields[0]), int(fields[1]), int(fields[2], 16), \
+            int(fields[3])
+        if ident != (client << 2 | head) or length != logged_length:
+            raise ValueError(f"read at cycle {cycle} differs between the trace and the read log")
+        reads.append((cycle, client, head, addr, length))
+    return reads
+
+
+def cell_bursts(cfg, base, cell):
+    """Bursts that gather one cell: its channels' beats cut at 16 beats and at 4 KB."""
+    rows = cfg.tile_rows
+    r, d = cell.range_bin, cell.dprime
+    first = base + (r // rows) * rows * cfg.n_chirps * cfg.num_rx * 4 \
+        + ((r % rows) * cfg.dprime + d) * cfg.n_vc * 4
+    start = first // BEAT_BYTES * BEAT_BYTES
+    end = first + cfg.n_vc * 4
+    bursts = []
+    while start < end:
+        beats = min(BURST_BEATS, -(-(end - start) // BEAT_BYTES),
+                    (PAGE_BYTES - start % PAGE_BYTES) // BEAT_BYTES)
+        bursts.append(start)
+        start += beats * BEAT_BYTES
+    return bursts
+
+
+def check_gather_abort(case, faulty, writebacks, low, high):
+    """The ECC registers after the halt and at the end, then the stimulus itself: tile 0's
+    write-back is the first writebacks bursts of the head's Doppler engine, the error was placed
+    before the head's first gather read, which lies in the error range, and no Doppler read of
+    the head reached the range after it. The gathers issued per item are printed."""
+    c = EccCheck(case)
+    for tag in ("halted", "end"):
+        c.equal(f"ECC_STATUS at {tag}", c.value(f"{tag}_ecc_status"), 0, ECC_STATUS_MASK)
+        c.equal(f"ECC_FIRST at {tag}", c.value(f"{tag}_ecc_first"), 0)
+        c.equal(f"ECC_COUNT at {tag}", c.value(f"{tag}_ecc_count"), 0)
+        c.equal(f"SAFETY_STATUS at {tag}", c.value(f"{tag}_safety_status"), 1 << faulty.head,
+                SAFETY_MASK)
+    errors = c.errors
+    h = faulty.head
+    cfg = faulty.cfg
+
+    # Check that tile 0's write-back ends with the head's writebacks-th Doppler write
+    events = read_trace(case)
+    if events is None:
+        case.log("  stimulus: no AXI trace")
+        return errors + 1
+    writes = [e[3] + 1 for e in events if e[0] == "aw" and e[2] == (CLIENT_DOPPLER << 2 | h)]
+    beats = sum(writes[:writebacks])
+    case.log(f"  head {h}: its first {writebacks} Doppler writes carry {beats} beats, tile 0's VC "
+             f"region is {vc_beats(cfg)}")
+    if beats != vc_beats(cfg):
+        errors += 1
+
+    # Check the first gather read against the error
+    placed = placement_cycle(case)
+    if placed is None:
+        case.log("  stimulus: no placement of the error in the run log")
+        return errors + 1
+    reads = read_requests(case)
+    gathers = [r for r in reads if r[1] == CLIENT_ANGLE and r[2] == h]
+    early = [r for r in gathers if r[0] <= placed]
+    late_doppler = [r for r in reads if r[1] == CLIENT_DOPPLER and r[2] == h and r[0] >= placed
+                    and r[3] <= high and r[3] + (r[4] + 1) * BEAT_BYTES > low]
+    case.log(f"  error placed at cycle {placed}, head {h}'s first gather read at cycle "
+             f"{gathers[0][0] if gathers else None}, {len(gathers)} gather reads in all")
+    if early or not gathers or not low <= gathers[0][3] <= high:
+        case.log("  stimulus: the head's first gather read does not meet the error")
+        errors += 1
+    if late_doppler:
+        case.log(f"  stimulus: {len(late_doppler)} Doppler reads of head {h} reach the error range")
+        errors += 1
+
+    # Print the bursts issued per item, in gather order
+    logged, _ = case.helpers[0](case.helpers[1](case.out / f"beats_h{h}_f.txt"), cfg)
+    if not logged:
+        case.log("  stimulus: no whole frame of the faulty head logged")
+        return errors + 1
+    res = process_frame(logged[0][0], logged[0][1], cfg, head=h, frame=0)
+    issued = {r[3] for r in gathers}
+    for n, cell in enumerate(res.cells[:8]):
+        bursts = cell_bursts(cfg, faulty.cube_base[0], cell)
+        done = sum(1 for b in bursts if b in issued)
+        case.log(f"  item {n} (r={cell.range_bin}, d'={cell.dprime}): {done} of {len(bursts)} "
+                 f"bursts issued")
+    return errors
+
+
 ECC_FLOWS = {
     "ecc_framing": flow_ecc_framing,
     "ecc_single": flow_ecc_single,
     "ecc_head": flow_ecc_head,
     "ecc_shared": flow_ecc_shared,
+    "ecc_gather_abort": flow_ecc_gather_abort,
 }

@@ -331,6 +331,14 @@ Features and runs not finished:
   shorter APB reset or another register latency, so these assertions have
   failed only in uncommitted probes. The specification's same four-cycle
   rule for `rst_n` has no assertion.
+- `top_gather_abort_ecc` rests on a narrow timing. On the RTL of `1116297`
+  (seed 71) a fixed read latency of 12 to 20 cycles made `a_report_written`
+  fail and 10, 22 and 26 cycles did not. At the case's 16 cycles the failing
+  reads were of gather slot 2 (`ECC_FIRST` word 0x20 of group 12, in a run
+  continued past the first failure), and the head's third item had issued
+  neither of its two bursts. The ports do not show which items hold slots, so
+  the test prints the bursts issued per item but cannot tell when a change of
+  the design's timing leaves it passing without the case.
 - `top_apb_reset_first_cycle` bounds the first access after an APB reset by
   16 wait states, its own figure, because the specification says only that
   `PREADY` may stay low for a few cycles.
