@@ -767,6 +767,35 @@ and every ``DROP_COUNT`` to be zero.
        restart and after head 0's frames
      - An enable that starts an IDLE head in the cycle in which it refuses
        its commit (``c_enable_meets_refusal``)
+   * - ``top_enable_takes_set``
+     - Heads 0 and 1 stream 9 frames each throughout. After core reset head 2
+       (N = 64, 32 chirps, 1 RX, B = 8, one TX, 340 Msps) gets its window,
+       ring, ``IRQ_ENABLE`` (bits 1 to 3), every table in bank 1, set A and
+       ``COMMIT`` 0xF1, and is enabled once the check has passed. Then
+       ``JOB_DEPTH[2]`` is written 1 and ``JOB_BUCKET[2]`` 0x8000FFFF, below
+       the tile cost of 9,216 bytes. Two frames follow 3,000 idle cycles
+       apart and are held for 20,000 cycles. The bucket is then disabled, set
+       B (another shift, other thresholds, a Hann range window and other
+       calibration) is written with its tables into bank 0 and committed with
+       0xF1, and 8 frames follow at a period of 10,000 cycles
+     - Before the enable the commit is pending with no configuration error.
+       After it ``COMMIT`` reads 0, ``STATE`` shows RUN with nothing pending
+       and ``TBL_STATE`` reads ``0xF00F``. The bucket writes read back and
+       refuse nothing. After the hold both slots are WRITTEN, with 2 frames
+       started, none done and ``DOPPLER_TIME`` 0. Once the bucket is disabled
+       both frames end and match set A (not B), while set B stays pending
+       until the next frame start, which clears ``COMMIT`` and makes bank 0
+       active. The 8 frames match set B and differ from set A and from set B
+       with the bank 1 tables. On every head each ``DROP_COUNT`` and
+       ``CONFIG_ERRORS`` stay 0 and ``STATUS`` bits 1 to 3 stay clear, and
+       ``irq_head[2]`` is low after the hold and after the frames. Heads 0 and
+       1 match exactly and are inside their scenes during the hold, when set B
+       is taken and after head 2's frames. The specification bounds no frame
+       latency, so the check that no frame is dropped for want of a slot
+       assumes that each frame ends within the 17,440 cycles from its frame
+       end to the start of the frame two later
+     - The enable that takes the pending set (``c_enable_takes_set``), a job
+       bucket lowered below the set's costs after the enable
 
    * - ``top_apb_reset_odd``
      - Three frames. During the first, the script holds the bus, evens out

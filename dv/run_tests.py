@@ -219,7 +219,8 @@ def test_list(build):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("deadline", 600), ("config_refused", 600), ("commit_refused_idle", 600),
                         ("commit_refused_halted", 600), ("commit_refused_after_drain", 600),
-                        ("commit_refused_enable", 600), ("isolation4_slow_writeback", 900)):
+                        ("commit_refused_enable", 600), ("enable_takes_set", 600),
+                        ("isolation4_slow_writeback", 900)):
         tests.append((f"top_{name}", case_command(build, name), limit))
     for name, limit in (("isolation4_late_doppler_read", 900), ("isolation4_late_angle_read", 900),
                         ("isolation4_late_cube_write", 900),

@@ -92,8 +92,8 @@ class Script:
     def addr(self, name, index=None):
         return self.regs.head(self.h, name, index)
 
-    def sup(self, name):
-        return self.regs.sup(name)
+    def sup(self, name, index=None):
+        return self.regs.sup(name, index)
 
     def add(self, *ops):
         self.ops.extend(ops)
@@ -102,11 +102,11 @@ class Script:
         op = "apb_we" if refused else "apb_w"
         self.add(f"{op} {self.addr(name):x} {value & 0xFFFFFFFF:x}")
 
-    def expect(self, name, value, mask=0xFFFFFFFF):
-        self.add(f"apb_r {self.addr(name):x} {value & mask:x} {mask:x}")
+    def expect(self, name, value, mask=0xFFFFFFFF, index=None):
+        self.add(f"apb_r {self.addr(name, index):x} {value & mask:x} {mask:x}")
 
-    def expect_sup(self, name, value, mask=0xFFFFFFFF):
-        self.add(f"apb_r {self.sup(name):x} {value & mask:x} {mask:x}")
+    def expect_sup(self, name, value, mask=0xFFFFFFFF, index=None):
+        self.add(f"apb_r {self.sup(name, index):x} {value & mask:x} {mask:x}")
 
     def poll(self, name, value, mask=0xFFFFFFFF, limit=200000):
         self.add(f"apb_poll {self.addr(name):x} {value:x} {mask:x} {limit}")
@@ -126,9 +126,10 @@ class Script:
         self.add(f"ring {self.h} {hs.ring_base:x} {hs.ring_log2} {self.case.out / path}",
                  f"ring_start {self.h} {target}")
 
-    def stream(self, name, frames, cfg, targets=None, link_error_beat=None):
+    def stream(self, name, frames, cfg, targets=None, link_error_beat=None, pacing=None):
         scene = self.case.out / f"scene_h{self.h}_{name}.txt"
-        scene.write_text(self.hs.scene_text(frames, cfg, targets, link_error_beat))
+        scene.write_text(self.hs.scene_text(frames, cfg, targets, link_error_beat,
+                                            stream=pacing))
         self.add(f"stream {self.h} {scene} {self.case.out / f'beats_h{self.h}_{name}.txt'}")
 
 

@@ -6,14 +6,19 @@ from pathlib import Path
 
 from sfr_tb_flows import (COMMIT_MASK, PENDING_MASK, STATE_COMMIT_PENDING, STATUS_UNEXPECTED,
                           Batch, Script, mixed, read_probes, with_settings)
-from sfr_tb_isolation import (HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
-                              STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, safety_bits)
+from sfr_tb_isolation import (CLOCK_PS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
+                              STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, read_latency,
+                              safety_bits)
 
 STATUS_CONFIG_ERROR = 1 << 2
+STATUS_DEADLINE = 1 << 3
 HEAD_DRAINING = 2
 STATE_HEAD = 3
 SLOT0_STATE = 7 << 2
+SLOT_WRITTEN = 2
 SLOT_TRANSFORMING = 3
+STATE_FIELDS = 0x1FF
+DROP_CAUSES = 7
 
 # The script takes the bus this many cycles ahead of a timed write
 BUS_HOLD_CYCLES = 200
@@ -231,14 +236,15 @@ def expect_refusal_counts(case, s, refused):
     s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
 
 
-def check_steady_throughout(case, steady, refused, steady_frames, earlier=()):
+def check_steady_throughout(case, steady, refused, steady_frames, earlier=(), suffix=""):
     """The steady head must be inside its scene at the earlier probes given, when each refused
     head starts and after the refused heads' frames, or the case does not show it running
-    beside them."""
+    beside them. A case with several steady heads names each one's probes with a suffix."""
     probes = read_probes(case)["reg"]
     errors = 0
     tags = list(earlier) + [f"steady_at_start_h{hs.head}" for hs in refused] \
         + ["steady_after_frames"]
+    tags = [f"{tag}{suffix}" for tag in tags]
     for tag in tags:
         value = probes.get(tag)
         if value is None:
@@ -579,10 +585,205 @@ def check_enable_met_refusal(case, head):
     case.log(f"  enable timing: c_enable_meets_refusal of head {head} hit {count} times")
     return 0 if count > 0 else 1
 
+
+def job_costs(cfg):
+    """Byte costs of a set's Doppler tile, angle cell and frame-end marker in the job bucket."""
+    tile = 32 * (cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 8
+                 + -(-cfg.tile_rows * cfg.dprime * cfg.num_tx * cfg.num_rx // 8))
+    cell = 32 * -(-(4 * cfg.num_tx * cfg.num_rx + 28) // 32) + 16
+    return tile, cell, 16
+
+
+def flow_enable_takes_set(case):
+    """The enable that starts a head without an active set takes its checked pending set, so a
+    job bucket write that would fail the set's check cannot refuse it at the first frame start.
+    The bucket holds the head's first two frames until it is disabled, and a later commit is
+    taken at a frame start. The steady heads stream throughout."""
+    heads = {hs.head: hs for hs in case.heads}
+    hs = heads[case.spec["head"]]
+    steady = [heads[h] for h in case.spec["steady_heads"]]
+    steady_frames = case.spec.get("steady_frames", 8)
+    held = case.spec.get("held_frames", 2)
+    frames = case.spec.get("frames", 8)
+    depth, bucket = case.spec["job_depth"], case.spec["job_bucket"]
+    h = hs.head
+    set_a, set_b = hs.sets["A"], hs.sets["B"]
+    tile, cell, marker = job_costs(set_a)
+    if not bucket >> 31 & 1 or depth >= tile:
+        raise ValueError(f"job bucket {bucket:#x} with depth {depth} does not hold a tile of "
+                         f"{tile} bytes")
+    scripts = []
+    for other in steady:
+        script = Script(case, other)
+        script.ops = scripts[0].ops if scripts else script.ops
+        scripts.append(script)
+    s = scripts[0]
+    t = Script(case, hs)
+    t.ops = s.ops
+
+    def probe_steady(tag):
+        for script in scripts:
+            script.probe(f"{tag}_h{script.h}", "FRAMES_STARTED")
+
+    # start the steady heads
+    s.add("print programming and starting the steady heads",
+          f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
+    running = 0
+    for other in steady:
+        s.add(*other.program(case.regs))
+        running |= 1 << other.head
+    s.enable(running)
+    for script in scripts:
+        script.poll_head_state(HEAD_RUN, 20000)
+        script.ring(f"ring_h{script.h}_all.txt", steady_frames)
+        script.stream("b0", steady_frames, script.hs.cfg)
+    s.poll("FRAMES_STARTED", 1, limit=30000)
+
+    # program the head under test and wait for the check
+    t.add(f"print head {h}: window, ring, IRQ_ENABLE, every table in bank 1, set A and COMMIT "
+          f"0x{COMMIT_MASK:X}")
+    t.add(*hs.program(case.regs))
+    t.add("wait 100")
+    t.expect("COMMIT", COMMIT_MASK, COMMIT_MASK)
+    t.expect("STATE", HEAD_IDLE | STATE_COMMIT_PENDING, STATE_FIELDS)
+    t.expect("CONFIG_ERRORS", 0)
+    t.expect("TBL_STATE", TBL_STATE_RESET, TBL_STATE_MASK)
+
+    # the enable takes the set and swaps every table to bank 1
+    t.add(f"print head {h}: the enable takes the pending set")
+    running |= 1 << h
+    t.enable(running)
+    t.poll_head_state(HEAD_RUN, 20000)
+    t.expect_sup("SAFETY_STATUS", 0, 1 << (8 + h))
+    t.expect_sup("HEAD_ENABLE", running, 0xF)
+    t.expect("COMMIT", 0, COMMIT_MASK)
+    t.expect("STATE", HEAD_RUN, STATE_FIELDS)
+    t.expect("TBL_STATE", TBL_STATE_BANK1_IDLE, TBL_STATE_MASK)
+
+    # a job bucket that the check would refuse, written after the enable
+    t.add(f"print head {h}: job bucket {bucket:#010x} with depth {depth}, below the tile cost "
+          f"of {tile} bytes (cell {cell}, marker {marker})")
+    t.add(*case.regs.write_sup("JOB_DEPTH", h, depth))
+    t.add(*case.regs.write_sup("JOB_BUCKET", h, bucket))
+    t.expect_sup("JOB_DEPTH", depth, 0xFFFFFF, index=h)
+    t.expect_sup("JOB_BUCKET", bucket, 0x8000FFFF, index=h)
+    t.add("wait 100")
+    t.expect("COMMIT", 0, COMMIT_MASK)
+    t.expect("STATE", HEAD_RUN, STATE_FIELDS)
+    t.expect("CONFIG_ERRORS", 0)
+    t.expect("STATUS", 0, STATUS_CONFIG_ERROR)
+
+    # two frames written to the cube and held at their first tile
+    hold = case.spec.get("hold_cycles", 20000)
+    t.add(f"print head {h}: {held} frames under set A, held by the bucket for {hold} cycles "
+          f"after the last")
+    t.ring(f"ring_h{h}_all.txt", held + frames)
+    t.stream("held", held, set_a)
+    t.poll("FRAMES_STARTED", held, limit=60000)
+    t.add(f"stream_wait {h}", f"wait {hold}")
+    held_state = HEAD_RUN | (SLOT_WRITTEN << 2) | (SLOT_WRITTEN << 5)
+    t.expect("STATE", held_state, STATE_FIELDS)
+    t.expect("FRAMES_STARTED", held)
+    t.expect("FRAMES_DONE", 0)
+    t.expect("DOPPLER_TIME", 0)
+    t.expect("CONFIG_ERRORS", 0)
+    t.expect("STATUS", 0, STATUS_UNEXPECTED | STATUS_DEADLINE)
+    for cause in range(DROP_CAUSES):
+        t.expect("DROP_COUNT", 0, index=cause)
+    t.add(f"irq_expect {h} 0")
+    probe_steady("steady_at_hold")
+
+    # disable the bucket and commit set B with its tables in bank 0
+    t.add(f"print head {h}: job bucket disabled, set B and its tables into bank 0")
+    t.add(*case.regs.write_sup("JOB_BUCKET", h, 0))
+    t.add(*hs.tables(case.regs, 0, set_b))
+    commit_valid(t, hs, set_b)
+    t.add(f"print head {h}: the held frames finish, and set B waits for a frame start")
+    t.poll("FRAMES_DONE", held, limit=case.spec.get("release_limit", 60000))
+    t.poll("STATE", HEAD_RUN | STATE_COMMIT_PENDING, STATE_FIELDS, limit=10000)
+    t.expect("COMMIT", COMMIT_MASK, COMMIT_MASK)
+    t.expect("CONFIG_ERRORS", 0)
+
+    # frames at a fixed period, the first of which takes set B
+    gap = case.spec["commit_frame_gap"]
+    t.add(f"print head {h}: {frames} frames under set B, {gap} idle cycles after each")
+    t.stream("g0", frames, set_b, pacing={"frame_gap": gap})
+    t.poll("FRAMES_STARTED", held + 1, limit=30000)
+    t.expect("COMMIT", 0, COMMIT_MASK)
+    t.expect("STATE", 0, STATE_COMMIT_PENDING)
+    t.expect("TBL_STATE", TBL_STATE_BANK0, TBL_STATE_ACTIVE)
+    t.expect("CONFIG_ERRORS", 0)
+    probe_steady("steady_at_take")
+    t.add(f"stream_wait {h}", f"ring_wait {h}")
+    probe_steady("steady_after_frames")
+    t.expect("FRAMES_DONE", held + frames)
+    for cause in range(DROP_CAUSES):
+        t.expect("DROP_COUNT", 0, index=cause)
+    t.add(f"irq_expect {h} 0")
+
+    # let the steady heads end, then no refusal, drop or fault anywhere
+    for script in scripts:
+        script.add(f"stream_wait {script.h}", f"ring_wait {script.h}")
+    s.add("print no refused commit, drop or fault on any head")
+    for script in scripts + [t]:
+        script.expect("CONFIG_ERRORS", 0)
+        script.expect("STATUS", 0, STATUS_UNEXPECTED | STATUS_DEADLINE)
+        script.expect_sup("HEAD_STATE", HEAD_RUN << (2 * script.h), 3 << (2 * script.h))
+    s.expect_sup("SAFETY_STATUS", 0, 0x3FFF)
+
+    case.plan = [Batch(other.head, "b0", steady_frames, other.cfg, f"ring_h{other.head}_all.txt", 0)
+                 for other in steady]
+    case.plan += [
+        Batch(h, "held", held, set_a, f"ring_h{h}_all.txt", 0, alternatives=[("set B", set_b)]),
+        Batch(h, "g0", frames, set_b, f"ring_h{h}_all.txt", held,
+              alternatives=[("set A", set_a),
+                            ("set B with the bank 1 tables", mixed(set_b, set_a, TABLES))]),
+    ]
+    case.frames_started = {other.head: steady_frames for other in steady}
+    case.frames_started[h] = held + frames
+    case.frames_done = dict(case.frames_started)
+    for other in steady:
+        case.plan_checks.append(
+            lambda other=other: check_steady_throughout(
+                case, other, [], steady_frames, ["steady_at_hold", "steady_at_take"],
+                suffix=f"_h{other.head}"))
+    case.plan_checks.append(lambda: report_frame_latency(case, h, held))
+    return s.ops
+
+
+def report_frame_latency(case, head, held):
+    """Print the head's cycles from each frame end to its summary and between frame ends. The
+    figures are measured only, the pass conditions being the counters and the ring."""
+    log = read_latency(case)
+    if log is None:
+        case.log("  latency: no latency log")
+        return 1
+    ends, summaries = log
+    ends = ends.get(head, [])
+    summaries = summaries.get(head, {})
+    if len(ends) != case.frames_started[head]:
+        case.log(f"  latency: {len(ends)} frame ends of head {head}, expected "
+                 f"{case.frames_started[head]}")
+        return 1
+    missing = [frame for frame in range(len(ends)) if frame not in summaries]
+    if missing:
+        case.log(f"  latency: no summary of head {head} frames {missing}")
+        return 1
+    cycles = [(summaries[frame] - end) // CLOCK_PS for frame, end in enumerate(ends)]
+    periods = [(later - earlier) // CLOCK_PS for earlier, later in zip(ends[held:], ends[held + 1:])]
+    case.log(f"  head {head} frame end to summary, held frames: "
+             f"{', '.join(str(c) for c in cycles[:held])} cycles")
+    case.log(f"  head {head} frame end to summary, later frames: "
+             f"{', '.join(str(c) for c in cycles[held:])} cycles")
+    case.log(f"  head {head} cycles between the later frame ends: "
+             f"{', '.join(str(p) for p in periods)}")
+    return 0
+
 REFUSED_FLOWS = {
     "config_refused": flow_config_refused,
     "commit_refused_idle": flow_commit_refused_idle,
     "commit_refused_halted": flow_commit_refused_halted,
     "commit_refused_after_drain": flow_commit_refused_after_drain,
     "commit_refused_enable": flow_commit_refused_enable,
+    "enable_takes_set": flow_enable_takes_set,
 }
