@@ -137,7 +137,7 @@ class Script:
 
 
 def flow_commit_lock(case):
-    """Commit lock: pending registers and TBL_DATA refused from COMMIT to the frame start."""
+    """Commit lock: pending registers and TBL_DATA refused from COMMIT until the set is taken."""
     hs = case.heads[0]
     s = Script(case, hs)
     set_a, set_b, set_c = hs.sets["A"], hs.sets["B"], hs.sets["C"]
@@ -146,7 +146,7 @@ def flow_commit_lock(case):
           f"apb_r {s.sup('ID'):x} 53465201 ffffffff")
     s.add(*hs.program(case.regs))
 
-    # refused while the first commit waits for the head's first frame
+    # refused while the first commit waits for the enable
     s.add("print every pending register and TBL_DATA refused while set A is pending")
     s.expect("COMMIT", 0xF1, COMMIT_MASK)
     s.expect("STATE", STATE_COMMIT_PENDING, STATE_COMMIT_PENDING)
@@ -158,7 +158,7 @@ def flow_commit_lock(case):
     for name, value in hs.pending_values(set_a):
         s.expect(name, value, PENDING_MASK[name])
 
-    # the first frame start takes set A
+    # the enable takes set A, as the head has no active set
     s.add("print starting the head")
     s.enable(1 << hs.head)
     s.poll_head_state(1, 20000)

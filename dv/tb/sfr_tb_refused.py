@@ -194,7 +194,7 @@ def flow_commit_refused_idle(case):
         t.expect_sup("HEAD_ENABLE", running, 0xF)
         s.probe(f"steady_at_start_h{h}", "FRAMES_STARTED")
 
-        # stream frames, the first of which takes the set and every bank 1 table
+        # stream frames under the set that the enable took with every bank 1 table
         t.add(f"print head {h}: {frames} frames under the valid set")
         t.ring(f"ring_h{h}_all.txt", frames)
         t.stream("b0", frames, hs.cfg)
