@@ -45,8 +45,8 @@ while a layout runs.
      - ``33be870``, about ten minutes
    * - ``make pnr UNIT=<unit> JOBS=3``
      - Reduced, one unit
-     - 70 min for ``sfr_output`` at ``2cc0826`` and 116 min for ``sfr_ctrl``
-       at ``88a1330``, two layouts at a time
+     - 70 min for ``sfr_output`` at ``2cc0826``, two layouts at a time, and
+       155 min for ``sfr_ctrl`` at ``9dff03d`` beside tests
    * - ``make gate``, ``make gate-unit``, ``make gate-reset``
      - Reduced, unit netlists
      - ``d0d8565`` for ``sfr_output``, ``c9dc3b1`` for the other units
@@ -189,8 +189,13 @@ Reduced build
 among the units, so those three and the linked top were synthesized and
 timed again there with
 ``run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top``
-in a copy of the first run's folder. The table gives the worst slack of each
-kind from each run's ``group_slack.txt``. The data paths are the ``clk``,
+in a copy of the first run's folder. The RTL of ``ca51f1e`` changes
+``sfr_ctrl`` and ``sfr_angle`` again. ``sfr_angle`` alone was synthesized
+and timed there with ``run_synth.py --config reduced --units sfr_angle``, and
+``sfr_ctrl`` was placed and routed (place-and-route blocks document, Routed
+blocks). The ``sfr_ctrl`` row and the linked top are from ``52ee7c8``, and
+the linked top was not run again with the changed units. The table gives the
+worst slack of each kind from each run's ``group_slack.txt``. The data paths are the ``clk``,
 port and crossing groups, and reset recovery is the asynchronous group.
 
 The data paths of every unit alone and of the linked top meet 2,350 ps. The
@@ -220,11 +225,11 @@ document, Routed blocks).
      - +331.6
      - -4,991.6
      - +52.3
-   * - ``sfr_angle``
-     - 264,062
-     - +623.1
-     - -6,725.0
-     - +29.4
+   * - ``sfr_angle`` (at ``ca51f1e``)
+     - 263,696
+     - +614.3
+     - -6,737.1
+     - +29.5
    * - ``sfr_detect``
      - 217,425
      - +64.8

@@ -77,7 +77,7 @@ commit of its row, and the figures are from ``syn/pnr/report.py`` after the
 finish stage. The slack of each corner is the worst over the clock, port and
 asynchronous path groups, so it includes the recovery and removal checks of
 every flip-flop's reset pin and, in ``sfr_ctrl``, the bounded paths between
-``clk`` and ``pclk``. The machine ran two layouts at a time beside other
+``clk`` and ``pclk``. The machine ran up to two layouts at a time beside other
 builds and tests, at a load average of 7 to 15 on its 8 cores.
 
 .. list-table::
@@ -116,19 +116,16 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
      - 0, 0
      - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
    * - ``sfr_ctrl``
-     - ``88a1330``
-     - 53,161
-     - 65.5%
-     - +250.6 / +113.9 ps
-     - +906.6 / +16.4 ps
+     - ``9dff03d``
+     - 52,590
+     - 63.3%
+     - +191.3 / +119.2 ps
+     - +921.2 / +13.2 ps
      - 0, 0
      - ``make pnr UNIT=sfr_ctrl``
 
 The sources and the constraints that apply to each block are the same at the
-landing commit as at the commit of its row, except ``sfr_ctrl_head`` in
-``sfr_ctrl``. It changed after ``88a1330`` (the enable of a head without an
-active set takes the pending set), and ``sfr_ctrl`` has not been routed on
-the changed source. The SDC's reset false path, changed after ``2cc0826``,
+landing commit as at the commit of its row. The SDC's reset false path, changed after ``2cc0826``,
 finds no reset synchronizer in ``sfr_output``, so that block's constraints
 are the same. The range block's identical instance
 in ``g_pipe[1]`` is not routed again.
@@ -149,22 +146,22 @@ in ``g_pipe[1]`` is not routed again.
      - +1,407.2 / +118.5
      - +1,416.8 / +200.3
    * - ``sfr_ctrl``
-     - +956.2 / +120.6
-     - +1,174.7 / +75.7
+     - +892.4 / +129.1
+     - +1,153.7 / +72.2
 
 In ``sfr_ctrl`` the paths between ``clk`` and ``pclk``, each bounded to one
-period of the receiving clock, have +2,167.4 ps of slack at WC and +2,266.6 ps
-at BC, and the ``pclk`` flip-flops +6,399.3 ps setup and +59.4 ps hold at
+period of the receiving clock, have +2,170.7 ps of slack at WC and +2,267.2 ps
+at BC, and the ``pclk`` flip-flops +6,405.1 ps setup and +58.8 ps hold at
 their worst corner.
 
 The hold repair added 4,415 buffers after clock tree synthesis and 1,250
 after global route to ``sfr_output``, 4,305 and 529 to ``u_wqueue``, 3,799
-and 48 to the range block, and 10,095 and 346 to ``sfr_ctrl``. Detailed
-routing took 43, 32, 15 and 68 minutes, and the whole flow 70, 53, 25 and
-116 minutes. ``sfr_ctrl`` has 32,915 cells after synthesis, and the hold
+and 48 to the range block, and 8,580 and 2,029 to ``sfr_ctrl``. Detailed
+routing took 43, 32, 15 and 112 minutes, and the whole flow 70, 53, 25 and
+155 minutes. ``sfr_ctrl`` has 34,809 cells after synthesis, and the hold
 buffers take it past the 40,000-cell guideline after layout. The tightest
 figure is BC hold on output ports (``clk_port``), where the 60 ps margin
-left +13.7 to +28.4 ps after routing.
+left +13.2 to +28.4 ps after routing.
 
 Three smaller range blocks stopped in clock tree synthesis at ``e0e05a5``,
 where the hold repair reached its buffer limit (RSZ-0060) before every
