@@ -425,6 +425,19 @@ cycles.
 
 Known weaknesses of the design:
 
+- The active set is not checked again when it is not pending. A head in IDLE
+  whose ring or window registers are then moved so that its active set would
+  fail the check (a ring over a cube buffer, a cube buffer outside the
+  window) is enabled on that set without a commit. A window change ends in a
+  firewall error of that head alone, but a ring over its own cube buffer
+  corrupts that head's cube and records (found by reading, not run).
+- The Doppler engine's writer drops the beats of a tile that turns stale when
+  no queued burst claims them, but a write request offered before the tile
+  turned stale stays offered until the fabric takes it. If the tile turns
+  stale in that window, that burst waits for beats that were dropped and
+  holds the shared write channel (found by reading the writer, not shown by
+  a simulation; a soft reset at ten points of a write-back with a slow memory
+  did not reach it).
 - A valid commit that a stopped head has not yet taken cannot be replaced
   without a frame, because a passing set stays pending until a frame start
   takes it. Only a head without an active set takes it earlier, at the
