@@ -462,12 +462,15 @@ An item whose epoch changes before its last burst is issued is cut. The gather
 marks it stale and passes it on at once without data, and its slot is never
 marked issued, so placement never finds the slot full, reads it or releases
 it. The slot stays busy until the beats of the bursts already issued have
-arrived, because the head's burst queue still routes them into it, and the
-gather then frees the slot itself. An item whose epoch changes after its last
-burst was issued is not cut. Its slot fills and is read as usual, and point
-output discards the message by its epoch. The gather's bound checker asserts
-that a cut slot is never marked issued or full (``a_cut_not_issued``) and is
-never released by placement (``a_cut_not_released``).
+arrived, because the head's burst queue still routes them into it. The gather
+frees the slot itself in the cycle after the last of them arrives, or in the
+cycle after the item is passed on when none was issued. An item whose epoch
+changes after its last burst was issued is not cut. Its slot fills and is read
+as usual, and point output discards the message by its epoch. The gather's
+bound checker asserts that a cut slot is never marked issued or full
+(``a_cut_not_issued``), never read or released by placement
+(``a_cut_not_read``, ``a_cut_not_released``), and freed in the cycle after its
+beats are in (``a_cut_freed``).
 
 The gather buffer has four slots of 32 beats, one per cell, and a cell is
 issued only when a slot is free, so read data never waits. Even and odd beats
@@ -538,8 +541,8 @@ carries a point record built from zero data, which point output discards.
 ``angle_sat_valid`` pulses when the record of a point with data is built and
 any flag of the cell is set. ``angle_sat.stages`` bit ``s`` is the OR of
 azimuth stage ``s`` over all rows and elevation stage ``s``, and bit 10 is the
-saturation of the 16-bit rounding of ``A`` or ``E``. Markers and items that
-were stale when gathered report nothing.
+saturation of the 16-bit rounding of ``A`` or ``E``. Markers, items that
+were stale when gathered and cut items report nothing.
 
 Output, frame done and busy
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -550,9 +553,11 @@ and ``angle_output_msg`` come from the queue and hold while not taken.
 
 ``angle_sched_frame_done_valid`` pulses in the cycle after point output takes
 a marker message, with the marker's tag, when the marker's epoch still
-matches ``sched_slot_epoch``. Every gather of the head accepted before the
-marker has returned by then. A stale marker is answered by its message but
-gives no frame-done pulse.
+matches ``sched_slot_epoch``. Every gather of the marker's slot and epoch
+has returned by then. The message of a cut item can be taken before its
+reads return, so its slot is kept from draining by ``fabric_sched_busy``
+rather than by ``angle_sched_busy``. A stale marker is answered by its
+message but gives no frame-done pulse.
 
 Each head and slot has an item count, raised when ``detect_angle_valid``
 delivers an item and lowered when point output takes its message.
@@ -603,9 +608,19 @@ compares every message, saturation report and frame-done pulse in order.
      - The mixed case without backpressure
    * - ``abort``
      - The mixed case with the epoch of head 3, slot 1 advanced in
-       mid-traffic. That slot's messages are checked for order and tag only,
-       its marker must give no frame-done pulse, and the checker requires
-       every newly raised request to carry a current epoch
+       mid-traffic. That slot's point records must be either the model's
+       record or the record without data, its marker must give no
+       frame-done pulse, and the checker requires every newly raised request
+       to carry a current epoch
+   * - ``abort_sweep``
+     - 96 cells of the mixed case. The epoch of head 0, slot 0 advances once
+       for each of 14 of its items: alternately when the item's first burst
+       is accepted, and 2 to 14 cycles (in steps of 2) after the item is
+       popped into an empty engine. An item whose beats were all requested
+       must give the model's record and saturation report. Any other item
+       must give the record without data and no report. The test fails
+       unless at least one item was cut after some of its bursts and at
+       least one issued no burst
 
 .. list-table:: Measured results
    :header-rows: 1

@@ -23,12 +23,13 @@ CHECKERS    := $(wildcard dv/checkers/sfr_angle*_checker.sv) $(wildcard dv/check
                dv/checkers/sfr_ram_ecc_tap_checker.sv
 TB_BIN      := $(BUILD)/obj_angle/sfr_angle_tb
 
-# name case seed plusargs
+# name case seed plusargs, the plusargs separated by colons
 TESTS := throughput:throughput:1:+throughput=1 \
          reset:mixed:4:+reset_at=20 \
          mixed:mixed:2:+backpressure=1 \
          mixed_free:mixed:3:+backpressure=0 \
-         abort:mixed:5:+abort_at=2500
+         abort:mixed:5:+abort_at=2500 \
+         abort_sweep:sweep:6:+abort_sweep=1:+abort_head=0:+abort_slot=0
 
 .PHONY: test cases clean
 
@@ -38,7 +39,7 @@ test: $(TB_BIN) cases
 	  IFS=: read -r name case seed args <<< "$$test"; \
 	  echo "angle test: $$name (case $$case, seed $$seed)"; \
 	  if timeout 3600 $(TB_BIN) +case=$(BUILD)/$$case +verilator+rand+reset+2 +verilator+seed+$$seed \
-	       $$args $(COVERAGE_RUN) > $(BUILD)/$$name.log 2>&1 && grep -q '^angle tb: PASS' $(BUILD)/$$name.log; then \
+	       $${args//:/ } $(COVERAGE_RUN) > $(BUILD)/$$name.log 2>&1 && grep -q '^angle tb: PASS' $(BUILD)/$$name.log; then \
 	    pass=$$((pass + 1)); \
 	  else \
 	    fail=$$((fail + 1)); \
@@ -52,6 +53,7 @@ cases:
 	@mkdir -p $(BUILD)
 	@$(PYTHON) dv/angle/gen_angle_case.py throughput $(BUILD)/throughput --seed 1
 	@$(PYTHON) dv/angle/gen_angle_case.py mixed $(BUILD)/mixed --seed 2
+	@$(PYTHON) dv/angle/gen_angle_case.py mixed $(BUILD)/sweep --seed 5 --cells 96
 
 $(TB_BIN): syn/lint.vlt dv/angle/tb.vlt $(ANGLE_FILES) $(CHECKERS) dv/angle/sfr_angle_tb.sv
 	@mkdir -p $(BUILD)
@@ -60,4 +62,4 @@ $(TB_BIN): syn/lint.vlt dv/angle/tb.vlt $(ANGLE_FILES) $(CHECKERS) dv/angle/sfr_
 	  -o sfr_angle_tb
 
 clean:
-	rm -rf $(BUILD)/obj_angle $(BUILD)/throughput $(BUILD)/mixed $(BUILD)/*.log
+	rm -rf $(BUILD)/obj_angle $(BUILD)/throughput $(BUILD)/mixed $(BUILD)/sweep $(BUILD)/*.log

@@ -135,8 +135,19 @@ def main():
         record = pack_point(head, frames[head][slot], Point(
             shift=shift, range_bin=r, doppler=doppler, az=az, el=el, power=power,
             snr=snr_code(power, noise)))
+
+        # Record of the same item without data, as a stale or cut item carries it
+        zero = np.zeros(n_vc, dtype=np.int64)
+        az_zero, el_zero, _, _, _ = angle_of_cell(zero, zero, cfg)
+        zero_record = pack_point(head, frames[head][slot], Point(
+            shift=shift, range_bin=r, doppler=doppler, az=az_zero, el=el_zero, power=power,
+            snr=snr_code(power, noise)))
+
+        # Beats that hold the cell's channels
+        beats = (address + 4 * n_vc - 1) // 32 - address // 32 + 1
         items.append((head, slot, epoch, 0, r, dprime, shift, power, noise, excess))
-        expected.append((head, slot, epoch, 0, 1 if stale else 0, excess, record, 0 if stale else mask))
+        expected.append((head, slot, epoch, 0, 1 if stale else 0, excess, record, 0 if stale else mask,
+                         zero_record, beats, mask))
 
     # One frame-end marker per head and slot in use
     for head in range(HEADS):
@@ -144,7 +155,7 @@ def main():
             excess = int(rng.integers(0, 20))
             record = REC_SUMMARY | (head << 2) | ((frames[head][slot] & 0xFFFF) << 8)
             items.append((head, slot, epochs[head][slot], 1, 0, 0, 0, 0, 0, excess))
-            expected.append((head, slot, epochs[head][slot], 1, 0, excess, record, 0))
+            expected.append((head, slot, epochs[head][slot], 1, 0, excess, record, 0, record, 0, 0))
 
     with open(os.path.join(args.out, "heads.txt"), "w") as out:
         for head, cfg in enumerate(configs):
@@ -166,9 +177,8 @@ def main():
         for item in items:
             out.write("%d %d %d %d %d %d %d %x %x %d\n" % item)
     with open(os.path.join(args.out, "expected.txt"), "w") as out:
-        for head, slot, epoch, frame_end, stale, excess, record, mask in expected:
-            out.write("%d %d %d %d %d %d %032x %03x\n" % (head, slot, epoch, frame_end, stale, excess,
-                                                        record, mask))
+        for entry in expected:
+            out.write("%d %d %d %d %d %d %032x %03x %032x %d %03x\n" % entry)
     print("angle case %s: %d items, %d memory words written to %s" % (
         args.case, len(items), len(memory), args.out))
 

@@ -8,18 +8,39 @@ module sfr_angle_tb;
   localparam int WARMUP        = 8;
   localparam int MEASURED      = 64;
   localparam int TARGET_CYCLES = 200;
-  localparam int ABORT_HEAD    = 3;
-  localparam int ABORT_SLOT    = 1;
+  localparam int SWEEP_ABORTS  = 14;
+  localparam int SWEEP_STEPS   = 7;
+  localparam int SWEEP_WAIT    = 2000;
+
+  // How a message's record is checked
+  typedef enum {
+    CHECK_EXACT,
+    CHECK_ZERO,
+    CHECK_EITHER,
+    CHECK_SWEEP,
+    CHECK_NONE
+  } check_e;
+
+  // How the sweep delivered an item of the aborted slot
+  typedef enum {
+    SWEEP_NONE,
+    SWEEP_ABORTED,
+    SWEEP_WHOLE,
+    SWEEP_STALE
+  } sweep_e;
 
   typedef struct {
     logic [HEAD_W-1:0]      head;
     logic                   slot;
     logic [EPOCH_W-1:0]     epoch;
     logic                   frame_end;
-    logic                   stale;
+    check_e                 check;
     logic [POINT_CNT_W-1:0] excess;
     logic [127:0]           record;
     logic [10:0]            mask;
+    logic [127:0]           zero_record;
+    int                     beats;
+    logic [10:0]            model_mask;
   } expect_t;
 
   typedef struct {
@@ -120,6 +141,9 @@ module sfr_angle_tb;
   bit         throughput;
   int         reset_at;
   int         abort_at;
+  int         abort_head;
+  int         abort_slot;
+  bit         abort_sweep;
   bit         reset_done;
   longint     cycle;
   int         errors;
@@ -159,8 +183,9 @@ module sfr_angle_tb;
     logic [39:0] base;
     logic [63:0] address;
     logic [31:0] word, power, noise;
-    logic [127:0] record;
-    logic [10:0] mask;
+    logic [127:0] record, zero_record;
+    logic [10:0] mask, model_mask;
+    int beats;
     sfr_cell_t cell_item;
     expect_t expect_entry;
 
@@ -214,19 +239,25 @@ module sfr_angle_tb;
 
     file = $fopen({case_dir, "/expected.txt"}, "r");
     if (file == 0) $fatal(1, "angle tb: cannot open expected.txt");
-    while ($fscanf(file, "%d %d %d %d %d %d %h %h\n", head, slot, epoch, frame_end, stale, excess,
-                   record, mask) == 8) begin
-      expect_entry.head      = HEAD_W'(head);
-      expect_entry.slot      = 1'(slot);
-      expect_entry.epoch     = EPOCH_W'(epoch);
-      expect_entry.frame_end = 1'(frame_end);
-      expect_entry.stale     = 1'(stale);
-      expect_entry.excess    = POINT_CNT_W'(excess);
-      expect_entry.record    = record;
-      expect_entry.mask      = mask;
-      if ((abort_at != 0) && (head == ABORT_HEAD) && (slot == ABORT_SLOT)) begin
-        // Content of the aborted slot depends on when the abort lands
-        expect_entry.stale = 1'b1;
+    while ($fscanf(file, "%d %d %d %d %d %d %h %h %h %d %h\n", head, slot, epoch, frame_end, stale, excess,
+                   record, mask, zero_record, beats, model_mask) == 11) begin
+      expect_entry.head        = HEAD_W'(head);
+      expect_entry.slot        = 1'(slot);
+      expect_entry.epoch       = EPOCH_W'(epoch);
+      expect_entry.frame_end   = 1'(frame_end);
+      expect_entry.excess      = POINT_CNT_W'(excess);
+      expect_entry.record      = record;
+      expect_entry.mask        = mask;
+      expect_entry.zero_record = zero_record;
+      expect_entry.beats       = beats;
+      expect_entry.model_mask  = model_mask;
+      expect_entry.check       = ((stale != 0) && (frame_end == 0)) ? CHECK_ZERO : CHECK_EXACT;
+      if (((abort_at != 0) || abort_sweep) && (head == abort_head) && (slot == abort_slot)
+          && (frame_end == 0)) begin
+        // The content of the aborted slot depends on when the abort lands. A single abort lets
+        // a point item carry its data or none, and makes the items that the case stamped stale
+        // current, so those are left unchecked. The sweep decides each item as it runs.
+        expect_entry.check = abort_sweep ? CHECK_SWEEP : ((stale != 0) ? CHECK_NONE : CHECK_EITHER);
         expect_entry.mask  = '0;
       end
       expected.push_back(expect_entry);
@@ -281,8 +312,13 @@ module sfr_angle_tb;
     throughput = plusarg != 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    if (!$value$plusargs("abort_head=%d", abort_head)) abort_head = 3;
+    if (!$value$plusargs("abort_slot=%d", abort_slot)) abort_slot = 1;
+    if (!$value$plusargs("abort_sweep=%d", plusarg)) plusarg = 0;
+    abort_sweep = plusarg != 0;
     reset_done = 1'b0;
     load_case();
+    abort_origin = sched_slot_epoch[abort_head][abort_slot];
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
@@ -290,24 +326,190 @@ module sfr_angle_tb;
     tables_written = 1'b1;
   end
 
+  // Abort sweep: the aborted slot's epoch advances once after each of its point items is popped,
+  // alternately at the acceptance of the item's first burst and after a delay that steps with
+  // each such item. An item of the delay kind is popped into an empty engine, so that the delay
+  // is counted from a fixed point of the gather's walk.
+  int                 sweep_items;
+  int                 aborts_fired;
+  int                 sweep_cut_after;
+  int                 sweep_no_burst;
+  int                 sweep_whole;
+  bit                 abort_pending;
+  bit                 abort_on_burst;
+  longint             abort_due;
+  longint             abort_deadline;
+  logic [EPOCH_W-1:0] abort_epoch;
+  logic [EPOCH_W-1:0] abort_origin;
+  sweep_e             sweep_kind [int];
+  int                 beats_seen [int];
+  logic [10:0]        sweep_sats [int][$];
+
+  initial begin
+    sweep_items     = 0;
+    aborts_fired    = 0;
+    sweep_cut_after = 0;
+    sweep_no_burst  = 0;
+    sweep_whole     = 0;
+    abort_pending   = 1'b0;
+    abort_on_burst  = 1'b0;
+    abort_due       = 0;
+    abort_deadline  = 0;
+    abort_epoch     = '0;
+  end
+
+  function automatic bit in_abort_slot(input sfr_cell_t item_cell);
+    return (item_cell.tag.head == HEAD_W'(abort_head)) && (item_cell.tag.slot == 1'(abort_slot));
+  endfunction
+
+  // The next live item of the swept slot is aborted after a delay
+  function automatic bit swept_by_delay(input sfr_cell_t item_cell);
+    return in_abort_slot(item_cell) && !item_cell.frame_end && (item_cell.tag.epoch == abort_origin)
+           && (sweep_items < SWEEP_ABORTS) && ((sweep_items % 2) == 1);
+  endfunction
+
+  // Stamp an item of the aborted slot as it is popped and arm the next abort
+  task automatic sweep_deliver(inout sfr_cell_t popped_cell, input int index);
+    int delay;
+    if (!in_abort_slot(popped_cell) || popped_cell.frame_end) begin
+      return;
+    end
+    if (popped_cell.tag.epoch != abort_origin) begin
+      // Epochs have 4 bits and the sweep stops after 14 aborts, so the epoch before its origin
+      // is never current and the item stays stale
+      popped_cell.tag.epoch = abort_origin - 1'b1;
+      sweep_kind[index] = SWEEP_STALE;
+    end else begin
+      popped_cell.tag.epoch = sched_slot_epoch[abort_head][abort_slot];
+      if (sweep_items < SWEEP_ABORTS) begin
+        sweep_kind[index] = SWEEP_ABORTED;
+        abort_pending     = 1'b1;
+        abort_epoch       = popped_cell.tag.epoch;
+        abort_on_burst    = (sweep_items % 2) == 0;
+        delay             = 2 * (1 + (sweep_items / 2) % SWEEP_STEPS);
+        abort_due         = cycle + longint'(delay);
+        abort_deadline    = cycle + longint'(SWEEP_WAIT);
+        sweep_items++;
+      end else begin
+        sweep_kind[index] = SWEEP_WHOLE;
+      end
+    end
+    expected[index].epoch = popped_cell.tag.epoch;
+  endtask
+
+  // Check a message of the swept slot: the model's record and saturation report when every
+  // beat of the item was requested, otherwise the record without data and no report
+  task automatic check_swept(input int index, input expect_t entry, input logic [127:0] record);
+    sweep_e      kind;
+    int          beats;
+    int          epoch;
+    bit          whole;
+    logic [10:0] mask;
+    epoch = int'(entry.epoch);
+    kind  = sweep_kind.exists(index) ? sweep_kind[index] : SWEEP_NONE;
+    beats = beats_seen.exists(epoch) ? beats_seen[epoch] : 0;
+    whole = (kind == SWEEP_WHOLE) || ((kind == SWEEP_ABORTED) && (beats == entry.beats));
+    if (kind == SWEEP_NONE) begin
+      fail($sformatf("message %0d of the swept slot was never popped", index));
+    end
+    if ((kind == SWEEP_ABORTED) && (beats > entry.beats)) begin
+      fail($sformatf("message %0d: %0d beats requested, the cell has %0d", index, beats, entry.beats));
+    end
+    if (kind == SWEEP_ABORTED) begin
+      if (beats == 0) begin
+        sweep_no_burst++;
+      end else if (!whole) begin
+        sweep_cut_after++;
+      end else begin
+        sweep_whole++;
+      end
+    end
+    if (whole && (record != entry.record)) begin
+      fail($sformatf("swept message %0d with all %0d beats, record %032h, expected %032h", index, beats,
+                     record, entry.record));
+    end
+    if (!whole && (record != entry.zero_record)) begin
+      fail($sformatf("swept message %0d with %0d of %0d beats, record %032h, expected %032h", index, beats,
+                     entry.beats, record, entry.zero_record));
+    end
+    if (whole && (entry.model_mask != '0)) begin
+      if (!sweep_sats.exists(epoch) || (sweep_sats[epoch].size() == 0)) begin
+        fail($sformatf("swept message %0d has no saturation report", index));
+      end else begin
+        mask = sweep_sats[epoch].pop_front();
+        if (mask != entry.model_mask) begin
+          fail($sformatf("swept message %0d saturation %03h, expected %03h", index, mask, entry.model_mask));
+        end
+      end
+    end else if ((kind == SWEEP_ABORTED) && sweep_sats.exists(epoch) && (sweep_sats[epoch].size() != 0)) begin
+      fail($sformatf("saturation report from swept message %0d with %0d of %0d beats", index, beats,
+                     entry.beats));
+    end
+  endtask
+
   // Scheduler and detection: pop only on ready, never in two cycles running, the cell_item one cycle later
   logic tables_done;
   assign tables_done = tables_written;
 
   always @(posedge clk) begin
+    bit hold;
+    bit fire;
     cycle <= cycle + 1;
     if (!rst_n) begin
       detect_angle_valid <= 1'b0;
       detect_angle_cell  <= '0;
     end
+
+    // Abort one slot in mid-traffic by advancing its epoch
+    if ((abort_at != 0) && (cycle == longint'(abort_at))) begin
+      $display("angle tb: epoch of head %0d slot %0d advanced with %0d items popped", abort_head, abort_slot,
+               item_index);
+      sched_slot_epoch[abort_head][abort_slot] <= sched_slot_epoch[abort_head][abort_slot] + 1'b1;
+    end
+
+    // Advance the swept slot's epoch on its trigger, and hold its items until then
+    hold = abort_pending;
+    if (abort_sweep && rst_n && abort_pending) begin
+      fire = cycle >= abort_deadline;
+      if (abort_on_burst) begin
+        fire = fire || (angle_fabric_req_valid && angle_fabric_req_ready
+                        && (angle_fabric_req.tag.head == HEAD_W'(abort_head))
+                        && (angle_fabric_req.tag.slot == 1'(abort_slot))
+                        && (angle_fabric_req.tag.epoch == abort_epoch));
+      end else begin
+        fire = fire || (cycle >= abort_due);
+      end
+      if (fire) begin
+        sched_slot_epoch[abort_head][abort_slot] <= abort_epoch + 1'b1;
+        abort_pending = 1'b0;
+        aborts_fired++;
+      end
+    end
+
+    // Count the requested beats of every epoch of the swept slot
+    if (abort_sweep && rst_n && angle_fabric_req_valid && angle_fabric_req_ready
+        && (angle_fabric_req.tag.head == HEAD_W'(abort_head)) && (angle_fabric_req.tag.slot == 1'(abort_slot))) begin
+      if (!beats_seen.exists(int'(angle_fabric_req.tag.epoch))) begin
+        beats_seen[int'(angle_fabric_req.tag.epoch)] = 0;
+      end
+      beats_seen[int'(angle_fabric_req.tag.epoch)] += int'(angle_fabric_req.len) + 1;
+    end
+
     detect_angle_valid <= rst_n && pending_q;
     detect_angle_cell  <= pending_cell;
     pending_q          <= 1'b0;
     popped_q           <= 1'b0;
     if (tables_done && angle_sched_ready && !popped_q && (item_index < items.size())
+        && !(hold && in_abort_slot(items[item_index]))
+        && !(abort_sweep && swept_by_delay(items[item_index]) && (out_index != item_index))
         && (!backpressure || ($urandom_range(0, 3) != 0))) begin
+      sfr_cell_t popped_cell;
+      popped_cell = items[item_index];
+      if (abort_sweep) begin
+        sweep_deliver(popped_cell, item_index);
+      end
       pending_q    <= 1'b1;
-      pending_cell <= items[item_index];
+      pending_cell <= popped_cell;
       popped_q     <= 1'b1;
       item_index   <= item_index + 1;
     end
@@ -390,10 +592,31 @@ module sfr_angle_tb;
         if (entry.frame_end && (angle_output_msg.excess != entry.excess)) begin
           fail($sformatf("marker %0d excess %0d, expected %0d", out_index, angle_output_msg.excess, entry.excess));
         end
-        if (!entry.stale && (angle_output_msg.record != entry.record)) begin
-          fail($sformatf("message %0d record %032h, expected %032h", out_index, angle_output_msg.record,
-                         entry.record));
-        end
+        case (entry.check)
+          CHECK_EXACT: begin
+            if (angle_output_msg.record != entry.record) begin
+              fail($sformatf("message %0d record %032h, expected %032h", out_index, angle_output_msg.record,
+                             entry.record));
+            end
+          end
+          CHECK_ZERO: begin
+            if (angle_output_msg.record != entry.zero_record) begin
+              fail($sformatf("stale message %0d record %032h, expected %032h", out_index,
+                             angle_output_msg.record, entry.zero_record));
+            end
+          end
+          CHECK_EITHER: begin
+            if ((angle_output_msg.record != entry.record) && (angle_output_msg.record != entry.zero_record)) begin
+              fail($sformatf("aborted message %0d record %032h, expected %032h or %032h", out_index,
+                             angle_output_msg.record, entry.record, entry.zero_record));
+            end
+          end
+          CHECK_SWEEP: begin
+            check_swept(out_index, entry, angle_output_msg.record);
+          end
+          default: begin
+          end
+        endcase
       end
       if (angle_output_msg.frame_end) begin
         marker_tag <= angle_output_msg.tag;
@@ -409,8 +632,12 @@ module sfr_angle_tb;
 
   // Saturation reports in order of the saturating cells
   always @(posedge clk) begin
-    if (rst_n && angle_sat_valid && !((abort_at != 0) && (angle_sat.tag.head == HEAD_W'(ABORT_HEAD))
-                                      && (angle_sat.tag.slot == 1'(ABORT_SLOT)))) begin
+    if (rst_n && angle_sat_valid && abort_sweep && (angle_sat.tag.head == HEAD_W'(abort_head))
+        && (angle_sat.tag.slot == 1'(abort_slot))) begin
+      sweep_sats[int'(angle_sat.tag.epoch)].push_back(angle_sat.stages);
+    end
+    if (rst_n && angle_sat_valid && !(((abort_at != 0) || abort_sweep) && (angle_sat.tag.head == HEAD_W'(abort_head))
+                                      && (angle_sat.tag.slot == 1'(abort_slot)))) begin
       if (sat_seen >= sat_expected.size()) begin
         fail($sformatf("unexpected saturation report %03h", angle_sat.stages));
       end else if ((angle_sat.stages != sat_expected[sat_seen].mask)
@@ -448,15 +675,6 @@ module sfr_angle_tb;
       rst_n <= 1'b0;
       repeat (4) @(posedge clk);
       rst_n <= 1'b1;
-    end
-  end
-
-  // Abort one slot in mid-traffic by advancing its epoch
-  always @(posedge clk) begin
-    if ((abort_at != 0) && (cycle == longint'(abort_at))) begin
-      $display("angle tb: epoch of head %0d slot %0d advanced with %0d items popped", ABORT_HEAD, ABORT_SLOT,
-               item_index);
-      sched_slot_epoch[ABORT_HEAD][ABORT_SLOT] <= sched_slot_epoch[ABORT_HEAD][ABORT_SLOT] + 1'b1;
     end
   end
 
@@ -504,8 +722,9 @@ module sfr_angle_tb;
     end
     markers = 0;
     foreach (expected[index]) begin
-      if (expected[index].frame_end && !((abort_at != 0) && (expected[index].head == HEAD_W'(ABORT_HEAD))
-                                         && (expected[index].slot == 1'(ABORT_SLOT)))) begin
+      if (expected[index].frame_end && !(((abort_at != 0) || abort_sweep)
+                                         && (expected[index].head == HEAD_W'(abort_head))
+                                         && (expected[index].slot == 1'(abort_slot)))) begin
         markers++;
       end
     end
@@ -517,6 +736,19 @@ module sfr_angle_tb;
     end
     if ((holds_seen == 0) || (delivered.size() != 0)) begin
       fail($sformatf("%0d hold reports, %0d items never reported", holds_seen, delivered.size()));
+    end
+    if (abort_sweep) begin
+      foreach (sweep_sats[epoch]) begin
+        if (sweep_sats[epoch].size() != 0) begin
+          fail($sformatf("%0d saturation reports of epoch %0d match no message with data", sweep_sats[epoch].size(),
+                         epoch));
+        end
+      end
+      $display("angle tb: %0d aborts swept, %0d items cut after some of their bursts, %0d with no burst, %0d whole",
+               aborts_fired, sweep_cut_after, sweep_no_burst, sweep_whole);
+      if ((sweep_cut_after == 0) || (sweep_no_burst == 0)) begin
+        fail("the sweep missed an abort between bursts or before the first burst");
+      end
     end
     $display("angle tb: %0d messages checked against the reference model's records", out_index);
     if (throughput != 0) begin

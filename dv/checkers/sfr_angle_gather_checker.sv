@@ -25,6 +25,8 @@ module sfr_angle_gather_checker
   input logic [GATHER_SLOTS-1:0]              gather_place_slot_full,
   input logic                                 place_gather_release_valid,
   input logic [GATHER_SLOT_W-1:0]             place_gather_release_slot,
+  input logic                                 place_gather_rd_en,
+  input logic [GATHER_SLOT_W-1:0]             place_gather_rd_slot,
   input logic                                 desc_push,
   input logic                                 desc_in_ready
 );
@@ -51,8 +53,11 @@ module sfr_angle_gather_checker
     a_cut_not_released : assert property (@(posedge clk) disable iff (!rst_n)
       slot_cut_q[slot] |-> !(place_gather_release_valid && place_gather_release_slot == GATHER_SLOT_W'(slot)));
 
+    a_cut_not_read : assert property (@(posedge clk) disable iff (!rst_n)
+      slot_cut_q[slot] |-> !(place_gather_rd_en && place_gather_rd_slot == GATHER_SLOT_W'(slot)));
+
     a_cut_freed : assert property (@(posedge clk) disable iff (!rst_n)
-      slot_cut_q[slot] && (slot_count_q[slot] == slot_expect_q[slot]) |=> !slot_busy_q[slot]);
+      slot_cut_q[slot] && (slot_count_q[slot] == slot_expect_q[slot]) |=> !slot_busy_q[slot] && !slot_cut_q[slot]);
   end
 
   // An item goes to placement with data only when every burst of its slot was issued
@@ -96,6 +101,8 @@ bind sfr_angle_gather sfr_angle_gather_checker #(
   .gather_place_slot_full     (gather_place_slot_full),
   .place_gather_release_valid (place_gather_release_valid),
   .place_gather_release_slot  (place_gather_release_slot),
+  .place_gather_rd_en         (place_gather_rd_en),
+  .place_gather_rd_slot       (place_gather_rd_slot),
   .desc_push                  (desc_push),
   .desc_in_ready              (desc_in_ready)
 );
