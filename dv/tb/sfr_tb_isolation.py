@@ -248,15 +248,22 @@ def read_latency(case):
     return ends, summaries
 
 
-def check_flood_latency(case, head, alone, flooded):
-    """Print the good head's latency from frame end to summary, alone and during the flood."""
+def head_latency(case, head):
+    """One head's frame end times and its summary times by frame, or None without a log."""
     log = read_latency(case)
     if log is None:
         case.log("  latency: no latency log")
-        return 1
+        return None
     ends, summaries = log
-    ends = ends.get(head, [])
-    summaries = summaries.get(head, {})
+    return ends.get(head, []), summaries.get(head, {})
+
+
+def check_flood_latency(case, head, alone, flooded):
+    """Print the good head's latency from frame end to summary, alone and during the flood."""
+    latency = head_latency(case, head)
+    if latency is None:
+        return 1
+    ends, summaries = latency
     if len(ends) != alone + flooded:
         case.log(f"  latency: {len(ends)} frame ends of head {head}, expected {alone + flooded}")
         return 1

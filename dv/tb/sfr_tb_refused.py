@@ -7,7 +7,7 @@ from pathlib import Path
 from sfr_tb_flows import (COMMIT_MASK, PENDING_MASK, STATE_COMMIT_PENDING, STATUS_UNEXPECTED,
                           Batch, Script, mixed, read_probes, with_settings)
 from sfr_tb_isolation import (CLOCK_PS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
-                              STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, read_latency,
+                              STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, head_latency,
                               safety_bits)
 
 STATUS_CONFIG_ERROR = 1 << 2
@@ -754,13 +754,10 @@ def flow_enable_takes_set(case):
 def report_frame_latency(case, head, held):
     """Print the head's cycles from each frame end to its summary and between frame ends. The
     figures are measured only, the pass conditions being the counters and the ring."""
-    log = read_latency(case)
-    if log is None:
-        case.log("  latency: no latency log")
+    latency = head_latency(case, head)
+    if latency is None:
         return 1
-    ends, summaries = log
-    ends = ends.get(head, [])
-    summaries = summaries.get(head, {})
+    ends, summaries = latency
     if len(ends) != case.frames_started[head]:
         case.log(f"  latency: {len(ends)} frame ends of head {head}, expected "
                  f"{case.frames_started[head]}")
