@@ -183,11 +183,9 @@ Only what runs in `make test` or `make model` is listed here.
 Each figure comes from the make target and the commit of its row. A row of
 an earlier commit gives that commit's figure, not the current RTL's, but
 every test of such a row passed (or failed as listed) in the `.ci/run` of
-`35c880e`. The commits after it change documents, two helpers of the refusal
-and APB reset flows, whose test scripts are the same byte for byte, and two
-RTL files (control's enable of a head without an active set and the angle
-gather's items cut by an epoch change). No figure here comes from a run on
-that RTL.
+`3aa4298`, which has the current RTL. The commits after it change documents
+and one helper of the testbench's latency reports, which reads the latency log
+after a simulation.
 A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
 from the `.ci/run` of the row's commit on a clean clone, unless the row
 names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
@@ -238,10 +236,10 @@ gate-level figures in full.
 | The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | `2cc0826` (with the harness) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
 | Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `35c880e` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `35c880e` |
-| `make mutants` after `make test`, 8 cores |  | 7 min 32 s, 1,972 s of CPU time | `make mutants` (in `.ci/run`) | `35c880e` |
-| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,671 line points and 97.6% of 2,138 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `35c880e` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores (a layout run ended in its first three minutes) | about 45 minutes | `make ci` 33 min 45 s (lint 0:44, test 22:06, elab 0:54, coverage 0:04, formal 2:25, mutants 7:32), 12,173 s of CPU time (test 9,922 s), passed: 88 tests passed and the 7 listed failures failed | `.ci/run` | `35c880e` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `3aa4298` |
+| `make mutants` after `make test`, 8 cores |  | 14 min 52 s, 3,547 s of CPU time | `make mutants` (in `.ci/run`) | `3aa4298` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,673 line points and 97.6% of 2,144 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `3aa4298` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | `make ci` 51 min 1 s (lint 0:53, test 29:13, elab 1:09, coverage 0:09, formal 4:44, mutants 14:52), 16,989 s of CPU time (test 12,982 s), passed: 90 tests passed and the 7 listed failures failed | `.ci/run` | `3aa4298` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` and `--units sfr_angle` at `ca51f1e` (+614.3 ps) for the units whose RTL changed; the linked top and `sfr_ctrl` alone were not synthesized again after `52ee7c8` (`sfr_ctrl` is routed) | `2cc0826`, `52ee7c8`, `ca51f1e` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
@@ -288,9 +286,10 @@ Features and runs not finished:
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
 - `.ci/run` does not fit 75 minutes on 2 cores, a miss listed after its
-  second attempt. The `.ci/run` of `35c880e` used 12,173 s of CPU time, more
+  second attempt. The `.ci/run` of `3aa4298` used 16,989 s of CPU time, more
   than the 9,000 s that two cores give in 75 minutes, and it was not run on
-  two cores. On a clean clone of `0f2385b` with an empty HOME
+  two cores. The same run took 51 minutes on 8 cores, past the half hour
+  that the requirements aim at. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
   of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
   them), and it was stopped at 81 minutes with 38 done. The first attempt, at
@@ -392,7 +391,8 @@ Features and runs not finished:
   or 4.
 
 Failing tests, with their traces in `dv/tests/known_failures.txt`, each
-figure from the `.ci/run` of `35c880e`. The traces in that file quote the
+figure from the `.ci/run` of `35c880e` (each failed again in the `.ci/run`
+of `3aa4298`). The traces in that file quote the
 figures of the runs that traced them, which differ from these by a few
 cycles.
 
