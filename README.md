@@ -239,7 +239,7 @@ gate-level figures in full.
 | Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `3aa4298` |
 | `make mutants` after `make test`, 8 cores |  | 14 min 52 s, 3,547 s of CPU time | `make mutants` (in `.ci/run`) | `3aa4298` |
 | Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,673 line points and 97.6% of 2,144 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `3aa4298` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about 45 minutes | `make ci` 51 min 1 s (lint 0:53, test 29:13, elab 1:09, coverage 0:09, formal 4:44, mutants 14:52), 16,989 s of CPU time (test 12,982 s), passed: 90 tests passed and the 7 listed failures failed | `.ci/run` | `3aa4298` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 51 min 1 s (lint 0:53, test 29:13, elab 1:09, coverage 0:09, formal 4:44, mutants 14:52), 16,989 s of CPU time (test 12,982 s), passed: 90 tests passed and the 7 listed failures failed | `.ci/run` | `3aa4298` |
 | Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
 | Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` and `--units sfr_angle` at `ca51f1e` (+614.3 ps) for the units whose RTL changed; the linked top and `sfr_ctrl` alone were not synthesized again after `52ee7c8` (`sfr_ctrl` is routed) | `2cc0826`, `52ee7c8`, `ca51f1e` |
 | The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
