@@ -133,6 +133,14 @@ class Script:
         self.add(f"stream {self.h} {scene} {self.case.out / f'beats_h{self.h}_{name}.txt'}")
 
 
+def job_costs(cfg):
+    """Byte costs of a set's Doppler tile, angle cell and frame-end marker in the job bucket."""
+    tile = 32 * (cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 8
+                 + -(-cfg.tile_rows * cfg.dprime * cfg.num_tx * cfg.num_rx // 8))
+    cell = 32 * -(-(4 * cfg.num_tx * cfg.num_rx + 28) // 32) + 16
+    return tile, cell, 16
+
+
 # flows
 
 

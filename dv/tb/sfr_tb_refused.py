@@ -5,7 +5,7 @@ import re
 from pathlib import Path
 
 from sfr_tb_flows import (COMMIT_MASK, PENDING_MASK, STATE_COMMIT_PENDING, STATUS_UNEXPECTED,
-                          Batch, Script, mixed, read_probes, with_settings)
+                          Batch, Script, job_costs, mixed, read_probes, with_settings)
 from sfr_tb_isolation import (CLOCK_PS, HEAD_HALTED, HEAD_IDLE, HEAD_RUN, STATUS_DRAIN_DONE,
                               STATUS_DRAIN_TIMEOUT, STATUS_FATAL, address, head_latency,
                               safety_bits)
@@ -584,14 +584,6 @@ def check_enable_met_refusal(case, head):
         return 1
     case.log(f"  enable timing: c_enable_meets_refusal of head {head} hit {count} times")
     return 0 if count > 0 else 1
-
-
-def job_costs(cfg):
-    """Byte costs of a set's Doppler tile, angle cell and frame-end marker in the job bucket."""
-    tile = 32 * (cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 8
-                 + -(-cfg.tile_rows * cfg.dprime * cfg.num_tx * cfg.num_rx // 8))
-    cell = 32 * -(-(4 * cfg.num_tx * cfg.num_rx + 28) // 32) + 16
-    return tile, cell, 16
 
 
 def flow_enable_takes_set(case):

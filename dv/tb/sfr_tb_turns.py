@@ -1,6 +1,6 @@
 """Turn checks of the reserved round robins, from the turn trace checker's logs."""
 
-from sfr_tb_flows import read_probes
+from sfr_tb_flows import job_costs, read_probes
 from sfr_tb_isolation import CLOCK_PS
 
 ENGINES = ("doppler", "angle")
@@ -293,9 +293,7 @@ def check_late_reached(case, label, traces, head):
     turns, grants = traces["doppler"]
     _, angle_grants = traces["angle"]
     tiles = cfg.n // cfg.tile_rows
-    tile_cost = 32 * (cfg.tile_rows * cfg.n_chirps * cfg.num_rx // 8
-                      + -(-cfg.tile_rows * cfg.dprime * cfg.num_tx * cfg.num_rx // 8))
-    cell_cost = 32 * -(-(4 * cfg.num_tx * cfg.num_rx + 28) // 32) + 16
+    tile_cost, cell_cost, _ = job_costs(cfg)
     own = [g[1] for g in grants if g[0] == head]
     items = [g[1] for g in angle_grants if g[0] == head]
     last = max(t.end for t in turns)
