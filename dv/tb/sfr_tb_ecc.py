@@ -2,9 +2,10 @@
 
 from sfr_model.chain import process_frame
 from sfr_tb_flows import Batch, Script, read_probes
-from sfr_tb_four import STATUS_LATE, on, read_trace, start_all
-from sfr_tb_isolation import (HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE, STATUS_DRAIN_TIMEOUT,
-                              STATUS_DROPPED, STATUS_FATAL, expect_good_head_clean)
+from sfr_tb_four import RESP_DECERR, STATUS_LATE, on, read_trace, start_all
+from sfr_tb_isolation import (CLOCK_PS, HEAD_HALTED, HEAD_RUN, STATUS_DRAIN_DONE,
+                              STATUS_DRAIN_TIMEOUT, STATUS_DROPPED, STATUS_FATAL,
+                              expect_good_head_clean)
 
 # RAM groups of shared state (interface specification, SECDED), every other group a head's
 SHARED_GROUPS = (3, 4, 5, 6, 8, 12, 14, 16, 17)
@@ -515,12 +516,10 @@ def check_framing(case, hs, steps, frames, ring):
 
 # bus error on the first gathers after reset
 
-TB_CLOCK_PS = 2352
 TB_FIRST_EDGE_PS = 1176
 CLIENT_DOPPLER = 1
 CLIENT_ANGLE = 2
 AXI_B = 3
-RESP_DECERR = 3
 BEAT_BYTES = 32
 BURST_BEATS = 16
 PAGE_BYTES = 4096
@@ -621,7 +620,7 @@ def placement_cycle(case):
     path = case.out / "sim.log"
     for line in path.read_text().splitlines() if path.exists() else []:
         if "TB: DECERR placed" in line:
-            return (int(line.split()[0]) - TB_FIRST_EDGE_PS) // TB_CLOCK_PS
+            return (int(line.split()[0]) - TB_FIRST_EDGE_PS) // CLOCK_PS
     return None
 
 
@@ -711,7 +710,8 @@ def check_gather_abort(case, faulty, writebacks, low, high):
         errors += 1
 
     # Print the bursts issued per item, in gather order
-    logged, _ = case.helpers[0](case.helpers[1](case.out / f"beats_h{h}_f.txt"), cfg)
+    beats_to_frames, read_beats = case.helpers[:2]
+    logged, _ = beats_to_frames(read_beats(case.out / f"beats_h{h}_f.txt"), cfg)
     if not logged:
         case.log("  stimulus: no whole frame of the faulty head logged")
         return errors + 1
