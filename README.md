@@ -184,8 +184,9 @@ Each figure comes from the make target and the commit of its row. A row of
 an earlier commit gives that commit's figure, not the current RTL's, but
 every test of such a row passed (or failed as listed) in the `.ci/run` of
 `3aa4298`, which has the current RTL. The commits after it change documents
-and one helper of the testbench's latency reports, which reads the latency log
-after a simulation.
+and three testbench flow modules, where repeated helpers and constants became
+shared ones (the latency log reader, the job bucket costs, the clock period
+and the DECERR code).
 A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
 from the `.ci/run` of the row's commit on a clean clone, unless the row
 names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
