@@ -15,6 +15,11 @@ read_verilog $out_dir/netlist.v
 link_design $top
 source $::env(SFR_SYN_SDC)
 
+# Buffer the ports as the flow does before global placement. A net driven by
+# a port is not repaired, so without this the reset port would drive every
+# flip-flop of the unit through one pin.
+buffer_ports
+
 # Buffer high-fanout nets, including nets into RAM macros that the mapper
 # cannot see, with the gain buffering the flow runs ahead of placement
 repair_design -pre_placement

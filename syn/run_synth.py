@@ -150,7 +150,7 @@ def parse_timing(unit_dir):
     lines = (unit_dir / "worst_paths.txt").read_text().splitlines()
     path = lines[0].split(None, 1)[1] if lines else "-"
     return (float(timing["worst_slack_ps"]), float(timing["total_negative_slack_ps"]),
-            int(timing["instances"]), path)
+            float(timing["worst_hold_slack_ps"]), int(timing["instances"]), path)
 
 
 def parse_hierarchy(unit, unit_dir):
@@ -229,7 +229,7 @@ def run_unit(unit, build_dir, source_dir, params, libraries, timeout, sta_only,
              hierarchical=False):
     unit_dir = build_dir / unit
     result = {"unit": unit, "cells": None, "area": None, "worst": None, "total": None,
-              "path": None, "memory": None, "error": None}
+              "hold": None, "path": None, "memory": None, "error": None}
 
     # Synthesize, or reuse the netlist of an earlier run
     if not sta_only:
@@ -293,7 +293,8 @@ def group_failures(unit_dir):
 
 def finish_timing(result, unit_dir):
     try:
-        result["worst"], result["total"], _, result["path"] = parse_timing(unit_dir)
+        (result["worst"], result["total"], result["hold"], _,
+         result["path"]) = parse_timing(unit_dir)
         group_failures(unit_dir)
     except (OSError, KeyError, ValueError, IndexError) as exc:
         result["error"] = f"unreadable timing: {exc}"
@@ -304,7 +305,7 @@ def finish_timing(result, unit_dir):
         log(f"{result['unit']}: {result['error']}")
         return result
     log(f"{result['unit']}: {result['cells']} cells, worst slack {result['worst']:.0f} ps "
-        f"({result['path']})")
+        f"({result['path']}), worst hold slack {result['hold']:.0f} ps")
     return result
 
 
@@ -339,27 +340,31 @@ def run_top(top_result, build_dir, source_dir, libraries, timeout):
     return finish_timing(top_result, top_dir)
 
 
+def timing_met(result):
+    return result["worst"] >= 0 and result["hold"] >= 0
+
+
 def table(results, commit, build):
     lines = [f"Synthesis on ASAP7 RVT slow corner, clk {CORE_PERIOD_PS} ps, "
              f"{build} build, commit {commit}",
              "",
              f"{'Unit':<18}{'Cells':>10}{'Area (um2)':>12}{'WNS (ps)':>10}{'TNS (ps)':>12}"
-             f"{'Mem (GB)':>10}  Result, worst path",
-             "-" * 100]
+             f"{'WHS (ps)':>10}{'Mem (GB)':>10}  Result, worst path",
+             "-" * 110]
     for result in results:
         memory = f"{result['memory']:.1f}" if result["memory"] else "-"
         if result["error"]:
-            lines.append(f"{result['unit']:<18}{'-':>10}{'-':>12}{'-':>10}{'-':>12}{memory:>10}"
-                         f"  FAIL ({result['error']})")
+            lines.append(f"{result['unit']:<18}{'-':>10}{'-':>12}{'-':>10}{'-':>12}{'-':>10}"
+                         f"{memory:>10}  FAIL ({result['error']})")
             continue
         if result["worst"] is None:
             lines.append(f"{result['unit']:<18}{result['cells']:>10}{'-':>12}"
-                         f"{'-':>10}{'-':>12}{memory:>10}  hierarchy kept, not timed")
+                         f"{'-':>10}{'-':>12}{'-':>10}{memory:>10}  hierarchy kept, not timed")
             continue
-        verdict = "pass" if result["worst"] >= 0 else "FAIL"
+        verdict = "pass" if timing_met(result) else "FAIL"
         lines.append(f"{result['unit']:<18}{result['cells']:>10}{result['area']:>12.0f}"
-                     f"{result['worst']:>10.0f}{result['total']:>12.0f}{memory:>10}"
-                     f"  {verdict}, {result['path']}")
+                     f"{result['worst']:>10.0f}{result['total']:>12.0f}{result['hold']:>10.0f}"
+                     f"{memory:>10}  {verdict}, {result['path']}")
     return "\n".join(lines)
 
 
@@ -415,7 +420,7 @@ def main():
     (build_dir / "summary.txt").write_text(summary + "\n")
     print(summary, flush=True)
     failed = [result for result in results
-              if result["error"] or (result["worst"] is not None and result["worst"] < 0)]
+              if result["error"] or (result["worst"] is not None and not timing_met(result))]
     if failed:
         log(f"failed: {len(failed)} of {len(results)} runs missed timing or did not finish")
         return 1

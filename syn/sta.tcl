@@ -20,8 +20,10 @@ set sta_recovery_removal_checks_enabled 1
 # Write the summary first so a later failure still leaves the figures
 set worst [sta::worst_slack -max]
 set total [sta::total_negative_slack -max]
+set worst_hold [sta::worst_slack -min]
 set report [open $out_dir/timing.txt w]
 puts $report "worst_slack_ps [format %.1f $worst]"
+puts $report "worst_hold_slack_ps [format %.1f $worst_hold]"
 puts $report "total_negative_slack_ps [format %.1f $total]"
 puts $report "instances [llength [get_cells -hierarchical *]]"
 close $report
