@@ -2,6 +2,7 @@
 
 UNIT     ?= sfr_sched
 BLOCK    ?=
+CUT      ?=
 REPO_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 RTL_FILES := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/sfr_top.f))
 
@@ -12,22 +13,29 @@ export SDC_FILE        = $(REPO_DIR)/syn/constraints.sdc
 FFT_SIZE_UNITS := sfr_ctrl sfr_ingest sfr_cube_writer sfr_range
 PNR_PARAMS     ?= NUM_HEADS 2 $(if $(filter $(UNIT),$(FFT_SIZE_UNITS)),RANGE_FFT_SIZE 256)
 
+# Design name of a block, from its instance path and whether children are cut
+block_id    = $(subst .,_,$(subst [,,$(subst ],,$(1))))
+BLOCK_NAME := $(UNIT)$(if $(strip $(BLOCK)),_$(call block_id,$(strip $(BLOCK))))$(if $(strip $(CUT)),_rest)
+
 # RAM arrays over 4,096 bits become 1R1W register file macros
-ifeq ($(strip $(BLOCK)),)
+ifeq ($(strip $(BLOCK)$(CUT)),)
 export DESIGN_NAME            = $(UNIT)
 export VERILOG_FILES          = $(RTL_FILES)
 export VERILOG_TOP_PARAMS     = $(PNR_PARAMS)
 export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/ram_macros.tcl
 else
-# A child instance of the unit (BLOCK, its instance path inside the unit) is
-# cut out of the elaborated unit in block.tcl, so it keeps the unit's parameters
-export DESIGN_NAME            = $(UNIT)_$(subst .,_,$(subst [,,$(subst ],,$(BLOCK))))
+# A child instance of the unit (BLOCK, its instance path inside the unit, or
+# the unit itself) is cut out of the elaborated unit in block.tcl, so it keeps
+# the unit's parameters. CUT lists instances under it, by their paths relative
+# to it, that block.tcl removes and whose connections become ports.
+export DESIGN_NAME            = $(BLOCK_NAME)
 export VERILOG_FILES          = $(REPO_DIR)/syn/pnr/block_stub.v
 export VERILOG_DEFINES        = -D SFR_PNR_BLOCK=$(DESIGN_NAME)
 export VERILOG_TOP_PARAMS     =
 export SYNTH_CANONICALIZE_TCL = $(REPO_DIR)/syn/pnr/block.tcl
 export SFR_PNR_UNIT           = $(UNIT)
-export SFR_PNR_BLOCK          = $(BLOCK)
+export SFR_PNR_BLOCK          = $(strip $(BLOCK))
+export SFR_PNR_CUT            = $(strip $(CUT))
 export SFR_PNR_RTL_FILES      = $(RTL_FILES)
 export SFR_PNR_UNIT_PARAMS    = $(PNR_PARAMS)
 endif

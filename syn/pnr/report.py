@@ -25,18 +25,24 @@ def metric(path, key):
     return data[key]
 
 
-def design_name(unit, block):
-    """The flow's name of a unit, or of a block as config.mk derives it from the instance path."""
-    if not block:
-        return unit
-    return f"{unit}_{block.replace('[', '').replace(']', '').replace('.', '_')}"
+def design_name(unit, block="", cut=()):
+    """The flow's name of a unit or a block, as config.mk derives it from the instance path."""
+    name = unit
+    if block:
+        name += f"_{block.replace('[', '').replace(']', '').replace('.', '_')}"
+    return f"{name}_rest" if cut else name
 
 
-def corner_report(work, unit, block, stage):
+def flow_variables(unit, block="", cut=()):
+    """The make variables that select a block in config.mk."""
+    return [f"UNIT={unit}", f"BLOCK={block or ''}", f"CUT={' '.join(cut)}"]
+
+
+def corner_report(work, unit, block, cut, stage):
     """Run the corner script in the flow's environment and parse every line it prints."""
     odb, sdc = STAGE_FILES[stage]
     command = ["make", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
-               f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}", f"UNIT={unit}", f"BLOCK={block or ''}",
+               f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}", *flow_variables(unit, block, cut),
                f"WORK_HOME={work}",
                "run", f"RUN_SCRIPT={PNR_DIR / 'corners.tcl'}", f"SFR_PNR_ODB={odb}",
                f"SFR_PNR_SDC={sdc}"]
@@ -77,40 +83,64 @@ def corner_report(work, unit, block, stage):
     return corners, unrouted
 
 
+def figures(work, unit, block="", cut=(), stage="finish"):
+    """Cells, utilization, slack of each corner, unrouted nets and DRC of one block's run."""
+    work = Path(work).resolve()
+    logs = work / "logs" / "asap7" / design_name(unit, block, cut) / "base"
+    if stage == "finish":
+        cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
+        utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
+        drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    else:
+        cells = metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell")
+        utilization = metric(logs / "5_1_grt.json", "globalroute__design__instance__utilization")
+        drc = None
+    corners, unrouted = corner_report(work, unit, block, cut, stage)
+    return {"cells": cells, "utilization": utilization, "corners": corners,
+            "unrouted": unrouted, "drc": drc}
+
+
+def failures(result):
+    """The reasons a block misses the pass condition, empty when it passes."""
+    reasons = [f"{corner} {kind} {value:+.1f} ps"
+               for corner, slack in sorted(result["corners"].items())
+               for kind, value in slack.items() if value < 0]
+    if result["unrouted"] != 0:
+        reasons.append(f"{result['unrouted']} unrouted nets")
+    if result["drc"] is None:
+        reasons.append("not routed")
+    elif result["drc"] != 0:
+        reasons.append(f"{result['drc']} DRC violations")
+    return reasons
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--work", required=True, help="the flow's WORK_HOME of the unit")
     parser.add_argument("--unit", required=True)
     parser.add_argument("--block", default="", help="instance path of a child routed alone")
+    parser.add_argument("--cut", default="", help="instances cut out of the block, relative to it")
     parser.add_argument("--stage", choices=sorted(STAGE_FILES), default="finish",
                         help="report after the whole flow, or after global route")
     args = parser.parse_args()
-    work = Path(args.work).resolve()
-    name = design_name(args.unit, args.block)
-    logs = work / "logs" / "asap7" / name / "base"
+    cut = args.cut.split()
+    name = design_name(args.unit, args.block, cut)
     try:
-        if args.stage == "finish":
-            cells = metric(logs / "6_report.json", "finish__design__instance__count__stdcell")
-            utilization = metric(logs / "6_report.json", "finish__design__instance__utilization")
-            drc = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        else:
-            cells = metric(logs / "5_1_grt.json", "globalroute__design__instance__count__stdcell")
-            utilization = metric(logs / "5_1_grt.json", "globalroute__design__instance__utilization")
-            drc = None
-        corners, unrouted = corner_report(work, args.unit, args.block, args.stage)
+        result = figures(args.work, args.unit, args.block, cut, args.stage)
     except (OSError, KeyError, ValueError, RuntimeError) as error:
         log(f"FAIL, {error}")
         return 1
 
-    log(f"{name} after {args.stage}: {cells} cells, utilization {100 * utilization:.1f}%")
-    failed = False
-    for corner, figures in corners.items():
-        log(f"  corner {corner}: setup slack {figures['setup']:+.1f} ps, hold slack {figures['hold']:+.1f} ps")
-        failed |= figures["setup"] < 0 or figures["hold"] < 0
-    log(f"  unrouted nets {unrouted}, router DRC violations {'not routed' if drc is None else drc}")
-    failed |= unrouted != 0 or drc is None or drc != 0
-    log("FAIL" if failed else "passed")
-    return 1 if failed else 0
+    log(f"{name} after {args.stage}: {result['cells']} cells, "
+        f"utilization {100 * result['utilization']:.1f}%")
+    for corner, slack in result["corners"].items():
+        log(f"  corner {corner}: setup slack {slack['setup']:+.1f} ps, hold slack {slack['hold']:+.1f} ps")
+    drc = result["drc"]
+    log(f"  unrouted nets {result['unrouted']}, router DRC violations "
+        f"{'not routed' if drc is None else drc}")
+    reasons = failures(result)
+    log(f"FAIL, {', '.join(reasons)}" if reasons else "passed")
+    return 1 if reasons else 0
 
 
 if __name__ == "__main__":
