@@ -1,9 +1,8 @@
 #!/usr/bin/env python3
-"""Blocks for place and route: each unit of the reduced build, or its child instances, within a cell limit."""
+"""Blocks for place and route: each unit of the reduced build, or its child instances and rests, within a cell limit."""
 
 import argparse
 import json
-import re
 import subprocess
 import sys
 import tempfile
@@ -12,10 +11,13 @@ from pathlib import Path
 PNR_DIR = Path(__file__).resolve().parent
 REPO_DIR = PNR_DIR.parents[1]
 sys.path.insert(0, str(REPO_DIR / "syn"))
+sys.path.insert(0, str(PNR_DIR))
 
 from run_synth import BUILDS, UNITS  # noqa: E402
+from report import design_name  # noqa: E402
 
 CONFIG = "reduced"
+LIMIT = 40000
 
 
 def log(message):
@@ -110,26 +112,45 @@ def parent_of(path, rows):
     return ""
 
 
-def split_unit(rows, limit):
-    """Blocks of one unit: the unit when it fits, else the largest instances that fit, and the
-    glue of every instance that had to be split."""
+def join_path(instance, child):
+    return f"{instance}.{child}" if instance else child
+
+
+def split_unit(rows, limit, identity):
+    """Blocks of one unit as (instance path, cut children relative to it, cells). A block over
+    the limit has its children cut out, largest first, until the rest fits, and each cut child
+    is split the same way. An instance identical to one already split is cut like it."""
     children = {path: [] for path in rows}
     for path in rows:
         if path:
             children[parent_of(path, rows)].append(path)
-    blocks, glue = [], []
+    decided = {}
+    blocks = []
 
     def split(path):
+        cells = rows[path][2]
+
         # A leaf over the limit stays a block, which the table marks
-        if rows[path][2] <= limit or not children[path]:
-            blocks.append(path)
+        if cells <= limit or not children[path]:
+            blocks.append((path, (), cells))
             return
-        glue.append(path)
-        for child in sorted(children[path]):
-            split(child)
+        key = identity(path)
+        if key not in decided:
+            cut, rest = [], cells
+            for child in sorted(children[path], key=lambda child: (-rows[child][2], child)):
+                if rest <= limit:
+                    break
+                cut.append(child[len(path) + 1:] if path else child)
+                rest -= rows[child][2]
+            decided[key] = tuple(sorted(cut))
+        cut = decided[key]
+        rest = cells - sum(rows[join_path(path, child)][2] for child in cut)
+        blocks.append((path, cut, rest))
+        for child in cut:
+            split(join_path(path, child))
 
     split("")
-    return blocks, glue
+    return blocks
 
 
 def parameter_text(values):
@@ -138,78 +159,91 @@ def parameter_text(values):
     return ", ".join(f"{name} = {value}" for name, value in values.items())
 
 
+def partition(hierarchy, limit):
+    """Commit of the hierarchical synthesis and every block of the reduced build, as dicts."""
+    folder = Path(hierarchy).resolve() / f"{CONFIG}_hierarchy"
+    commit = (folder / "commit.txt").read_text().strip()
+    instances = elaborate()
+    table = []
+    for instance, unit in UNITS:
+        rows = read_children(folder / unit / "children.txt")
+
+        # Every synthesized instance must be found in the elaborated design
+        missing = [child for child in rows if child and join_path(instance, child) not in instances]
+        if missing:
+            raise RuntimeError(f"{unit}: {len(missing)} instances not in the elaborated design, "
+                               f"first {missing[0]}")
+
+        def lookup(path):
+            return instances[join_path(instance, path)] if path else (unit, {})
+
+        def identity(path):
+            module, values = lookup(path)
+            return module, json.dumps(values, sort_keys=True)
+
+        # Identical instances have the same module and parameters, and are routed once
+        first = {}
+        for path, cut, cells in split_unit(rows, limit, identity):
+            module, values = lookup(path)
+            label = f"{path or unit} rest" if cut else path or "(whole unit)"
+            same = first.setdefault((identity(path), cut), label)
+            table.append({"unit": unit, "path": path, "cut": cut, "label": label,
+                          "module": module,
+                          "parameters": parameter_text(values) if path else "reduced build",
+                          "cells": cells, "over": cells > limit,
+                          "same": "" if same == label else same,
+                          "name": design_name(unit, path, cut)})
+
+    # Each routed block needs a work folder and a design of its own
+    names = [block["name"] for block in table]
+    clashes = sorted({name for name in names if names.count(name) > 1})
+    if clashes:
+        raise RuntimeError(f"blocks share the design names {', '.join(clashes)}")
+    return commit, table
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--hierarchy", required=True,
                         help="build folder of run_synth.py --hierarchy (holding reduced_hierarchy/)")
-    parser.add_argument("--limit", type=int, default=40000, help="most cells in one block")
+    parser.add_argument("--limit", type=int, default=LIMIT, help="most cells in one block")
     parser.add_argument("--out", help="write the table here as reStructuredText as well")
     args = parser.parse_args()
 
-    folder = Path(args.hierarchy).resolve() / f"{CONFIG}_hierarchy"
     try:
-        commit = (folder / "commit.txt").read_text().strip()
-        instances = elaborate()
+        commit, table = partition(args.hierarchy, args.limit)
     except (OSError, RuntimeError, KeyError, StopIteration) as exc:
         log(f"FAIL, {exc}")
         return 1
     log(f"hierarchical synthesis of commit {commit[:7]}, limit {args.limit} cells")
 
-    table = []
-    failed = False
-    for instance, unit in UNITS:
-        path = folder / unit / "children.txt"
-        try:
-            rows = read_children(path)
-        except (OSError, RuntimeError) as exc:
-            log(f"FAIL, {unit}: {exc}")
-            failed = True
-            continue
-
-        # Every synthesized instance must be found in the elaborated design
-        missing = [child for child in rows if child and join_path(instance, child) not in instances]
-        if missing:
-            log(f"FAIL, {unit}: {len(missing)} instances not in the elaborated design, "
-                f"first {missing[0]}")
-            failed = True
-            continue
-        blocks, glue = split_unit(rows, args.limit)
-
-        # Identical instances have the same module and parameters, and are routed once
-        first = {}
-        for block in blocks:
-            module, values = instances[join_path(instance, block)] if block else (unit, {})
-            key = (module, json.dumps(values, sort_keys=True))
-            same = first.setdefault(key, block)
-            routed = "" if same == block else same
-            if rows[block][2] > args.limit:
-                routed = "over the limit"
-            table.append((unit, block or "(whole unit)", module, parameter_text(values),
-                          rows[block][2], routed))
-        for path in glue:
-            module, values = instances[join_path(instance, path)] if path else (unit, {})
-            key = ("glue", module, json.dumps(values, sort_keys=True))
-            same = first.setdefault(key, path)
-            table.append((unit, f"{path or unit} glue", "-", "-", rows[path][1],
-                          "" if same == path else f"{same} glue"))
-
-    for unit, block, module, values, cells, same in table:
-        note = f", {same}" if same == "over the limit" else f", same as {same}" if same else ""
-        log(f"{unit:<16} {block:<44} {module:<22} {cells:>7} cells{note}  ({values})")
-    routes = [row for row in table if not row[5]]
-    over = [row for row in table if row[5] == "over the limit"]
+    # List every block, then each unit's count
+    for block in table:
+        note = ", over the limit" if block["over"] else \
+            f", same as {block['same']}" if block["same"] else ""
+        cut = f", cut {' '.join(block['cut'])}" if block["cut"] else ""
+        log(f"{block['unit']:<16} {block['label']:<48} {block['module']:<22} "
+            f"{block['cells']:>7} cells{note}{cut}")
+    for _, unit in UNITS:
+        blocks = [block for block in table if block["unit"] == unit]
+        routes = [block for block in blocks if not block["same"] and not block["over"]]
+        log(f"{unit}: {len(blocks)} block{'s' * (len(blocks) != 1)}, "
+            f"{len(routes)} route{'s' * (len(routes) != 1)}, "
+            f"{sum(block['cells'] for block in blocks):,} cells")
+    routes = [block for block in table if not block["same"] and not block["over"]]
+    over = [block for block in table if block["over"]]
     log(f"{len(table)} blocks, {len(routes)} routes after identical instances, "
-        f"{len(over)} leaf instances over the limit")
+        f"{len(over)} over the limit")
     if args.out:
         write_rst(Path(args.out), table, commit, args.limit)
-    if failed:
-        log("FAIL")
-        return 1
     return 0
 
 
-def join_path(instance, child):
-    return f"{instance}.{child}" if child else instance
+def rst_label(label, unit):
+    if label.endswith(" rest"):
+        path = label.removesuffix(" rest")
+        return "rest of the unit" if path == unit else f"``{path}`` rest"
+    return f"``{label}``"
 
 
 def write_rst(path, table, commit, limit):
@@ -217,13 +251,15 @@ def write_rst(path, table, commit, limit):
              f"{commit[:7]}, limit {limit} cells", "",
              ".. list-table::", "   :header-rows: 1", "",
              "   * - Unit", "     - Block (instance path)", "     - Module", "     - Parameters",
-             "     - Cells", "     - Routed as"]
-    for unit, block, module, values, cells, same in table:
-        lines += [f"   * - ``{unit}``", f"     - ``{block}``" if module != "-" else f"     - {block}",
-                  f"     - ``{module}``" if module != "-" else "     - -",
-                  f"     - {values}", f"     - {cells:,}",
-                  "     - not routed, over the limit" if same == "over the limit"
-                  else f"     - same as ``{same}``" if same else "     - itself"]
+             "     - Cut instances", "     - Cells", "     - Routed as"]
+    for block in table:
+        unit = block["unit"]
+        routed = "not routed, over the limit" if block["over"] else \
+            f"same as {rst_label(block['same'], unit)}" if block["same"] else "itself"
+        lines += [f"   * - ``{unit}``", f"     - {rst_label(block['label'], unit)}",
+                  f"     - ``{block['module']}``", f"     - {block['parameters']}",
+                  f"     - {', '.join(f'``{child}``' for child in block['cut']) or '-'}",
+                  f"     - {block['cells']:,}", f"     - {routed}"]
     path.write_text("\n".join(lines) + "\n")
 
 
