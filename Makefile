@@ -183,22 +183,17 @@ gate-reset:
 	@$(PYTHON) dv/gate/run_gate.py reset --build $(BUILD) --units $(GATE_RESET_UNITS) \
 	  --jobs $(GATE_JOBS)
 
-# Place and route of one unit of the reduced build with the OpenROAD flow, not in CI. BLOCK
-# names a child instance of the unit by its path (u_pipe, g_head[0].u_head) to route it alone.
-BLOCK    ?=
-PNR_NAME := $(UNIT)$(if $(BLOCK),_$(subst .,_,$(subst [,,$(subst ],,$(BLOCK)))))
-PNR_ARGS := UNIT=$(UNIT) $(if $(BLOCK),BLOCK='$(BLOCK)')
+# Place and route of the reduced build with the OpenROAD flow, not in CI. Without UNIT every
+# block that syn/pnr/blocks.py finds in a fresh hierarchical synthesis is laid out, two flows at
+# a time. UNIT lays out one block: the unit, or with BLOCK the child instance at that path
+# (u_pipe, g_head[0].u_head), and with CUT the rest of it after the listed instances under it.
+UNIT  ?=
+BLOCK ?=
+CUT   ?=
 
 pnr:
-	@test -n "$(UNIT)" || { echo "pnr: name the unit, for example make pnr UNIT=sfr_sched"; exit 1; }
-	@mkdir -p $(BUILD)/pnr/$(PNR_NAME)
-	@echo "pnr: register file macro model against the RAM array"
-	@$(PYTHON) syn/pnr/check_ram.py --build $(BUILD)/pnr/check_ram
-	@echo "pnr: $(PNR_NAME) through the OpenROAD flow, log in $(BUILD)/pnr/$(PNR_NAME)/flow.log"
-	@cd $(BUILD)/pnr/$(PNR_NAME) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) $(PNR_ARGS) WORK_HOME=$(abspath $(BUILD))/pnr/$(PNR_NAME) \
-	  NUM_CORES=$(JOBS) > flow.log 2>&1 || { echo "pnr: the flow stopped, see flow.log"; exit 1; }
-	@$(PYTHON) syn/pnr/report.py --work $(BUILD)/pnr/$(PNR_NAME) --unit $(UNIT) $(if $(BLOCK),--block '$(BLOCK)')
+	@$(PYTHON) syn/pnr/run_pnr.py --build $(BUILD) --jobs $(JOBS) \
+	  $(if $(UNIT),--unit $(UNIT)) $(if $(BLOCK),--block '$(BLOCK)') $(if $(CUT),--cut '$(CUT)')
 
 clean:
 	rm -rf $(BUILD)
