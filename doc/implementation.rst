@@ -6,9 +6,10 @@ core clock of 2,350 ps (about 425 MHz). You synthesize and time the full
 build with ``make synth``. Place and route and the gate-level checks use the
 reduced build, which has two heads and a 256-point range FFT
 (``NUM_HEADS=2``, ``RANGE_FFT_SIZE=256``). The design is far past 40,000
-cells in either build, so ``make pnr`` takes the reduced build one unit at a
-time, every unit from the same config (``syn/pnr/config.mk``) and SDC
-(``syn/constraints.sdc``). None of these targets runs in CI.
+cells in either build, so ``make pnr`` takes the reduced build unit by unit,
+and splits a unit past 40,000 cells into smaller blocks, every block from the
+same config (``syn/pnr/config.mk``) and SDC (``syn/constraints.sdc``). None
+of these targets runs in CI.
 
 The synthesis method, its settings, the port delays and the timing of the RAM
 macros are given in the microarchitecture document, section Synthesis. What
@@ -274,17 +275,18 @@ document, Routed blocks).
 Place and route
 ---------------
 
-Large units are routed as their child instances with
-``make pnr UNIT=<unit> BLOCK=<instance path>``. The place-and-route blocks
+``make pnr`` runs the stock OpenROAD flow on every block of the reduced
+build, and ``make pnr UNIT=<unit>`` on one unit or, with ``BLOCK`` and
+``CUT``, on one block of it. Large units are laid out as their child
+instances and the rests of the split instances. The place-and-route blocks
 document gives the method, the list of blocks of the reduced build with
 their cells, and the routes made on it.
 
-``make pnr UNIT=<unit>`` runs the stock OpenROAD flow on one unit of the
-reduced build. Before the flow it runs ``syn/pnr/check_ram.py`` (see RAM
-macros below), and after it ``syn/pnr/report.py`` prints cells, utilization,
+Before the flows the target runs ``syn/pnr/check_ram.py`` (see RAM macros
+below), and after each flow ``syn/pnr/report.py`` gives cells, utilization,
 setup and hold slack at the WC and BC corners, unrouted nets and router DRC
 violations. The report fails on a missing figure, an unparsed line or a
-violation. A unit passes only when every net is routed with no router DRC
+violation. A block passes only when every net is routed with no router DRC
 violation and no negative setup or hold slack at either corner.
 
 RAM macros

@@ -6,50 +6,146 @@ Blocks for place and route
 
 A route must finish within about four hours on the project's machine, so no
 routed block is larger than about 40,000 cells. A unit of the reduced build
-under that size is routed whole. A larger unit is routed as its child
-instances, and a child that is still too large is split again into its own
-children. Identical instances, which have the same module and the same
-parameter values, are routed once.
+at or under that size is one block. A larger unit is split. Its child
+instances are cut out, largest first, until the rest of the unit (its own
+logic and the children not cut) is at or under the limit, and a cut child
+that is still over the limit is split in the same way. The rest of every
+split instance is a block of its own. Every cell of a unit therefore belongs
+to exactly one block, and a small child stays inside a larger rest instead of
+being routed alone with few cells behind many ports.
 
-You route one child instance by naming its instance path inside the unit::
+A leaf instance over the limit has no children to cut. It stays one block,
+which is marked over the limit and not routed. Identical instances, which
+have the same module and the same parameter values, are routed once. An
+instance identical to one split before it is cut in the same way, and two
+rests are identical only when their instances are and the same children are
+cut from them.
 
-   make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue BUILD=<folder> JOBS=2
-   make pnr UNIT=sfr_ingest BLOCK='g_head[0].u_head' BUILD=<folder> JOBS=2
+Running the layout
+------------------
 
-The flow reads a placeholder top of the block's name (``syn/pnr/block_stub.v``)
-and ``syn/pnr/block.tcl`` then elaborates the whole unit in its place, at the
-parameters of the reduced build, with the flow's own reader. It keeps the one
-child instance, renamed to ``<unit>_<path>`` (``sfr_cube_writer_u_wqueue``),
-so the child has exactly the parameters that the unit passes it. The block
-uses the same ``config.mk`` and SDC as a whole unit. Its ports fall in the
-SDC's ``unit`` class (705 ps maximum and 50 ps minimum input delay, 705 ps
-and 0 ps output delay), except for ports named like the top's AXI4-Stream,
-AXI4 or interrupt ports, which take the ``axi`` class of the same figures.
-The work folder is ``<BUILD>/pnr/<unit>_<path>``, and ``syn/pnr/report.py``
-prints the same figures as for a unit.
+Without a unit, ``make pnr`` lays out every block of the reduced build::
+
+   make pnr BUILD=<folder> JOBS=3
+
+The target runs ``syn/pnr/run_pnr.py``. It first makes the block list from
+the current RTL (see Block list), then checks the register file macro model
+with ``syn/pnr/check_ram.py``, and then takes every block that is routed,
+largest first, through the OpenROAD flow. Two flows run at a time, with
+``JOBS`` split between them. Each block has its own work folder
+``<BUILD>/pnr/<design name>``, which is removed before its flow starts, so
+nothing of an earlier run is reused. After each flow the figures of
+``syn/pnr/report.py`` are read.
+
+At the end the script prints one line per block with its cells,
+utilization, setup and hold slack at WC and BC, unrouted nets, router DRC
+violations and the verdict, and writes the lines to
+``<BUILD>/pnr/summary.txt``. A block passes when every net is routed with no
+router DRC violation and no negative setup or hold slack at either corner.
+A block identical to a routed one gets the line of that block. The target
+fails when a block fails, when a flow stops or cannot be reported, and when
+a block is over the limit. Note that the hierarchical synthesis reads the
+committed RTL while the flow reads the work tree, so the script refuses to
+start when ``rtl/`` has changes that are not committed.
+
+With ``UNIT`` the target lays out one block. ``BLOCK`` is its instance path
+inside the unit, and ``CUT`` lists the instances cut out of it, by their
+paths relative to the block. The table at the end of this document gives
+both for every block::
+
+   make pnr UNIT=sfr_output BUILD=<folder> JOBS=3
+   make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue BUILD=<folder> JOBS=3
+   make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft' \
+     CUT='g_stage[2].u_sdf g_stage[4].u_sdf g_stage[6].u_sdf' BUILD=<folder> JOBS=3
+   make pnr UNIT=sfr_range CUT='g_pipe[0].u_pipe g_pipe[1].u_pipe' BUILD=<folder> JOBS=3
+
+The design name, which also names the work folder, is made from these
+values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Design name
+     - Example
+   * - Whole unit
+     - ``<unit>``
+     - ``sfr_output``
+   * - Child instance
+     - ``<unit>_<path>``, with each dot of the path replaced by an
+       underscore and the brackets dropped
+     - ``sfr_cube_writer_u_wqueue``
+   * - Rest of an instance
+     - ``<unit>_<path>_rest``
+     - ``sfr_range_g_pipe0_u_pipe_u_fft_rest``
+   * - Rest of a unit
+     - ``<unit>_rest``
+     - ``sfr_range_rest``
+
+How a block is made
+-------------------
+
+The flow reads a placeholder top of the block's name
+(``syn/pnr/block_stub.v``), and ``syn/pnr/block.tcl`` then elaborates the
+whole unit in its place, at the parameters of the reduced build, with the
+flow's own reader. It keeps the one instance as the design, so a child has
+exactly the parameters that the unit passes it. A block uses the same
+``config.mk`` and SDC as a whole unit.
+
+For a rest, ``block.tcl`` flattens the instance with the cut instances kept
+whole and then removes each cut instance with Yosys ``expose -evert``. Every
+connection of a cut instance becomes a port of the rest, in the opposite
+direction, named after the instance path (with the same changes as the
+design name), two underscores and the port of the cut instance
+(``g_pipe0_u_pipe__pipe_cube_beat``). The plain name is needed because the
+SDC reads a bracket in a port name as a bus index. The clock pins of a cut
+instance (``clk`` and ``pclk``) are not made ports, because the clock
+reaches every block from the top.
+
+The ports of every block fall in the SDC's ``unit`` class (705 ps maximum and
+50 ps minimum input delay, 705 ps and 0 ps output delay), except for ports
+named like the top's AXI4-Stream, AXI4 or interrupt ports, which take the
+``axi`` class of the same figures. A port of a rest made from a cut instance
+begins with the instance's name, so it always takes the ``unit`` class.
+
+A net that runs from one cut instance straight to another, or between a cut
+instance and a port of the block, becomes an input port wired to an output
+port. The flow's synthesis puts a buffer on every bit of it, and the layout
+routes it across the rest. It is timed from port to port, with the input
+delay at one end and the output delay at the other, which are the budgets of
+the blocks on either side. The rest of ``sfr_range`` is mostly such nets,
+because the unit's own logic is little more than ``u_delay_ecc_merge``, so it
+has few cells behind the ports of both pipelines.
+
+Block list
+----------
 
 The block list is made in two steps. The first is a hierarchical synthesis
 of every unit, which keeps each module instance and counts its cells, and the
 second splits each unit at the limit and looks up each block's parameters in
 the elaborated design (slang's AST)::
 
-   python3 syn/run_synth.py --build build/synth --config reduced --hierarchy
+   python3 syn/run_synth.py --build build/synth --config reduced --hierarchy \
+     --units sfr_range sfr_doppler sfr_angle sfr_detect sfr_ingest \
+     sfr_cube_writer sfr_ctrl sfr_sched sfr_fabric sfr_output
    python3 syn/pnr/blocks.py --hierarchy build/synth --out blocks.rst
+
+``make pnr`` without a unit runs both steps itself. Without ``--units`` the
+hierarchical run also tries the top, which fails because it has no unit
+netlists to time in this mode, so the units are named.
 
 The hierarchical run writes to ``build/synth/reduced_hierarchy``, apart from
 the netlists of the gate-level checks. It maps RAM arrays of 4,096 bits or
 less to flip-flops and larger ones to one macro cell each, as the layout flow
 does, but it optimizes each module alone. The layout flow's own synthesis
 of a block therefore gives somewhat more cells (16,149 against 13,947 for
-``u_wqueue`` of the cube writer, macros included).
+``u_wqueue`` of the cube writer, macros included), and a rest gets a buffer
+on every bit of a net that crosses it. The limit applies to the counts of the
+hierarchical run.
 
 Identical instances are found from the elaborated design, where they share
 the module and every parameter value. Their cell counts can differ by a few
-cells, because each instance is mapped on its own. The logic of a split
-instance outside its children (its glue) is listed as a row of its own.
-``make pnr`` cannot route glue yet, because ``BLOCK`` selects a module
-instance and the glue of an instance is not one, so every glue row is a
-block not routed.
+cells, because each instance is mapped on its own.
 
 Hold at the fast corner
 -----------------------
@@ -127,8 +223,9 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
 The sources and the constraints that apply to each block are the same at the
 landing commit as at the commit of its row. The SDC's reset false path, changed after ``2cc0826``,
 finds no reset synchronizer in ``sfr_output``, so that block's constraints
-are the same. The range block's identical instance
-in ``g_pipe[1]`` is not routed again.
+are the same. The range block ``g_stage[7].u_sdf`` was routed alone under an
+earlier split of the units. The list at the end of this document keeps it
+inside the rest of ``u_fft``, so its route covers no block of the list.
 
 .. list-table:: Reset and crossing paths of the routed blocks (ps)
    :header-rows: 1
@@ -179,18 +276,71 @@ the command line it stopped in clock tree synthesis at RSZ-0060 after 1,742
 hold buffers, with 451 endpoints to repair and the worst hold 29.5 ps short of
 the 60 ps margin with placement parasitics, all on output ports.
 
+The list at the end of this document keeps these four instances inside a
+larger rest (the three range instances in the rest of ``u_fft`` and
+``u_push`` in the rest of ``sfr_detect``), so none of them is routed alone.
+The rest of ``sfr_range`` is a block of the same kind, with 1,460 cells behind
+the ports of both pipelines (see How a block is made).
+
 Blocks of the reduced build
 ---------------------------
 
-The list below is from the hierarchical synthesis of commit ``0d5f8ce``.
-The scheduler and the fabric had not finished their hierarchical synthesis
-and are not listed. Two leaf instances of detection are over the limit and
-have no child instances to split into: ``u_cfar`` (47,687 cells) and
-``u_seq.u_rank`` (103,085 cells). They cannot be routed under the limit
-without a change to the RTL. The rows of the Doppler and angle units do not
-match the current RTL and must be made again.
+The list below is from the hierarchical synthesis of commit ``178acf6``, made
+with ``syn/pnr/blocks.py`` as in Block list. It has 62 blocks, and 51 routes
+after identical instances. Two leaf instances of detection are over the limit
+and have no child instances to cut out: ``u_cfar`` (47,713 cells) and
+``u_seq.u_rank`` (103,085 cells). ``make pnr`` fails on them until they are
+split in the RTL.
 
-.. Generated by syn/pnr/blocks.py from the hierarchical synthesis of commit 0d5f8ce, limit 40000 cells
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Blocks
+     - Routes
+   * - ``sfr_range``
+     - 319,924
+     - 13
+     - 7
+   * - ``sfr_doppler``
+     - 356,335
+     - 14
+     - 14
+   * - ``sfr_angle``
+     - 295,833
+     - 13
+     - 13
+   * - ``sfr_detect``
+     - 237,489
+     - 6
+     - 4
+   * - ``sfr_ingest``
+     - 188,740
+     - 9
+     - 6
+   * - ``sfr_cube_writer``
+     - 54,822
+     - 3
+     - 3
+   * - ``sfr_ctrl``
+     - 35,546
+     - 1
+     - 1
+   * - ``sfr_sched``
+     - 34,104
+     - 1
+     - 1
+   * - ``sfr_fabric``
+     - 34,490
+     - 1
+     - 1
+   * - ``sfr_output``
+     - 16,780
+     - 1
+     - 1
+
+.. Generated by syn/pnr/blocks.py from the hierarchical synthesis of commit 178acf6, limit 40000 cells
 
 .. list-table::
    :header-rows: 1
@@ -199,1457 +349,440 @@ match the current RTL and must be made again.
      - Block (instance path)
      - Module
      - Parameters
+     - Cut instances
      - Cells
      - Routed as
+   * - ``sfr_range``
+     - rest of the unit
+     - ``sfr_range``
+     - reduced build
+     - ``g_pipe[0].u_pipe``, ``g_pipe[1].u_pipe``
+     - 1,460
+     - itself
+   * - ``sfr_range``
+     - ``g_pipe[0].u_pipe`` rest
+     - ``sfr_range_pipe``
+     - NUM_HEADS = 2, RANGE_FFT_SIZE = 256
+     - ``u_fft``
+     - 10,211
+     - itself
+   * - ``sfr_range``
+     - ``g_pipe[0].u_pipe.u_fft`` rest
+     - ``sfr_fft``
+     - MAX_LOG2 = 8, TAG_W = 34
+     - ``g_stage[2].u_sdf``, ``g_stage[4].u_sdf``, ``g_stage[6].u_sdf``
+     - 23,558
+     - itself
    * - ``sfr_range``
      - ``g_pipe[0].u_pipe.u_fft.g_stage[2].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 8, SPAN_LOG2 = 2, PASS_W = 36
-     - 33,729
-     - itself
-   * - ``sfr_range``
-     - ``g_pipe[0].u_pipe.u_fft.g_stage[3].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 3, PASS_W = 36
-     - 5,284
+     - -
+     - 33,732
      - itself
    * - ``sfr_range``
      - ``g_pipe[0].u_pipe.u_fft.g_stage[4].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 8, SPAN_LOG2 = 4, PASS_W = 36
-     - 34,870
+     - -
+     - 34,844
      - itself
    * - ``sfr_range``
-     - ``g_pipe[0].u_pipe.u_fft.g_stage[5].u_sdf``
+     - ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf`` rest
      - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 5, PASS_W = 36
-     - 6,608
+     - MAX_LOG2 = 8, SPAN_LOG2 = 6, PASS_W = 36
+     - ``g_twiddle.u_twiddle``
+     - 26,420
      - itself
    * - ``sfr_range``
      - ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf.g_twiddle.u_twiddle``
      - ``sfr_fft_twiddle``
      - SPAN_LOG2 = 6
-     - 30,173
+     - -
+     - 30,193
      - itself
    * - ``sfr_range``
-     - ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf.u_delay``
-     - ``sfr_fft_delay``
-     - WIDTH = 223, DEPTH = 15, RAM_MIN = 8
-     - 21,783
-     - itself
+     - ``g_pipe[1].u_pipe`` rest
+     - ``sfr_range_pipe``
+     - NUM_HEADS = 2, RANGE_FFT_SIZE = 256
+     - ``u_fft``
+     - 10,211
+     - same as ``g_pipe[0].u_pipe`` rest
    * - ``sfr_range``
-     - ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 7, PASS_W = 36
-     - 7,283
-     - itself
-   * - ``sfr_range``
-     - ``g_pipe[0].u_pipe.u_fft.u_cross``
-     - ``sfr_fft_cross``
-     - MAX_LOG2 = 8, SIDE_W = 40
-     - 4,125
-     - itself
+     - ``g_pipe[1].u_pipe.u_fft`` rest
+     - ``sfr_fft``
+     - MAX_LOG2 = 8, TAG_W = 34
+     - ``g_stage[2].u_sdf``, ``g_stage[4].u_sdf``, ``g_stage[6].u_sdf``
+     - 23,986
+     - same as ``g_pipe[0].u_pipe.u_fft`` rest
    * - ``sfr_range``
      - ``g_pipe[1].u_pipe.u_fft.g_stage[2].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 8, SPAN_LOG2 = 2, PASS_W = 36
-     - 33,719
+     - -
+     - 33,732
      - same as ``g_pipe[0].u_pipe.u_fft.g_stage[2].u_sdf``
-   * - ``sfr_range``
-     - ``g_pipe[1].u_pipe.u_fft.g_stage[3].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 3, PASS_W = 36
-     - 5,083
-     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[3].u_sdf``
    * - ``sfr_range``
      - ``g_pipe[1].u_pipe.u_fft.g_stage[4].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 8, SPAN_LOG2 = 4, PASS_W = 36
-     - 34,849
+     - -
+     - 34,882
      - same as ``g_pipe[0].u_pipe.u_fft.g_stage[4].u_sdf``
    * - ``sfr_range``
-     - ``g_pipe[1].u_pipe.u_fft.g_stage[5].u_sdf``
+     - ``g_pipe[1].u_pipe.u_fft.g_stage[6].u_sdf`` rest
      - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 5, PASS_W = 36
-     - 6,466
-     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[5].u_sdf``
+     - MAX_LOG2 = 8, SPAN_LOG2 = 6, PASS_W = 36
+     - ``g_twiddle.u_twiddle``
+     - 26,500
+     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf`` rest
    * - ``sfr_range``
      - ``g_pipe[1].u_pipe.u_fft.g_stage[6].u_sdf.g_twiddle.u_twiddle``
      - ``sfr_fft_twiddle``
      - SPAN_LOG2 = 6
-     - 30,173
+     - -
+     - 30,195
      - same as ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf.g_twiddle.u_twiddle``
-   * - ``sfr_range``
-     - ``g_pipe[1].u_pipe.u_fft.g_stage[6].u_sdf.u_delay``
-     - ``sfr_fft_delay``
-     - WIDTH = 223, DEPTH = 15, RAM_MIN = 8
-     - 21,783
-     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf.u_delay``
-   * - ``sfr_range``
-     - ``g_pipe[1].u_pipe.u_fft.g_stage[7].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 8, SPAN_LOG2 = 7, PASS_W = 36
-     - 7,283
-     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
-   * - ``sfr_range``
-     - ``g_pipe[1].u_pipe.u_fft.u_cross``
-     - ``sfr_fft_cross``
-     - MAX_LOG2 = 8, SIDE_W = 40
-     - 4,129
-     - same as ``g_pipe[0].u_pipe.u_fft.u_cross``
-   * - ``sfr_range``
-     - ``u_delay_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 12, STAGES = 3
-     - 1,456
-     - itself
-   * - ``sfr_range``
-     - sfr_range glue
-     - -
-     - -
-     - 4
-     - itself
-   * - ``sfr_range``
-     - g_pipe[0].u_pipe glue
-     - -
-     - -
-     - 10,296
-     - itself
-   * - ``sfr_range``
-     - g_pipe[0].u_pipe.u_fft glue
-     - -
-     - -
-     - 663
-     - itself
-   * - ``sfr_range``
-     - g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf glue
-     - -
-     - -
-     - 4,663
-     - itself
-   * - ``sfr_range``
-     - g_pipe[1].u_pipe glue
-     - -
-     - -
-     - 10,296
-     - same as ``g_pipe[0].u_pipe glue``
-   * - ``sfr_range``
-     - g_pipe[1].u_pipe.u_fft glue
-     - -
-     - -
-     - 663
-     - same as ``g_pipe[0].u_pipe.u_fft glue``
-   * - ``sfr_range``
-     - g_pipe[1].u_pipe.u_fft.g_stage[6].u_sdf glue
-     - -
-     - -
-     - 4,642
-     - same as ``g_pipe[0].u_pipe.u_fft.g_stage[6].u_sdf glue``
    * - ``sfr_doppler``
-     - ``u_accum_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 4, STAGES = 3
-     - 578
+     - rest of the unit
+     - ``sfr_doppler``
+     - reduced build
+     - ``u_colout``, ``u_feed``, ``u_search``, ``u_tilebuf``, ``u_writer``, ``u_xbuf``
+     - 36,636
      - itself
    * - ``sfr_doppler``
      - ``u_colout``
      - ``sfr_doppler_colout``
      - DOPPLER_FFT_SIZE = 512, XRING_ADDR_W = 10, PRING_ADDR_W = 9
-     - 13,701
+     - -
+     - 13,755
      - itself
    * - ``sfr_doppler``
-     - ``u_ctx``
-     - ``sfr_doppler_ctx``
-     - NUM_HEADS = 2
-     - 3,486
+     - ``u_feed`` rest
+     - ``sfr_doppler_feed``
+     - NUM_HEADS = 2, DOPPLER_FFT_SIZE = 512, XRING_DEPTH = 1024, PRING_DEPTH = 512, SRING_DEPTH = 1024
+     - ``u_fft``
+     - 11,681
      - itself
    * - ``sfr_doppler``
-     - ``u_feed.g_win[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 512, READ_LATENCY = 2
-     - 181
+     - ``u_feed.u_fft`` rest
+     - ``sfr_fft``
+     - MAX_LOG2 = 9, TAG_W = 1
+     - ``g_stage[2].u_sdf``, ``g_stage[4].u_sdf``, ``g_stage[6].u_sdf``, ``g_stage[8].u_sdf``
+     - 23,188
      - itself
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 7, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 99
-     - itself
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 512, READ_LATENCY = 2
-     - 181
-     - same as ``u_feed.g_win[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 7, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 98
-     - same as ``u_feed.g_win[0].u_ram_ecc``
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 512, READ_LATENCY = 2
-     - 181
-     - same as ``u_feed.g_win[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 7, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 98
-     - same as ``u_feed.g_win[0].u_ram_ecc``
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 512, READ_LATENCY = 2
-     - 181
-     - same as ``u_feed.g_win[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_feed.g_win[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 7, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 98
-     - same as ``u_feed.g_win[0].u_ram_ecc``
    * - ``sfr_doppler``
      - ``u_feed.u_fft.g_stage[2].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 9, SPAN_LOG2 = 2, PASS_W = 3
-     - 33,358
-     - itself
-   * - ``sfr_doppler``
-     - ``u_feed.u_fft.g_stage[3].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 9, SPAN_LOG2 = 3, PASS_W = 3
-     - 5,204
+     - -
+     - 33,485
      - itself
    * - ``sfr_doppler``
      - ``u_feed.u_fft.g_stage[4].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 9, SPAN_LOG2 = 4, PASS_W = 3
-     - 34,393
+     - -
+     - 34,521
      - itself
    * - ``sfr_doppler``
-     - ``u_feed.u_fft.g_stage[5].u_sdf``
+     - ``u_feed.u_fft.g_stage[6].u_sdf`` rest
      - ``sfr_fft_sdf``
-     - MAX_LOG2 = 9, SPAN_LOG2 = 5, PASS_W = 3
-     - 6,348
+     - MAX_LOG2 = 9, SPAN_LOG2 = 6, PASS_W = 3
+     - ``g_twiddle.u_twiddle``
+     - 23,641
      - itself
    * - ``sfr_doppler``
      - ``u_feed.u_fft.g_stage[6].u_sdf.g_twiddle.u_twiddle``
      - ``sfr_fft_twiddle``
      - SPAN_LOG2 = 6
-     - 29,998
-     - itself
-   * - ``sfr_doppler``
-     - ``u_feed.u_fft.g_stage[6].u_sdf.u_delay``
-     - ``sfr_fft_delay``
-     - WIDTH = 193, DEPTH = 15, RAM_MIN = 8
-     - 19,189
-     - itself
-   * - ``sfr_doppler``
-     - ``u_feed.u_fft.g_stage[7].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 9, SPAN_LOG2 = 7, PASS_W = 3
-     - 7,000
+     - -
+     - 30,123
      - itself
    * - ``sfr_doppler``
      - ``u_feed.u_fft.g_stage[8].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 9, SPAN_LOG2 = 8, PASS_W = 3
-     - 38,236
+     - -
+     - 38,317
      - itself
    * - ``sfr_doppler``
-     - ``u_feed.u_fft.u_cross``
-     - ``sfr_fft_cross``
-     - MAX_LOG2 = 9, SIDE_W = 7
-     - 4,009
-     - itself
-   * - ``sfr_doppler``
-     - ``u_fft_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 7, STAGES = 3
-     - 850
-     - itself
-   * - ``sfr_doppler``
-     - ``u_hold``
-     - ``sfr_doppler_hold``
-     - none
-     - 1,198
-     - itself
-   * - ``sfr_doppler``
-     - ``u_reader``
-     - ``sfr_doppler_reader``
-     - none
-     - 1,011
-     - itself
-   * - ``sfr_doppler``
-     - ``u_ring_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 5, STAGES = 3
-     - 669
-     - itself
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 427
-     - itself
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 8, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 80
-     - itself
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 427
-     - same as ``u_search.g_pring[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 8, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 80
-     - same as ``u_search.g_pring[0].u_ram_ecc``
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 427
-     - same as ``u_search.g_pring[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 8, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 80
-     - same as ``u_search.g_pring[0].u_ram_ecc``
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 427
-     - same as ``u_search.g_pring[0].u_ram``
-   * - ``sfr_doppler``
-     - ``u_search.g_pring[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 8, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 80
-     - same as ``u_search.g_pring[0].u_ram_ecc``
-   * - ``sfr_doppler``
-     - ``u_search.g_sring.u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 4, DEPTH = 1024, READ_LATENCY = 2
-     - 68
-     - itself
-   * - ``sfr_doppler``
-     - ``u_search.g_sring.u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 1024, READ_LATENCY = 2, RAM_INDEX = 8, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 84
+     - ``u_search`` rest
+     - ``sfr_doppler_search``
+     - PRING_DEPTH = 512, SRING_DEPTH = 1024
+     - ``u_eval``
+     - 20,145
      - itself
    * - ``sfr_doppler``
      - ``u_search.u_eval``
      - ``sfr_doppler_eval``
      - none
-     - 25,670
-     - itself
-   * - ``sfr_doppler``
-     - ``u_search.u_nci_fifo``
-     - ``sfr_fifo``
-     - DEPTH = 32
-     - 10,062
-     - itself
-   * - ``sfr_doppler``
-     - ``u_setup``
-     - ``sfr_doppler_setup``
-     - NUM_HEADS = 2, TILE_SIZE = 16384
-     - 3,826
-     - itself
-   * - ``sfr_doppler``
-     - ``u_tile_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 65, STAGES = 3
-     - 7,415
+     - -
+     - 25,780
      - itself
    * - ``sfr_doppler``
      - ``u_tilebuf``
      - ``sfr_doppler_tilebuf``
      - TILE_SIZE = 16384
-     - 38,791
+     - -
+     - 38,975
      - itself
-   * - ``sfr_doppler``
-     - ``u_vcgen``
-     - ``sfr_doppler_vcgen``
-     - XRING_DEPTH = 1024, SRING_DEPTH = 1024, WFIFO_DEPTH = 64
-     - 7,996
-     - itself
-   * - ``sfr_doppler``
-     - ``u_window_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 4, STAGES = 3
-     - 578
-     - same as ``u_accum_ecc_merge``
    * - ``sfr_doppler``
      - ``u_writer``
      - ``sfr_doppler_writer``
      - WFIFO_DEPTH = 64
-     - 8,720
+     - -
+     - 8,675
      - itself
    * - ``sfr_doppler``
      - ``u_xbuf``
      - ``sfr_doppler_xbuf``
      - DEPTH = 1024
-     - 17,109
-     - itself
-   * - ``sfr_doppler``
-     - ``u_xbuf_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 16, STAGES = 3
-     - 1,848
-     - itself
-   * - ``sfr_doppler``
-     - sfr_doppler glue
      - -
-     - -
-     - 3,083
-     - itself
-   * - ``sfr_doppler``
-     - u_feed glue
-     - -
-     - -
-     - 10,564
-     - itself
-   * - ``sfr_doppler``
-     - u_feed.u_fft glue
-     - -
-     - -
-     - 664
-     - itself
-   * - ``sfr_doppler``
-     - u_feed.u_fft.g_stage[6].u_sdf glue
-     - -
-     - -
-     - 4,460
-     - itself
-   * - ``sfr_doppler``
-     - u_search glue
-     - -
-     - -
-     - 7,945
+     - 17,413
      - itself
    * - ``sfr_angle``
-     - ``u_azimuth.g_power[0].u_power``
-     - ``sfr_angle_power``
-     - none
-     - 2,837
+     - rest of the unit
+     - ``sfr_angle``
+     - reduced build
+     - ``u_azimuth``, ``u_elevation``, ``u_gather``, ``u_place``
+     - 25,667
      - itself
    * - ``sfr_angle``
-     - ``u_azimuth.g_power[1].u_power``
-     - ``sfr_angle_power``
+     - ``u_azimuth`` rest
+     - ``sfr_angle_azimuth``
      - none
-     - 2,837
-     - same as ``u_azimuth.g_power[0].u_power``
+     - ``u_fft``, ``u_job_queue``
+     - 33,754
+     - itself
    * - ``sfr_angle``
-     - ``u_azimuth.g_power[2].u_power``
-     - ``sfr_angle_power``
-     - none
-     - 2,837
-     - same as ``u_azimuth.g_power[0].u_power``
-   * - ``sfr_angle``
-     - ``u_azimuth.g_power[3].u_power``
-     - ``sfr_angle_power``
-     - none
-     - 2,837
-     - same as ``u_azimuth.g_power[0].u_power``
+     - ``u_azimuth.u_fft`` rest
+     - ``sfr_fft``
+     - MAX_LOG2 = 6, TAG_W = 11
+     - ``g_stage[2].u_sdf``, ``g_stage[4].u_sdf``
+     - 15,878
+     - itself
    * - ``sfr_angle``
      - ``u_azimuth.u_fft.g_stage[2].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 6, SPAN_LOG2 = 2, PASS_W = 13
-     - 33,534
-     - itself
-   * - ``sfr_angle``
-     - ``u_azimuth.u_fft.g_stage[3].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 6, SPAN_LOG2 = 3, PASS_W = 13
-     - 4,972
+     - -
+     - 33,655
      - itself
    * - ``sfr_angle``
      - ``u_azimuth.u_fft.g_stage[4].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 6, SPAN_LOG2 = 4, PASS_W = 13
-     - 34,546
-     - itself
-   * - ``sfr_angle``
-     - ``u_azimuth.u_fft.g_stage[5].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 6, SPAN_LOG2 = 5, PASS_W = 13
-     - 6,157
-     - itself
-   * - ``sfr_angle``
-     - ``u_azimuth.u_fft.u_cross``
-     - ``sfr_fft_cross``
-     - MAX_LOG2 = 6, SIDE_W = 17
-     - 3,992
-     - itself
-   * - ``sfr_angle``
-     - ``u_azimuth.u_final``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 144, DEPTH = 32, READ_LATENCY = 2
-     - 1,417
-     - itself
-   * - ``sfr_angle``
-     - ``u_azimuth.u_final_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 32, READ_LATENCY = 2, RAM_INDEX = 14, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 63
+     - -
+     - 34,764
      - itself
    * - ``sfr_angle``
      - ``u_azimuth.u_job_queue``
      - ``sfr_fifo``
      - DEPTH = 8
-     - 7,407
+     - -
+     - 7,412
      - itself
    * - ``sfr_angle``
-     - ``u_azimuth.u_side_queue``
-     - ``sfr_fifo``
-     - DEPTH = 8
-     - 5,576
-     - same as ``u_azimuth.u_job_queue``
-   * - ``sfr_angle``
-     - ``u_azimuth.u_spectrum``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 160, DEPTH = 512, READ_LATENCY = 2
-     - 1,596
+     - ``u_elevation`` rest
+     - ``sfr_angle_elevation``
+     - none
+     - ``u_fft``, ``u_peak``
+     - 18,060
      - itself
    * - ``sfr_angle``
-     - ``u_azimuth.u_spectrum_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 14, OWNER_HEAD = -1, HEAD_STRIDE = 0
-     - 80
+     - ``u_elevation.u_fft`` rest
+     - ``sfr_fft``
+     - MAX_LOG2 = 4, TAG_W = 4
+     - ``g_stage[2].u_sdf``
+     - 9,562
      - itself
-   * - ``sfr_angle``
-     - ``u_elevation.u_bypass_queue``
-     - ``sfr_fifo``
-     - DEPTH = 8
-     - 2,882
-     - same as ``u_azimuth.u_job_queue``
    * - ``sfr_angle``
      - ``u_elevation.u_fft.g_stage[2].u_sdf``
      - ``sfr_fft_sdf``
      - MAX_LOG2 = 4, SPAN_LOG2 = 2, PASS_W = 6
-     - 33,462
-     - itself
-   * - ``sfr_angle``
-     - ``u_elevation.u_fft.g_stage[3].u_sdf``
-     - ``sfr_fft_sdf``
-     - MAX_LOG2 = 4, SPAN_LOG2 = 3, PASS_W = 6
-     - 5,124
-     - itself
-   * - ``sfr_angle``
-     - ``u_elevation.u_fft.u_cross``
-     - ``sfr_fft_cross``
-     - MAX_LOG2 = 4, SIDE_W = 10
-     - 3,993
+     - -
+     - 33,542
      - itself
    * - ``sfr_angle``
      - ``u_elevation.u_peak``
      - ``sfr_angle_elevation_peak``
      - none
-     - 23,587
-     - itself
-   * - ``sfr_angle``
-     - ``u_elevation.u_side_queue``
-     - ``sfr_fifo``
-     - DEPTH = 8
-     - 9,247
-     - same as ``u_azimuth.u_job_queue``
-   * - ``sfr_angle``
-     - ``u_fft_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 6, STAGES = 3
-     - 746
+     - -
+     - 23,558
      - itself
    * - ``sfr_angle``
      - ``u_gather``
      - ``sfr_angle_gather``
      - NUM_HEADS = 2, TILE_SIZE = 16384
-     - 16,582
+     - -
+     - 16,672
      - itself
    * - ``sfr_angle``
-     - ``u_gather_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 2, STAGES = 3
-     - 396
+     - ``u_place`` rest
+     - ``sfr_angle_place``
+     - NUM_HEADS = 2
+     - ``u_grid``
+     - 29,046
      - itself
-   * - ``sfr_angle``
-     - ``u_grid_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 6, STAGES = 3
-     - 746
-     - same as ``u_fft_ecc_merge``
-   * - ``sfr_angle``
-     - ``u_input_queue``
-     - ``sfr_fifo``
-     - DEPTH = 8
-     - 3,791
-     - same as ``u_azimuth.u_job_queue``
-   * - ``sfr_angle``
-     - ``u_interp``
-     - ``sfr_angle_interp``
-     - none
-     - 13,771
-     - itself
-   * - ``sfr_angle``
-     - ``u_output_queue``
-     - ``sfr_fifo``
-     - DEPTH = 8
-     - 5,233
-     - same as ``u_azimuth.u_job_queue``
    * - ``sfr_angle``
      - ``u_place.u_grid``
      - ``sfr_angle_grid``
      - none
-     - 14,319
-     - itself
-   * - ``sfr_angle``
-     - ``u_place.u_grid_queue``
-     - ``sfr_fifo``
-     - DEPTH = 4
-     - 2,854
-     - itself
-   * - ``sfr_angle``
-     - ``u_place.u_meta_queue``
-     - ``sfr_fifo``
-     - DEPTH = 4
-     - 2,438
-     - same as ``u_place.u_grid_queue``
-   * - ``sfr_angle``
-     - ``u_place.u_tables``
-     - ``sfr_angle_tables``
-     - NUM_HEADS = 2
-     - 1,600
-     - itself
-   * - ``sfr_angle``
-     - ``u_place.u_write_queue``
-     - ``sfr_fifo``
-     - DEPTH = 16
-     - 7,750
-     - itself
-   * - ``sfr_angle``
-     - ``u_table_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 4, STAGES = 3
-     - 576
-     - itself
-   * - ``sfr_angle``
-     - sfr_angle glue
      - -
-     - -
-     - 459
-     - itself
-   * - ``sfr_angle``
-     - u_azimuth glue
-     - -
-     - -
-     - 13,679
-     - itself
-   * - ``sfr_angle``
-     - u_azimuth.u_fft glue
-     - -
-     - -
-     - 553
-     - itself
-   * - ``sfr_angle``
-     - u_elevation glue
-     - -
-     - -
-     - 5,930
-     - itself
-   * - ``sfr_angle``
-     - u_elevation.u_fft glue
-     - -
-     - -
-     - 464
-     - itself
-   * - ``sfr_angle``
-     - u_place glue
-     - -
-     - -
-     - 14,316
+     - 14,263
      - itself
    * - ``sfr_detect``
-     - ``g_line[0].u_line``
-     - ``sfr_detect_line``
-     - HEAD = 2'b0, TILE_SIZE = 16384
-     - 7,261
+     - rest of the unit
+     - ``sfr_detect``
+     - reduced build
+     - ``g_line[1].u_line``, ``u_cfar``, ``u_seq``
+     - 38,910
      - itself
    * - ``sfr_detect``
      - ``g_line[1].u_line``
      - ``sfr_detect_line``
      - HEAD = 2'b1, TILE_SIZE = 16384
-     - 7,321
+     - -
+     - 7,318
      - itself
-   * - ``sfr_detect``
-     - ``g_queue[0].u_queue``
-     - ``sfr_detect_queue``
-     - HEAD_ID = 0
-     - 3,764
-     - itself
-   * - ``sfr_detect``
-     - ``g_queue[1].u_queue``
-     - ``sfr_detect_queue``
-     - HEAD_ID = 1
-     - 3,759
-     - itself
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - itself
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - itself
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[4].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[4].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[5].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[5].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[6].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[6].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[7].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[0].g_bank[7].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[4].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[4].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[5].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[5].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[6].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[6].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[7].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[1].g_bank[7].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[4].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[4].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[5].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[5].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[6].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[6].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[7].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[2].g_bank[7].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[0].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[0].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[1].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[1].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[2].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[2].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[3].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[3].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[4].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[4].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[5].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[5].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[6].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[6].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 96
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[7].u_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 36, DEPTH = 512, READ_LATENCY = 2
-     - 385
-     - same as ``g_row_bank[0].g_bank[0].u_ram``
-   * - ``sfr_detect``
-     - ``g_row_bank[3].g_bank[7].u_ram_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 512, READ_LATENCY = 2, RAM_INDEX = 9, OWNER_HEAD = -1, HEAD_STRIDE = 256
-     - 99
-     - same as ``g_row_bank[0].g_bank[0].u_ram_ecc``
    * - ``sfr_detect``
      - ``u_cfar``
      - ``sfr_detect_cfar``
      - none
-     - 47,687
+     - -
+     - 47,713
      - not routed, over the limit
    * - ``sfr_detect``
-     - ``u_line_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 32, STAGES = 3
-     - 3,565
-     - itself
-   * - ``sfr_detect``
-     - ``u_push``
-     - ``sfr_detect_push``
-     - NUM_HEADS = 2
-     - 2,114
-     - itself
-   * - ``sfr_detect``
-     - ``u_queue_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 2, STAGES = 3
-     - 396
+     - ``u_seq`` rest
+     - ``sfr_detect_seq``
+     - NUM_HEADS = 2, FEED_DEPTH = 12, RANGE_DEPTH = 4, ROWQ_DEPTH = 4
+     - ``u_feed_fifo``, ``u_rank``
+     - 24,774
      - itself
    * - ``sfr_detect``
      - ``u_seq.u_feed_fifo``
      - ``sfr_fifo``
      - DEPTH = 12
+     - -
      - 15,689
-     - itself
-   * - ``sfr_detect``
-     - ``u_seq.u_range_fifo``
-     - ``sfr_fifo``
-     - DEPTH = 4
-     - 4,991
      - itself
    * - ``sfr_detect``
      - ``u_seq.u_rank``
      - ``sfr_detect_rank``
      - none
+     - -
      - 103,085
      - not routed, over the limit
-   * - ``sfr_detect``
-     - ``u_seq.u_row_fifo``
-     - ``sfr_fifo``
-     - DEPTH = 4
-     - 4,505
-     - same as ``u_seq.u_range_fifo``
-   * - ``sfr_detect``
-     - ``u_seq.u_sum_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 64, READ_LATENCY = 2, RAM_INDEX = 10, OWNER_HEAD = -1, HEAD_STRIDE = 32
-     - 78
-     - itself
-   * - ``sfr_detect``
-     - ``u_seq.u_sum_ram``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 296, DEPTH = 64, READ_LATENCY = 2
-     - 3,008
-     - itself
-   * - ``sfr_detect``
-     - ``u_sum_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 1, STAGES = 3
-     - 319
-     - itself
-   * - ``sfr_detect``
-     - sfr_detect glue
-     - -
-     - -
-     - 1,486
-     - itself
-   * - ``sfr_detect``
-     - u_seq glue
-     - -
-     - -
-     - 12,273
+   * - ``sfr_ingest``
+     - rest of the unit
+     - ``sfr_ingest``
+     - reduced build
+     - ``g_head[0].u_head``, ``g_head[1].u_head``
+     - 38,180
      - itself
    * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_accum``
-     - ``sfr_ingest_accum``
-     - RANGE_FFT_SIZE = 256
-     - 7,997
+     - ``g_head[0].u_head`` rest
+     - ``sfr_ingest_head``
+     - HEAD_ID = 0, RANGE_FFT_SIZE = 256
+     - ``u_window``
+     - 15,862
      - itself
    * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_buffer``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 128, DEPTH = 1024, READ_LATENCY = 2
-     - 1,298
-     - itself
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_buffer_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 1024, READ_LATENCY = 2, RAM_INDEX = 0, OWNER_HEAD = 0, HEAD_STRIDE = 0
-     - 84
-     - itself
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_frame``
-     - ``sfr_ingest_frame``
-     - RANGE_FFT_SIZE = 256
-     - 864
-     - itself
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_meta``
-     - ``sfr_ingest_meta``
-     - HEAD_ID = 0
-     - 1,726
+     - ``g_head[0].u_head.u_window`` rest
+     - ``sfr_ingest_window``
+     - HEAD_ID = 0, RANGE_FFT_SIZE = 256
+     - ``g_window[0].u_window``, ``g_window[1].u_window``
+     - 29,899
      - itself
    * - ``sfr_ingest``
      - ``g_head[0].u_head.u_window.g_window[0].u_window``
      - ``sfr_ram_1r1w``
      - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
+     - -
      - 14,759
-     - itself
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[0].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 0, HEAD_STRIDE = 0
-     - 71
      - itself
    * - ``sfr_ingest``
      - ``g_head[0].u_head.u_window.g_window[1].u_window``
      - ``sfr_ram_1r1w``
      - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
+     - -
      - 14,759
      - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
    * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[1].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 0, HEAD_STRIDE = 0
-     - 71
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window_ecc``
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[2].u_window``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
-     - 14,763
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[2].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 0, HEAD_STRIDE = 0
-     - 71
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window_ecc``
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[3].u_window``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
-     - 14,759
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[0].u_head.u_window.g_window[3].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 0, HEAD_STRIDE = 0
-     - 71
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window_ecc``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_accum``
-     - ``sfr_ingest_accum``
-     - RANGE_FFT_SIZE = 256
-     - 8,024
-     - same as ``g_head[0].u_head.u_accum``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_buffer``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 128, DEPTH = 1024, READ_LATENCY = 2
-     - 1,298
-     - same as ``g_head[0].u_head.u_buffer``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_buffer_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 1024, READ_LATENCY = 2, RAM_INDEX = 0, OWNER_HEAD = 1, HEAD_STRIDE = 0
-     - 85
+     - ``g_head[1].u_head`` rest
+     - ``sfr_ingest_head``
+     - HEAD_ID = 1, RANGE_FFT_SIZE = 256
+     - ``u_window``
+     - 15,840
      - itself
    * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_frame``
-     - ``sfr_ingest_frame``
-     - RANGE_FFT_SIZE = 256
-     - 864
-     - same as ``g_head[0].u_head.u_frame``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_meta``
-     - ``sfr_ingest_meta``
-     - HEAD_ID = 1
-     - 1,749
+     - ``g_head[1].u_head.u_window`` rest
+     - ``sfr_ingest_window``
+     - HEAD_ID = 1, RANGE_FFT_SIZE = 256
+     - ``g_window[0].u_window``, ``g_window[3].u_window``
+     - 29,919
      - itself
    * - ``sfr_ingest``
      - ``g_head[1].u_head.u_window.g_window[0].u_window``
      - ``sfr_ram_1r1w``
      - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
+     - -
      - 14,759
      - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[0].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 1, HEAD_STRIDE = 0
-     - 76
-     - itself
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[1].u_window``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
-     - 14,759
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[1].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 1, HEAD_STRIDE = 0
-     - 76
-     - same as ``g_head[1].u_head.u_window.g_window[0].u_window_ecc``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[2].u_window``
-     - ``sfr_ram_1r1w``
-     - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
-     - 14,759
-     - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[2].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 1, HEAD_STRIDE = 0
-     - 76
-     - same as ``g_head[1].u_head.u_window.g_window[0].u_window_ecc``
    * - ``sfr_ingest``
      - ``g_head[1].u_head.u_window.g_window[3].u_window``
      - ``sfr_ram_1r1w``
      - WIDTH = 16, DEPTH = 128, READ_LATENCY = 2
-     - 14,759
+     - -
+     - 14,763
      - same as ``g_head[0].u_head.u_window.g_window[0].u_window``
-   * - ``sfr_ingest``
-     - ``g_head[1].u_head.u_window.g_window[3].u_window_ecc``
-     - ``sfr_ram_ecc_tap``
-     - DEPTH = 128, READ_LATENCY = 2, RAM_INDEX = 1, OWNER_HEAD = 1, HEAD_STRIDE = 0
-     - 76
-     - same as ``g_head[1].u_head.u_window.g_window[0].u_window_ecc``
-   * - ``sfr_ingest``
-     - ``g_pipe[0].u_pipe``
-     - ``sfr_ingest_pipe``
-     - NUM_HEADS = 2, READY_LEAD = 8
-     - 18,038
-     - itself
-   * - ``sfr_ingest``
-     - ``g_pipe[1].u_pipe``
-     - ``sfr_ingest_pipe``
-     - NUM_HEADS = 2, READY_LEAD = 8
-     - 17,964
-     - same as ``g_pipe[0].u_pipe``
-   * - ``sfr_ingest``
-     - ``u_buffer_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 4, STAGES = 3
-     - 576
-     - itself
-   * - ``sfr_ingest``
-     - ``u_window_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 8, STAGES = 3
-     - 954
-     - itself
-   * - ``sfr_ingest``
-     - sfr_ingest glue
-     - -
-     - -
-     - 500
-     - itself
-   * - ``sfr_ingest``
-     - g_head[0].u_head glue
-     - -
-     - -
-     - 3,860
-     - itself
-   * - ``sfr_ingest``
-     - g_head[0].u_head.u_window glue
-     - -
-     - -
-     - 90
-     - itself
-   * - ``sfr_ingest``
-     - g_head[1].u_head glue
-     - -
-     - -
-     - 3,860
-     - itself
-   * - ``sfr_ingest``
-     - g_head[1].u_head.u_window glue
-     - -
-     - -
-     - 90
+   * - ``sfr_cube_writer``
+     - rest of the unit
+     - ``sfr_cube_writer``
+     - reduced build
+     - ``g_head[0].u_head``, ``u_wqueue``
+     - 30,746
      - itself
    * - ``sfr_cube_writer``
      - ``g_head[0].u_head``
      - ``sfr_cube_head``
      - RANGE_FFT_SIZE = 256, RX_NUM = 16, HEAD = 0
-     - 10,267
-     - itself
-   * - ``sfr_cube_writer``
-     - ``g_head[0].u_segment``
-     - ``sfr_cube_segment``
-     - none
-     - 2,859
-     - itself
-   * - ``sfr_cube_writer``
-     - ``g_head[1].u_head``
-     - ``sfr_cube_head``
-     - RANGE_FFT_SIZE = 256, RX_NUM = 16, HEAD = 1
-     - 10,216
-     - itself
-   * - ``sfr_cube_writer``
-     - ``g_head[1].u_segment``
-     - ``sfr_cube_segment``
-     - none
-     - 2,859
-     - same as ``g_head[0].u_segment``
-   * - ``sfr_cube_writer``
-     - ``g_order[0].u_order``
-     - ``sfr_fifo``
-     - DEPTH = 32
-     - 307
-     - itself
-   * - ``sfr_cube_writer``
-     - ``g_order[1].u_order``
-     - ``sfr_fifo``
-     - DEPTH = 32
-     - 307
-     - same as ``g_order[0].u_order``
-   * - ``sfr_cube_writer``
-     - ``u_bank_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 16, STAGES = 3
-     - 1,848
-     - itself
-   * - ``sfr_cube_writer``
-     - ``u_reader``
-     - ``sfr_cube_reader``
-     - NUM_HEADS = 2, BANK_ADDR_W = 10, QUEUE_DEPTH = 64, REQ_DEPTH = 16
-     - 8,860
+     - -
+     - 10,139
      - itself
    * - ``sfr_cube_writer``
      - ``u_wqueue``
      - ``sfr_cube_wqueue``
      - QUEUE_DEPTH = 64, REQ_DEPTH = 16
-     - 13,947
-     - itself
-   * - ``sfr_cube_writer``
-     - ``u_wqueue_ecc_merge``
-     - ``sfr_ram_ecc_merge``
-     - NUM_INPUTS = 1, STAGES = 3
-     - 319
-     - itself
-   * - ``sfr_cube_writer``
-     - sfr_cube_writer glue
      - -
-     - -
-     - 3,275
+     - 13,937
      - itself
    * - ``sfr_ctrl``
      - ``(whole unit)``
      - ``sfr_ctrl``
-     - none
-     - 34,683
+     - reduced build
+     - -
+     - 35,546
+     - itself
+   * - ``sfr_sched``
+     - ``(whole unit)``
+     - ``sfr_sched``
+     - reduced build
+     - -
+     - 34,104
+     - itself
+   * - ``sfr_fabric``
+     - ``(whole unit)``
+     - ``sfr_fabric``
+     - reduced build
+     - -
+     - 34,490
      - itself
    * - ``sfr_output``
      - ``(whole unit)``
      - ``sfr_output``
-     - none
-     - 16,667
+     - reduced build
+     - -
+     - 16,780
      - itself

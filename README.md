@@ -67,16 +67,22 @@ Yosys's ABC for the proofs.
 | `make formal-bridge` | SymbiYosys proof of the APB bridge under resets of both domains, in the same way (not in CI, about 15 minutes of CPU time) |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 2,350 ps, every unit and the linked top of the full build (not in CI) |
 | `make synth-reduced` | The same for the reduced build (not in CI) |
-| `make pnr UNIT=<unit> [BLOCK=<instance>]` | The OpenROAD flow on ASAP7 for one unit of the reduced build, or for one child instance of it at the parameters that the unit passes it, from `syn/pnr/config.mk` and `syn/constraints.sdc`, then `syn/pnr/report.py`, which prints cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations, and fails on a missing figure, an unparsed line or a violation (not in CI). It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
+| `make pnr [UNIT=<unit> [BLOCK=<instance>] [CUT=<instances>]]` | The OpenROAD flow on ASAP7 for the reduced build, from `syn/pnr/config.mk` and `syn/constraints.sdc` (not in CI). Without `UNIT` it synthesizes every unit with its hierarchy kept, splits each unit past 40,000 cells with `syn/pnr/blocks.py`, lays out every distinct block, two flows at a time, and prints one line per block. With `UNIT` it lays out one block, which is the unit, the child instance at `BLOCK`, or with `CUT` what is left of it when the listed instances are cut out. After each flow `syn/pnr/report.py` gives cells, utilization, setup and hold slack at the WC and BC corners, unrouted nets and router DRC violations. The target fails on a missing figure, an unparsed line, a violation, a flow that stops or a block over the limit. It first runs `syn/pnr/check_ram.py`, which simulates RAM arrays mapped to register file macros against the RTL array |
 | `make gate` | The reduced build's `top_reduced_build` on the top-level testbench with the netlists of the units in `GATE_UNITS` (`sfr_output` unless given) in place of their RTL, on the platform's combinational ASAP7 cell models, `dv/gate/sfr_gate_flops.v` for its flip-flops and `dv/gate/sfr_gate_ram.v` for the RAM macros. The flip-flop models are first simulated against the platform's own in Icarus Verilog. A unit without a netlist in `build/synth/reduced` is synthesized first (not in CI) |
 | `make gate-unit` | The point output testbench (`dv/output`) with the `sfr_output` netlist of the reduced build in place of its RTL, at two heads, every test of its list on the same models as `make gate` (not in CI) |
 | `make gate-reset` | Each netlist of `GATE_RESET_UNITS` (all ten units unless given) alone in Icarus Verilog from X, where every valid, ready, `pready`, `pslverr` and interrupt output must be 0 or 1 in each of the 64 cycles after reset. A copy with one of them held at X must fail first (not in CI) |
 
 The design is past 40,000 cells, so `make pnr` runs on the reduced build,
 which has two heads and a 256-point range FFT (`NUM_HEADS=2`,
-`RANGE_FFT_SIZE=256`), one unit at a time from one config and one SDC.
-`make synth-reduced` and the gate-level targets use the same build. The
-implementation guide gives their runs and results.
+`RANGE_FFT_SIZE=256`), unit by unit from one config and one SDC. A unit of
+up to 40,000 cells is one block. A larger unit is split into child instances
+and the rest of each split instance, which holds its own logic and the
+children left in it, so that every cell is in exactly one block. A leaf
+instance past 40,000 cells has no children to cut out, and it fails the
+target. The block list is made again from the RTL on
+every run. The place-and-route blocks document gives the method and the
+list. `make synth-reduced` and the gate-level targets use the same build.
+The implementation guide gives their runs and results.
 
 `make regress` runs the tests of the `REGRESS` table in `dv/run_tests.py`,
 which stay out of CI to keep its time down. Each is another form of a test
