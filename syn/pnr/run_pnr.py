@@ -39,7 +39,8 @@ def run_block(block, pnr_dir, cores):
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    log(f"{block['name']}: flow started on {cores} cores, log in {work / 'flow.log'}")
+    log(f"{block['name']}: flow started on {cores} core{'s' * (cores != 1)}, "
+        f"log in {work / 'flow.log'}")
     start = time.monotonic()
     command = ["make", "--no-print-directory", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
                f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}",
@@ -96,7 +97,9 @@ def block_list(args):
     log(f"{len(table)} blocks of commit {commit[:7]}, limit {blocks.LIMIT:,} cells")
     for block in table:
         cut = f", cut {' '.join(block['cut'])}" if block["cut"] else ""
-        log(f"  {block['name']}: {block['cells']:,} cells{cut}")
+        note = ", over the limit" if block["over"] else \
+            f", same as {block['same']}" if block["same"] else ""
+        log(f"  {block['name']}: {block['cells']:,} cells{cut}{note}")
     return table
 
 
@@ -136,7 +139,7 @@ def main():
                     key=lambda block: -block["cells"])
     flows = max(1, min(MAX_FLOWS, args.jobs, len(routes)))
     slots = queue.Queue()
-    for index in range(flows):
+    for index in reversed(range(flows)):
         slots.put(max(1, (args.jobs + index) // flows))
 
     def route(block):
