@@ -149,21 +149,22 @@ def main():
         finally:
             slots.put(cores)
 
+    # Key the results by design name, because labels repeat across units
     with concurrent.futures.ThreadPoolExecutor(max_workers=flows) as pool:
-        results = dict(zip([block["label"] for block in routes], pool.map(route, routes)))
-    names = {block["label"]: block["name"] for block in table}
-
+        results = dict(zip([block["name"] for block in routes], pool.map(route, routes)))
+    names = {(block["unit"], block["label"]): block["name"] for block in table}
     for block in table:
         if block["over"]:
-            results[block["label"]] = {"error": f"{block['cells']:,} cells, over the limit, not routed"}
+            results[block["name"]] = {"error": f"{block['cells']:,} cells, over the limit, not routed"}
 
     # One line per block, and the verdict
     lines = []
     failed = 0
     for block in table:
-        text, passed = summary(results[block["same"] or block["label"]])
+        source = names[(block["unit"], block["same"])] if block["same"] else block["name"]
+        text, passed = summary(results[block["name"] if block["over"] else source])
         if block["same"]:
-            text = f"same as {names[block['same']]}, {text}"
+            text = f"same as {source}, {text}"
         lines.append(f"{block['name']}: {text}")
         failed += not passed
     pnr_dir.mkdir(parents=True, exist_ok=True)
