@@ -144,7 +144,9 @@ on every bit of a net that crosses it. The limit applies to the counts of the
 hierarchical run.
 
 Identical instances are found from the elaborated design, where they share
-the module and every parameter value. Their cell counts can differ by a few
+the module and every parameter value, and a type parameter names the same
+type (two ``sfr_fifo`` instances of one depth but different payloads are not
+identical). Their cell counts can differ by a few
 cells, because each instance is mapped on its own.
 
 Hold at the fast corner
@@ -579,7 +581,7 @@ split in the RTL.
    * - ``sfr_angle``
      - ``u_azimuth.u_job_queue``
      - ``sfr_fifo``
-     - DEPTH = 8
+     - T = sfr_angle_pkg::sfr_angle_az_t, DEPTH = 8
      - -
      - 7,412
      - itself
@@ -663,7 +665,7 @@ split in the RTL.
    * - ``sfr_detect``
      - ``u_seq.u_feed_fifo``
      - ``sfr_fifo``
-     - DEPTH = 12
+     - T = sfr_detect_pkg::sfr_line_word_t, DEPTH = 12
      - -
      - 15,689
      - itself

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import re
 import subprocess
 import sys
 import tempfile
@@ -80,10 +81,16 @@ def elaborate():
                 body = member["body"]
                 if isinstance(body, str):
                     body = bodies[body.split()[0]]
-                values = {item["name"]: item.get("value")
-                          for item in body.get("members", [])
-                          if item.get("kind") == "Parameter" and item.get("isPort")
-                          and not item.get("isLocal")}
+                # Keep a type parameter by slang's type symbol, so FIFOs of
+                # different payloads are never taken for identical instances
+                values = {}
+                for item in body.get("members", []):
+                    if not item.get("isPort") or item.get("isLocal"):
+                        continue
+                    if item.get("kind") == "Parameter":
+                        values[item["name"]] = item.get("value")
+                    elif item.get("kind") == "TypeParameter":
+                        values[item["name"]] = item.get("type")
                 instances[here] = (body["name"], values)
                 walk(body.get("members", []), here)
             elif kind == "GenerateBlock" and not member.get("isUninstantiated"):
@@ -156,7 +163,10 @@ def split_unit(rows, limit, identity):
 def parameter_text(values):
     if not values:
         return "none"
-    return ", ".join(f"{name} = {value}" for name, value in values.items())
+
+    # Drop the symbol address that leads a type
+    return ", ".join(f"{name} = {re.sub(r'^[0-9]+ ', '', str(value))}"
+                     for name, value in values.items())
 
 
 def partition(hierarchy, limit):
