@@ -109,6 +109,12 @@ def elaborate():
     return instances
 
 
+def unit_parameters(instances, unit):
+    """Parameters that the reduced top passes a unit, in the form of config.mk's PNR_PARAMS."""
+    instance = next(name for name, module in UNITS if module == unit)
+    return " ".join(f"{name} {value}" for name, value in instances[instance][1].items())
+
+
 def parent_of(path, rows):
     """The nearest enclosing instance of a path that has a row."""
     parts = path.split(".")
@@ -198,7 +204,7 @@ def partition(hierarchy, limit):
             label = f"{path or unit} rest" if cut else path or "(whole unit)"
             same = first.setdefault((identity(path), cut), label)
             table.append({"unit": unit, "path": path, "cut": cut, "label": label,
-                          "module": module,
+                          "module": module, "unit_params": unit_parameters(instances, unit),
                           "parameters": parameter_text(values) if path else "reduced build",
                           "cells": cells, "over": cells > limit,
                           "same": "" if same == label else same,

@@ -9,7 +9,9 @@ RTL_FILES := $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*$$' $(REPO_DIR)/rtl/s
 export PLATFORM        = asap7
 export SDC_FILE        = $(REPO_DIR)/syn/constraints.sdc
 
-# Parameters of the unit in the reduced build
+# Parameters of the unit in the reduced build. run_pnr.py passes every
+# parameter that the reduced top gives the unit (ECC_PORTS of sfr_ctrl is
+# derived in the top), so these defaults serve a direct call of the flow only.
 FFT_SIZE_UNITS := sfr_ctrl sfr_ingest sfr_cube_writer sfr_range
 PNR_PARAMS     ?= NUM_HEADS 2 $(if $(filter $(UNIT),$(FFT_SIZE_UNITS)),RANGE_FFT_SIZE 256)
 

@@ -45,7 +45,7 @@ def run_block(block, pnr_dir, cores):
     command = ["make", "--no-print-directory", "-f", f"{os.environ['FLOW_HOME']}/Makefile",
                f"DESIGN_CONFIG={PNR_DIR / 'config.mk'}",
                *report.flow_variables(block["unit"], block["path"], block["cut"]),
-               f"WORK_HOME={work}", f"NUM_CORES={cores}"]
+               f"PNR_PARAMS={block['unit_params']}", f"WORK_HOME={work}", f"NUM_CORES={cores}"]
     with open(work / "flow.log", "w") as flow_log:
         status = subprocess.run(command, cwd=work, env=flow_env(), stdout=flow_log,
                                 stderr=subprocess.STDOUT).returncode
@@ -76,8 +76,10 @@ def block_list(args):
     """The one block named on the command line, or every block of a fresh hierarchical synthesis."""
     if args.unit:
         cut = tuple(args.cut.split())
+        log(f"parameters of {args.unit} in the reduced build")
+        params = blocks.unit_parameters(blocks.elaborate(), args.unit)
         return [{"unit": args.unit, "path": args.block, "cut": cut, "over": False, "same": "",
-                 "cells": 0, "label": args.block or args.unit,
+                 "cells": 0, "label": args.block or args.unit, "unit_params": params,
                  "name": report.design_name(args.unit, args.block, cut)}]
 
     # The hierarchical synthesis reads the committed RTL and the flow the work tree
