@@ -15,6 +15,9 @@ read_verilog $out_dir/netlist.v
 link_design $top
 source $::env(SFR_SYN_SDC)
 
+# Keep to the cells that synthesis and the flow may use
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
 # Buffer the ports as the flow does before global placement. A net driven by
 # a port is not repaired, so without this the reset port would drive every
 # flip-flop of the unit through one pin.

@@ -404,6 +404,10 @@ def main():
         f"at commit {commit}")
 
     # Synthesize the units and the top around them
+    unknown = sorted(set(args.units or []) - {name for _, name in UNITS} - {TOP})
+    if unknown:
+        log(f"cannot start: no unit named {', '.join(unknown)}")
+        return 1
     names = [name for _, name in UNITS if not args.units or name in args.units]
     with_top = not args.units or TOP in args.units
     jobs = names + ([TOP] if with_top else [])

@@ -4,7 +4,10 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design $::env(SFR_PNR_ODB) $::env(SFR_PNR_SDC)
 
 # Take the parasitics from extraction after the final stage, else from placement
-if { $::env(SFR_PNR_ODB) == "6_final.odb" && [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+if { $::env(SFR_PNR_ODB) == "6_final.odb" } {
+  if { ![file exists $::env(RESULTS_DIR)/6_final.spef] } {
+    error "sfr_pnr: no extracted parasitics in $::env(RESULTS_DIR)/6_final.spef"
+  }
   read_spef $::env(RESULTS_DIR)/6_final.spef
 } else {
   estimate_parasitics -placement
