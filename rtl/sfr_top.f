@@ -60,6 +60,7 @@ rtl/doppler/sfr_doppler_setup.sv
 rtl/doppler/sfr_doppler.sv
 rtl/detect/sfr_detect_pkg.sv
 rtl/detect/sfr_detect_line.sv
+rtl/detect/sfr_detect_rank_lane.sv
 rtl/detect/sfr_detect_rank.sv
 rtl/detect/sfr_detect_seq.sv
 rtl/detect/sfr_detect_cfar.sv

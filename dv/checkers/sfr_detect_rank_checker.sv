@@ -54,6 +54,20 @@ bind sfr_detect_seq sfr_detect_rank_checker u_sfr_detect_rank_checker (
   .rank_result (ret_tag.result),
   .rank_used   (ret_tag.use_data ? ret_tag.beat : '0),
   .rank_pick   (ret_tag.os_pick),
-  .os_base     (u_rank.os_base),
-  .os_next     (u_rank.os_next)
+  .os_base     ({u_rank.g_lane[7].u_lane.os_base,
+                 u_rank.g_lane[6].u_lane.os_base,
+                 u_rank.g_lane[5].u_lane.os_base,
+                 u_rank.g_lane[4].u_lane.os_base,
+                 u_rank.g_lane[3].u_lane.os_base,
+                 u_rank.g_lane[2].u_lane.os_base,
+                 u_rank.g_lane[1].u_lane.os_base,
+                 u_rank.g_lane[0].u_lane.os_base}),
+  .os_next     ({u_rank.g_lane[7].u_lane.os_next,
+                 u_rank.g_lane[6].u_lane.os_next,
+                 u_rank.g_lane[5].u_lane.os_next,
+                 u_rank.g_lane[4].u_lane.os_next,
+                 u_rank.g_lane[3].u_lane.os_next,
+                 u_rank.g_lane[2].u_lane.os_next,
+                 u_rank.g_lane[1].u_lane.os_next,
+                 u_rank.g_lane[0].u_lane.os_next})
 );

@@ -14,88 +14,24 @@ module sfr_detect_rank
   output sfr_sum_word_t                   rank_seq_value
 );
 
-  localparam int PAD = LINE_BANKS - 1;
-
-  sfr_detect_os_word_t os_q;
-  sfr_detect_os_word_t os_base;
-  sfr_detect_os_word_t os_next;
-
-  // Merge each beat's values into the lane's ascending list. A list entry goes ahead of a new
-  // value it equals, and equal new values keep their bank order, so every place has one source.
+  // Keep each lane's list in an instance of its own, so that place and route can cut along lanes
   for (genvar l = 0; l < LINE_LANES; l++) begin : g_lane
-    always_comb begin
-      sfr_detect_os_entry_t [LINE_BANKS-1:0]            entry;
-      logic [LINE_BANKS-1:0][RANGE_OS_CELLS+1:0]        ahead;
-      logic [LINE_BANKS-1:0][RANGE_OS_CELLS+PAD:0]      slot;
-      logic [LINE_BANKS-1:0][1:0]                       rank;
-      logic [RANGE_OS_CELLS-1:0][2:0]                   shift;
+    logic [LINE_BANKS-1:0][POWER_W-1:0] lane_data;
 
-      // Compare the new values with the list and with each other
-      for (int m = 0; m < LINE_BANKS; m++) begin
-        entry[m].empty = !seq_rank_used[m];
-        entry[m].value = entry[m].empty ? '0 : seq_rank_data[m][l][POWER_W-1:0];
-      end
-      for (int m = 0; m < LINE_BANKS; m++) begin
-        ahead[m][0]                = 1'b0;
-        ahead[m][RANGE_OS_CELLS+1] = 1'b1;
-      end
-      for (int j = 0; j < RANGE_OS_CELLS; j++) begin
-        os_base[l][j] = seq_rank_first ? '{empty: 1'b1, value: '0} : os_q[l][j];
-        shift[j]      = '0;
-        for (int m = 0; m < LINE_BANKS; m++) begin
-          ahead[m][j+1] = ({entry[m].empty, entry[m].value}
-                           < {os_base[l][j].empty, os_base[l][j].value});
-          shift[j]      = shift[j] + 3'(ahead[m][j+1]);
-        end
-      end
-      for (int m = 0; m < LINE_BANKS; m++) begin
-        rank[m] = '0;
-        for (int k = 0; k < LINE_BANKS; k++) begin
-          if (k < m && {entry[k].empty, entry[k].value} <= {entry[m].empty, entry[m].value}) begin
-            rank[m] = rank[m] + 2'd1;
-          end else if (k > m
-                       && {entry[k].empty, entry[k].value} < {entry[m].empty, entry[m].value}) begin
-            rank[m] = rank[m] + 2'd1;
-          end
-        end
-
-        // Find the first list place the value sorts ahead of, padded below place 0
-        slot[m] = '0;
-        for (int j = 0; j <= RANGE_OS_CELLS; j++) begin
-          slot[m][j+PAD] = ahead[m][j+1] && !ahead[m][j];
-        end
-      end
-
-      // Place list entries and new values
-      for (int i = 0; i < RANGE_OS_CELLS; i++) begin
-        sfr_detect_os_entry_t place;
-        place = '0;
-        for (int j = 0; j <= i; j++) begin
-          if (i - j <= LINE_BANKS && 32'(shift[j]) == i - j) begin
-            place = place | os_base[l][j];
-          end
-        end
-        for (int m = 0; m < LINE_BANKS; m++) begin
-          for (int r = 0; r < LINE_BANKS; r++) begin
-            if (rank[m] == 2'(r) && slot[m][i-r+PAD]) begin
-              place = place | entry[m];
-            end
-          end
-        end
-        os_next[l][i] = place;
-      end
+    // Take the power of each bank's cell in this lane
+    for (genvar m = 0; m < LINE_BANKS; m++) begin : g_bank
+      assign lane_data[m] = seq_rank_data[m][l][POWER_W-1:0];
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (seq_rank_valid) begin
-      os_q <= os_next;
-    end
-  end
-
-  // Select the ranked place of every lane from the finished list
-  for (genvar l = 0; l < LINE_LANES; l++) begin : g_pick
-    assign rank_seq_value[l] = SUM_W'(os_q[l][seq_rank_pick].value);
+    sfr_detect_rank_lane u_lane (
+      .clk            (clk),
+      .seq_rank_valid (seq_rank_valid),
+      .seq_rank_first (seq_rank_first),
+      .seq_rank_used  (seq_rank_used),
+      .seq_rank_pick  (seq_rank_pick),
+      .seq_rank_data  (lane_data),
+      .rank_seq_value (rank_seq_value[l])
+    );
   end
 
 endmodule
