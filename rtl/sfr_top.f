@@ -63,6 +63,9 @@ rtl/detect/sfr_detect_line.sv
 rtl/detect/sfr_detect_rank_lane.sv
 rtl/detect/sfr_detect_rank.sv
 rtl/detect/sfr_detect_seq.sv
+rtl/detect/sfr_detect_cfar_delay.sv
+rtl/detect/sfr_detect_cfar_order.sv
+rtl/detect/sfr_detect_cfar_decide.sv
 rtl/detect/sfr_detect_cfar.sv
 rtl/detect/sfr_detect_push.sv
 rtl/detect/sfr_detect_queue.sv
