@@ -1458,6 +1458,14 @@ the snapshot of the row's slot.
    * - ``sfr_detect_queue``
      - Per head: cell queue RAM with a registered, prefetched head
 
+The rank and CFAR logic is split into child instances, so that place and
+route can cut it along instances into blocks of a routable size.
+``sfr_detect_rank`` holds one ``sfr_detect_rank_lane`` per lane, and
+``sfr_detect_cfar`` holds ``sfr_detect_cfar_delay`` (row cursor, delay line
+and stage 1), ``sfr_detect_cfar_order`` (Doppler order bits and the registered
+rank) and ``sfr_detect_cfar_decide`` (differences, sums, statistics, products
+and the compare), with no logic of its own.
+
 Line buffer
 ~~~~~~~~~~~
 
