@@ -37,9 +37,9 @@ while a layout runs.
      - Full
      - ``e91eb79``, five units and the top, timed linked with the netlists
        of ``d0d8565``
-   * - ``make synth-reduced``
+   * - ``make synth-reduced JOBS=2``
      - Reduced
-     - ``2cc0826``, then four runs again at ``52ee7c8``
+     - 34 min 3 s at ``4116f0e``, two units at a time
    * - ``make pipeline``
      - Full, default parameters
      - ``33be870``, about ten minutes
@@ -184,30 +184,27 @@ The check was not run again on the RTL of ``e91eb79``.
 Reduced build
 -------------
 
-``make synth-reduced`` ran on the RTL of ``2cc0826``. The RTL of
-``52ee7c8`` changes only ``sfr_ctrl``, ``sfr_ingest`` and ``sfr_fabric``
-among the units, so those three and the linked top were synthesized and
-timed again there with
-``run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top``
-in a copy of the first run's folder. The RTL of ``ca51f1e`` changes
-``sfr_ctrl`` and ``sfr_angle`` again. ``sfr_angle`` alone was synthesized
-and timed there with ``run_synth.py --config reduced --units sfr_angle``, and
-``sfr_ctrl`` was placed and routed (place-and-route blocks document, Routed
-blocks). The ``sfr_ctrl`` row and the linked top are from ``52ee7c8``, and
-the linked top was not run again with the changed units. The table gives the
-worst slack of each kind from each run's ``group_slack.txt``. The data paths are the ``clk``,
-port and crossing groups, and reset recovery is the asynchronous group.
+``make synth-reduced JOBS=2`` ran on the RTL and scripts of commit
+``4116f0e`` and took 34 min 3 s, two units at a time. Each unit netlist is
+buffered with ``buffer_ports`` and then ``repair_design -pre_placement``, in
+the order that the layout flow uses before global placement. The repair
+leaves a net that a port drives alone, so the port buffers are what give each
+unit's reset a tree before it is timed. The table gives the worst slack of
+each kind from each run's ``group_slack.txt``. The data paths are the
+``clk``, ``pclk``, port and crossing groups of the setup report, reset
+recovery is its asynchronous group, and the last column is the worst group
+of the hold report, removal included.
 
-The data paths of every unit alone and of the linked top meet 2,350 ps. The
-closest is detection's rank path at +64.8 ps, alone and in the top, and the
-bounded APB crossing has +2,183.0 ps. Reset recovery misses in eight units
-alone and by 122,378.6 ps in the linked top, because the pre-placement
-repair leaves each reset a net of thousands of pins with no tree. Removal
-meets everywhere (+102.2 ps at worst). The routed blocks meet recovery and
-removal once the flow has buffered the reset (place-and-route blocks
-document, Routed blocks).
+Every unit alone and the linked top meet setup, recovery, hold and removal,
+and the run passes. The closest data path is detection's rank path
+(``u_seq.u_rank``) at +105.1 ps, alone and in the top, and the bounded APB
+crossing has +2,183.0 ps. The worst recovery slack is +1,451.7 ps
+(``sfr_ctrl`` alone), the worst removal slack +102.2 ps (``sfr_ctrl`` alone
+and in the top) and the worst hold slack +52.4 ps (detection, alone and in
+the top). The port buffers stay in each unit netlist, so a path between two
+units in the linked top passes an output buffer and an input buffer.
 
-.. list-table:: Reduced build at 2,350 ps, ASAP7 slow corner, no wires (ps)
+.. list-table:: ``make synth-reduced`` at ``4116f0e``, 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1
 
    * - Unit
@@ -216,59 +213,59 @@ document, Routed blocks).
      - Reset recovery
      - Hold and removal
    * - ``sfr_range``
-     - 251,684
-     - +558.2
-     - +266.6
-     - +35.9
+     - 251,512
+     - +569.4
+     - +1,528.3
+     - +60.9
    * - ``sfr_doppler``
      - 304,187
-     - +331.6
-     - -4,991.6
-     - +52.3
-   * - ``sfr_angle`` (at ``ca51f1e``)
+     - +308.6
+     - +1,487.2
+     - +54.1
+   * - ``sfr_angle``
      - 263,696
      - +614.3
-     - -6,737.1
-     - +29.5
+     - +1,482.0
+     - +59.8
    * - ``sfr_detect``
-     - 217,425
-     - +64.8
-     - -3,807.7
-     - +35.3
+     - 217,676
+     - +105.1
+     - +1,490.2
+     - +52.4
    * - ``sfr_ingest``
-     - 70,540
-     - +150.1
-     - -1,907.3
-     - +35.9
+     - 70,532
+     - +135.4
+     - +1,488.1
+     - +53.2
    * - ``sfr_cube_writer``
-     - 50,394
-     - +489.3
-     - -447.6
-     - +35.9
+     - 50,491
+     - +402.6
+     - +1,482.0
+     - +53.2
    * - ``sfr_ctrl``
-     - 31,896
-     - +338.4
-     - -16,051.5
-     - +35.3
+     - 33,169
+     - +317.6
+     - +1,451.7
+     - +61.1
    * - ``sfr_sched``
      - 31,922
      - +180.4
-     - -7,188.1
-     - +35.3
+     - +1,488.7
+     - +61.1
    * - ``sfr_fabric``
      - 27,245
-     - +281.9
-     - -1,643.3
-     - +35.3
+     - +249.5
+     - +1,482.0
+     - +61.1
    * - ``sfr_output``
      - 15,807
-     - +421.2
-     - +46.4
-     - +16.9
+     - +398.3
+     - +1,488.6
+     - +56.6
    * - ``sfr_top``
-     - 1,265,224
-     - +64.8
-     - -122,378.6
+     - 1,266,299
+     - +105.1
+     - +2,013.0
      - +52.4
 
 Place and route
@@ -564,6 +561,3 @@ The README's known issues give these items in short and point here.
   the earlier constraints (``make synth`` at ``d0d8565`` for the six units
   unchanged since, and the five changed units and the linked top again at
   ``e91eb79``). It has not been timed on the current RTL or SDC.
-* Reset recovery is met only after layout. Before placement the reduced
-  build misses it in eight units and in the linked top (section Reduced
-  build).
