@@ -47,9 +47,12 @@ while a layout runs.
      - Reduced, one unit
      - 70 min for ``sfr_output`` at ``2cc0826``, two layouts at a time, and
        155 min for ``sfr_ctrl`` at ``9dff03d`` beside tests
-   * - ``make gate``, ``make gate-unit``, ``make gate-reset``
+   * - ``make gate``, ``make gate-unit``
      - Reduced, unit netlists
-     - ``d0d8565`` for ``sfr_output``, ``c9dc3b1`` for the other units
+     - ``d0d8565`` for ``sfr_output``
+   * - ``make gate-reset GATE_JOBS=2``
+     - Reduced, unit netlists
+     - 11 min 39 s at ``4116f0e``, all ten units
 
 Synthesis and timing
 --------------------
@@ -409,71 +412,129 @@ Gate-level checks
 -----------------
 
 The gate-level checks run on netlists of the reduced build that
-``python3 syn/run_synth.py --build build/synth --config reduced --units
-<unit>`` wrote, for ``sfr_output`` from the RTL of commit ``d0d8565`` and for
-the other units from that of commit ``c9dc3b1``. They are the synthesis
-output before buffering, with ``dv/gate/sfr_gate_ram.v`` for the RAM macros.
-Icarus Verilog simulates them on the platform's ASAP7 cell models. Verilator
-uses the platform's combinational cell models and ``dv/gate/sfr_gate_flops.v``
-for the flip-flops (see Flip-flop models below).
+``syn/run_synth.py`` wrote under ``build/synth/reduced``. ``make gate-reset``
+last ran on the netlists of ``make synth-reduced`` at commit ``4116f0e``, and
+``make gate`` and ``make gate-unit`` on the ``sfr_output`` netlist of commit
+``d0d8565``. The netlists are the synthesis output before buffering, with
+``dv/gate/sfr_gate_ram.v`` for the RAM macros. Icarus Verilog simulates them
+on the platform's ASAP7 cell models. Verilator uses the platform's
+combinational cell models and ``dv/gate/sfr_gate_flops.v`` for the
+flip-flops (see Flip-flop models below).
 
 .. list-table:: Gate-level results on the reduced build
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Outputs known after reset from X (``make gate-reset``)
+     - Cells at ``4116f0e``
+     - Outputs checked from X
+     - From X (``make gate-reset`` at ``4116f0e``)
      - In the top-level test (``make gate``)
    * - ``sfr_output``
-     - 15,713
+     - 15,807
      - ``angle_output_ready``, ``output_sched_summary_valid``,
        ``output_fabric_req_valid``, ``output_fabric_wdat_valid``
-     - Pass, 390,062 cycles, both heads' rings match the model exactly
+     - Pass, 8 s
+     - Pass with the netlist of ``d0d8565``, 390,062 cycles, both heads'
+       rings match the model exactly
    * - ``sfr_ctrl``
-     - 31,554
+     - 33,169
      - ``pready``, ``pslverr``, ``irq_head``, ``irq_safety``,
        ``ctrl_tbl_wr_valid``
-     - Elaborated with the ``sfr_output`` and ``sfr_sched`` netlists
-       (``run_gate.py top --lint``), not built
+     - Pass, 26 s
+     - Elaborated with the ``sfr_output`` and ``sfr_sched`` netlists of an
+       earlier RTL (``run_gate.py top --lint``), not built
    * - ``sfr_sched``
-     - 30,060
+     - 31,922
      - ``sched_range_valid``, ``sched_doppler_valid``,
        ``sched_detect_pop_valid``
+     - Pass, 17 s
      - Elaborated as above, not built
    * - ``sfr_fabric``
-     - 28,179
+     - 27,245
      - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
        ``m_axi_arvalid``, ``m_axi_rready`` and the client handshakes
        (9 outputs)
+     - Pass, 12 s
      - Not run
    * - ``sfr_cube_writer``
-     - 48,269
+     - 50,491
      - ``cube_sched_written_valid``, ``cube_fabric_req_valid``,
        ``cube_fabric_wdat_valid``
+     - Pass, 20 s
      - Not run
    * - ``sfr_ingest``
-     - 70,591
+     - 70,532
      - ``s_axis_tready``, ``ingest_sched_cc_ready``,
        ``ingest_sched_pipe_ready``, ``ingest_range_valid``
+     - Pass, 30 s
      - Not run
    * - ``sfr_detect``
-     - 217,492
+     - 217,676
      - ``doppler_detect_ready``, ``detect_sched_cell_valid``,
        ``detect_angle_valid``
+     - Pass, 91 s
      - Not run
-   * - ``sfr_range``, ``sfr_doppler``, ``sfr_angle``, ``sfr_top``
-     - Not synthesized for these checks
+   * - ``sfr_range``
+     - 251,512
+     - ``range_cube_valid``, ``range_sched_done_valid``,
+       ``range_sat_valid``
+     - Fail, all three X from cycle 57, 105 s
+     - Not run
+   * - ``sfr_doppler``
+     - 304,187
+     - ``doppler_sched_ready``, ``doppler_sched_fence_valid``,
+       ``doppler_sched_hold_valid``, ``doppler_sat_valid``,
+       ``doppler_detect_valid``, ``doppler_fabric_req_valid``,
+       ``doppler_fabric_wdat_valid``
+     - Fail, ``doppler_sat_valid`` X from cycle 58, 229 s
+     - Not run
+   * - ``sfr_angle``
+     - 263,696
+     - ``angle_sched_ready``, ``angle_sched_frame_done_valid``,
+       ``angle_sched_hold_valid``, ``angle_sat_valid``,
+       ``angle_output_valid``, ``angle_fabric_req_valid``
+     - Pass, 144 s
+     - Not run
+   * - ``sfr_top``, whole netlist
+     - 1,266,299
+     - Not run
      - Not run
      - Not run
 
 Reset from X
 ~~~~~~~~~~~~
 
-In the reset check each netlist ran alone in Icarus Verilog with every flop
+In the reset check each netlist runs alone in Icarus Verilog with every flop
 and RAM word at X, the inputs at 0 and the resets held for 16 cycles. Every
-listed output was 0 or 1 in each of the 64 cycles after the release. Before
-each netlist, a copy with its first listed output XORed with a register that
-is never reset failed on that output.
+listed output must be 0 or 1 in each of the 64 cycles after the release.
+Before each netlist, a copy with its first listed output XORed with a
+register that is never reset must fail on that output. The time in the table
+is the compile and simulation of both copies.
+
+``make gate-reset GATE_JOBS=2`` ran on the netlists of commit ``4116f0e`` and
+took 11 min 39 s. Every planted copy failed, as it must. Eight units pass,
+and ``sfr_range`` and ``sfr_doppler`` fail, so the target fails.
+
+Both failures come from the SECDED decode of an FFT feedback delay that is
+held in RAM (a delay of 15 words or more). Each delay word keeps the stage's
+valid flag in one code word with data bits. While the data path is still
+filling from X, those data bits are written as X, and the syndrome over them
+is X, so the corrected flag is X although the stored flag is 0. A copy of the
+generated testbench that prints the delay words of ``sfr_range``'s first
+pipeline shows it. The delay of stage 6 (15 words) is filled in cycle 15
+after the release, and its read word then holds a stored flag of 0 with all
+54 other data bits of that code word at X, because they were written while
+the delay of stage 7 (31 words) was not yet filled. From that cycle the
+stage's feedback flag is X, and it reaches the outputs in cycle 57. In
+``sfr_doppler`` the feedback flag of stage 6 turns X in cycle 15 in the same
+way, and the flags of stages 2 to 7 are X by cycle 46. The angle engine's
+delays are shorter than 15 words and are kept in flip-flops without SECDED.
+
+In silicon the check bits of a word are written from the same data bits, so
+the syndrome is zero and the flag keeps its stored 0. The failure is
+therefore taken to be X pessimism of the simulation, not a fault of the
+design, but this is reasoned and no run shows it. The RTL and the check were
+left as they are.
 
 Flip-flop models
 ~~~~~~~~~~~~~~~~
@@ -539,18 +600,17 @@ The README's known issues give these items in short and point here.
   place-and-route blocks document, section Routed blocks, gives their runs.
   The mapped RAM arrays rest on the assumed behaviour of the register file
   model (see RAM macros).
-* The gate-level checks cover seven of the ten units of the reduced build,
-  each alone. Only ``top_reduced_build`` has run on a netlist, with
-  ``sfr_output`` in place of its RTL, and it passes with the flip-flops
-  simulated on ``dv/gate/sfr_gate_flops.v``.
+* The reset check covers the ten units of the reduced build, each alone,
+  and ``sfr_range`` and ``sfr_doppler`` fail it on the SECDED decode of
+  their FFT delays (section Reset from X). Only ``top_reduced_build`` has
+  run on a netlist, with ``sfr_output`` in place of its RTL, and it passes
+  with the flip-flops simulated on ``dv/gate/sfr_gate_flops.v``.
 * The earlier top-level failure was not run again on the platform's flip-flop
   models. That their ordering under Verilator caused it rests on the unit
   testbench, which fails on them and passes on ``dv/gate/sfr_gate_flops.v``.
-* The range, Doppler and angle units (about 240,000 to 280,000 cells each)
-  were not synthesized for the gate-level checks. The whole reduced netlist
-  was therefore neither run in the top-level test nor started from X in
-  Icarus Verilog, and the top's own glue, its reset synchronizer included,
-  was not checked from X.
+* The whole reduced netlist was neither run in the top-level test nor
+  started from X in Icarus Verilog (``run_gate.py reset --whole``), so the
+  top's own glue, its reset synchronizer included, was not checked from X.
 * The reset check holds every input at 0, so it does not show that the
   outputs stay known while an input is X. The Verilator run is two-state and
   cannot show an X.
