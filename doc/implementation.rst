@@ -192,11 +192,13 @@ Reduced build
 buffered with ``buffer_ports`` and then ``repair_design -pre_placement``, in
 the order that the layout flow uses before global placement. The repair
 leaves a net that a port drives alone, so the port buffers are what give each
-unit's reset a tree before it is timed. The table gives the worst slack of
-each kind from each run's ``group_slack.txt``. The data paths are the
-``clk``, ``pclk``, port and crossing groups of the setup report, reset
-recovery is its asynchronous group, and the last column is the worst group
-of the hold report, removal included.
+unit's reset a tree before it is timed. In ``sfr_ctrl``, for example,
+``rst_n`` reaches 5,838 pins of the synthesized netlist and one input buffer
+of the buffered one. The table gives the worst slack of each kind from each
+run's ``group_slack.txt``. The data paths are the ``clk``, ``pclk``, port and
+crossing groups of the setup report, reset recovery is its asynchronous
+group, and the last column is the worst group of the hold report, removal
+included.
 
 Every unit alone and the linked top meet setup, recovery, hold and removal,
 and the run passes. The closest data path is detection's rank path
@@ -206,6 +208,12 @@ crossing has +2,183.0 ps. The worst recovery slack is +1,451.7 ps
 and in the top) and the worst hold slack +52.4 ps (detection, alone and in
 the top). The port buffers stay in each unit netlist, so a path between two
 units in the linked top passes an output buffer and an input buffer.
+
+Note that ``syn/buffer.tcl`` does not set the platform's ``dont_use`` list, so
+the pre-placement repair sizes many cells into the ``xp`` variants that the
+list keeps out of synthesis and layout, from 16% of the buffered cells of
+``sfr_fabric`` to 40% of those of ``sfr_range``. The timed netlists therefore
+hold cells that layout would not use.
 
 .. list-table:: ``make synth-reduced`` at ``4116f0e``, 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1
