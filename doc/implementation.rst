@@ -38,9 +38,9 @@ while a layout runs.
      - Full
      - ``e91eb79``, five units and the top, timed linked with the netlists
        of ``d0d8565``
-   * - ``make synth-reduced``
+   * - ``make synth-reduced JOBS=2``
      - Reduced
-     - ``2cc0826``, then four runs again at ``52ee7c8``
+     - 34 min 3 s at ``4116f0e``, two units at a time
    * - ``make pipeline``
      - Full, default parameters
      - ``33be870``, about ten minutes
@@ -48,9 +48,12 @@ while a layout runs.
      - Reduced, one unit
      - 70 min for ``sfr_output`` at ``2cc0826``, two layouts at a time, and
        155 min for ``sfr_ctrl`` at ``9dff03d`` beside tests
-   * - ``make gate``, ``make gate-unit``, ``make gate-reset``
+   * - ``make gate``, ``make gate-unit``
      - Reduced, unit netlists
-     - ``d0d8565`` for ``sfr_output``, ``c9dc3b1`` for the other units
+     - ``d0d8565`` for ``sfr_output``
+   * - ``make gate-reset GATE_JOBS=2``
+     - Reduced, unit netlists
+     - 11 min 39 s at ``4116f0e``, all ten units
 
 Synthesis and timing
 --------------------
@@ -185,30 +188,35 @@ The check was not run again on the RTL of ``e91eb79``.
 Reduced build
 -------------
 
-``make synth-reduced`` ran on the RTL of ``2cc0826``. The RTL of
-``52ee7c8`` changes only ``sfr_ctrl``, ``sfr_ingest`` and ``sfr_fabric``
-among the units, so those three and the linked top were synthesized and
-timed again there with
-``run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top``
-in a copy of the first run's folder. The RTL of ``ca51f1e`` changes
-``sfr_ctrl`` and ``sfr_angle`` again. ``sfr_angle`` alone was synthesized
-and timed there with ``run_synth.py --config reduced --units sfr_angle``, and
-``sfr_ctrl`` was placed and routed (place-and-route blocks document, Routed
-blocks). The ``sfr_ctrl`` row and the linked top are from ``52ee7c8``, and
-the linked top was not run again with the changed units. The table gives the
-worst slack of each kind from each run's ``group_slack.txt``. The data paths are the ``clk``,
-port and crossing groups, and reset recovery is the asynchronous group.
+``make synth-reduced JOBS=2`` ran on the RTL and scripts of commit
+``4116f0e`` and took 34 min 3 s, two units at a time. Each unit netlist is
+buffered with ``buffer_ports`` and then ``repair_design -pre_placement``, in
+the order that the layout flow uses before global placement. The repair
+leaves a net that a port drives alone, so the port buffers are what give each
+unit's reset a tree before it is timed. In ``sfr_ctrl``, for example,
+``rst_n`` reaches 5,838 pins of the synthesized netlist and one input buffer
+of the buffered one. The table gives the worst slack of each kind from each
+run's ``group_slack.txt``. The data paths are the ``clk``, ``pclk``, port and
+crossing groups of the setup report, reset recovery is its asynchronous
+group, and the last column is the worst group of the hold report, removal
+included.
 
-The data paths of every unit alone and of the linked top meet 2,350 ps. The
-closest is detection's rank path at +64.8 ps, alone and in the top, and the
-bounded APB crossing has +2,183.0 ps. Reset recovery misses in eight units
-alone and by 122,378.6 ps in the linked top, because the pre-placement
-repair leaves each reset a net of thousands of pins with no tree. Removal
-meets everywhere (+102.2 ps at worst). The routed blocks meet recovery and
-removal once the flow has buffered the reset (place-and-route blocks
-document, Routed blocks).
+Every unit alone and the linked top meet setup, recovery, hold and removal,
+and the run passes. The closest data path is detection's rank path
+(``u_seq.u_rank``) at +105.1 ps, alone and in the top, and the bounded APB
+crossing has +2,183.0 ps. The worst recovery slack is +1,451.7 ps
+(``sfr_ctrl`` alone), the worst removal slack +102.2 ps (``sfr_ctrl`` alone
+and in the top) and the worst hold slack +52.4 ps (detection, alone and in
+the top). The port buffers stay in each unit netlist, so a path between two
+units in the linked top passes an output buffer and an input buffer.
 
-.. list-table:: Reduced build at 2,350 ps, ASAP7 slow corner, no wires (ps)
+Note that ``syn/buffer.tcl`` does not set the platform's ``dont_use`` list, so
+the pre-placement repair sizes many cells into the ``xp`` variants that the
+list keeps out of synthesis and layout, from 16% of the buffered cells of
+``sfr_fabric`` to 40% of those of ``sfr_range``. The timed netlists therefore
+hold cells that layout would not use.
+
+.. list-table:: ``make synth-reduced`` at ``4116f0e``, 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1
 
    * - Unit
@@ -217,59 +225,59 @@ document, Routed blocks).
      - Reset recovery
      - Hold and removal
    * - ``sfr_range``
-     - 251,684
-     - +558.2
-     - +266.6
-     - +35.9
+     - 251,512
+     - +569.4
+     - +1,528.3
+     - +60.9
    * - ``sfr_doppler``
      - 304,187
-     - +331.6
-     - -4,991.6
-     - +52.3
-   * - ``sfr_angle`` (at ``ca51f1e``)
+     - +308.6
+     - +1,487.2
+     - +54.1
+   * - ``sfr_angle``
      - 263,696
      - +614.3
-     - -6,737.1
-     - +29.5
+     - +1,482.0
+     - +59.8
    * - ``sfr_detect``
-     - 217,425
-     - +64.8
-     - -3,807.7
-     - +35.3
+     - 217,676
+     - +105.1
+     - +1,490.2
+     - +52.4
    * - ``sfr_ingest``
-     - 70,540
-     - +150.1
-     - -1,907.3
-     - +35.9
+     - 70,532
+     - +135.4
+     - +1,488.1
+     - +53.2
    * - ``sfr_cube_writer``
-     - 50,394
-     - +489.3
-     - -447.6
-     - +35.9
+     - 50,491
+     - +402.6
+     - +1,482.0
+     - +53.2
    * - ``sfr_ctrl``
-     - 31,896
-     - +338.4
-     - -16,051.5
-     - +35.3
+     - 33,169
+     - +317.6
+     - +1,451.7
+     - +61.1
    * - ``sfr_sched``
      - 31,922
      - +180.4
-     - -7,188.1
-     - +35.3
+     - +1,488.7
+     - +61.1
    * - ``sfr_fabric``
      - 27,245
-     - +281.9
-     - -1,643.3
-     - +35.3
+     - +249.5
+     - +1,482.0
+     - +61.1
    * - ``sfr_output``
      - 15,807
-     - +421.2
-     - +46.4
-     - +16.9
+     - +398.3
+     - +1,488.6
+     - +56.6
    * - ``sfr_top``
-     - 1,265,224
-     - +64.8
-     - -122,378.6
+     - 1,266,299
+     - +105.1
+     - +2,013.0
      - +52.4
 
 Place and route
@@ -414,71 +422,129 @@ Gate-level checks
 -----------------
 
 The gate-level checks run on netlists of the reduced build that
-``python3 syn/run_synth.py --build build/synth --config reduced --units
-<unit>`` wrote, for ``sfr_output`` from the RTL of commit ``d0d8565`` and for
-the other units from that of commit ``c9dc3b1``. They are the synthesis
-output before buffering, with ``dv/gate/sfr_gate_ram.v`` for the RAM macros.
-Icarus Verilog simulates them on the platform's ASAP7 cell models. Verilator
-uses the platform's combinational cell models and ``dv/gate/sfr_gate_flops.v``
-for the flip-flops (see Flip-flop models below).
+``syn/run_synth.py`` wrote under ``build/synth/reduced``. ``make gate-reset``
+last ran on the netlists of ``make synth-reduced`` at commit ``4116f0e``, and
+``make gate`` and ``make gate-unit`` on the ``sfr_output`` netlist of commit
+``d0d8565``. The netlists are the synthesis output before buffering, with
+``dv/gate/sfr_gate_ram.v`` for the RAM macros. Icarus Verilog simulates them
+on the platform's ASAP7 cell models. Verilator uses the platform's
+combinational cell models and ``dv/gate/sfr_gate_flops.v`` for the
+flip-flops (see Flip-flop models below).
 
 .. list-table:: Gate-level results on the reduced build
    :header-rows: 1
 
    * - Unit
-     - Cells
-     - Outputs known after reset from X (``make gate-reset``)
+     - Cells at ``4116f0e``
+     - Outputs checked from X
+     - From X (``make gate-reset`` at ``4116f0e``)
      - In the top-level test (``make gate``)
    * - ``sfr_output``
-     - 15,713
+     - 15,807
      - ``angle_output_ready``, ``output_sched_summary_valid``,
        ``output_fabric_req_valid``, ``output_fabric_wdat_valid``
-     - Pass, 390,062 cycles, both heads' rings match the model exactly
+     - Pass, 8 s
+     - Pass with the netlist of ``d0d8565``, 390,062 cycles, both heads'
+       rings match the model exactly
    * - ``sfr_ctrl``
-     - 31,554
+     - 33,169
      - ``pready``, ``pslverr``, ``irq_head``, ``irq_safety``,
        ``ctrl_tbl_wr_valid``
-     - Elaborated with the ``sfr_output`` and ``sfr_sched`` netlists
-       (``run_gate.py top --lint``), not built
+     - Pass, 26 s
+     - Elaborated with the ``sfr_output`` and ``sfr_sched`` netlists of an
+       earlier RTL (``run_gate.py top --lint``), not built
    * - ``sfr_sched``
-     - 30,060
+     - 31,922
      - ``sched_range_valid``, ``sched_doppler_valid``,
        ``sched_detect_pop_valid``
+     - Pass, 17 s
      - Elaborated as above, not built
    * - ``sfr_fabric``
-     - 28,179
+     - 27,245
      - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_bready``,
        ``m_axi_arvalid``, ``m_axi_rready`` and the client handshakes
        (9 outputs)
+     - Pass, 12 s
      - Not run
    * - ``sfr_cube_writer``
-     - 48,269
+     - 50,491
      - ``cube_sched_written_valid``, ``cube_fabric_req_valid``,
        ``cube_fabric_wdat_valid``
+     - Pass, 20 s
      - Not run
    * - ``sfr_ingest``
-     - 70,591
+     - 70,532
      - ``s_axis_tready``, ``ingest_sched_cc_ready``,
        ``ingest_sched_pipe_ready``, ``ingest_range_valid``
+     - Pass, 30 s
      - Not run
    * - ``sfr_detect``
-     - 217,492
+     - 217,676
      - ``doppler_detect_ready``, ``detect_sched_cell_valid``,
        ``detect_angle_valid``
+     - Pass, 91 s
      - Not run
-   * - ``sfr_range``, ``sfr_doppler``, ``sfr_angle``, ``sfr_top``
-     - Not synthesized for these checks
+   * - ``sfr_range``
+     - 251,512
+     - ``range_cube_valid``, ``range_sched_done_valid``,
+       ``range_sat_valid``
+     - Fail, all three X from cycle 57, 105 s
+     - Not run
+   * - ``sfr_doppler``
+     - 304,187
+     - ``doppler_sched_ready``, ``doppler_sched_fence_valid``,
+       ``doppler_sched_hold_valid``, ``doppler_sat_valid``,
+       ``doppler_detect_valid``, ``doppler_fabric_req_valid``,
+       ``doppler_fabric_wdat_valid``
+     - Fail, ``doppler_sat_valid`` X from cycle 58, 229 s
+     - Not run
+   * - ``sfr_angle``
+     - 263,696
+     - ``angle_sched_ready``, ``angle_sched_frame_done_valid``,
+       ``angle_sched_hold_valid``, ``angle_sat_valid``,
+       ``angle_output_valid``, ``angle_fabric_req_valid``
+     - Pass, 144 s
+     - Not run
+   * - ``sfr_top``, whole netlist
+     - 1,266,299
+     - Not run
      - Not run
      - Not run
 
 Reset from X
 ~~~~~~~~~~~~
 
-In the reset check each netlist ran alone in Icarus Verilog with every flop
+In the reset check each netlist runs alone in Icarus Verilog with every flop
 and RAM word at X, the inputs at 0 and the resets held for 16 cycles. Every
-listed output was 0 or 1 in each of the 64 cycles after the release. Before
-each netlist, a copy with its first listed output XORed with a register that
-is never reset failed on that output.
+listed output must be 0 or 1 in each of the 64 cycles after the release.
+Before each netlist, a copy with its first listed output XORed with a
+register that is never reset must fail on that output. The time in the table
+is the compile and simulation of both copies.
+
+``make gate-reset GATE_JOBS=2`` ran on the netlists of commit ``4116f0e`` and
+took 11 min 39 s. Every planted copy failed, as it must. Eight units pass,
+and ``sfr_range`` and ``sfr_doppler`` fail, so the target fails.
+
+Both failures come from the SECDED decode of an FFT feedback delay that is
+held in RAM (a delay of 15 words or more). Each delay word keeps the stage's
+valid flag in one code word with data bits. While the data path is still
+filling from X, those data bits are written as X, and the syndrome over them
+is X, so the corrected flag is X although the stored flag is 0. A copy of the
+generated testbench that prints the delay words of ``sfr_range``'s first
+pipeline shows it. The delay of stage 6 (15 words) is filled in cycle 15
+after the release, and its read word then holds a stored flag of 0 with all
+54 other data bits of that code word at X, because they were written while
+the delay of stage 7 (31 words) was not yet filled. From that cycle the
+stage's feedback flag is X, and it reaches the outputs in cycle 57. In
+``sfr_doppler`` the feedback flag of stage 6 turns X in cycle 15 in the same
+way, and the flags of stages 2 to 7 are X by cycle 46. The angle engine's
+delays are shorter than 15 words and are kept in flip-flops without SECDED.
+
+In silicon the check bits of a word are written from the same data bits, so
+the syndrome is zero and the flag keeps its stored 0. The failure is
+therefore taken to be X pessimism of the simulation, not a fault of the
+design, but this is reasoned and no run shows it. The RTL and the check were
+left as they are.
 
 Flip-flop models
 ~~~~~~~~~~~~~~~~
@@ -544,18 +610,17 @@ The README's known issues give these items in short and point here.
   place-and-route blocks document, section Routed blocks, gives their runs.
   The mapped RAM arrays rest on the assumed behaviour of the register file
   model (see RAM macros).
-* The gate-level checks cover seven of the ten units of the reduced build,
-  each alone. Only ``top_reduced_build`` has run on a netlist, with
-  ``sfr_output`` in place of its RTL, and it passes with the flip-flops
-  simulated on ``dv/gate/sfr_gate_flops.v``.
+* The reset check covers the ten units of the reduced build, each alone,
+  and ``sfr_range`` and ``sfr_doppler`` fail it on the SECDED decode of
+  their FFT delays (section Reset from X). Only ``top_reduced_build`` has
+  run on a netlist, with ``sfr_output`` in place of its RTL, and it passes
+  with the flip-flops simulated on ``dv/gate/sfr_gate_flops.v``.
 * The earlier top-level failure was not run again on the platform's flip-flop
   models. That their ordering under Verilator caused it rests on the unit
   testbench, which fails on them and passes on ``dv/gate/sfr_gate_flops.v``.
-* The range, Doppler and angle units (about 240,000 to 280,000 cells each)
-  were not synthesized for the gate-level checks. The whole reduced netlist
-  was therefore neither run in the top-level test nor started from X in
-  Icarus Verilog, and the top's own glue, its reset synchronizer included,
-  was not checked from X.
+* The whole reduced netlist was neither run in the top-level test nor
+  started from X in Icarus Verilog (``run_gate.py reset --whole``), so the
+  top's own glue, its reset synchronizer included, was not checked from X.
 * The reset check holds every input at 0, so it does not show that the
   outputs stay known while an input is X. The Verilator run is two-state and
   cannot show an X.
@@ -566,6 +631,3 @@ The README's known issues give these items in short and point here.
   the earlier constraints (``make synth`` at ``d0d8565`` for the six units
   unchanged since, and the five changed units and the linked top again at
   ``e91eb79``). It has not been timed on the current RTL or SDC.
-* Reset recovery is met only after layout. Before placement the reduced
-  build misses it in eight units and in the linked top (section Reduced
-  build).
