@@ -210,11 +210,13 @@ and in the top) and the worst hold slack +52.4 ps (detection, alone and in
 the top). The port buffers stay in each unit netlist, so a path between two
 units in the linked top passes an output buffer and an input buffer.
 
-Note that ``syn/buffer.tcl`` does not set the platform's ``dont_use`` list, so
-the pre-placement repair sizes many cells into the ``xp`` variants that the
-list keeps out of synthesis and layout, from 16% of the buffered cells of
-``sfr_fabric`` to 40% of those of ``sfr_range``. The timed netlists therefore
-hold cells that layout would not use.
+Note that at ``4116f0e`` the buffering did not yet set the platform's
+``dont_use`` list, so the pre-placement repair sized many cells into the
+``xp`` variants that the list keeps out of synthesis and layout, from 16% of
+the buffered cells of ``sfr_fabric`` to 40% of those of ``sfr_range``. Commit
+``72ff4eb`` sets the list, and the detection RTL was split into child
+instances after ``4116f0e`` (same outputs). ``make synth-reduced`` was not run
+again after either change.
 
 .. list-table:: ``make synth-reduced`` at ``4116f0e``, 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1

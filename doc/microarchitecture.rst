@@ -2579,9 +2579,11 @@ not finish synthesis in 30 minutes. Every run elaborates the whole
 exactly the parameters that the top passes it. A unit run then keeps one
 unit instance (``u_range`` becomes module ``sfr_range``) and flattens
 everything below it. The run of ``sfr_top`` keeps the top's own logic and
-turns the units into black boxes. Each unit netlist is buffered by
-OpenROAD's ``repair_design -pre_placement``, the gain buffering that the
-layout flow runs before placement, and then timed alone. The top is timed by
+turns the units into black boxes. Each unit netlist is buffered as the
+layout flow buffers it before placement, with OpenROAD's ``buffer_ports`` and
+then ``repair_design -pre_placement``, and then timed alone. The repair
+leaves a net driven by a port alone, so the port buffers are what give each
+unit's reset its tree. The top is timed by
 linking its netlist with the ten buffered unit netlists in one OpenSTA
 session, so every path that crosses a unit boundary is timed in full.
 
@@ -2613,8 +2615,9 @@ session, so every path that crosses a unit boundary is timed in full.
        false paths end at the flip-flops of the reset synchronizers
        (``sfr_reset_sync``), whose release is asynchronous by design
    * - Buffering
-     - ``repair_design -pre_placement`` on each unit netlist, with the
-       platform's LEF files and a LEF abstract per RAM macro
+     - ``buffer_ports``, then ``repair_design -pre_placement`` on each unit
+       netlist, with the platform's ``dont_use`` list, its LEF files and a
+       LEF abstract per RAM macro
    * - Wires
      - No wire load and no placement, with ideal clocks
 
