@@ -21,6 +21,10 @@ instance identical to one split before it is cut in the same way, and two
 rests are identical only when their instances are and the same children are
 cut from them.
 
+The top's own logic belongs to no unit and therefore to no block, so
+``make pnr`` does not lay it out. It is ``u_glue`` with the core reset
+synchronizer ``u_core_reset_sync`` inside it, 53 cells in all (48 and 5).
+
 Running the layout
 ------------------
 
@@ -102,11 +106,39 @@ SDC reads a bracket in a port name as a bus index. The clock pins of a cut
 instance (``clk`` and ``pclk``) are not made ports, because the clock
 reaches every block from the top.
 
-The ports of every block fall in the SDC's ``unit`` class (705 ps maximum and
-50 ps minimum input delay, 705 ps and 0 ps output delay), except for ports
-named like the top's AXI4-Stream, AXI4 or interrupt ports, which take the
-``axi`` class of the same figures. A port of a rest made from a cut instance
-begins with the instance's name, so it always takes the ``unit`` class.
+The SDC gives each port a class by its name. The classes and their delays are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Ports
+     - Input delay, max / min
+     - Output delay, max / min
+     - Virtual clock
+   * - ``axi``
+     - Named like the top's AXI4-Stream, AXI4 and interrupt ports
+       (``s_axis_``, ``m_axi_``, ``irq_``)
+     - 705 / 50 ps
+     - 705 / 0 ps
+     - ``clk_port``
+   * - ``apb``
+     - The APB ports of ``sfr_ctrl`` (``psel``, ``penable``, ``pwrite``,
+       ``paddr``, ``pwdata``, ``pstrb``, ``pprot``, ``pready``, ``prdata``,
+       ``pslverr``)
+     - 3,000 / 100 ps
+     - 3,000 / 0 ps
+     - ``pclk_port``
+   * - ``unit``
+     - Every other port
+     - 705 / 50 ps
+     - 705 / 0 ps
+     - ``clk_port``, and ``pclk_port`` for ``presetn``
+
+``sfr_ctrl`` is the only block with ``pclk``, so it is the only block with
+``apb`` ports. A port of a rest made from a cut instance begins with the
+instance's name, so it always takes the ``unit`` class.
 
 A net that runs from one cut instance straight to another, or between a cut
 instance and a port of the block, becomes an input port wired to an output
@@ -146,8 +178,9 @@ hierarchical run.
 Identical instances are found from the elaborated design, where they share
 the module and every parameter value, and a type parameter names the same
 type (two ``sfr_fifo`` instances of one depth but different payloads are not
-identical). Their cell counts can differ by a few
-cells, because each instance is mapped on its own.
+identical). Their cell counts can differ, because each instance is mapped on
+its own. The largest difference in the list is 428 cells, between the rests of
+the two ``u_fft`` instances of ``sfr_range`` (23,558 and 23,986 cells).
 
 Hold at the fast corner
 -----------------------
@@ -168,15 +201,14 @@ Routed blocks
 -------------
 
 The table gives the blocks routed to the end at 2,350 ps and their figures.
-The README, section Measured results, states which blocks pass ``make pnr``
-(every net routed, no router DRC violation, and positive setup and hold slack
-at WC and BC). Each block ran whole through ``make pnr JOBS=3`` with the
-commit of its row, and the figures are from ``syn/pnr/report.py`` after the
-finish stage. The slack of each corner is the worst over the clock, port and
-asynchronous path groups, so it includes the recovery and removal checks of
-every flip-flop's reset pin and, in ``sfr_ctrl``, the bounded paths between
-``clk`` and ``pclk``. The machine ran up to two layouts at a time beside other
-builds and tests, at a load average of 7 to 15 on its 8 cores.
+Every route in it meets the pass condition of ``make pnr`` (see Running the
+layout). Each block ran whole through ``make pnr`` with the commit of its
+row, and the figures are from ``syn/pnr/report.py`` after the finish stage.
+The slack of each corner is the worst over the clock, port and asynchronous
+path groups, so it includes the recovery and removal checks of every
+flip-flop's reset pin and, in ``sfr_ctrl``, the bounded paths between ``clk``
+and ``pclk``. The machine ran up to two layouts at a time beside other builds
+and tests, at a load average of 7 to 15 on its 8 cores.
 
 .. list-table::
    :header-rows: 1
@@ -205,7 +237,16 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
      - +829.4 / +13.7 ps
      - 0, 0
      - ``make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue``
+   * - ``sfr_sched``
+     - ``178acf6``
+     - 52,827
+     - 64.9%
+     - +107.5 / +98.8 ps
+     - +825.6 / +14.1 ps
+     - 0, 0
+     - ``make pnr UNIT=sfr_sched``
    * - ``sfr_range`` ``g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf``
+       (earlier split, not a block of the list)
      - ``0dc4595``
      - 13,192
      - 57.8%
@@ -213,7 +254,7 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
      - +1,026.7 / +28.4 ps
      - 0, 0
      - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
-   * - ``sfr_ctrl``
+   * - ``sfr_ctrl`` at ``ECC_PORTS = 1`` (wrong parameter, superseded)
      - ``9dff03d``
      - 52,590
      - 63.3%
@@ -222,12 +263,37 @@ builds and tests, at a load average of 7 to 15 on its 8 cores.
      - 0, 0
      - ``make pnr UNIT=sfr_ctrl``
 
-The sources and the constraints that apply to each block are the same at the
-landing commit as at the commit of its row. The SDC's reset false path, changed after ``2cc0826``,
-finds no reset synchronizer in ``sfr_output``, so that block's constraints
-are the same. The range block ``g_stage[7].u_sdf`` was routed alone under an
-earlier split of the units. The list at the end of this document keeps it
-inside the rest of ``u_fft``, so its route covers no block of the list.
+The sources, constraints and parameters of ``sfr_output``, ``u_wqueue`` and
+``sfr_sched`` are the same at ``95bccc1`` as at the commit of their rows.
+Since those commits ``syn/pnr/config.mk`` has gained the make variables that
+select a rest, which a whole unit or an uncut child does not use, and
+``syn/pnr/run_pnr.py`` passes the flow every parameter that the reduced top
+gives the unit. For these three blocks the values are the ones they were
+routed with (``sfr_sched`` now also gets ``TILE_SIZE = 16384``, its default).
+The SDC's reset false path, changed after ``2cc0826``, finds no reset
+synchronizer in ``sfr_output``, so that block's constraints are the same.
+``sfr_sched`` has 34,104 cells in the hierarchical synthesis, and its hold
+buffers take it past the 40,000-cell guideline after layout.
+
+The range block ``g_stage[7].u_sdf`` is not a block of the list at the end of
+this document. It was routed alone under an earlier split of the units, and
+the list now keeps it inside the rest of ``g_pipe[0].u_pipe.u_fft``, so its
+route covers no block that ``make pnr`` lays out. Its row is kept as a
+measured run of the flow settings.
+
+The ``sfr_ctrl`` route was made with ``ECC_PORTS`` at its default of 1,
+because the flow was then given only ``NUM_HEADS`` and ``RANGE_FFT_SIZE``.
+The reduced top passes 20. That route therefore has 19 fewer ECC event inputs
+and does not contain the two-stage merge tree of ``u_ecc`` (4,455 cells at 20
+ports in the hierarchical synthesis), and it does not cover the reduced
+build's ``sfr_ctrl``. Since ``6d6cebe`` the flow gets every parameter of the
+reduced top. The reduced build's ``sfr_ctrl``, at ``ECC_PORTS = 20``, has no
+finished route yet.
+
+The route of ``sfr_fabric`` at ``178acf6`` was ended by the kernel's
+out-of-memory killer 38 minutes into detailed routing, at a peak of 10.4 GB,
+while a second route ran beside it. It has not been run again, and
+``sfr_fabric`` has no routed layout.
 
 .. list-table:: Reset and crossing paths of the routed blocks (ps)
    :header-rows: 1
@@ -241,48 +307,146 @@ inside the rest of ``u_fft``, so its route covers no block of the list.
    * - ``u_wqueue``
      - +1,392.9 / +142.4
      - +1,392.9 / +215.8
+   * - ``sfr_sched``
+     - +920.8 / +149.8
+     - +1,151.1 / +199.0
    * - ``g_stage[7].u_sdf``
      - +1,407.2 / +118.5
      - +1,416.8 / +200.3
-   * - ``sfr_ctrl``
+   * - ``sfr_ctrl`` at ``ECC_PORTS = 1``
      - +892.4 / +129.1
      - +1,153.7 / +72.2
 
-In ``sfr_ctrl`` the paths between ``clk`` and ``pclk``, each bounded to one
-period of the receiving clock, have +2,170.7 ps of slack at WC and +2,267.2 ps
-at BC, and the ``pclk`` flip-flops +6,405.1 ps setup and +58.8 ps hold at
-their worst corner.
+In the ``sfr_ctrl`` route the paths between ``clk`` and ``pclk``, each bounded
+to one period of the receiving clock, have +2,170.7 ps of slack at WC and
++2,267.2 ps at BC, and the ``pclk`` flip-flops +6,405.1 ps setup and +58.8 ps
+hold at their worst corner.
 
-The hold repair added 4,415 buffers after clock tree synthesis and 1,250
-after global route to ``sfr_output``, 4,305 and 529 to ``u_wqueue``, 3,799
-and 48 to the range block, and 8,580 and 2,029 to ``sfr_ctrl``. Detailed
-routing took 43, 32, 15 and 112 minutes, and the whole flow 70, 53, 25 and
-155 minutes. ``sfr_ctrl`` has 34,809 cells after synthesis, and the hold
-buffers take it past the 40,000-cell guideline after layout. The tightest
-figure is BC hold on output ports (``clk_port``), where the 60 ps margin
-left +13.2 to +28.4 ps after routing.
+.. list-table:: Hold buffers and run times of the routed blocks
+   :header-rows: 1
 
-Three smaller range blocks stopped in clock tree synthesis at ``e0e05a5``,
+   * - Block
+     - Hold buffers after clock tree synthesis
+     - Hold buffers after global route
+     - Detailed routing
+     - Whole flow
+   * - ``sfr_output``
+     - 4,415
+     - 1,250
+     - 43 min
+     - 70 min
+   * - ``u_wqueue``
+     - 4,305
+     - 529
+     - 32 min
+     - 53 min
+   * - ``sfr_sched``
+     - 9,588
+     - 1,122
+     - 92 min
+     - about 145 min
+   * - ``g_stage[7].u_sdf``
+     - 3,799
+     - 48
+     - 15 min
+     - 25 min
+   * - ``sfr_ctrl`` at ``ECC_PORTS = 1``
+     - 8,580
+     - 2,029
+     - 112 min
+     - 155 min
+
+``sfr_ctrl`` at ``ECC_PORTS = 1`` has 34,809 cells after the flow's
+synthesis, and its hold buffers also take it past the guideline after
+layout. The tightest figure of every route is BC hold, which the 60 ps margin
+left at +13.2 to +28.4 ps after routing. In the four routes before
+``sfr_sched`` it is on output ports (``clk_port``).
+
+Earlier splits of the units made smaller blocks, and four of them stopped
+before routing. None of them is a block of the list at the end of this
+document, because the three range instances are inside the rest of ``u_fft``
+and ``u_push`` is inside the rest of ``sfr_detect``. All four ran with the
+hold repair's limit of 50 % (see Hold at the fast corner). Their figures are
+kept because they show where that limit runs out: a block with few cells
+behind many ports needs more hold buffers than half its instances. The
+partition therefore keeps a small child inside a larger rest instead of
+routing it alone.
+
+Three small range blocks stopped in clock tree synthesis at ``e0e05a5``,
 where the hold repair reached its buffer limit (RSZ-0060) before every
 endpoint met the 60 ps margin: ``u_cross`` (5,013 instances, 2,838 hold
 buffers, worst hold -12.1 ps with placement parasitics), ``g_stage[3].u_sdf``
 (6,282 instances, 3,496 buffers, -10.7 ps) and ``g_stage[5].u_sdf`` (7,657
 instances, 4,344 buffers, +5.8 ps). Their worst endpoints are output and side
-ports, so their hold is set by the ports' minimum delays, and a block with few
-cells behind many ports needs more hold buffers than half its instances.
+ports, so their hold is set by the ports' minimum delays.
 
-Detection's ``u_push`` (2,381 instances, 1,839 ports) is in the same case on
-the detection RTL of ``fbb32f3``, which is unchanged since. At the config's 50% utilization its die has too short a
-perimeter for its ports (PPL-0024), and with ``CORE_UTILIZATION=15`` given on
-the command line it stopped in clock tree synthesis at RSZ-0060 after 1,742
-hold buffers, with 451 endpoints to repair and the worst hold 29.5 ps short of
-the 60 ps margin with placement parasitics, all on output ports.
+Detection's ``u_push`` (2,381 instances, 1,839 ports) was a block of the same
+kind at ``fbb32f3``, and its own module is unchanged since. At the
+config's 50 % utilization its die has too short a perimeter for its ports
+(PPL-0024), and with ``CORE_UTILIZATION=15`` given on the command line it
+stopped in clock tree synthesis at RSZ-0060 after 1,742 hold buffers, with
+451 endpoints to repair and the worst hold 29.5 ps short of the 60 ps margin
+with placement parasitics, all on output ports.
 
-The list at the end of this document keeps these four instances inside a
-larger rest (the three range instances in the rest of ``u_fft`` and
-``u_push`` in the rest of ``sfr_detect``), so none of them is routed alone.
-The rest of ``sfr_range`` is a block of the same kind, with 1,460 cells behind
-the ports of both pipelines (see How a block is made).
+Blocks with few cells behind many ports
+---------------------------------------
+
+A block of the list can still stop in one of the two ways of ``u_push`` when
+it has many ports and few cells. Its die may have too short a perimeter for
+its pins (PPL-0024), or the hold repair may reach its buffer limit (RSZ-0060),
+because every port bit needs hold buffers to meet the 60 ps margin. The ratio
+of port bits to the square root of the cell count compares the pins that a
+block needs with the perimeter that its area gives. The table lists the
+three blocks of the list with the highest ratio next to blocks that have
+been through the flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Port bits
+     - Cells
+     - Ratio
+     - Flow result
+   * - ``sfr_doppler`` rest
+     - 15,394
+     - 36,636
+     - 80.4
+     - not run
+   * - ``sfr_range`` rest
+     - 2,362
+     - 1,460
+     - 61.8
+     - not run
+   * - ``sfr_angle`` rest
+     - 8,731
+     - 25,667
+     - 54.5
+     - not run
+   * - ``sfr_detect`` ``u_push`` (earlier split)
+     - 1,839
+     - 2,156
+     - 39.6
+     - stopped at PPL-0024, and at RSZ-0060 at 15 % utilization
+   * - ``sfr_ctrl``
+     - 4,651
+     - 35,546
+     - 24.7
+     - routed at ``ECC_PORTS = 1``, with fewer port bits
+   * - ``sfr_sched``
+     - 3,817
+     - 34,104
+     - 20.7
+     - routed
+
+The counts are from the hierarchical synthesis. The port bits of a rest are
+those of its instance plus those of its cut instances, less one clock bit for
+each cut instance. Most of the port bits of the ``sfr_range`` rest are nets
+that only cross it (see How a block is made). The three rests are above the
+ratio of ``u_push``, while every other block of the list is below it (the
+highest is the rest of ``sfr_detect`` at 33.5). This is reasoning from the
+counts only. None of the three rests has been run through the flow, and
+whether they stop is not known.
 
 Blocks of the reduced build
 ---------------------------
