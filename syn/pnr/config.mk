@@ -57,6 +57,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION  = 50
+export CORE_MARGIN       = 1
+
+# Die perimeter per port in um, two M4 or M5 tracks with 15% to spare. A
+# block with more ports than that perimeter holds at CORE_UTILIZATION gets a
+# larger die from syn/pnr/floorplan.tcl.
+export SFR_PORT_PERIMETER = 0.11
+export PRE_FLOORPLAN_TCL  = $(REPO_DIR)/syn/pnr/floorplan.tcl
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
