@@ -33,11 +33,7 @@ while a layout runs.
      - Last run
    * - ``make synth``
      - Full
-     - 92 min 18 s at ``d0d8565``, three units at a time
-   * - ``python3 syn/run_synth.py --config full --units <units>``
-     - Full
-     - ``e91eb79``, five units and the top, timed linked with the netlists
-       of ``d0d8565``
+     - 21 min 40 s at ``95bccc1``, four units at a time
    * - ``make synth-reduced JOBS=2``
      - Reduced
      - 34 min 3 s at ``4116f0e``, two units at a time
@@ -58,106 +54,114 @@ while a layout runs.
 Synthesis and timing
 --------------------
 
-The full build is synthesized with Yosys and ``read_slang``, buffered by
-OpenROAD's pre-placement repair and timed with OpenSTA at the ASAP7 RVT slow
+The full build is synthesized with Yosys and ``read_slang``, buffered as the
+layout flow buffers it before placement (``buffer_ports``, then
+``repair_design -pre_placement``) and timed with OpenSTA at the ASAP7 RVT slow
 corner and 2,350 ps. No wires are modelled, and the RAMs are macros with the
 fakeram7 timing of the platform. Each unit is synthesized at the parameters
 that the top passes it. The top is timed by linking its own netlist with all
 ten buffered unit netlists, so paths across unit boundaries are timed in
 full. A unit timed alone has 705 ps port budgets on its inputs and outputs.
-Cells are counted after synthesis, before buffering.
+Cells are counted after synthesis, before buffering. The run passes when
+every unit alone and the linked top has no negative setup slack and no
+negative hold slack, with recovery and removal checked at every flip-flop.
 
-The figures of the full build below were measured under earlier
-constraints, in which the reset ports were a false path, recovery and
-removal were not checked and the paths between ``clk`` and ``pclk`` were
-cut. The current SDC times all three (microarchitecture, synthesis
-settings). ``make synth`` has not run under it, and section Reduced build
-gives the run of ``make synth-reduced`` under it.
+``make synth JOBS=4`` ran on commit ``95bccc1`` in 21 min 40 s and passed.
+The table gives the worst slack of each kind from each run's
+``group_slack.txt``. The data paths are the ``clk``, ``pclk``, port and
+crossing groups of the setup report, recovery is its asynchronous group, and
+the last column is the worst group of the hold report, removal included.
 
-The last ``make synth`` ran at commit ``d0d8565``, and every unit and the
-linked top met 2,350 ps. Five units changed after that commit: the
-scheduler (the Doppler charge of a shared round), the control unit (its
-SECDED status moved into ``sfr_ctrl_ecc``), the cube writer (strobes kept out
-of RAM), point output (half enables kept out of RAM) and the top (its glue
-moved into ``sfr_top_glue``). These five were synthesized again on the RTL of commit
-``e91eb79`` with this command, in the folder of the ``d0d8565`` run::
-
-   python3 syn/run_synth.py --config full --units sfr_sched sfr_ctrl sfr_cube_writer sfr_output sfr_top
-
-The top was then timed again, linked with these five and with the netlists of
-the other units, whose sources are unchanged since ``d0d8565``. Every figure
-below is therefore of the RTL of ``e91eb79``, though not from one run.
-
-.. list-table:: Full build at 2,350 ps
+.. list-table:: ``make synth`` at ``95bccc1``, full build, 2,350 ps, ASAP7 slow corner, no wires (ps)
    :header-rows: 1
 
    * - Unit
      - Cells
-     - Worst setup slack
-     - Worst path
-     - Measured by
+     - Data paths, setup
+     - Reset recovery
+     - Hold and removal
+     - Worst data path
    * - ``sfr_range``
-     - 343,434
-     - +574 ps
+     - 342,535
+     - +506.9
+     - +1,533.2
+     - +59.3
      - Twiddle ROM to a twiddle product
-     - ``make synth`` at ``d0d8565``
    * - ``sfr_doppler``
-     - 301,178
-     - +287 ps
+     - 308,677
+     - +234.1
+     - +1,490.6
+     - +54.2
      - Write-back context to the ``doppler_fabric_req`` output
-     - ``make synth`` at ``d0d8565``
    * - ``sfr_angle``
-     - 264,982
-     - +631 ps
+     - 264,910
+     - +523.2
+     - +1,494.9
+     - +60.1
      - Twiddle ROM to an azimuth twiddle product
-     - ``make synth`` at ``d0d8565``
    * - ``sfr_detect``
-     - 242,105
-     - +111 ps
-     - The OS rank stage's first-cell flag to a ranked-list register
-     - ``make synth`` at ``d0d8565``
+     - 240,859
+     - +225.7
+     - +1,499.3
+     - +52.4
+     - A rank lane's first-beat flag to another lane's ranked list
    * - ``sfr_ingest``
-     - 106,752
-     - +159 ps
+     - 106,685
+     - +21.1
+     - +1,492.8
+     - +53.5
      - ``sched_range_dispatch`` input to an early-beat register
-     - ``make synth`` at ``d0d8565``
    * - ``sfr_cube_writer``
-     - 80,230
-     - +94 ps
-     - ``fabric_cube_stream_open`` input to the ``cube_fabric_stream_take``
-       output
-     - ``run_synth.py --units`` at ``e91eb79``
+     - 80,422
+     - +57.7
+     - +1,497.1
+     - +53.5
+     - ``fabric_cube_stream_open`` input to the ``cube_fabric_stream_take`` output
    * - ``sfr_ctrl``
-     - 59,990
-     - +453 ps
-     - ``unit_ctrl_evt`` input to a drop counter
-     - ``run_synth.py --units`` at ``e91eb79``
+     - 62,109
+     - +193.1
+     - +1,454.6
+     - +61.1
+     - ``ingest_frame_start`` input to a head counter
    * - ``sfr_sched``
-     - 52,157
-     - +226 ps
-     - ``detect_sched_cell`` input to a job bucket level
-     - ``run_synth.py --units`` at ``e91eb79``
+     - 55,246
+     - +103.9
+     - +1,494.9
+     - +61.1
+     - A Doppler round-robin debt to another
    * - ``sfr_fabric``
-     - 30,529
-     - +255 ps
-     - ``ctrl_sup`` input to a stream bucket level
-     - ``make synth`` at ``d0d8565``
+     - 33,340
+     - +46.3
+     - +1,509.1
+     - +61.1
+     - A port's arbitration request to a ``client_fabric_req_ready`` output
    * - ``sfr_output``
-     - 19,634
-     - +199 ps
+     - 19,706
+     - +331.3
+     - +1,531.0
+     - +52.2
      - ``fabric_output_bresp_valid`` input to a ring write pointer
-     - ``run_synth.py --units`` at ``e91eb79``
    * - ``sfr_top``
-     - 1,501,095
-     - +111 ps
-     - The detection path above, through the linked unit netlists
-     - ``run_synth.py --units`` at ``e91eb79``
+     - 1,514,597
+     - +89.2
+     - +2,015.9
+     - +52.4
+     - Cube writer burst register to a stream bucket of the fabric, through the linked unit netlists
 
-Every unit timed alone and the linked top meet 2,350 ps. The closest unit
-is the cube writer, whose input-to-output path has +94 ps, and the
-scheduler's job bucket rate path is registered. The largest twiddle
-table that ``sfr_range`` leaves as flip-flops is 64 x 33 bits (2,112 bits),
-and no flip-flop array is over 4,096 bits.
+The closest data path is the ingest unit's dispatch input at +21.1 ps, a
+path from a port with its 705 ps budget. The bounded APB crossing has
++2,188.9 ps, the worst removal slack is +97.5 ps (``sfr_range``) and the
+worst recovery slack +1,454.6 ps (``sfr_ctrl``). The port buffers stay in
+each unit netlist, so a path between two units in the linked top passes an
+output buffer and an input buffer. The largest twiddle table that
+``sfr_range`` leaves as flip-flops is 64 x 33 bits (2,112 bits), and no
+flip-flop array is over 4,096 bits.
+
+Before the ports were buffered, the same RTL missed reset recovery in every
+unit and by 197,760 ps in the linked top, because each unit's reset port
+drove every flip-flop of the unit through one pin. The pre-placement repair
+does not repair a net that a port drives, and the port buffers give it a
+driver to build the tree from.
 
 Pipeline rules
 --------------
