@@ -29,7 +29,7 @@ and a head's faults are contained to that head.
 
 Release 1.0 is not cut, because not every block passes `make pnr` yet (see
 Measured results), the whole reduced netlist has not run at gate level,
-`make synth` has not run on this RTL, `.ci/run` does not fit two cores, and
+`make gate-reset` fails on two units, `.ci/run` does not fit two cores, and
 the failing tests and open design review items of the known issues remain.
 
 ## Documents
@@ -247,12 +247,11 @@ gate-level figures in full.
 | `make mutants` after `make test`, 8 cores |  | 14 min 52 s, 3,547 s of CPU time | `make mutants` (in `.ci/run`) | `3aa4298` |
 | Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,673 line points and 97.6% of 2,144 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `3aa4298` |
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 51 min 1 s (lint 0:53, test 29:13, elab 1:09, coverage 0:09, formal 4:44, mutants 14:52), 16,989 s of CPU time (test 12,982 s), passed: 90 tests passed and the 7 listed failures failed | `.ci/run` | `3aa4298` |
-| Worst setup slack at 2,350 ps, full build, ASAP7 slow corner, no wires, every unit alone and the linked top, under the earlier constraints (reset ports a false path, no recovery or removal check, no bound on the APB crossing) | no negative slack | +111 ps for the linked top, +94 ps at worst for a unit alone | `make synth`, then `run_synth.py --units` for the five changed units and the top | `d0d8565`, `e91eb79` |
-| Worst setup slack of the data paths (the `clk`, port and crossing groups) at 2,350 ps, reduced build, current constraints, every unit alone and the linked top | no negative slack | +64.8 ps for the linked top and for `sfr_detect` alone, the closest; reset recovery without a reset tree -122,378.6 ps for the linked top (see the known issues) | `make synth-reduced` at `2cc0826`, then `run_synth.py --config reduced --units sfr_ctrl sfr_ingest sfr_fabric sfr_top` at `52ee7c8` and `--units sfr_angle` at `ca51f1e` (+614.3 ps) for the units whose RTL changed; the linked top and `sfr_ctrl` alone were not synthesized again after `52ee7c8` (`sfr_ctrl` is routed) | `2cc0826`, `52ee7c8`, `ca51f1e` |
-| The same for the reduced build, under the earlier constraints | no negative slack | +221 ps for the linked top, −93 ps for `sfr_detect` alone | `make synth-reduced` | `8233eff` |
+| Timing of the full build at 2,350 ps, ASAP7 slow corner, no wires, every unit alone and the linked top: setup, hold, reset recovery and removal, the APB crossing bounded | no negative slack | passes: data paths +21.1 ps at worst (`sfr_ingest` alone), +89.2 ps in the linked top, recovery +1,454.6 ps, hold and removal +52.2 ps, the crossing +2,188.9 ps | `make synth` | `95bccc1` |
+| The same for the reduced build | no negative slack | passes: data paths +105.1 ps at worst (`sfr_detect` alone and the linked top), recovery +1,451.7 ps, hold and removal +52.4 ps, the crossing +2,183.0 ps. Before the detection RTL was split into child instances (same outputs) and before the buffering kept to the platform's `dont_use` list | `make synth-reduced` | `4116f0e` |
 | Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (52,590 cells, BC hold +13.2 ps, WC setup +191.3 ps, the crossing +2,170.7 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `0dc4595`, `9dff03d` (sources and constraints of each block unchanged since) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
-| Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 7 of the 10 units, each alone | `make gate-reset` | `d0d8565` (`sfr_output`), `c9dc3b1` |
+| Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 8 of the 10 units, each alone. `sfr_range` and `sfr_doppler` fail (see the known issues) | `make gate-reset` | `4116f0e` |
 
 ## Known issues
 
@@ -269,20 +268,17 @@ Features and runs not finished:
   glue cannot be routed yet.
 - The register file model of the mapped RAMs is assumed, because the Liberty
   model gives timing only (implementation guide, section RAM macros).
-- The whole reduced netlist has not run at gate level, because the range,
-  Doppler and angle units were not synthesized for it (implementation guide,
-  section Open items).
-- The full build was last timed by `make synth` at `d0d8565` and `e91eb79`,
-  not on the current RTL, and under the earlier constraints, with the
-  reset ports a false path, recovery and removal unchecked and the APB
-  crossing unbounded (implementation guide, section Synthesis and timing).
-- Reset recovery of the reduced build misses before layout, in 8 of the 10
-  units alone (worst -16,052 ps in `sfr_ctrl`) and by 122,378.6 ps in the
-  linked top, because pre-placement timing has no reset tree. The data
-  paths meet (implementation guide, section Reduced build). The routed
-  blocks, `sfr_ctrl` among them, meet recovery and removal (place-and-route
-  blocks document, Routed blocks). `make synth` has not run under the
-  current SDC.
+- The whole reduced netlist has not run at gate level. Each of the ten unit
+  netlists has been started from X alone, and only the `sfr_output` netlist
+  has run in the top-level test (implementation guide, section Open items).
+- `make gate-reset` fails on `sfr_range` and `sfr_doppler`, whose valid
+  outputs turn X 57 and 58 cycles after reset. The SECDED decode of an FFT
+  delay word whose other bits were written as X turns its stored valid flag
+  of 0 into X. In silicon those bits are written from known values, so this
+  is taken to be X pessimism of the simulation, by reasoning only
+  (implementation guide, Reset from X). Not mended.
+- `make synth-reduced` was not run again after the detection split and the
+  `dont_use` change of the pre-placement buffering; `make synth` was.
 - Detection's `u_push` does not pass `make pnr` (second attempt): at the
   config's 50% utilization its 1,839 ports do not fit the die's perimeter,
   and at `CORE_UTILIZATION=15` the hold repair stopped at its buffer limit
