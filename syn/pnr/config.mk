@@ -59,9 +59,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION  = 50
 export CORE_MARGIN       = 1
 
-# Die perimeter per port in um, two M4 or M5 tracks with 15% to spare. A
-# block with more ports than that perimeter holds at CORE_UTILIZATION gets a
-# larger die from syn/pnr/floorplan.tcl.
+# Die perimeter per port in um: the pin placer's slot pitch (4,320 slots on
+# 420.76 um), and two M4 or M5 tracks with 15% to spare. A block whose ports
+# need more slots than its die has at CORE_UTILIZATION gets a die sized by the
+# second figure from syn/pnr/floorplan.tcl, which also counts each macro with
+# its halo.
+export SFR_PORT_SLOT      = 0.0975
 export SFR_PORT_PERIMETER = 0.11
 export PRE_FLOORPLAN_TCL  = $(REPO_DIR)/syn/pnr/floorplan.tcl
 export PLACE_DENSITY     = 0.60
