@@ -197,6 +197,28 @@ therefore passes the repair a limit of 50 % (``SFR_HOLD_BUFFER_PERCENT``)
 after clock tree synthesis and after global route. The limit changes no
 constraint, port delay or path.
 
+Die size
+--------
+
+The die is sized from the configured utilization of 50 %
+(``CORE_UTILIZATION``), which ``syn/pnr/floorplan.tcl`` lowers before the
+floorplan in two cases. A block whose macros take much of the core is given
+a die on which the 50 % holds with each macro counted with its halo, where no
+standard cell goes. The cube writer's ``g_head[0].u_head``, with 18,000 um2 of
+register file macros and 2,200 um2 of cells, otherwise stopped in clock tree
+synthesis because its hold buffers found no free rows (DPL-0036), and it gets
+31.4 %. A block whose ports need more pin slots than that die's perimeter
+has (0.0975 um per slot, from the pin placer's count of 4,320 slots on
+420.76 um) is given a die with 0.11 um of perimeter per port. ``sfr_ctrl`` at
+the reduced top's ``ECC_PORTS`` of 20 has 4,651 ports, which stopped the pin
+placer at 50 % (PPL-0024), and it gets 33.5 %. A block with neither keeps
+50 %, and ``sfr_sched`` is such a block. The hook changes no constraint and
+no cell, only the die.
+
+``sfr_output`` and ``u_wqueue`` hold macros and were routed before the hook,
+at 50 %. With the hook their dies would be larger, and they were not run
+again.
+
 Routed blocks
 -------------
 
