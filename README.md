@@ -189,10 +189,8 @@ Only what runs in `make test` or `make model` is listed here.
 Each figure comes from the make target and the commit of its row. A row of
 an earlier commit gives that commit's figure, not the current RTL's, but
 every test of such a row passed (or failed as listed) in the `.ci/run` of
-`3aa4298`, which has the current RTL. The commits after it change documents
-and three testbench flow modules, where repeated helpers and constants became
-shared ones (the latency log reader, the job bucket costs, the clock period
-and the DECERR code).
+`2c9ba05`, which has the current RTL and testbench. The commits after it
+change documents and the place-and-route scripts, which CI does not run.
 A figure of `make test`, `make coverage`, `make formal` or `make mutants` is
 from the `.ci/run` of the row's commit on a clean clone, unless the row
 names another run. Commits `74a4a82`, `e91eb79` and `cb6cefc` have the same
@@ -243,10 +241,10 @@ gate-level figures in full.
 | The same with the clock ratio free (`free_clocks`) or with a register answer after three or more `clk` cycles (`slow_register`) | proved | not proved: each has a counterexample in which an access after an APB reset is answered OKAY with the previous response (see the known issues) | `sby -f apb.sby free_clocks slow_register` in `formal/apb` | `2cc0826` (with the harness) |
 | Frame-slot ownership model | no violation, no deadlock | 263,737 states, no error | `make model` | `5b697c2` (the model is unchanged since, not run again) |
 | Frame summary of a frame with 8,192 detections beyond a point limit of 0 | `points_dropped` 8,191, `truncated` 1, `POINT_EXCESS` +8,192 | 8,191, 1, +8,192 | `make test` (top_points_dropped_saturate) | `35c880e` |
-| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `3aa4298` |
-| `make mutants` after `make test`, 8 cores |  | 14 min 52 s, 3,547 s of CPU time | `make mutants` (in `.ci/run`) | `3aa4298` |
-| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.8% of 1,673 line points and 97.6% of 2,144 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `3aa4298` |
-| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 51 min 1 s (lint 0:53, test 29:13, elab 1:09, coverage 0:09, formal 4:44, mutants 14:52), 16,989 s of CPU time (test 12,982 s), passed: 90 tests passed and the 7 listed failures failed | `.ci/run` | `3aa4298` |
+| Mutants killed by their tests | 30, at most 2 waived | 29 killed, M35 proved equivalent by eqy (its unit testbench refuses to build the mutant's width mismatch), none waived, in one run. Four top-level mutants (M06 to M09) are killed by their test's cycle watchdog | `make mutants` (in `.ci/run`) | `2c9ba05` |
+| `make mutants` after `make test`, 8 cores |  | 11 min 43 s, 2,683 s of CPU time | `make mutants` (in `.ci/run`) | `2c9ba05` |
+| Line and branch coverage of the RTL from the unit tests and the top-level tests on the coverage build (the long tests that add no point run without coverage) | 90% | 97.9% of 1,676 line points and 97.6% of 2,150 branch points; every cover point of the test plan hit but `c_two_contexts_waiting`, a listed miss | `make coverage` (in `.ci/run`) | `2c9ba05` |
+| `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 46 min 10 s (lint 0:53, test 28:49, elab 1:07, coverage 0:08, formal 3:30, mutants 11:43), 14,576 s of CPU time (test 11,524 s), passed: 90 tests passed and the 7 listed failures failed, beside two place-and-route flows | `.ci/run` | `2c9ba05` |
 | Timing of the full build at 2,350 ps, ASAP7 slow corner, no wires, every unit alone and the linked top: setup, hold, reset recovery and removal, the APB crossing bounded | no negative slack | passes: data paths +21.1 ps at worst (`sfr_ingest` alone), +89.2 ps in the linked top, recovery +1,454.6 ps, hold and removal +52.2 ps, the crossing +2,188.9 ps | `make synth` | `95bccc1` |
 | The same for the reduced build | no negative slack | passes: data paths +105.1 ps at worst (`sfr_detect` alone and the linked top), recovery +1,451.7 ps, hold and removal +52.4 ps, the crossing +2,183.0 ps. Before the detection RTL was split into child instances (same outputs) and before the buffering kept to the platform's `dont_use` list | `make synth-reduced` | `4116f0e` |
 | Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (52,590 cells, BC hold +13.2 ps, WC setup +191.3 ps, the crossing +2,170.7 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `0dc4595`, `9dff03d` (sources and constraints of each block unchanged since) |
@@ -289,9 +287,9 @@ Features and runs not finished:
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
 - `.ci/run` does not fit 75 minutes on 2 cores, a miss listed after its
-  second attempt. The `.ci/run` of `3aa4298` used 16,989 s of CPU time, more
+  second attempt. The `.ci/run` of `2c9ba05` used 14,576 s of CPU time, more
   than the 9,000 s that two cores give in 75 minutes, and it was not run on
-  two cores. The same run took 51 minutes on 8 cores, past the half hour
+  two cores. The same run took 46 minutes on 8 cores, past the half hour
   that the requirements aim at. On a clean clone of `0f2385b` with an empty HOME
   under `taskset -c 0,1`, with the other six cores loaded, `make ci` had 34
   of its 86 tests and builds done at 74 minutes (8,376 s of CPU time in
@@ -395,7 +393,7 @@ Features and runs not finished:
 
 Failing tests, with their traces in `dv/tests/known_failures.txt`, each
 figure from the `.ci/run` of `35c880e` (each failed again in the `.ci/run`
-of `3aa4298`). The traces in that file quote the
+of `2c9ba05`). The traces in that file quote the
 figures of the runs that traced them, which differ from these by a few
 cycles.
 
