@@ -396,7 +396,7 @@ Other units
 ~~~~~~~~~~~
 
 The units below were not routed whole. Blocks of some of them were routed
-one at a time, and ``sfr_ctrl`` was routed whole (place-and-route blocks
+one at a time, ``sfr_sched`` was routed whole, and ``sfr_ctrl`` only at ``ECC_PORTS`` = 1, not at the reduced top's 20 (place-and-route blocks
 document, section Routed blocks).
 
 .. list-table::

@@ -247,7 +247,7 @@ gate-level figures in full.
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 46 min 10 s (lint 0:53, test 28:49, elab 1:07, coverage 0:08, formal 3:30, mutants 11:43), 14,576 s of CPU time (test 11,524 s), passed: 90 tests passed and the 7 listed failures failed, beside two place-and-route flows | `.ci/run` | `2c9ba05` |
 | Timing of the full build at 2,350 ps, ASAP7 slow corner, no wires, every unit alone and the linked top: setup, hold, reset recovery and removal, the APB crossing bounded | no negative slack | passes: data paths +21.1 ps at worst (`sfr_ingest` alone), +89.2 ps in the linked top, recovery +1,454.6 ps, hold and removal +52.2 ps, the crossing +2,188.9 ps | `make synth` | `95bccc1` |
 | The same for the reduced build | no negative slack | passes: data paths +105.1 ps at worst (`sfr_detect` alone and the linked top), recovery +1,451.7 ps, hold and removal +52.4 ps, the crossing +2,183.0 ps. Before the detection RTL was split into child instances (same outputs) and before the buffering kept to the platform's `dont_use` list | `make synth-reduced` | `4116f0e` |
-| Place and route of the reduced build, block by block, with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 blocks pass: `sfr_output` (25,594 cells, BC hold +15.6 ps, WC setup +75.4 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, BC hold +13.7 ps, WC setup +294.5 ps), `sfr_range`'s `g_stage[7].u_sdf` (13,192 cells, BC hold +28.4 ps, WC setup +562.2 ps) and `sfr_ctrl` with the APB bridge (52,590 cells, BC hold +13.2 ps, WC setup +191.3 ps, the crossing +2,170.7 ps against its one-period bound), each with positive recovery and removal slack, 0 unrouted nets and 0 DRC violations each, at a 60 ps hold margin (place-and-route blocks document, Routed blocks). Detection's `u_push` stopped in clock tree synthesis at the hold repair's buffer limit. The other blocks are not routed | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `0dc4595`, `9dff03d` (sources and constraints of each block unchanged since) |
+| Place and route of the reduced build, every block of the list (68 blocks, 55 routes at `95bccc1`), with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 3 of the 55 routes pass: `sfr_output` (25,594 cells, WC setup +75.4 ps, BC hold +15.6 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, +294.5 ps, +13.7 ps) and `sfr_sched` (52,827 cells, +107.5 ps, +14.1 ps), each with 0 unrouted nets, 0 DRC violations and positive recovery and removal slack, at a 60 ps hold margin. `sfr_ctrl` at the reduced top's parameters (`ECC_PORTS` = 20) and detection's rank lane were in detailed routing when this was written. The earlier `sfr_ctrl` route (`9dff03d`) had `ECC_PORTS` = 1 and does not count. The cube writer's `g_head[0].u_head` stopped in clock tree synthesis (DPL-0036) before the die rule for macro halos. The other routes were not run (place-and-route blocks document, Routed blocks) | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_sched` | `2cc0826`, `0dc4595`, `178acf6` (sources and constraints of each block unchanged since; `sfr_output` and `u_wqueue` were routed before the die rule for macro halos) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 8 of the 10 units, each alone. `sfr_range` and `sfr_doppler` fail (see the known issues) | `make gate-reset` | `4116f0e` |
 
@@ -255,15 +255,23 @@ gate-level figures in full.
 
 Features and runs not finished:
 
-- Not every block of the reduced build passes `make pnr` (see Measured
-  results for the blocks that pass, and the place-and-route blocks
-  document, Routed blocks). Three small range blocks stopped in clock tree
-  synthesis at the hold repair's buffer limit, because their port hold needs
-  more buffers than half their instances (first attempt each). The other
-  blocks of the reduced build are not routed. Two detection leaves
-  (`u_seq.u_rank`, 103,085 cells, and `u_cfar`, 47,687) are past the
-  40,000-cell limit and have no children to split into, and a split unit's
-  glue cannot be routed yet.
+- `make pnr` fails, because not every block of the reduced build has been
+  laid out (first attempt of the whole list). A route takes one to three
+  hours, and at most two fit in the machine's memory at once, so the 55
+  routes take days. Three pass (see Measured results).
+  The cube writer's `g_head[0].u_head` stopped in clock tree synthesis
+  when its hold buffers found no rows (DPL-0036), which led to the die rule
+  for macro halos, and it is queued again.
+  `sfr_fabric` was ended by the kernel's out-of-memory killer in detailed
+  routing beside another route and not run again. The other routes were not
+  run.
+- The rests of `sfr_doppler`, `sfr_range` and `sfr_angle` have many ports
+  behind few cells, as had the blocks that stopped at the hold repair's
+  buffer limit (RSZ-0060) before they were put inside rests. They may stop
+  the same way (reasoning from their counts, not run; place-and-route blocks
+  document, Blocks with few cells behind many ports).
+- The top's own logic (53 cells, its glue and core reset synchronizer) is in
+  no block, so `make pnr` does not lay it out.
 - The register file model of the mapped RAMs is assumed, because the Liberty
   model gives timing only (implementation guide, section RAM macros).
 - The whole reduced netlist has not run at gate level. Each of the ten unit
@@ -277,12 +285,6 @@ Features and runs not finished:
   (implementation guide, Reset from X). Not mended.
 - `make synth-reduced` was not run again after the detection split and the
   `dont_use` change of the pre-placement buffering; `make synth` was.
-- Detection's `u_push` does not pass `make pnr` (second attempt): at the
-  config's 50% utilization its 1,839 ports do not fit the die's perimeter,
-  and at `CORE_UTILIZATION=15` the hold repair stopped at its buffer limit
-  with the worst output port 29.5 ps short of the 60 ps margin. The address
-  logic of the ingest head's range window is glue of `u_window`, which
-  `make pnr` cannot route, so it has no layout.
 - Coverage counts Verilator's blocks and branch arms, merged over instances,
   without `make regress` or tests that stop on a listed failure.
   `c_start_without_slot` is loose, because it fires in every waiting cycle.
