@@ -395,8 +395,9 @@ later routes.
 Other units
 ~~~~~~~~~~~
 
-The units below were not routed whole. Blocks of some of them were routed
-one at a time, ``sfr_sched`` was routed whole, and ``sfr_ctrl`` only at ``ECC_PORTS`` = 1, not at the reduced top's 20 (place-and-route blocks
+The table gives the earlier attempts at whole units, made before the block
+list. Since then ``sfr_sched`` has been routed whole, and ``sfr_ctrl`` only
+at ``ECC_PORTS`` = 1, not at the reduced top's 20 (place-and-route blocks
 document, section Routed blocks).
 
 .. list-table::
