@@ -317,6 +317,17 @@ out-of-memory killer 38 minutes into detailed routing, at a peak of 10.4 GB,
 while a second route ran beside it. It has not been run again, and
 ``sfr_fabric`` has no routed layout.
 
+The cube writer's ``g_head[0].u_head`` at ``d967962`` stopped in clock tree
+synthesis after 2,802 hold buffers, which detailed placement could not
+legalize (DPL-0036), because its 64 register file macros with their halos
+took three quarters of the core (see Die size). It has not been run again
+with the die rule. Detection's rank lane ``u_seq.u_rank.g_lane[0].u_lane`` at
+``95bccc1`` (identical to four other lanes of the list) reached detailed
+routing with 17,500 cells, 49.2 % utilization, WC setup +141.3 ps and BC hold
++60.0 ps after global route (``report.py --stage grt``), and it was ended in
+the fourth iteration of detailed routing, 2,494 violations left after 85
+minutes, so that the ``sfr_ctrl`` route beside it kept enough memory.
+
 .. list-table:: Reset and crossing paths of the routed blocks (ps)
    :header-rows: 1
 
