@@ -317,7 +317,7 @@ out-of-memory killer 38 minutes into detailed routing, at a peak of 10.4 GB,
 while a second route ran beside it. It has not been run again, and
 ``sfr_fabric`` has no routed layout.
 
-The cube writer's ``g_head[0].u_head`` at ``d967962`` stopped in clock tree
+The cube writer's ``g_head[0].u_head`` at ``6d6cebe`` stopped in clock tree
 synthesis after 2,802 hold buffers, which detailed placement could not
 legalize (DPL-0036), because its 64 register file macros with their halos
 took three quarters of the core (see Die size). It has not been run again
