@@ -426,7 +426,8 @@ Blocks with few cells behind many ports
 
 A block of the list can still stop in one of the two ways of ``u_push`` when
 it has many ports and few cells. Its die may have too short a perimeter for
-its pins (PPL-0024), or the hold repair may reach its buffer limit (RSZ-0060),
+its pins (PPL-0024), which the die rule now prevents by giving it a larger die
+(see Die size), or the hold repair may reach its buffer limit (RSZ-0060),
 because every port bit needs hold buffers to meet the 60 ps margin. The ratio
 of port bits to the square root of the cell count compares the pins that a
 block needs with the perimeter that its area gives. The table lists the
@@ -465,7 +466,7 @@ been through the flow.
      - 4,651
      - 35,546
      - 24.7
-     - routed at ``ECC_PORTS = 1``, with fewer port bits
+     - stopped at PPL-0024 at 50 %, before the die rule
    * - ``sfr_sched``
      - 3,817
      - 34,104
