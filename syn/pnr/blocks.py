@@ -70,14 +70,11 @@ def elaborate():
     collect(design)
     instances = {}
 
-    def join(path, name):
-        return f"{path}.{name}" if path else name
-
     def walk(members, path):
         for member in members:
             kind = member.get("kind")
             if kind == "Instance":
-                here = join(path, member["name"])
+                here = join_path(path, member["name"])
                 body = member["body"]
                 if isinstance(body, str):
                     body = bodies[body.split()[0]]
@@ -94,7 +91,7 @@ def elaborate():
                 instances[here] = (body["name"], values)
                 walk(body.get("members", []), here)
             elif kind == "GenerateBlock" and not member.get("isUninstantiated"):
-                walk(member.get("members", []), join(path, member["name"]) if member["name"] else path)
+                walk(member.get("members", []), join_path(path, member["name"]) if member["name"] else path)
             elif kind == "GenerateBlockArray":
                 genvar = member["loopVariable"].split()[-1]
                 for block in member.get("members", []):
@@ -102,7 +99,7 @@ def elaborate():
                         continue
                     index = next(item["value"] for item in block["members"]
                                  if item.get("kind") == "Parameter" and item["name"] == genvar)
-                    walk(block["members"], f"{join(path, member['name'])}[{index}]")
+                    walk(block["members"], f"{join_path(path, member['name'])}[{index}]")
 
     top = next(member for member in design["members"] if member.get("kind") == "Instance")
     walk(top["body"]["members"], "")
