@@ -174,9 +174,9 @@ def main():
     for line in lines:
         log(line)
     if failed:
-        log(f"FAIL, {failed} of {len(table)} blocks")
+        log(f"FAIL, {failed} of {len(table)} block{'s' * (len(table) != 1)}")
         return 1
-    log(f"passed, {len(table)} blocks")
+    log(f"passed, {len(table)} block{'s' * (len(table) != 1)}")
     return 0
 
 
