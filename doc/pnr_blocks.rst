@@ -276,6 +276,14 @@ and tests, at a load average of 7 to 15 on its 8 cores.
      - +1,026.7 / +28.4 ps
      - 0, 0
      - ``make pnr UNIT=sfr_range BLOCK='g_pipe[0].u_pipe.u_fft.g_stage[7].u_sdf'``
+   * - ``sfr_ctrl``
+     - ``bf6ad0d``
+     - 62,259
+     - 44.3%
+     - +193.9 / +107.7 ps
+     - +936.6 / +9.4 ps
+     - 0, 0
+     - ``make pnr UNIT=sfr_ctrl``
    * - ``sfr_ctrl`` at ``ECC_PORTS = 1`` (wrong parameter, superseded)
      - ``9dff03d``
      - 52,590
@@ -309,8 +317,11 @@ The reduced top passes 20. That route therefore has 19 fewer ECC event inputs
 and does not contain the two-stage merge tree of ``u_ecc`` (4,455 cells at 20
 ports in the hierarchical synthesis), and it does not cover the reduced
 build's ``sfr_ctrl``. Since ``6d6cebe`` the flow gets every parameter of the
-reduced top. The reduced build's ``sfr_ctrl``, at ``ECC_PORTS = 20``, has no
-finished route yet.
+reduced top. The reduced build's ``sfr_ctrl``, at ``ECC_PORTS = 20``, was routed at
+``bf6ad0d`` (first row for it in the table). Its 4,651 ports stopped the pin
+placer at 50 % utilization, and the die rule gave it 33.5 % (see Die size).
+The die rule changed at ``55a9182`` in ways that give ``sfr_ctrl`` the same
+33.5 %, and its sources and constraints are the same at the landing.
 
 The route of ``sfr_fabric`` at ``178acf6`` was ended by the kernel's
 out-of-memory killer 38 minutes into detailed routing, at a peak of 10.4 GB,
@@ -346,14 +357,18 @@ minutes, so that the ``sfr_ctrl`` route beside it kept enough memory.
    * - ``g_stage[7].u_sdf``
      - +1,407.2 / +118.5
      - +1,416.8 / +200.3
+   * - ``sfr_ctrl``
+     - +931.6 / +143.1
+     - +1,157.9 / +59.9
    * - ``sfr_ctrl`` at ``ECC_PORTS = 1``
      - +892.4 / +129.1
      - +1,153.7 / +72.2
 
 In the ``sfr_ctrl`` route the paths between ``clk`` and ``pclk``, each bounded
-to one period of the receiving clock, have +2,170.7 ps of slack at WC and
-+2,267.2 ps at BC, and the ``pclk`` flip-flops +6,405.1 ps setup and +58.8 ps
-hold at their worst corner.
+to one period of the receiving clock, have +2,180.4 ps of slack at WC and
++2,272.5 ps at BC, and the ``pclk`` flip-flops +6,512.7 ps setup and +58.4 ps
+hold at their worst corner (+2,170.7, +2,267.2, +6,405.1 and +58.8 ps in the
+route at ``ECC_PORTS = 1``).
 
 .. list-table:: Hold buffers and run times of the routed blocks
    :header-rows: 1
@@ -383,17 +398,22 @@ hold at their worst corner.
      - 48
      - 15 min
      - 25 min
+   * - ``sfr_ctrl``
+     - 12,124
+     - 2,498
+     - 77 min
+     - 147 min
    * - ``sfr_ctrl`` at ``ECC_PORTS = 1``
      - 8,580
      - 2,029
      - 112 min
      - 155 min
 
-``sfr_ctrl`` at ``ECC_PORTS = 1`` has 34,809 cells after the flow's
-synthesis, and its hold buffers also take it past the guideline after
-layout. The tightest figure of every route is BC hold, which the 60 ps margin
-left at +13.2 to +28.4 ps after routing. In the four routes before
-``sfr_sched`` it is on output ports (``clk_port``).
+``sfr_ctrl`` has 37,667 cells after the flow's synthesis (34,809 at
+``ECC_PORTS = 1``), and its hold buffers take it past the guideline after
+layout, as they take ``sfr_sched``. The tightest figure of every route is BC hold, which the 60 ps margin
+left at +9.4 to +28.4 ps after routing, on output ports (``clk_port``) in
+every route.
 
 Earlier splits of the units made smaller blocks, and four of them stopped
 before routing. None of them is a block of the list at the end of this
@@ -466,7 +486,7 @@ been through the flow.
      - 4,651
      - 35,546
      - 24.7
-     - stopped at PPL-0024 at 50 %, before the die rule
+     - stopped at PPL-0024 at 50 %, routed at 33.5 % with the die rule
    * - ``sfr_sched``
      - 3,817
      - 34,104
