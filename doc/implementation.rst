@@ -396,9 +396,8 @@ Other units
 ~~~~~~~~~~~
 
 The table gives the earlier attempts at whole units, made before the block
-list. Since then ``sfr_sched`` has been routed whole, and ``sfr_ctrl`` only
-at ``ECC_PORTS`` = 1, not at the reduced top's 20 (place-and-route blocks
-document, section Routed blocks).
+list. Since then ``sfr_sched`` and ``sfr_ctrl`` have been routed whole
+(place-and-route blocks document, section Routed blocks).
 
 .. list-table::
    :header-rows: 1

@@ -247,7 +247,7 @@ gate-level figures in full.
 | `.ci/run` wall-clock time on a clean clone with an empty HOME, 8 cores | about half an hour | `make ci` 46 min 10 s (lint 0:53, test 28:49, elab 1:07, coverage 0:08, formal 3:30, mutants 11:43), 14,576 s of CPU time (test 11,524 s), passed: 90 tests passed and the 7 listed failures failed, beside two place-and-route flows | `.ci/run` | `2c9ba05` |
 | Timing of the full build at 2,350 ps, ASAP7 slow corner, no wires, every unit alone and the linked top: setup, hold, reset recovery and removal, the APB crossing bounded | no negative slack | passes: data paths +21.1 ps at worst (`sfr_ingest` alone), +89.2 ps in the linked top, recovery +1,454.6 ps, hold and removal +52.2 ps, the crossing +2,188.9 ps | `make synth` | `95bccc1` |
 | The same for the reduced build | no negative slack | passes: data paths +105.1 ps at worst (`sfr_detect` alone and the linked top), recovery +1,451.7 ps, hold and removal +52.4 ps, the crossing +2,183.0 ps. Before the detection RTL was split into child instances (same outputs) and before the buffering kept to the platform's `dont_use` list | `make synth-reduced` | `4116f0e` |
-| Place and route of the reduced build, every block of the list (68 blocks, 55 routes at `95bccc1`), with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 3 of the 55 routes pass: `sfr_output` (25,594 cells, WC setup +75.4 ps, BC hold +15.6 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, +294.5 ps, +13.7 ps) and `sfr_sched` (52,827 cells, +107.5 ps, +14.1 ps), each with 0 unrouted nets, 0 DRC violations and positive recovery and removal slack, at a 60 ps hold margin. `sfr_ctrl` at the reduced top's parameters (`ECC_PORTS` = 20) was in detailed routing when this was written, and detection's rank lane was ended there (WC setup +141.3 ps and BC hold +60.0 ps after global route). The earlier `sfr_ctrl` route (`9dff03d`) had `ECC_PORTS` = 1 and does not count. The cube writer's `g_head[0].u_head` stopped in clock tree synthesis (DPL-0036) before the die rule for macro halos. The other routes were not run (place-and-route blocks document, Routed blocks) | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_sched` | `2cc0826`, `0dc4595`, `178acf6` (sources and constraints of each block unchanged since; `sfr_output` and `u_wqueue` were routed before the die rule for macro halos) |
+| Place and route of the reduced build, every block of the list (68 blocks, 55 routes at `95bccc1`), with reset release and the APB crossing timed: every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack at WC and BC | every block | 4 of the 55 routes pass: `sfr_output` (25,594 cells, WC setup +75.4 ps, BC hold +15.6 ps), `sfr_cube_writer`'s `u_wqueue` (22,107 cells, +294.5 ps, +13.7 ps), `sfr_sched` (52,827 cells, +107.5 ps, +14.1 ps) and `sfr_ctrl` with the APB bridge at the reduced top's `ECC_PORTS` of 20 (62,259 cells, +193.9 ps, +9.4 ps, the crossing +2,180.4 ps against its one-period bound), each with 0 unrouted nets, 0 DRC violations and positive recovery and removal slack, at a 60 ps hold margin. The earlier `sfr_ctrl` route (`9dff03d`) had `ECC_PORTS` = 1 and does not count. Detection's rank lane was ended in detailed routing (WC setup +141.3 ps and BC hold +60.0 ps after global route). The cube writer's `g_head[0].u_head` stopped in clock tree synthesis (DPL-0036) before the die rule for macro halos. The other routes were not run (place-and-route blocks document, Routed blocks) | `make pnr UNIT=sfr_output`, `make pnr UNIT=sfr_cube_writer BLOCK=u_wqueue`, `make pnr UNIT=sfr_sched`, `make pnr UNIT=sfr_ctrl` | `2cc0826`, `0dc4595`, `178acf6`, `bf6ad0d` (sources and constraints of each block unchanged since; `sfr_output` and `u_wqueue` were routed before the die rule for macro halos) |
 | Reduced-build netlists in `top_reduced_build` | the whole netlist passes | pass with the `sfr_output` netlist alone (390,062 cycles) | `make gate` | `d0d8565` |
 | Control outputs known after reset from X, reduced-build netlists in Icarus Verilog | every control output of the whole netlist | every listed output known in 8 of the 10 units, each alone. `sfr_range` and `sfr_doppler` fail (see the known issues) | `make gate-reset` | `4116f0e` |
 
@@ -258,7 +258,7 @@ Features and runs not finished:
 - `make pnr` fails, because not every block of the reduced build has been
   laid out (first attempt of the whole list). A route takes one to three
   hours, and at most two fit in the machine's memory at once, so the 55
-  routes take days. Three pass (see Measured results).
+  routes take days. Four pass (see Measured results).
   The cube writer's `g_head[0].u_head` stopped in clock tree synthesis
   when its hold buffers found no rows (DPL-0036), which led to the die rule
   for macro halos, and it was not run again with the rule. Detection's rank
